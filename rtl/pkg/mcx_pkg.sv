@@ -680,6 +680,39 @@ package mcx_pkg;
   } mem_client_e;
   localparam int unsigned MEM_CLIENTS = 5;
 
+  // Suite and mode byte of commands and records
+  localparam int unsigned SUITE_MODE_SUITE_LSB = 0;
+  localparam int unsigned SUITE_MODE_MODE_LSB = 2;
+
+  // Status register bits
+  localparam int unsigned STATUS_BIT_IDLE = 0;
+  localparam int unsigned STATUS_BIT_CMD_BUSY = 1;
+  localparam int unsigned STATUS_BIT_MEM_ERROR = 2;
+  localparam int unsigned STATUS_BIT_READY = 3;
+
+  // Access counters at REG_ACCESS_COUNT + 4 * index
+  localparam int unsigned ACCESS_CYCLES = 0;
+  localparam int unsigned ACCESS_BANK_READS = 1;
+  localparam int unsigned ACCESS_BANK_WRITES = 2;
+  localparam int unsigned ACCESS_WINDOW = 3;
+  localparam int unsigned ACCESS_SEQ_READS = 4;
+  localparam int unsigned ACCESS_SEQ_WRITES = 5;
+  localparam int unsigned ACCESS_DESC_READS = 6;
+  localparam int unsigned ACCESS_DESC_WRITES = 7;
+  localparam int unsigned ACCESS_LIFETIME = 8;
+  localparam int unsigned ACCESS_SA_STATS = 9;
+  localparam int unsigned ACCESS_CRYPTO_READS = 10;
+  localparam int unsigned ACCESS_COUNTERS = 11;
+
+  // Counter layout of STATS_READ completions and the record's statistics area
+  localparam int unsigned COUNTERS = 14;
+  localparam int unsigned COUNTER_PACKETS = 0;
+  localparam int unsigned COUNTER_BYTES = 1;
+  localparam int unsigned COUNTER_DROP_FIRST = 2;
+
+  // Time from reset to STATUS.READY at most
+  localparam int unsigned READY_CLEAR_CYCLES = 4096;
+
   // Unit boundary enums
   typedef enum logic [1:0] {
     LIST_QUEUE   = 2'd0,
@@ -709,6 +742,8 @@ package mcx_pkg;
   } dest_e;
 
   // Bank and page helpers
+  // Each helper reads only the page bits that select a bank, so the rest are unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] page_first_bank(input page_t page);
     return {page[0], page[1]};
   endfunction
@@ -725,6 +760,8 @@ package mcx_pkg;
   function automatic logic bank_read_phase(input logic [BANK_W-1:0] bank, input logic cycle_odd);
     return bank[0] == cycle_odd;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [PAGE_COUNT_W-1:0] pages_for_bytes(input logic [PKT_LEN_W:0] bytes);
     return PAGE_COUNT_W'((bytes + (PKT_LEN_W + 1)'(PAGE_BYTES - 1)) >> 8);

@@ -1,0 +1,532 @@
+Architecture
+============
+
+Maceio-IPsec is a full-duplex inline ESP engine that is placed between a
+100GbE MAC client and the host packet DMA of a DPU. Outbound frames come from
+the host, are encrypted and leave on the network side. Inbound frames come from
+the wire, are checked and decrypted, and are delivered to the host. The whole
+engine runs on one clock (``clk``, 425 MHz) with one synchronous active-low
+reset (``rst_n``). The MAC and DMA clock crossings lie outside the block.
+
+A beat is 64 bytes, so one stream carries 217.6 Gb/s at one beat per cycle.
+What is seen at the ports and registers is specified in the interface specification (``doc/interface.rst``). This
+document describes how the engine is built and why.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   host ingress    --> [parser] --+                          +--> [egress] --> network egress
+                                  |                          |
+   network ingress --> [parser] --+--> [ingress writer] ==> packet buffer ==> [egress] --> host egress
+                                  |     and admission    4 banks x 64 KiB
+                                  v                          ||  ^
+                            [classifier]                     ||  | lane write-back
+                                  |                  read    ||  |
+                                  v               crossbar   vv  |
+                            [SPI lookup]         (iSLIP)  [six AES-GCM lanes]
+                                  |                       [with ESP framers ]
+                                  v                              |
+                          [context cache] --> [scheduler] --> dispatch --> lanes
+                          [ 32 MSHRs    ]     DRR, token     sequence,       |
+                                  ^           buckets        replay          v
+                                  |                          pre-check    [commit and]
+                          [command manager]                               [ reorder  ] --> egress
+                                  |                                              |
+                          [AXI4 master] <---- [statistics, lifetimes, events] <--+
+                                  ^
+   AXI4 master port <-------------+           [registers] <-- AXI4-Lite port
+
+Every packet is stored once in the shared packet buffer. Control state
+(descriptors, commit tags, queue links) moves through the pipeline, while the
+bytes stay in their buffer pages until the egress port has read them. The lanes
+read their input through the crossbar and write their output back into the
+packet's own pages.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 22 26 48
+
+   * - #
+     - Unit
+     - Top modules
+     - Contents
+   * - 1
+     - Parser and classifier
+     - ``mcx_parser`` (one per ingress stream), ``mcx_classify``
+     - Ethernet with two VLAN tags, IPv4 with options and header checksum,
+       IPv6 extension-header chain, UDP 4500 with the non-ESP marker, ESP.
+       Offsets, SPI, sequence number, IV and selectors in one pass. Action
+       per packet.
+   * - 2
+     - SPI lookup
+     - ``mcx_spi_lookup``, ``mcx_spi_insert``
+     - Two tables of 2,048 buckets by 4 ways, indexed by CRC-32 and CRC-32C of
+       tenant and SPI. Cuckoo insert and delete engine, versioned swap.
+   * - 3
+     - SA context cache
+     - ``mcx_sa_cache``, ``mcx_mshr``
+     - Tags for 128 sets by 8 ways, pin counts, crypto-context array, 32 MSHRs
+       with one overflow line each, fill and write-back, victim choice,
+       per-tenant caps.
+   * - 4
+     - Command and key manager
+     - ``mcx_cmd_mgr``, ``mcx_key_expand``, ``mcx_hpow``
+     - Command ring fetch, ownership check, AES key expansion, H and its
+       powers, drain tracking, completions.
+   * - 5
+     - Packet buffer and admission
+     - ``mcx_pkt_buf``, ``mcx_admission``, ``mcx_ingress_wr``
+     - Four 64 KiB banks, page allocator and link RAM, per-tenant and
+       per-direction page accounting, bank write arbitration.
+   * - 6
+     - Fair scheduler and crossbar
+     - ``mcx_sched``, ``mcx_drr``, ``mcx_xbar``
+     - Descriptor RAM and queue links, 128 queues plus MSHR and pending
+       lists, DRR per direction, token buckets, dispatch, iSLIP read
+       crossbar.
+   * - 7
+     - AES-GCM lanes (six)
+     - ``mcx_gcm_lane``, ``mcx_aes_pipe``, ``mcx_ghash``
+     - AES-128/256 counter pipeline with four key slots, GHASH with four
+       accumulators over H^4, GMAC.
+   * - 8
+     - ESP encapsulation and decapsulation
+     - ``mcx_esp_hdr`` (at dispatch), ``mcx_esp_frame`` (in each lane)
+     - Outer IPv4, IPv6 and UDP headers, ESP header, IV, padding, trailer,
+       ICV insert and compare, pad check, transport header fix-up.
+   * - 9
+     - Sequencing and anti-replay
+     - ``mcx_seq_replay``
+     - Outbound sequence numbers, inbound windows, ESN inference, dispatch
+       pre-check, commit-time check and update, sequence lease.
+   * - 10
+     - Commit and reorder
+     - ``mcx_commit``, ``mcx_egress`` (two)
+     - Commit tags, per-SA order chains, drop accounting, egress streams,
+       page release.
+   * - 11
+     - Lifetimes, statistics and events
+     - ``mcx_stats``, ``mcx_event_wr``
+     - Lifetime counters and limits, per-SA and per-tenant counters, event
+       coalescing, event ring and MSI.
+
+The shared pieces are ``mcx_pkg`` (widths, fields and codes),
+the interfaces with modports between units, ``mcx_axi_master`` (arbitration of
+the AXI4 master), ``mcx_regs`` (the register file), the RAM, FIFO and arbiter
+primitives, and ``mcx_top`` with flat ports.
+
+The design starts from the architecture of *A 10 Gbps in-line network security
+processor based on configurable hetero-multi-cores* (Section 3 for the iSLIP
+crossbar between packet and crypto units, Section 4 for CRC hashing of the
+selector into on-chip tables). Its boot-time tables, AH and HMAC-SHA-1 are not
+carried over. The outbound and inbound flows (apply, bypass or drop by policy,
+an event for a null outbound SA and a silent inbound drop) follow *IPSec
+Implementation on Xilinx Virtex-II Pro FPGA and Its Application*, Sections 2.1
+and 2.2. The comparison of scratchpad, hardware and software caches in
+*Hardware and Software Co-design of IPsec Database Query* supports caching SA
+contexts on chip with the full table in host memory.
+
+Packet flow
+-----------
+
+Outbound, the host ingress parser checks the frame and finds the offsets. The
+ingress writer stores the frame in buffer pages as it arrives, and admission
+charges every page to the tenant. At ``tlast`` the descriptor goes to the
+classifier, which resolves the action from ``tuser`` and the tenant's default.
+An apply packet looks up its SA index in the context cache. A hit pins the line
+and queues the packet on its tenant's outbound queue. A miss parks it on an
+MSHR list. The scheduler picks a queue and dispatches its head packet. Dispatch
+reads the crypto context, runs the drop checks, assigns the sequence number,
+builds the outer headers and hands the packet to a lane. The lane reads the
+packet through the crossbar, encrypts it and writes the ESP frame back into the
+same pages. Commit releases it to network egress in per-SA order.
+
+Inbound, the network ingress parser finds the SPI, the sequence number, the IV
+and the offsets. The SPI lookup maps tenant and SPI to an SA index, and the
+flow continues as outbound. Dispatch compares the destination address with the
+context and runs the replay pre-check. The lane decrypts, compares the ICV,
+checks the padding and writes the inner packet back in place. Commit re-checks
+the replay window, updates it and releases the packet to host egress. An
+unknown SPI is dropped and counted, with no event. A frame that is not ESP takes
+the tenant's default action.
+
+Bypass and exception packets skip the cache and the lanes. They still pass
+through the queues, DRR and commit, so their bytes count toward fairness and
+every packet is accounted for in one place.
+
+Packet buffer
+-------------
+
+The buffer holds 256 KiB in four single-port banks of 512 words by 1,024 bits.
+A cell is one 128-byte bank word, and a page is two cells in a bank pair. Page
+``p`` uses word ``p/2`` of banks 0 and 1 when ``p`` is even, and of banks 2 and
+3 when ``p`` is odd. Bit 1 of the page number selects which bank of the pair
+holds the first cell, so the first cells of short packets spread over all four
+banks. There are 1,024 pages of 256 bytes, and a packet is a chain of pages
+named by its head page.
+
+Each bank alternates phases. Banks 0 and 2 read on even cycles and write on odd
+cycles, banks 1 and 3 the reverse. Every bank therefore gives one read and one
+write every two cycles, and a stream can read or write the two cells of a page
+on consecutive cycles. Single-port macros are used because the PDK offers no
+dual-port RAM of this size.
+
+The free list and the packet chains share one next-page link RAM, kept in two
+copies that are written together. One read port serves the allocator through a
+small prefetch FIFO, the other serves the chain walkers of the lanes and egress
+ports. Release splices a whole chain onto the free list in one write.
+
+An outbound apply packet gets one extra page at ``tlast`` when its ESP output
+would not fit in its input pages. The lane writes its output into the packet's
+own pages. This is safe because output cell *k* is completed only after input
+cell *k* has been read. Outbound output trails input by the header growth, and
+inbound output is taken from later input.
+
+Admission charges pages. Each tenant has a guaranteed minimum and a quota, and
+each direction has a reserve. A page is granted when the tenant stays within
+its quota and either stays within its minimum, finds room in the shared pool,
+or finds room in the direction's reserve. The shared pool is the buffer less
+all minimums, both reserves and the pages in use above minimums. A packet that
+cannot get a page is dropped at ``tlast`` and its pages are released. A packet
+waiting on a cache miss holds only pages charged to its own tenant.
+
+Crossbar
+--------
+
+The read crossbar connects the four bank read ports to eight outputs (six
+lanes and two egress ports). An output requests every bank that holds one of
+its next cells within its prefetch window of two pages for a lane and four for
+an egress port. iSLIP runs every cycle over the two banks in read phase. Each
+bank grants the requesting output next from its grant pointer, each output
+accepts one grant from its accept pointer, and the pointers advance only on a
+grant accepted in the first iteration. An egress port requests only cells that
+are fully written. The write side is a plain arbiter per bank over the two
+ingress writers, which take priority because the MAC cannot be held for long,
+and the six lane write-back ports.
+
+SA contexts and coherence
+-------------------------
+
+SA contexts live in host memory as one 1 KiB record per SA index, written and
+read only by the engine. The context cache is the single point of coherence,
+so commands reach a context only through it. It has 1,024 lines in 128 sets of
+8 ways, write-back, plus 32 overflow lines, one beside each MSHR. A slot number
+covers both (1,056 slots).
+
+The fields of a line are split by who accesses them, to keep every array within
+one access per port per cycle:
+
+* The cache holds the tags and the crypto array (round keys, H powers, salt,
+  configuration, tunnel template, lifetime limits), read once per dispatch.
+* The sequencing unit holds a 1R1W array of outbound sequence numbers and a
+  single-port array of inbound windows (top and bitmap in one word).
+* The statistics unit holds a 1R1W array of lifetime counters and a 1R1W array
+  of per-SA statistics.
+
+A fill writes all of them and a write-back reads the dirty ones. A miss
+allocates an MSHR and later packets of the same SA join that MSHR's list. When
+the fill completes the list is spliced into the tenant queue in one step, so
+per-SA order holds. A miss on an SA whose write-back is in flight is served from
+the write-back buffer or waits for its write response. A line is pinned from
+lookup until its packet commits, and only unpinned lines are replaced. Each
+packet is stamped at lookup with the line's version bit.
+
+Each tenant has an MSHR cap and an occupancy cap. The occupancy cap applies to
+invalid ways too, and a tenant holds at most ``SET_WAY_LIMIT`` ways of one set.
+A miss takes the first of these that exists:
+
+#. an invalid way, while the tenant is below its occupancy cap and its set
+   limit,
+#. the tenant's own least recently used unpinned way in the set,
+#. another tenant's least recently used unpinned way that has been idle for
+   the cold time, under the same two limits,
+#. the MSHR's overflow line.
+
+A miss never waits for a way, a tenant never displaces another tenant's
+recently used line, and a set whose ways stay pinned starves nobody. A tenant
+at its MSHR cap parks new packets on its own pending list, and while that list
+is not empty all of its new packets join it. Other tenants are not held.
+
+Outbound sequence numbers are leased. A fill advances the sequence number in
+host memory by the lease and no number is issued from the line until that write
+has its response. The line writes back a new lease before the old one runs out,
+so a reset never reissues a number under the same key. Every record carries the
+context epoch under which it was written, and a fill that finds another epoch
+treats the record as invalid, so a window that lived only in the cache is never
+revived after a reset.
+
+Commands
+--------
+
+The command manager reads 128-byte commands from the command ring and executes
+them in ring order, one completion each. Ownership is checked first. SA_ADD
+locks a line, expands the key, computes H = E_K(0) with an iterative AES and
+H^2 to H^4 with a GF(2^128) multiplier, inserts the SPI for an inbound SA and
+installs the context.
+
+SA_UPDATE and SA_DELETE are hitless. Per tenant and direction the engine
+counts packets admitted and packets that have passed lookup. The command takes
+a snapshot of the admitted count and waits until the looked-up count reaches
+it. Only then does SA_UPDATE copy the old crypto fields into a four-entry
+old-context table, write the new fields between two lookups and flip the
+version bit, taking the pin count as the old version's count. Packets stamped
+with the old version read the old-context table at dispatch and finish with the
+old keys. SA_DELETE likewise removes the SPI and marks the line deleted after
+the snapshot is reached. Both complete when the old count (the pin count, for
+delete) reaches zero.
+
+Scheduling and dispatch
+-----------------------
+
+There are 128 queues, tenant by direction, kept as linked lists in a queue link
+RAM beside the descriptor RAM, together with the MSHR and pending lists, so a
+list moves between them in one step. Each direction has its own DRR pointer and
+current-queue state, frozen while the direction is closed by its in-flight
+limit or has no eligible queue. A two-way round robin between the directions
+takes the single dispatch slot per cycle. DRR picks among eligible queues with a
+128-bit find-first-set from the pointer, keeps a byte deficit per queue, and
+gives a queue a quantum of its weight times the base quantum. A queue whose
+token bucket is empty is not eligible.
+
+The classifier checks an outbound sideband SA index against the tenant's range
+before lookup, so a packet never pins another tenant's line. Dispatch reads the
+crypto context (or the old-context entry) and runs every drop check before it
+changes any state. Only a packet that passes them all is given its outbound
+sequence number and charged to the outbound lifetime. The hard-lifetime test
+compares the count with the limit minus the packet length formed one stage
+earlier, so the back-to-back loop on one SA is one add and a select. A lane
+takes a new packet only while its queued work is under about 64 blocks, so
+packets wait in the scheduler queues where DRR orders them.
+
+Lanes
+-----
+
+Each lane accepts one 16-byte block per cycle. The AES pipeline does one round
+per stage with round keys from one of four key slots, selected by a tag that
+travels with each block. Keystream generation starts at dispatch, before the
+data arrives, because both IVs are known then (outbound from the sequence
+number, inbound from the parser). GHASH aggregates four blocks over H^4 with
+four interleaved accumulators and a two-stage multiplier, and the last four
+blocks of a packet use H^4, H^3, H^2 and H so no extra pass is needed.
+
+The framer works as a splice: the input prefix with byte patches, the header
+template from dispatch, the transformed payload, then the trailer and ICV. For
+IPv6 with UDP encapsulation it sums the UDP payload as it passes, holds the
+first output page and patches the checksum into it last. Inbound transport
+fields that are known only after the trailer are patched the same way.
+
+Ordering and commit
+-------------------
+
+Every dispatched packet owns one of 256 commit tags until it commits. Order
+chains are linked forward. Each slot (and, for bypass, each tenant and
+direction) keeps its last dispatched tag with a generation number. At dispatch
+the new tag is written into the successor field of that tag if it is still
+live with the same generation, otherwise the new tag starts with its
+predecessor done. A commit in the same cycle as the link is bypassed. No tag
+state is ever judged by a recycled tag number.
+
+Inbound, a tag commits when its lane is done and its predecessor is done, and
+only then is the replay window checked again and updated. Outbound, a tag is
+released to egress once its predecessor is done and its first output cell is
+written, and it commits when its lane is done. An outbound tag counts as done
+for its successor only once its egress has started sending it or its output is
+fully written, and fully written packets are sent in release order. This keeps
+a later packet of the same SA from overtaking an earlier one that is still
+waiting for cut-through.
+
+Budgets
+-------
+
+Figures are computed from the clock, the line rate and the sizes above. None of
+them is measured yet. A frame of *L* bytes is taken to occupy *L* + 20 byte
+times on the wire (preamble and inter-frame gap), and it is stored as *L* bytes
+in the buffer, which slightly overstates the buffer and lane load. At 425 MHz
+100 Gb/s is 29.4 bytes per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Resource
+     - Need and what it assumes
+     - Capacity
+   * - Lanes at IMIX, both directions
+     - 4.2 lanes. IMIX of 64, 594 and 1,518 bytes in 7:4:1 is 0.077 packets
+       per cycle per direction, and a packet costs its 16-byte blocks plus 4
+       cycles (AAD, length block and two gap cycles).
+     - 6 lanes of 16 B per cycle (326 Gb/s)
+   * - Lanes at 128 B, both directions
+     - 4.8 lanes. 0.199 packets per cycle per direction at 12 cycles each.
+     - 6 lanes
+   * - Lanes at 64 B outbound at 90 %, 128 B inbound at line
+     - 4.9 lanes. 0.315 outbound packets per cycle at 8 cycles and 0.199
+       inbound at 12.
+     - 6 lanes
+   * - Lanes at 9,216 B, both directions
+     - 3.7 lanes. 29.4 bytes per cycle per direction over 16 bytes per lane
+       cycle. One packet occupies one lane for 580 cycles.
+     - 6 lanes
+   * - Lookup, dispatch and commit
+     - 0.51 packets per cycle in the 64 B row, 0.40 in the 128 B row. Every
+       packet, bypass included, takes one dispatch and one commit.
+     - 1 per cycle each
+   * - Bank reads and writes
+     - About 1.03 cell reads and 1.03 cell writes per cycle in the 64 B row.
+       Every cell is written at ingress, read and written by a lane and read
+       by egress. A 64 B or 128 B packet fills one cell.
+     - 2 reads and 2 writes per cycle, first cells spread over all 4 banks
+   * - Inbound window array (1RW)
+     - 0.60 accesses per cycle at 128 B inbound line rate (pre-check read,
+       commit read and commit write). Inbound 64 B at line rate would need
+       1.05 and is not a target.
+     - 1 per cycle
+   * - Outbound sequence array (1R1W)
+     - 0.315 reads and 0.315 writes per cycle at the 64 B outbound target.
+     - 1 read and 1 write per cycle
+   * - Descriptor and queue link RAMs (1R1W each)
+     - 0.51 per port in the 64 B row (descriptor write at ``tlast`` and read
+       at dispatch, link write per enqueue and read per dequeue).
+     - 1 read and 1 write per cycle each
+   * - Lifetime and statistics arrays (1R1W each)
+     - 0.51 read-modify-writes per cycle in the 64 B row (outbound lifetime
+       at dispatch, inbound lifetime and every statistic at commit).
+     - 1 read and 1 write per cycle each
+   * - SPI tables (1RW each)
+     - 0.2 lookups per cycle at 128 B inbound, one bucket read per table.
+       A cuckoo insert adds at most 8 moves.
+     - 1 per cycle each
+   * - AXI4 read data for fills
+     - 16 beats per 1 KiB record. The read channel bounds fills at one per 16
+       cycles, below what 32 MSHRs could issue at 200 cycles of latency.
+     - 1 beat per cycle
+
+The latency budget is for a 1,500-byte outbound packet on an idle engine with a
+cached SA and no UDP encapsulation over IPv6, from the first input beat to the
+first output beat. Host ingress is driven at one beat per cycle and network
+egress never deasserts ``tready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Cycles
+     - Total
+   * - 24 input beats, stored before classification
+     - 24
+     - 24
+   * - Last cell write, descriptor, classify, cache hit
+     - 6
+     - 30
+   * - Enqueue and DRR pick
+     - 4
+     - 34
+   * - Dispatch (context read, sequence number, header, lane choice)
+     - 6
+     - 40
+   * - AES pipeline (keystream started at dispatch) and alignment
+     - 18
+     - 58
+   * - First output cell framed and written
+     - 8
+     - 66
+   * - Release, egress crossbar read, output register
+     - 7
+     - 73
+
+The target is 96 cycles. At the slow corner an AES round, a 128-bit
+find-first-set and half a GF(2^128) multiply must each fit in one stage of
+2,353 ps. Synthesis of the full design will show whether any of them must be
+split.
+
+RAMs
+----
+
+All RAMs sit behind ``mcx_ram_*`` wrappers. Arrays over 4,096 bits map to the
+PDK's macros, the single-port fakeram or, for narrow arrays that need a read
+and a write in every cycle, the 1R1W fakeregfile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Array
+     - Unit
+     - Words x bits
+     - Ports
+   * - Packet banks (4)
+     - 5
+     - 512 x 1,024
+     - 1RW
+   * - Page links (2 copies)
+     - 5
+     - 1,024 x 10
+     - 1R1W
+   * - Packet descriptors
+     - 6
+     - 1,024 x about 200
+     - 1R1W
+   * - Queue links
+     - 6
+     - 1,024 x 10
+     - 1R1W
+   * - SPI tables (2)
+     - 2
+     - 2,048 x 4 entries
+     - 1RW
+   * - Cache tags
+     - 3
+     - 128 x 8 ways
+     - 1RW or flops
+   * - Crypto context
+     - 3
+     - 1,056 x about 3,200
+     - 1RW
+   * - Outbound sequence numbers
+     - 9
+     - 1,056 x 64
+     - 1R1W
+   * - Inbound windows
+     - 9
+     - 1,056 x 1,088
+     - 1RW
+   * - Lifetime counters
+     - 11
+     - 1,056 x 128
+     - 1R1W
+   * - Per-SA statistics
+     - 11
+     - 1,056 x about 512
+     - 1R1W
+   * - Old-context table
+     - 3
+     - 4 x about 2,900
+     - flops
+
+Verification
+------------
+
+The testbench is SystemVerilog with behavioral models of the MAC client with
+random backpressure, the host DMA, host memory (an AXI slave with 200 to 2,000
+cycles of read latency, out of order across IDs), the command driver and an
+IPsec peer. One transaction-level model written from the interface specification (``doc/interface.rst``) is the
+reference for which packets leave, in what order, with which sequence numbers
+and drop reasons, and for every counter and event. Ciphertexts, ICVs and
+decapsulated packets are generated at test time by scapy's ESP
+SecurityAssociation and the cryptography package's AESGCM, and the testbench
+reads them. The lanes, the SPI table, the context cache and commit have unit
+testbenches of their own.
+
+Two Murphi models are run by ``make model`` outside CI. The first covers the
+context protocol (miss, fill, eviction, write-back, command lock, update swap,
+delete and flush), where a message that a state does not expect is an error.
+The second covers one SA from dispatch through the lanes to commit, cycle by
+cycle with its tables. Formal proofs at small sizes cover per-SA order in
+commit, DRR progress within a stated bound and conservation of buffer pages and
+quota. None of these has been run yet.

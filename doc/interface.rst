@@ -1,0 +1,908 @@
+Interface specification
+=======================
+
+Maceio-IPsec encrypts the frames that the host sends and decrypts and checks
+the frames that arrive from the wire. It sits between a 100GbE MAC client and
+the host packet DMA, and it has four AXI4-Stream ports, an AXI4 master for host
+memory and an AXI4-Lite register port. One clock and one synchronous reset serve
+the whole engine.
+
+This document is what you build the reference model and the tests from. Every
+code, offset and reset value given here is the one in ``mcx_pkg`` and in
+``include/mcx_regs.h``. Where this document and the RTL disagree, the RTL is
+fixed unless the document is shown to be wrong.
+
+Conventions
+-----------
+
+* A beat is 64 bytes. Byte *i* of a beat is on ``tdata[8i+7:8i]``, and the
+  first byte of a frame is byte 0 of its first beat. ``tkeep`` is all ones on
+  every beat but the last, whose ``tkeep`` is contiguous from bit 0.
+* Frames on the streams carry no FCS. The MAC client adds and strips it.
+* Records in host memory are little-endian for integer fields. Keys, salts,
+  IP addresses, hash subkeys and round keys are byte strings stored in the
+  order they appear on the wire or in the AES state, byte 0 first. An IPv4
+  address fills bytes 0 to 3 of a 16-byte address field and bytes 4 to 15 are
+  zero.
+* Reserved fields are written as zero by the engine and must be written as zero
+  by the driver. The engine ignores them on read.
+* A cycle is one period of ``clk`` (2,353 ps at 425 MHz).
+
+Ports
+-----
+
+.. csv-table::
+   :header: Port, Direction, Width, Description
+   :widths: 28 10 8 54
+
+   ``clk``, in, 1, "Engine clock, 425 MHz"
+   ``rst_n``, in, 1, "Synchronous reset, active low"
+   ``host_in_tdata``, in, 512, Host ingress (outbound plaintext frames from the DMA)
+   ``host_in_tkeep``, in, 64,
+   ``host_in_tlast``, in, 1,
+   ``host_in_tuser``, in, 25, See `Host ingress sideband`_
+   "``host_in_tvalid``, ``host_in_tready``", "in, out", "1, 1",
+   ``net_out_tdata``, out, 512, Network egress (outbound ESP and bypass frames to the MAC)
+   ``net_out_tkeep``, out, 64,
+   ``net_out_tlast``, out, 1,
+   ``net_out_tuser``, out, 7, See `Network egress sideband`_
+   "``net_out_tvalid``, ``net_out_tready``", "out, in", "1, 1",
+   ``net_in_tdata``, in, 512, Network ingress (inbound frames from the MAC)
+   ``net_in_tkeep``, in, 64,
+   ``net_in_tlast``, in, 1,
+   ``net_in_tuser``, in, 8, See `Network ingress sideband`_
+   "``net_in_tvalid``, ``net_in_tready``", "in, out", "1, 1",
+   ``host_out_tdata``, out, 512, "Host egress (decrypted, bypass and exception frames to the DMA)"
+   ``host_out_tkeep``, out, 64,
+   ``host_out_tlast``, out, 1,
+   ``host_out_tuser``, out, 26, See `Host egress sideband`_
+   "``host_out_tvalid``, ``host_out_tready``", "out, in", "1, 1",
+   ``m_axi_aw*``, out, , "``awid`` (6), ``awaddr`` (64), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awvalid``, and ``awready`` in"
+   ``m_axi_w*``, out, , "``wdata`` (512), ``wstrb`` (64), ``wlast``, ``wvalid``, and ``wready`` in"
+   ``m_axi_b*``, in, , "``bid`` (6), ``bresp`` (2), ``bvalid``, and ``bready`` out"
+   ``m_axi_ar*``, out, , "``arid`` (6), ``araddr`` (64), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2), ``arvalid``, and ``arready`` in"
+   ``m_axi_r*``, in, , "``rid`` (6), ``rdata`` (512), ``rresp`` (2), ``rlast``, ``rvalid``, and ``rready`` out"
+   "``s_axil_aw*``, ``s_axil_w*``", in, , "``awaddr`` (16), ``awvalid``, ``wdata`` (32), ``wstrb`` (4), ``wvalid``, with ``awready`` and ``wready`` out"
+   ``s_axil_b*``, out, , "``bresp`` (2), ``bvalid``, and ``bready`` in"
+   "``s_axil_ar*``, ``s_axil_r*``", "in, out", , "``araddr`` (16), ``arvalid``, ``arready``, ``rdata`` (32), ``rresp`` (2), ``rvalid``, ``rready``"
+
+The AXI4 master issues INCR bursts of full 64-byte beats (``axsize`` = 6) that
+never cross a 4 KiB boundary. Only the MSI write has a partial strobe. The
+engine relies on ordering only within one ID, so the memory may return
+different IDs in any order. A response other than OKAY sets
+``STATUS.MEM_ERROR``.
+
+Stream sideband
+---------------
+
+Every stream carries a start-of-frame bit (``sof``) in the top bit of
+``tuser``, asserted on the first beat of every frame and on no other beat. The
+other ``tuser`` fields are sampled on the ``sof`` beat and ignored on later
+beats of an ingress frame. An egress port drives them on every beat of a
+frame.
+
+Host ingress sideband
+~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+   :widths: 14 16 70
+
+   24, ``sof``, First beat of a frame
+   23:18, ``tenant``, Tenant that owns the frame
+   17:4, ``sa``, SA index for an apply frame
+   3, ``sa_valid``, ``sa`` holds an SA. Clear with policy apply means a null SA.
+   2:1, ``policy``, "0 apply, 1 bypass, 2 discard, 3 is treated as discard"
+   0, ``error``, The DMA marks the frame bad. Sampled on the ``tlast`` beat as well.
+
+Network egress sideband
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+   :widths: 14 16 70
+
+   6, ``sof``, First beat of a frame
+   5:0, ``tenant``, Tenant of the frame
+
+Network ingress sideband
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+   :widths: 14 16 70
+
+   7, ``sof``, First beat of a frame
+   6:1, ``tenant``, "Tenant, assigned upstream from the port or VLAN"
+   0, ``error``, The MAC marks the frame bad (FCS or PHY error). Sampled on the ``tlast`` beat as well.
+
+Host egress sideband
+~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Bits, Field, Meaning
+   :widths: 14 16 70
+
+   25, ``sof``, First beat of a frame
+   24:19, ``tenant``, Tenant of the frame
+   18:5, ``sa``, "SA index that decrypted the frame, zero otherwise"
+   4, ``sa_valid``, Set only with status 0
+   3:0, ``status``, "Host egress status, see below"
+
+.. csv-table::
+   :header: Code, Name, Frame delivered
+   :widths: 10 26 64
+
+   0, ``DECRYPTED``, "Inbound ESP frame that passed ICV, trailer and replay checks"
+   1, ``BYPASS``, "Inbound frame that is not ESP, under tenant default bypass"
+   2, ``EXC_NULL_SA``, "Outbound apply frame with a null SA, under tenant default exception"
+   3, ``EXC_NON_ESP``, "Inbound frame that is not ESP, under tenant default exception"
+   4, ``EXC_IKE``, "Inbound UDP 4500 frame with the non-ESP marker or a NAT keepalive, under tenant default exception"
+   5, ``EXC_OUTBOUND``, "Outbound apply frame that the engine cannot protect (not IP, or an IP fragment under a transport SA), under tenant default exception"
+
+Exception frames are delivered exactly as they arrived.
+
+Clock and reset
+---------------
+
+The engine has one clock domain. ``rst_n`` is sampled on the rising edge of
+``clk``, and one cycle low is a full reset. While it is low, every
+``tready`` and ``tvalid`` output, every AXI4 ``valid`` and ``ready`` output and
+every AXI4-Lite ``ready`` and ``valid`` output is low, so no port accepts or
+offers a transfer.
+
+The AXI interconnect on the memory port must be reset together with the engine,
+as AXI requires. No response to a request issued before a reset may arrive
+after it, and the host memory model drops every outstanding transaction when
+reset is asserted.
+
+A reset loses everything held on chip:
+
+* every frame, packet and event in the engine, including frames half received
+  or half sent on any stream,
+* the command being executed and any fetched command without a completion,
+* the context cache, including dirty lines, windows and counters not yet
+  written back,
+* the SPI tables, all tenant settings and all per-tenant counters,
+* every register, which returns to its reset value.
+
+Host memory is not touched, so the rings and the context table survive. A
+command whose completion was not written may have changed a record. The epoch
+rule makes every record written before the reset invalid.
+
+Epoch rule
+~~~~~~~~~~
+
+Every context record holds the value of ``CTX_EPOCH`` under which it was
+written. A fill that finds a record whose valid byte is zero or whose epoch
+differs from ``CTX_EPOCH`` treats the SA as invalid. After every reset the
+driver must, in this order:
+
+#. write ``CTX_EPOCH`` with a value not used since the context table was
+   last cleared,
+#. program the ring, context and MSI registers,
+#. issue TENANT_SET for every tenant and SA_ADD for every SA, with fresh keys,
+#. set ``CONTROL.ENABLE``.
+
+A window or sequence number that lived only in the cache is therefore never
+revived under its old key. Before first use the driver must clear the valid
+byte of every record in the context table.
+
+First cycle after reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Port, Access in the first cycle after ``rst_n`` rises
+   :widths: 24 76
+
+   AXI4-Lite, Accepted as in any later cycle. A read returns the reset value.
+   Host and network ingress, "Not accepted. ``tready`` stays low until ``CONTROL.ENABLE`` is set, so the beat is held by the sender."
+   Host and network egress, ``tvalid`` is low. There is nothing to send.
+   AXI4 master, No request is issued until a doorbell is written or traffic is enabled. The reset interconnect can deliver no response.
+
+After reset the engine clears its free list, SPI tables and cache tags, and
+sets ``STATUS.READY`` when done, within 4,096 cycles. Until then the ingress
+ports stay closed and no command is fetched, even if ``CONTROL.ENABLE`` is set
+or a doorbell is written.
+
+Once ``CONTROL.ENABLE`` is set, an ingress port discards beats until it sees a
+beat with ``sof``. Discarded beats are not frames and are not counted.
+
+Start of frame
+~~~~~~~~~~~~~~
+
+A beat with ``sof`` while a frame is open on the same ingress port ends the open
+frame as truncated and starts a new frame with that beat. The truncated frame
+is counted under ``MALFORMED``. A frame also ends at ``tlast``. Egress ports set
+``sof`` on the first beat of every frame, so a receiver that sees ``sof`` with
+a frame open drops the unfinished frame.
+
+Clearing ``CONTROL.ENABLE`` takes effect at the next frame boundary of each
+ingress port. A frame already open is received to its ``tlast`` first.
+
+Frame formats
+-------------
+
+The parser accepts the following headers in this order. Anything else makes
+the frame not ESP, and an inbound frame that is not ESP takes the tenant
+default.
+
+.. csv-table::
+   :header: Layer, Accepted
+   :widths: 26 74
+
+   Ethernet, "Destination, source and EtherType, with up to two VLAN tags (802.1Q TPID 0x8100, 802.1ad TPID 0x88a8, in either position)"
+   IPv4, "Version 4, IHL 5 to 15 (options are skipped), header checksum checked"
+   IPv6, "Extension headers hop-by-hop (0), routing (43), fragment (44) and destination options (60), in any order, before the upper layer"
+   UDP, "Destination port 4500 over IPv4 or IPv6, carrying ESP, the non-ESP marker or a NAT keepalive"
+   ESP, "Protocol or next header 50, or inside UDP 4500"
+
+Every header up to and including the ESP header and IV (inbound) or the
+upper-layer ports (outbound) must lie within the first 256 bytes of the frame.
+A frame whose headers run past that parse window is counted under ``WINDOW``.
+A frame shorter than its own headers, an IPv4 header with IHL below 5, or an IP
+length larger than the frame is counted under ``MALFORMED``. Bytes past the IP
+length (Ethernet padding) are ignored and are not sent on. The longest ingress
+frame is 9,216 bytes, and a longer frame is ``MALFORMED``.
+
+On UDP port 4500 a payload that starts with four zero bytes (the non-ESP marker)
+or is the single byte 0xff (a NAT keepalive) is not ESP and is delivered with
+status ``EXC_IKE`` under the exception default. An inbound IPv4 fragment (MF set
+or a nonzero offset) and an inbound IPv6 packet with a fragment header before
+the ESP header are not ESP either, because reassembly is not supported, and
+take the tenant default with status ``EXC_NON_ESP``.
+
+UDP checksums
+~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Outer IP, Outbound (sent), Inbound (received)
+   :widths: 18 41 41
+
+   IPv4, Zero, "Zero is accepted. A nonzero checksum is checked, and a wrong one is counted under ``UDP_CSUM``."
+   IPv6, "Computed over the pseudo-header, UDP header, ESP header, IV, ciphertext, trailer and ICV", Checked. Zero or a wrong value is counted under ``UDP_CSUM``.
+
+An outbound frame under an IPv6 SA with UDP encapsulation is never cut through,
+because its checksum is known only after the ICV.
+
+Packet classification
+---------------------
+
+An outbound frame is classified from ``host_in_tuser`` and the tenant settings.
+The first matching row decides.
+
+.. csv-table::
+   :header: Condition, Action
+   :widths: 40 60
+
+   ``policy`` discard, "Dropped, ``POLICY``"
+   ``policy`` bypass, Sent unchanged to network egress
+   ``sa_valid`` clear, "``NULL_SA`` event, then the tenant default with status ``EXC_NULL_SA``"
+   "Frame not IPv4 or IPv6, or an IP fragment with a transport SA", Tenant default with status ``EXC_OUTBOUND``
+   ``sa`` outside the tenant's SA range, "Dropped, ``OWNERSHIP``"
+   Otherwise, Apply. Looked up in the context cache by ``sa``.
+
+An inbound frame that is ESP is looked up by tenant and SPI. A frame that is
+not ESP takes the tenant default with status ``EXC_NON_ESP`` or ``EXC_IKE``.
+The tenant default is one of these:
+
+.. csv-table::
+   :header: Default, Code, Action
+   :widths: 20 10 70
+
+   ``BYPASS``, 0, "Outbound to network egress unchanged, inbound to host egress with status ``BYPASS``"
+   ``DROP``, 1, "Dropped, ``DEFAULT``"
+   ``EXCEPTION``, 2, To host egress unchanged with the status of the row above
+
+The fragment test of a transport SA needs the SA's mode, so it is made at
+dispatch, after the ownership checks, with the same outcome.
+
+ESP processing
+--------------
+
+The engine implements AES-GCM with a 16-byte ICV (RFC 4106) and AES-GMAC
+(RFC 4543), with 128-bit and 256-bit keys.
+
+.. csv-table::
+   :header: Item, Rule
+   :widths: 22 78
+
+   IV, "8 bytes. Outbound it is the 64-bit sequence number, big-endian. Inbound it is the IV carried in the packet, whatever its value."
+   Nonce, Salt (4 bytes) followed by the IV (8 bytes)
+   AAD, "SPI and the 32-bit sequence number (8 bytes), or with ESN the SPI, the high 32 bits and the low 32 bits (12 bytes)"
+   GMAC, "The AAD is followed by the IV, the payload, the padding, the pad length and the next header, all authenticated as AAD. Nothing is encrypted."
+   Padding, "Outbound, the fewest bytes (0 to 3) that make payload, padding, pad length and next header a multiple of 4 bytes, with values 1, 2, 3. Inbound, any pad length is accepted whose pad bytes are 1, 2, 3 and so on and which fits in the payload."
+   Next header, Tunnel mode 4 (IPv4 inner) or 41 (IPv6 inner). Transport mode carries the original protocol.
+   ICV, "16 bytes, last in the frame"
+
+Outbound tunnel mode keeps the Ethernet header and VLAN tags of the frame,
+changes the EtherType to that of the outer header and encrypts the whole inner
+IP packet. The outer header is built as follows.
+
+.. csv-table::
+   :header: Outer field, Value
+   :widths: 22 78
+
+   IPv4, "IHL 5, DSCP from the SA, ECN copied from the inner header, identification 0, DF set, TTL from the SA, protocol 50 or 17, addresses from the SA, checksum computed"
+   IPv6, "Traffic class from the SA DSCP and the inner ECN, flow label 0, hop limit from the SA TTL, next header 50 or 17, addresses from the SA"
+   UDP, "Ports from the SA, length computed, checksum as above"
+
+Outbound transport mode inserts the UDP header (if any), ESP header and IV
+after the IPv4 header and its options, or after the IPv6 hop-by-hop and
+routing headers. A destination options header and everything after it is
+encrypted. The protocol or next header field, the IP length and the IPv4
+checksum are rewritten.
+
+Inbound tunnel mode removes the outer IP, UDP and ESP headers, the IV, the
+trailer and the ICV, and sets the EtherType to that of the inner header.
+Inbound transport mode removes the UDP and ESP headers, the IV, the trailer and
+the ICV, writes the next header into the protocol or next header field, and
+rewrites the IP length and the IPv4 checksum. An inbound tunnel frame whose
+next header is not 4 or 41 fails the trailer check.
+
+The largest egress frame is 9,216 bytes plus the outbound overhead, which is at
+most 85 bytes (IPv6, UDP, ESP header, IV, 3 pad bytes, trailer and ICV).
+
+Cut-through egress
+~~~~~~~~~~~~~~~~~~
+
+Inbound frames are sent to host egress only after verification and are sent
+from fully written buffer pages. Outbound frames may start on network egress
+before the lane has finished. A released outbound frame whose output is fully
+written is sent first. When network egress is otherwise idle, a released frame
+starts cut-through as soon as its first output cell is written and then follows
+the lane.
+
+A lane produces 16 bytes per cycle, so a cut-through frame leaves at about one
+beat every four cycles, with ``tvalid`` low between beats. Bank contention can
+lengthen a gap. A MAC-side FIFO that must not underrun at 100 Gb/s (29.4 bytes
+per cycle) has to hold about 46 % of a frame before starting it. For the
+largest frame that is 4,300 bytes, and a frame shorter than that is started at
+its ``tlast``.
+
+Sequence numbers, replay and lifetimes
+--------------------------------------
+
+Outbound sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first packet of an SA after SA_ADD gets sequence number 1. Numbers are
+assigned at dispatch in the order in which the SA's packets arrived at host
+ingress, and a packet dropped before dispatch takes no number, so the numbers
+sent on one SA rise by one with no gaps. A packet dropped at dispatch
+(``OWNERSHIP`` through ``HARD_LIFE`` in the dispatch order below) takes no
+number either.
+
+Without ESN the last number sent is 2^32 - 1. The packet that would take 2^32
+is dropped under ``SEQ_OVERFLOW``, the SA expires hard and one ``SEQ_OVERFLOW``
+event is written. Every later packet of the SA is dropped under ``HARD_LIFE``.
+With ESN the same applies at 2^64 - 1.
+
+Sequence lease
+~~~~~~~~~~~~~~
+
+The sequence number of an outbound SA in host memory is a lease. A fill reads
+the stored value *S*, writes *S* + ``SEQ_LEASE`` back and issues no number until
+that write has its response. Numbers *S*, *S* + 1 and so on are then issued.
+Before the issued numbers reach the end of the lease, the engine writes the next
+lease. If that write has no response by the time the lease runs out, dispatch
+of the SA waits. A write-back on eviction stores the next number to issue, so
+an eviction leaves no gap. Only a reset (whose records the epoch rule
+invalidates) can leave one.
+
+ESN inference
+~~~~~~~~~~~~~
+
+For an inbound ESN SA the high 32 bits are inferred at dispatch as in RFC 4303,
+Appendix A. With window size *W*, window top *T* = *Th* || *Tl* and received
+low half *Sl*:
+
+.. csv-table::
+   :header: Case, *Sl* >= *Tl* - *W* + 1 (mod 2^32), Otherwise
+   :widths: 34, 33, 33
+
+   *Tl* >= *W* - 1, *Sh* = *Th*, *Sh* = *Th* + 1
+   *Tl* < *W* - 1, *Sh* = *Th* - 1, *Sh* = *Th*
+
+The inferred *Sh* is used in the AAD. A wrong guess makes the ICV fail, and the
+packet is counted under ``ICV``. When *Th* is 0 in the second row, *Sh* would
+be negative and the packet is a replay. Without ESN, *Sh* is zero.
+
+Replay window
+~~~~~~~~~~~~~
+
+An inbound SA has a window of *W* packets, 32 to 1,024, and keeps the highest
+accepted number *T* (0 after SA_ADD) and a bitmap. A full sequence number *S*
+is a replay when *S* is 0, when *S* + *W* <= *T*, or when *S* <= *T* and its
+bit is set.
+
+The window is checked twice. The pre-check at dispatch drops a replay before it
+reaches a lane. The commit-time check runs again on the current window, after a
+good ICV and trailer, because an earlier packet of the same SA may have
+committed in between. Only a packet that passes the commit-time check updates
+the window. If *S* > *T*, the bits from *T* + 1 to *S* are cleared, *T* becomes
+*S* and the bit of *S* is set. Otherwise the bit of *S* is set. A packet that
+fails ICV or the trailer check never changes the window. Both checks count
+under ``REPLAY``.
+
+Lifetimes
+~~~~~~~~~
+
+Every SA has soft and hard limits in bytes and in packets. A packet charges its
+frame length as received at the ingress port, and one packet.
+
+Outbound packets are charged at dispatch, after every drop check has passed. A
+packet that would take a count past a hard limit is dropped under
+``HARD_LIFE``, the SA expires and one ``HARD_LIFE`` event is written. The
+outbound counts therefore never exceed the hard limits.
+
+Inbound packets are charged at commit, and only if they pass ICV, trailer and
+replay checks, so forged packets never charge an SA. The commit that takes a
+count to or past a hard limit delivers its packet, expires the SA and writes one
+``HARD_LIFE`` event. Packets of the SA already dispatched still commit, are
+delivered and are charged, and later packets are dropped at dispatch under
+``HARD_LIFE``. Dispatch sees the expiry from the cycle after the commit that
+causes it. With byte limit *Lb*, packet limit *Lp*, in-flight limit *F*
+(``INFLIGHT_IN``) and 256 commit tags, the inbound counts are bounded by:
+
+* bytes <= *Lb* + *F* + 9,216
+* packets <= *Lp* + 255
+
+A count that reaches or passes a soft limit writes one ``SOFT_LIFE`` event, in
+both directions. A limit of zero is disabled.
+
+Ordering
+--------
+
+Packets of one SA leave in the order in which they arrived at the engine.
+Packets of different SAs, and bypass or exception packets of different tenants
+or directions, may pass one another. Bypass and exception packets of one tenant
+and direction keep their order among themselves. A packet dropped anywhere
+keeps its place, so a drop never reorders the survivors.
+
+An outbound packet is released to egress once its predecessor on the SA is
+done and its first output cell is written. It is done for its successor only
+once egress has started sending it or its output is fully written. Fully
+written packets are sent in release order. A later packet of the SA can
+therefore never be sent before an earlier one.
+
+Drop checks
+~~~~~~~~~~~
+
+Where several reasons apply, the first one in this order is counted:
+
+#. ingress reasons, in the order of the ingress table,
+#. ``FLUSHED``, for a frame of a tenant being flushed,
+#. classification (``POLICY``, ``DEFAULT``, ``OWNERSHIP``),
+#. lookup (``UNKNOWN_SPI``, or ``SA_INVALID`` for an invalid record),
+#. dispatch: ``OWNERSHIP`` (context of another tenant), ``DST_MISMATCH``,
+   ``SA_INVALID`` (deleted, or direction other than the packet's),
+   ``HARD_LIFE`` (SA expired), ``REPLAY`` (pre-check), ``SEQ_OVERFLOW``,
+   ``HARD_LIFE`` (limit reached),
+#. commit: ``ICV``, ``PADDING``, ``REPLAY``.
+
+The destination check compares the outer destination address of an inbound
+packet with the SA's tunnel destination. An IPv4 packet matches only an
+address with bytes 4 to 15 zero.
+
+Accounting
+----------
+
+Every frame that starts at an ingress port is counted under exactly one
+ingress reason. Reason 0 means accepted, and every accepted packet is either
+sent once on an egress port or counted under exactly one drop reason. You can
+check, per direction and once the engine is idle:
+
+* frames seen = sum of the ingress counters
+* accepted = packets sent + sum of the drop counters
+
+Ingress reasons
+~~~~~~~~~~~~~~~
+
+Ingress reasons are counted per direction in registers. No tenant is charged,
+because the frame never became a packet.
+
+.. csv-table::
+   :header: Code, Name, Frame
+   :widths: 8 20 72
+
+   0, ``OK``, Accepted
+   1, ``MAC_ERROR``, ``error`` set on the ``sof`` or ``tlast`` beat
+   2, ``MALFORMED``, "Truncated by ``sof``, shorter than its headers, longer than 9,216 bytes, or with inconsistent lengths"
+   3, ``WINDOW``, Headers past the 256-byte parse window
+   4, ``IPV4_CSUM``, Wrong IPv4 header checksum
+   5, ``UDP_CSUM``, "Wrong UDP checksum, see `UDP checksums`_"
+   6, ``BUF_FULL``, "No page could be granted under the tenant's quota, minimum, the shared pool or the direction's reserve"
+
+Drop reasons
+~~~~~~~~~~~~
+
+Drops are counted per tenant and direction, and also per SA where the SA is
+known and belongs to the tenant.
+
+.. csv-table::
+   :header: Code, Name, Per SA, Packet
+   :widths: 8 20 12 60
+
+   1, ``POLICY``, no, Outbound with policy discard
+   2, ``DEFAULT``, no, "Tenant default drop (null SA, not ESP, not protectable)"
+   3, ``UNKNOWN_SPI``, no, Inbound ESP whose tenant and SPI are in no SPI table. No event.
+   4, ``DST_MISMATCH``, yes, Inbound destination differs from the SA
+   5, ``OWNERSHIP``, no, Outbound SA outside the tenant's range or owned by another tenant
+   6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction"
+   7, ``HARD_LIFE``, yes, SA expired or hard limit reached
+   8, ``SEQ_OVERFLOW``, yes, Outbound sequence number would wrap
+   9, ``REPLAY``, yes, Replay at pre-check or at commit
+   10, ``ICV``, yes, ICV mismatch
+   11, ``PADDING``, yes, "Pad bytes not 1, 2, 3 and so on, pad length past the payload, or a tunnel next header other than 4 or 41"
+   12, ``FLUSHED``, "yes, after lookup", Dropped by FLUSH
+
+The packets-sent and bytes-sent counters include bypass and exception frames
+for the tenant, and only protected frames for an SA. Bytes sent are the egress
+frame length. Every counter is 64 bits, wraps, and is never cleared except by
+reset (per tenant) or SA_ADD (per SA).
+
+Host memory
+-----------
+
+The engine reads commands from a command ring, writes completions to a
+completion ring and events to an event ring, and keeps one context record per
+SA index in the context table. A ring whose ``SIZE`` register holds *k* (0 to
+16) has *N* = 2^k records. Producer and consumer indices count modulo 2 *N*, so
+the ring is empty when they are equal and full when they differ by *N*. Record
+*i* lies at the ring base plus (*i* mod *N*) times the record size.
+
+.. csv-table::
+   :header: Area, Record, Base alignment, Written by
+   :widths: 20 14 16 50
+
+   Command ring, 128 bytes, 128 bytes, Driver. The engine advances ``CMD_CONS`` as it fetches.
+   Completion ring, 128 bytes, 128 bytes, Engine. The driver advances ``CPL_CONS``.
+   Event ring, 64 bytes, 64 bytes, Engine. The driver advances ``EVT_CONS``.
+   Context table, "1,024 bytes", 1 KiB, "Engine only, at ``CTX_BASE`` + 1,024 x SA index"
+
+Ring bases and sizes may be written only after reset and before the ring is
+first used. The driver writes commands into the ring and then writes the new
+producer index to ``CMD_PROD``. The engine fetches every command from
+``CMD_CONS`` up to ``CMD_PROD`` in ring order, executes them one at a time and
+writes one completion for each, in the same order. A command starts only when
+its completion has a free entry. The engine advances ``CPL_PROD`` after the
+completion write has its response.
+
+Commands
+~~~~~~~~
+
+The opcode is byte 0. Fields that an opcode does not use are reserved.
+
+.. csv-table::
+   :header: Byte, Size, Field, Meaning
+   :widths: 10 8 28 54
+
+   0, 1, ``opcode``, "0 NOP, 1 SA_ADD, 2 SA_UPDATE, 3 SA_DELETE, 4 TENANT_SET, 5 STATS_READ, 6 FLUSH"
+   1, 1, ``flags``, "Bit 0 inbound, bit 1 UDP encapsulation, bit 2 ESN, bit 3 STATS_READ by tenant"
+   2, 1, ``tenant``, "Tenant issuing the command, 0 to 63"
+   3, 1, ``suite_mode``, "Bits 1:0 suite (0 GCM-128, 1 GCM-256, 2 GMAC-128, 3 GMAC-256), bits 3:2 mode (0 tunnel over IPv4, 1 tunnel over IPv6, 2 transport)"
+   4, 4, ``cookie``, Returned in the completion
+   8, 2, ``sa``, "SA index, 0 to 16,383"
+   10, 2, ``window``, "Replay window in packets, 32 to 1,024 (inbound)"
+   12, 4, ``spi``, "SPI, 256 or above"
+   16, 32, ``key``, AES key. A 128-bit key uses bytes 16 to 31.
+   48, 4, ``salt``, Nonce salt
+   52, 2, ``udp_src``, UDP source port for encapsulation
+   54, 2, ``udp_dst``, UDP destination port for encapsulation
+   56, 8, ``life_bytes_soft``, Zero disables
+   64, 8, ``life_bytes_hard``, Zero disables
+   72, 8, ``life_pkts_soft``, Zero disables
+   80, 8, ``life_pkts_hard``, Zero disables
+   88, 16, ``tunnel_src``, Outer source address (tunnel mode)
+   104, 16, ``tunnel_dst``, "Outer destination address. Inbound, the local address checked in both modes."
+   120, 1, ``ttl``, Outer TTL or hop limit
+   121, 1, ``dscp``, "Outer DSCP, bits 5:0"
+
+TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
+
+.. csv-table::
+   :header: Byte, Size, Field, Meaning
+   :widths: 10 8 28 54
+
+   8, 1, ``weight``, "DRR weight, 1 to 255"
+   9, 1, ``default``, "0 bypass, 1 drop, 2 exception"
+   10, 1, ``rate_enable``, Bit 0 enables the token bucket
+   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32"
+   12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
+   16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
+   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each)"
+   24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
+   28, 2, ``sa_base``, First SA index of the tenant
+   30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
+   32, 2, ``occupancy_cap``, "Bits 10:0, cache slots the tenant may hold"
+
+A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
+tenant's two queues gains ``rate``/256 bytes per cycle up to ``burst``, loses
+the frame length at dispatch, and makes its queue ineligible while it is
+negative. The bucket starts full. After reset every tenant has weight 1, no
+rate limit, no buffer pages, an empty SA range, both caps zero and the drop
+default, so no frame of a tenant is admitted before its TENANT_SET.
+
+Completion
+~~~~~~~~~~
+
+.. csv-table::
+   :header: Byte, Size, Field, Meaning
+   :widths: 10 8 22 60
+
+   0, 1, ``opcode``, Copied from the command
+   1, 1, ``status``, Status code
+   2, 1, ``tenant``, Copied from the command
+   3, 1, ``valid``, Written as 1. The driver may clear it when it consumes the entry and poll it instead of ``CPL_PROD``.
+   4, 4, ``cookie``, Copied from the command
+   8, 2, ``sa``, Copied from the command
+   16, 112, ``counters``, STATS_READ only: fourteen 64-bit counters
+
+The STATS_READ counters are, in order: packets sent, bytes sent, and the drop
+counts for reasons 1 to 12. A read by SA returns the SA's counters, in which
+reasons marked "no" above are zero. A read by tenant returns the tenant's
+counters for the direction given by flag bit 0.
+
+.. csv-table::
+   :header: Code, Status, Meaning
+   :widths: 8 22 70
+
+   0x00, ``OK``, Done
+   0x01, ``OWNERSHIP``, "SA outside the tenant's range, or its record names another tenant"
+   0x02, ``TABLE_FULL``, SPI insertion found no place within 8 moves
+   0x03, ``DUP_SPI``, The tenant already has an inbound SA with this SPI
+   0x04, ``BAD_FIELD``, "A field out of range (tenant, SA, window, SPI below 256, suite, mode, weight zero, default above 2, SA range past 16,384)"
+   0x05, ``BAD_CONFIG``, "SA_ADD on an index that holds a valid SA, or TENANT_SET whose buffer minimums and reserves exceed 1,024 pages"
+   0x06, ``NO_SA``, "SA_UPDATE, SA_DELETE or STATS_READ on an invalid SA"
+   0x07, ``BAD_OPCODE``, Unknown opcode
+   0x08, ``MEM_ERROR``, A memory access of the command had an error response
+   0x09, ``UNSUPPORTED``, A valid request that this build does not implement
+
+A command that fails changes nothing. Ownership is checked before any other
+field of an SA command.
+
+Command semantics
+~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: Opcode, Effect
+   :widths: 16 84
+
+   SA_ADD, "Installs the SA with sequence number 1, window top 0, empty bitmap, zero counters and the current epoch. An inbound SA is inserted in the SPI table. Later packets see the SA."
+   SA_UPDATE, "Replaces the key, salt, lifetime limits, tunnel addresses, UDP ports, TTL and DSCP. The SPI, tenant, direction, suite, mode and flags stay. Lifetime counts and the soft and hard flags are cleared, and the sequence number and window carry on. Hitless, see below."
+   SA_DELETE, "Removes the SPI, marks the SA deleted, writes the record back with the valid byte clear and frees the line. Hitless, see below."
+   TENANT_SET, "Replaces every tenant setting. Decisions taken afterwards use the new values, and packets already queued are not revisited."
+   STATS_READ, Returns counters in the completion. Reads nothing but counters.
+   FLUSH, "Stops admission for the tenant, drops its queued and parked packets and frames arriving meanwhile under ``FLUSHED``, waits for its dispatched packets to commit, writes back and invalidates its cache lines and resumes admission. The records stay valid."
+   NOP, Completes with ``OK``
+
+SA_UPDATE and SA_DELETE are hitless. The engine counts, per tenant and
+direction, the packets admitted and the packets that have passed lookup, both
+in admission order. The command snapshots the admitted count of its SA's tenant
+and direction and waits until the looked-up count reaches the snapshot. Then it
+swaps the context (update) or removes the SPI and marks the SA deleted
+(delete). Every packet looked up before the swap is stamped with the old version
+and finishes with the old context. The completion is written only after the
+last of those packets has committed. A packet admitted after the command may see
+either version.
+
+Events
+~~~~~~
+
+.. csv-table::
+   :header: Byte, Size, Field, Meaning
+   :widths: 10 8 20 62
+
+   0, 1, ``type``, Event type
+   1, 1, ``tenant``, Tenant
+   2, 2, ``sa``, "SA index, zero for null SA, drop summary and events lost"
+   4, 1, ``proto``, Null SA: IP protocol or the last IPv6 next header
+   5, 1, ``reason``, Drop summary: drop reason of the first drop counted
+   6, 2, ``src_port``, "Null SA: source port for TCP, UDP or SCTP, else zero"
+   8, 2, ``dst_port``, "Null SA: destination port, likewise"
+   12, 4, ``count``, Drop summary and events lost: number counted
+   16, 16, ``src_addr``, Null SA: source address of the frame
+   32, 16, ``dst_addr``, Null SA: destination address of the frame
+
+.. csv-table::
+   :header: Type, Name, Written when
+   :widths: 8 22 70
+
+   0x01, ``NULL_SA``, "An outbound apply frame has ``sa_valid`` clear, once per frame"
+   0x02, ``SOFT_LIFE``, An SA's count first reaches a soft limit
+   0x03, ``HARD_LIFE``, An SA expires on a hard limit
+   0x04, ``SEQ_OVERFLOW``, An outbound SA runs out of sequence numbers
+   0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them"
+   0x06, ``EVENTS_LOST``, The ring has room again after events were lost
+
+The engine writes an event record as soon as the event occurs and the ring has
+room, and advances ``EVT_PROD`` after the write has its response. When the ring
+is full, events are dropped and counted in ``EVENTS_LOST``. The first record
+written once there is room is an ``EVENTS_LOST`` record that holds the number
+dropped since the previous one.
+
+MSI rule
+~~~~~~~~
+
+When ``CONTROL.MSI_ENABLE`` is set, the engine writes ``MSI_DATA`` (4 bytes) to
+``MSI_ADDR`` after event records, once ``EVT_COAL_COUNT`` records are waiting to
+be signalled or ``EVT_COAL_TIMER`` cycles have passed since the oldest of them
+was written. The MSI is issued only after every record it covers has its write
+response and ``EVT_PROD`` covers them. A count or timer of zero signals each
+record on its own. Completions raise no MSI.
+
+SA context record
+-----------------
+
+One 1,024-byte record per SA index. The engine writes it on fill (the lease),
+on write-back and on delete. The driver clears the valid byte before first use
+and never writes it afterwards.
+
+.. csv-table::
+   :header: Byte, Size, Field, Meaning
+   :widths: 10 8 24 58
+
+   0, 1, ``valid``, Nonzero for a valid SA
+   1, 1, ``tenant``, Owning tenant
+   2, 1, ``flags``, "Bit 0 inbound, 1 UDP encapsulation, 2 ESN, 3 deleted, 4 hard expired, 5 soft event raised"
+   3, 1, ``suite_mode``, As in the command
+   4, 4, ``epoch``, ``CTX_EPOCH`` when written
+   8, 4, ``spi``,
+   12, 4, ``salt``,
+   16, 2, ``window``, Window size in packets
+   18, 2, ``udp_src``,
+   20, 2, ``udp_dst``,
+   22, 1, ``ttl``,
+   23, 1, ``dscp``,
+   32, 16, ``tunnel_src``,
+   48, 16, ``tunnel_dst``,
+   64, 32, ``key``, As in the command
+   128, 240, ``round_keys``, "Fifteen 16-byte AES round keys, round 0 first. AES-128 uses the first eleven."
+   384, 64, ``h_powers``, "H, H^2, H^3 and H^4, 16 bytes each, H = E_K(0^128)"
+   448, 32, ``life_limits``, "Bytes soft, bytes hard, packets soft, packets hard, 8 bytes each"
+   480, 16, ``life_count``, "Bytes, then packets, 8 bytes each"
+   504, 8, ``seq_lease``, Outbound: next sequence number that a fill may issue
+   512, 8, ``window_top``, Inbound: highest accepted sequence number *T*
+   576, 128, ``window_bitmap``, "Inbound: bit *n* mod 1,024 is sequence number *n*, bit *k* at byte *k*/8, bit *k* mod 8"
+   704, 112, ``stats``, The fourteen per-SA counters in the STATS_READ order
+
+Every other byte is reserved. Fields read while the line is cached may be
+stale, because the cache is write-back.
+
+Registers
+---------
+
+The register port is 32 bits wide and byte addressed. Writes must set all four
+strobes. A write with any strobe clear is ignored and answered with SLVERR.
+Reads of unmapped offsets return zero and writes to them are ignored, both with
+OKAY. When a read and a write are presented in the same cycle, the write is
+served first. A 64-bit counter is read low word first, and that read captures
+the high word that the next read of the high word returns.
+
+Access: RW read and write, RO read only, W1C write one to clear.
+
+.. csv-table::
+   :header: Offset, Name, Access, Reset, Fields
+   :widths: 10 20 8 16 46
+
+   0x000, ``ID``, RO, 0x4d435801, Block identifier and version
+   0x004, ``CONTROL``, RW, 0, "Bit 0 ``ENABLE`` opens both ingress ports, bit 1 ``MSI_ENABLE``"
+   0x008, ``STATUS``, "RO, W1C", 0x1, "Bit 0 ``IDLE`` (RO, no frame, packet or command inside), bit 1 ``CMD_BUSY`` (RO), bit 2 ``MEM_ERROR`` (W1C, sticky), bit 3 ``READY`` (RO, on-chip tables cleared after reset)"
+   "0x010, 0x014", "``CMD_BASE_LO``, ``_HI``", RW, 0, "Command ring base, bits 6:0 zero"
+   0x018, ``CMD_SIZE``, RW, 0, "Bits 4:0, log2 of entries, 0 to 16"
+   0x01C, ``CMD_PROD``, RW, 0, "Doorbell, bits 16:0"
+   0x020, ``CMD_CONS``, RO, 0, "Commands fetched, bits 16:0"
+   "0x030, 0x034", "``CPL_BASE_LO``, ``_HI``", RW, 0, "Completion ring base, bits 6:0 zero"
+   0x038, ``CPL_SIZE``, RW, 0, Bits 4:0
+   0x03C, ``CPL_PROD``, RO, 0, Completions written
+   0x040, ``CPL_CONS``, RW, 0, Completions consumed by the driver
+   "0x050, 0x054", "``EVT_BASE_LO``, ``_HI``", RW, 0, "Event ring base, bits 5:0 zero"
+   0x058, ``EVT_SIZE``, RW, 0, Bits 4:0
+   0x05C, ``EVT_PROD``, RO, 0, Events written
+   0x060, ``EVT_CONS``, RW, 0, Events consumed by the driver
+   "0x070, 0x074", "``CTX_BASE_LO``, ``_HI``", RW, 0, "Context table base, bits 9:0 zero"
+   0x078, ``CTX_EPOCH``, RW, 0, Epoch written into every record
+   "0x080, 0x084", "``MSI_ADDR_LO``, ``_HI``", RW, 0, "MSI address, bits 1:0 zero"
+   0x088, ``MSI_DATA``, RW, 0, MSI data
+   0x08C, ``EVT_COAL_COUNT``, RW, 8, "Bits 15:0, records per MSI"
+   0x090, ``EVT_COAL_TIMER``, RW, "4,096", "Bits 23:0, cycles"
+   0x0A0, ``INFLIGHT_OUT``, RW, "65,536", "Bits 23:0, outbound in-flight byte limit"
+   0x0A4, ``INFLIGHT_IN``, RW, "65,536", "Bits 23:0, inbound in-flight byte limit"
+   0x0A8, ``DRR_QUANTUM``, RW, "1,024", "Bits 15:0, bytes per unit of weight"
+   0x0AC, ``COLD_TIME``, RW, "65,536", "Bits 23:0, cycles unused before a line is cold"
+   0x0B0, ``SEQ_LEASE``, RW, "65,536", "Sequence numbers per lease, nonzero"
+   0x0B4, ``SET_WAY_LIMIT``, RW, 4, "Bits 3:0, ways of one set a tenant may hold, 1 to 8"
+   0x0B8, ``RESERVE_OUT``, RW, 32, "Bits 10:0, outbound reserve in pages"
+   0x0BC, ``RESERVE_IN``, RW, 32, "Bits 10:0, inbound reserve in pages"
+   0x100, ``EVENTS_LOST``, RO, 0, Events dropped on a full ring since reset
+   0x200, ``INGRESS_COUNT_OUT``, RO, 0, "Seven 64-bit counters at 0x200 + 8 x reason, host ingress"
+   0x240, ``INGRESS_COUNT_IN``, RO, 0, "Seven 64-bit counters at 0x240 + 8 x reason, network ingress"
+   0x300, ``ACCESS_COUNT``, RO, 0, "32-bit RAM access counters at 0x300 + 4 x index, see below"
+
+The base, size and context registers may be written only while
+``CONTROL.ENABLE`` is clear and no command is in progress. Every other RW
+register may be written at any time and applies to decisions taken from the
+next cycle.
+
+The access counters let a test check the per-array budgets. Each counts
+accesses since reset and wraps.
+
+.. csv-table::
+   :header: Index, Counts
+   :widths: 10 90
+
+   0, Cycles since reset
+   1, Packet bank cell reads
+   2, Packet bank cell writes
+   3, Inbound window array accesses
+   4, Outbound sequence array reads
+   5, Outbound sequence array writes
+   6, Descriptor reads
+   7, Descriptor writes
+   8, Lifetime counter read-modify-writes
+   9, Per-SA statistics read-modify-writes
+   10, Crypto context reads
+
+Scheduling
+----------
+
+Each tenant has an outbound and an inbound queue. Each direction runs its own
+byte-based DRR over its 64 queues, and a two-way round robin between the
+directions takes the single dispatch slot of each cycle. A direction is closed,
+and its DRR state frozen, while its in-flight bytes (dispatched and not yet sent
+or dropped) exceed its ``INFLIGHT`` limit or it has no eligible queue. A
+queue's quantum is its weight times ``DRR_QUANTUM``. A queue is eligible when
+it is not empty and its token bucket is not negative.
+
+Over any 65,536-cycle window in which its queue stays backlogged, a tenant's
+committed bytes stay within one quantum plus 9,216 bytes of its weighted share
+of its direction.
+
+Where requests meet
+-------------------
+
+These are the outcomes wherever two requests reach one address or resource. A
+row that says the order is free means that either outcome is correct and the
+reference model must accept both.
+
+.. csv-table::
+   :header: Requests, Outcome
+   :widths: 36 64
+
+   SA_ADD and packets on the same SA, "A packet looked up before the command locks the line sees no SA (``SA_INVALID`` outbound, ``UNKNOWN_SPI`` inbound). A packet that meets the locked line waits and then uses the new SA. Which side of the lock a packet falls on is free."
+   SA_ADD into a set whose ways are all pinned, The SA is installed in the overflow line of the command's MSHR and the command completes. It never waits for a way.
+   "SA_ADD of an SPI already held by the tenant, or with the table full", "``DUP_SPI`` or ``TABLE_FULL``, nothing changed"
+   "SA_UPDATE with old-version packets queued, parked and in lanes", Every packet admitted before the command finishes with the old context. Packets admitted after it may use either version. The completion follows the last old-version commit.
+   SA_DELETE with packets of the SA on the tenant's pending list, "They were admitted first, so they are looked up before the delete takes effect and finish with the SA. A later SA_ADD of the index is never seen by them."
+   SA_DELETE or SA_UPDATE while a hard expiry is raised, The order is free. The command completes either way.
+   Two commands on one SA, Executed in ring order. The second starts after the first completes.
+   Fill and eviction of one SA, A miss on an SA whose write-back is in flight is served from the write-back data or waits for its write response. It never reads the stale record.
+   Cuckoo move and a lookup of the moved SPI, "The lookup finds the SA in either its old or its new place, never neither."
+   Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
+   Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant until the list is empty. Other tenants go on."
+   Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
+   Doorbell write of the current ``CMD_PROD``, Nothing happens.
+   Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.
+   Event ring full, Events are lost and counted. An ``EVENTS_LOST`` record comes first when there is room.
+   ``EVT_CONS`` or ``CPL_CONS`` write while the engine tests for room, The order is free. The engine sees the new value at the latest one cycle later.
+   Two packets of one SA committing back to back, Committed in order in consecutive cycles. The second sees the window and the counters as updated by the first.
+   ICV failure on a packet whose later packet has passed ICV, "The later packet waits. The failed packet is dropped under ``ICV`` without touching the window, then the later packet commits."
+   Outbound packet waiting for cut-through and its successor fully written, "The successor waits, because the predecessor is not done until its egress has started it or its output is fully written."
+   Outbound packets of two SAs on one egress, A fully written packet goes before a cut-through start. Otherwise the order is free.
+   One direction at its in-flight limit, "Its DRR pointer, current queue and deficits stay as they are. The other direction takes every dispatch slot."
+   TENANT_SET while the tenant has queued packets, "Queued packets keep their place. Weight, rate and caps apply to the next decision, buffer limits to the next page."
+   FLUSH with packets in lanes, Those packets commit normally. Queued and parked packets are dropped under ``FLUSHED``.
+   STATS_READ while packets commit, The snapshot is taken in one cycle. Whether a packet committing in that cycle is included is free.
+   Register read and write in the same cycle, The write is served first.
+   ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
+   "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
+   A filled line before its lease write has a response, No sequence number is issued from the line until the response.
+
+Unsupported
+-----------
+
+The engine does not reassemble fragments, does not support AH, ChaCha20-Poly1305,
+AES-CBC with HMAC or traffic-flow confidentiality framing, and does not
+generate dummy packets. Inbound dummy packets (next header 59) are delivered as
+they decrypt.
