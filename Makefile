@@ -1,0 +1,71 @@
+# Maceio-IPsec build and verification
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TESTS ?=
+UNITS ?=
+PYTHON ?= python3
+
+# Test generators need scapy and cryptography from the venv that .ci/run or make venv builds
+VENV := $(BUILD)/venv
+ifneq ($(wildcard $(VENV)/bin/python3),)
+export PATH := $(abspath $(VENV))/bin:$(PATH)
+endif
+
+include tools/tools.mk
+
+.DEFAULT_GOAL := help
+
+.PHONY: help
+help:
+	@echo "make lint          Verilator -Wall and slang on every shipped build"
+	@echo "make elab          synthesis lint: no latch, loop, undriven or multiply driven net"
+	@echo "make test          every test of dv/*/tests.list for every seed (TESTS=a,b for a subset)"
+	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
+	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
+	@echo "make model         run the Murphi models"
+	@echo "make ci            lint, elab, test and mutants-ci, as CI runs them"
+	@echo "make venv          Python venv with scapy and cryptography for the test generators"
+
+.PHONY: venv
+venv:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check scapy cryptography
+
+.PHONY: lint
+lint:
+	scripts/lint.sh $(BUILD)/lint
+
+.PHONY: test
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test $(if $(TESTS),--tests $(TESTS))
+
+.PHONY: mutants
+mutants:
+	@test -n "$(UNITS)" || { echo "make mutants: give UNITS=\"unit ...\""; exit 1; }
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants $(UNITS)
+
+.PHONY: mutants-ci
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --units-file dv/mutants.units
+
+.PHONY: model
+model:
+	@test -x model/run.sh || { echo "make model: model/run.sh is missing or not executable"; exit 1; }
+	model/run.sh
+
+# Repeat the test summary last, where CI reads it
+.PHONY: ci
+ci:
+	@echo "== lint"
+	$(MAKE) --no-print-directory lint
+	@echo "== elab"
+	$(MAKE) --no-print-directory elab
+	@echo "== test"
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(MAKE) --no-print-directory test | tee $(BUILD)/test.log
+	@echo "== mutants"
+	$(MAKE) --no-print-directory mutants-ci
+	@echo "== done"
+	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test.log | tail -1

@@ -1,0 +1,98 @@
+// RAM FIFO with registered output
+module mcx_fifo_ram #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 1024,
+    localparam int unsigned CountWidth = $clog2(DEPTH + 1)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    output logic                  in_ready,
+    input  logic [     WIDTH-1:0] in_data,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output logic [     WIDTH-1:0] out_data,
+    output logic [CountWidth-1:0] count
+);
+
+  // The prefetch buffer covers the read latency with one word to spare, so reads are issued from
+  // registered state only and out_ready reaches no RAM pin.
+  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
+  localparam int unsigned AddrWidth = $clog2(DEPTH);
+  localparam logic [AddrWidth-1:0] LastWord = AddrWidth'(DEPTH - 1);
+
+  logic push;
+  logic pop;
+  logic read_issue;
+  logic read_pending;
+  logic [AddrWidth-1:0] write_addr;
+  logic [AddrWidth-1:0] read_addr;
+  logic [CountWidth-1:0] stored;
+  logic [WIDTH-1:0] read_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic prefetch_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [PrefetchCountWidth-1:0] prefetch_count;
+
+  // Handshakes
+  assign in_ready = count != CountWidth'(DEPTH);
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // Read ahead while the buffer has room for the words in flight
+  assign read_issue = stored != '0 &&
+      ({1'b0, prefetch_count} + (PrefetchCountWidth + 1)'(read_pending)) <
+      (PrefetchCountWidth + 1)'(PrefetchDepth);
+
+  // Addresses and counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr <= '0;
+      read_addr <= '0;
+      stored <= '0;
+      read_pending <= 1'b0;
+      count <= '0;
+    end else begin
+      if (push) begin
+        write_addr <= write_addr == LastWord ? '0 : write_addr + 1'b1;
+      end
+      if (read_issue) begin
+        read_addr <= read_addr == LastWord ? '0 : read_addr + 1'b1;
+      end
+      stored <= stored + CountWidth'(push) - CountWidth'(read_issue);
+      read_pending <= read_issue;
+      count <= count + CountWidth'(push) - CountWidth'(pop);
+    end
+  end
+
+  mcx_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk  (clk),
+      .ren  (read_issue),
+      .raddr(read_addr),
+      .rdata(read_data),
+      .wen  (push),
+      .waddr(write_addr),
+      .wdata(in_data)
+  );
+
+  // The read-ahead rule keeps a slot free for every word in flight
+  mcx_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(PrefetchDepth)
+  ) u_prefetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_pending),
+      .in_ready(prefetch_ready),
+      .in_data(read_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data),
+      .count(prefetch_count)
+  );
+
+endmodule

@@ -1,0 +1,45 @@
+// Valid/ready register slice
+module mcx_reg_slice #(
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic skid_valid;
+  logic [WIDTH-1:0] skid_data;
+  logic advance;
+
+  // The skid register takes the beat accepted while the output stalls, so in_ready is a flop
+  assign in_ready = !skid_valid;
+  assign advance  = out_ready || !out_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (advance) begin
+      out_valid  <= skid_valid || in_valid;
+      skid_valid <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  // Payload
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_data <= skid_valid ? skid_data : in_data;
+    end
+    if (!advance && in_valid && in_ready) begin
+      skid_data <= in_data;
+    end
+  end
+
+endmodule
