@@ -41,3 +41,6 @@ rtl/common/mcx_ram_1r1w_tile.sv
 rtl/common/mcx_ram_sp.sv
 rtl/common/mcx_ram_sp_tile.sv
 rtl/common/mcx_reg_slice.sv
+rtl/lane/mcx_aes_sbox.sv
+rtl/lane/mcx_aes_round.sv
+rtl/lane/mcx_gf128_mul.sv
