@@ -1,20 +1,28 @@
 // Cell read port through the crossbar
 
-interface mcx_cell_rd_if;
+interface mcx_cell_rd_if #(
+    parameter int unsigned SLOTS = 8
+);
 
-  logic                                 req_valid;
-  logic                                 req_ready;
-  mcx_pkg::page_t                       req_page;
-  logic                                 req_cell;
+  localparam int unsigned SlotWidth = $clog2(SLOTS);
+
+  logic           [          SLOTS-1:0] req_valid;
+  mcx_pkg::page_t [          SLOTS-1:0] req_page;
+  logic           [          SLOTS-1:0] req_cell;
+  logic           [      SlotWidth-1:0] req_head;
+  logic           [          SLOTS-1:0] req_ack;
   logic                                 resp_valid;
+  logic           [      SlotWidth-1:0] resp_slot;
   logic           [mcx_pkg::CELL_W-1:0] resp_data;
 
   modport reader(
       output req_valid,
       output req_page,
       output req_cell,
-      input req_ready,
+      output req_head,
+      input req_ack,
       input resp_valid,
+      input resp_slot,
       input resp_data
   );
 
@@ -22,8 +30,10 @@ interface mcx_cell_rd_if;
       input req_valid,
       input req_page,
       input req_cell,
-      output req_ready,
+      input req_head,
+      output req_ack,
       output resp_valid,
+      output resp_slot,
       output resp_data
   );
 
@@ -31,8 +41,10 @@ interface mcx_cell_rd_if;
       input req_valid,
       input req_page,
       input req_cell,
-      input req_ready,
+      input req_head,
+      input req_ack,
       input resp_valid,
+      input resp_slot,
       input resp_data
   );
 

@@ -1,0 +1,1037 @@
+// Packet buffer unit testbench
+
+module tb_buf;
+  import mcx_pkg::*;
+
+  localparam int unsigned RELEASE_PORTS = 3;
+  localparam int unsigned RD_SLOTS = 8;
+  localparam int unsigned LANE_WINDOW = 4;
+  localparam int unsigned USER_W = $bits(ingress_user_t);
+  localparam int unsigned LIVE_PAGE_LIMIT = 640;
+  localparam int unsigned ESP_GROWTH = 100;
+
+  // Test selection and knobs
+  string test_name;
+  int unsigned frames_per_writer;
+  int unsigned watchdog_cycles;
+  bit line_pacing;
+  bit saturate;
+  bit small_frames;
+  int unsigned bad_percent;
+  int unsigned truncate_percent;
+  int unsigned stored_ready_percent;
+  bit exact_model;
+  bit hold_pool;
+  bit require_line_rate;
+  bit pressure;
+  int unsigned live_limit;
+  int unsigned take_percent;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  bit flush;
+  int unsigned epoch;
+  longint unsigned cycle;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Unit ports
+  mcx_axis_if #(.USER_W(USER_W)) beat_in[DIRS] ();
+  mcx_parse_if parse_in[DIRS] ();
+  mcx_stored_if stored[DIRS] ();
+  mcx_cell_wr_if lane_wr[LANES] ();
+  mcx_cell_rd_if #(.SLOTS(RD_SLOTS)) cell_rd[XBAR_OUTPUTS] ();
+  mcx_link_if walk[XBAR_OUTPUTS] ();
+  mcx_page_free_if release_in[RELEASE_PORTS] ();
+  mcx_tenant_cfg_if tenant_cfg ();
+  logic [PAGE_COUNT_W-1:0] reserve_out;
+  logic [PAGE_COUNT_W-1:0] reserve_in;
+  logic [PAGE_COUNT_W-1:0] occupancy[TENANTS][DIRS];
+  logic [PAGE_COUNT_W-1:0] free_pages;
+  logic [DIRS-1:0] drop_valid;
+  ingress_reason_e drop_reason[DIRS];
+  tenant_t drop_tenant[DIRS];
+  dir_e drop_dir[DIRS];
+
+  mcx_buf #(
+      .RELEASE_PORTS(RELEASE_PORTS),
+      .RD_SLOTS(RD_SLOTS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_in(beat_in),
+      .parse_in(parse_in),
+      .stored(stored),
+      .lane_wr(lane_wr),
+      .cell_rd(cell_rd),
+      .walk(walk),
+      .release_in(release_in),
+      .tenant_cfg(tenant_cfg),
+      .reserve_out(reserve_out),
+      .reserve_in(reserve_in),
+      .occupancy(occupancy),
+      .free_pages(free_pages),
+      .drop_valid(drop_valid),
+      .drop_reason(drop_reason),
+      .drop_tenant(drop_tenant),
+      .drop_dir(drop_dir)
+  );
+
+  // Frames and packets as the model sees them
+  class frame_c;
+    int unsigned id;
+    dir_e dir;
+    ingress_user_t user;
+    int unsigned length;
+    int unsigned sent_beats;
+    bit truncated;
+    bit extra;
+    parse_result_t result;
+    logic [DATA_W-1:0] beats[];
+    bit expect_keep;
+    ingress_reason_e expect_reason;
+    int unsigned pages;
+    logic [CELL_W-1:0] cells[];
+    bit known[];
+    page_t chain[];
+    int unsigned epoch;
+  endclass
+
+  int unsigned errors;
+  int unsigned frame_ids;
+  frame_c expect_kept[DIRS][$];
+  frame_c expect_dropped[DIRS][$];
+  parse_result_t parse_queue[DIRS][$];
+  frame_c pool[$];
+  frame_c release_queue[RELEASE_PORTS][$];
+  frame_c page_owner[PAGES];
+  int unsigned live_pages;
+  int unsigned inflight_pages[DIRS];
+  int unsigned model_occupancy[TENANTS][DIRS];
+  int unsigned frames_sent[DIRS];
+  int unsigned frames_done[DIRS];
+  int unsigned packets_released;
+  int unsigned cells_checked;
+  int unsigned cells_written_back;
+  int unsigned bufull_drops;
+
+  // Work begun before a reset is abandoned
+  function automatic bit stale(frame_c frame);
+    return flush || frame.epoch != epoch;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  function automatic logic [DATA_W-1:0] random_beat();
+    logic [DATA_W-1:0] word;
+    for (int i = 0; i < DATA_W / 32; i++) begin
+      word[i*32+:32] = $urandom();
+    end
+    return word;
+  endfunction
+
+  function automatic logic [CELL_W-1:0] random_cell();
+    return {random_beat(), random_beat()};
+  endfunction
+
+  function automatic int unsigned pages_of(int unsigned bytes);
+    return (bytes + PAGE_BYTES - 1) / PAGE_BYTES;
+  endfunction
+
+  // Bank of a cell by the page mapping rule
+  function automatic int unsigned bank_of(page_t page, bit second);
+    return {page[0], page[1] ^ second};
+  endfunction
+
+  // Admission model: the grant rule on pages, applied in request order
+  int unsigned cfg_min[TENANTS];
+  int unsigned cfg_quota[TENANTS];
+  int unsigned model_used[TENANTS];
+  int unsigned model_lent[DIRS];
+
+  function automatic int unsigned model_above();
+    int unsigned sum = 0;
+    for (int t = 0; t < TENANTS; t++) begin
+      if (model_used[t] > cfg_min[t]) sum += model_used[t] - cfg_min[t];
+    end
+    return sum;
+  endfunction
+
+  function automatic bit model_grant(int unsigned tenant, dir_e dir);
+    int unsigned min_sum = 0;
+    int unsigned claimed;
+    int unsigned pool_size;
+    int unsigned pool_used;
+    int unsigned reserve;
+    bit below_min;
+    bit pool_room;
+    bit reserve_room;
+    for (int t = 0; t < TENANTS; t++) min_sum += cfg_min[t];
+    claimed = min_sum + reserve_out + reserve_in;
+    pool_size = claimed >= PAGES ? 0 : PAGES - claimed;
+    pool_used = model_above() > model_lent[0] + model_lent[1]
+        ? model_above() - model_lent[0] - model_lent[1] : 0;
+    reserve = dir == DIR_IN ? reserve_in : reserve_out;
+    below_min = model_used[tenant] < cfg_min[tenant];
+    pool_room = pool_used < pool_size;
+    reserve_room = model_lent[dir] < reserve;
+    if (model_used[tenant] >= cfg_quota[tenant]) return 0;
+    if (!(below_min || pool_room || reserve_room)) return 0;
+    if (!below_min && !pool_room) model_lent[dir]++;
+    model_used[tenant]++;
+    return 1;
+  endfunction
+
+  function automatic void model_release(int unsigned tenant, dir_e dir, int unsigned pages);
+    int unsigned above_old;
+    int unsigned above_new;
+    int unsigned returned;
+    above_old = model_used[tenant] > cfg_min[tenant] ? model_used[tenant] - cfg_min[tenant] : 0;
+    above_new = model_used[tenant] - pages > cfg_min[tenant]
+        ? model_used[tenant] - pages - cfg_min[tenant] : 0;
+    returned = above_old - above_new;
+    model_lent[dir] = model_lent[dir] > returned ? model_lent[dir] - returned : 0;
+    model_used[tenant] -= pages;
+  endfunction
+
+  // Build a frame and decide what the unit must do with it
+  function automatic frame_c make_frame(dir_e dir, int unsigned length, int unsigned tenant,
+                                        bit exact_admission);
+    frame_c frame = new();
+    int unsigned beats;
+    frame.id = frame_ids++;
+    frame.epoch = epoch;
+    frame.dir = dir;
+    frame.length = length;
+    frame.user = '0;
+    frame.user.dir = dir;
+    frame.user.tenant = tenant_t'(tenant);
+    frame.user.sa = sa_t'($urandom());
+    frame.user.sa_valid = $urandom_range(1);
+    frame.user.policy = $urandom_range(99) < 70 ? POLICY_APPLY : policy_e'($urandom_range(1, 2));
+    beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+    frame.beats = new[beats];
+    foreach (frame.beats[i]) frame.beats[i] = random_beat();
+    if (length % BEAT_BYTES != 0) begin
+      frame.beats[beats-1] &= {DATA_W{1'b1}} >> (8 * (BEAT_BYTES - length % BEAT_BYTES));
+    end
+    frame.sent_beats = beats;
+    frame.truncated  = beats > 1 && $urandom_range(99) < truncate_percent;
+    if (frame.truncated) begin
+      frame.sent_beats = $urandom_range(1, beats - 1);
+      frame.length = frame.sent_beats * BEAT_BYTES;
+    end
+    frame.extra = !frame.truncated && dir == DIR_OUT && frame.user.policy == POLICY_APPLY
+        && pages_of(length + ESP_GROWTH) > pages_of(length);
+    frame.result = '0;
+    for (int i = 0; i < $bits(parse_result_t) / 32; i++) begin
+      frame.result[i*32+:32] = $urandom();
+    end
+    frame.result.reason = $urandom_range(99) < bad_percent ?
+        ingress_reason_e'($urandom_range(1, 5)) : INGRESS_OK;
+    frame.pages = pages_of(frame.length) + (frame.extra ? 1 : 0);
+
+    // Expected outcome
+    if (frame.result.reason != INGRESS_OK) begin
+      frame.expect_reason = frame.result.reason;
+    end else if (frame.truncated) begin
+      frame.expect_reason = INGRESS_MALFORMED;
+    end else begin
+      frame.expect_reason = INGRESS_OK;
+    end
+    if (exact_admission) begin
+      int unsigned granted = 0;
+      bit denied = 0;
+      for (int p = 0; p < frame.pages && !denied; p++) begin
+        if (model_grant(tenant, dir)) granted++;
+        else denied = 1;
+      end
+      if (denied && frame.expect_reason == INGRESS_OK) frame.expect_reason = INGRESS_BUF_FULL;
+      if (frame.expect_reason != INGRESS_OK) model_release(tenant, dir, granted);
+    end
+    frame.expect_keep = frame.expect_reason == INGRESS_OK;
+
+    // Cells as stored, before any lane writes back
+    frame.cells = new[2 * frame.pages];
+    frame.known = new[2 * frame.pages];
+    for (int c = 0; c < 2 * frame.pages; c++) begin
+      frame.known[c] = 2 * c < frame.sent_beats;
+      frame.cells[c] = '0;
+      if (2 * c < frame.sent_beats) frame.cells[c][DATA_W-1:0] = frame.beats[2*c];
+      if (2 * c + 1 < frame.sent_beats) frame.cells[c][CELL_W-1:DATA_W] = frame.beats[2*c+1];
+    end
+    return frame;
+  endfunction
+
+  // Source: one frame on a writer, beats back to back
+  for (genvar d = 0; d < DIRS; d++) begin : g_source
+    frame_c send_queue[$];
+    int unsigned tready_low;
+
+    initial begin
+      beat_in[d].tvalid = 1'b0;
+      beat_in[d].tdata  = '0;
+      beat_in[d].tkeep  = '0;
+      beat_in[d].tlast  = 1'b0;
+      beat_in[d].tuser  = '0;
+    end
+
+    task automatic send(frame_c frame);
+      int unsigned gap;
+      if (stale(frame)) return;
+      if (frame.expect_keep) expect_kept[d].push_back(frame);
+      else expect_dropped[d].push_back(frame);
+      parse_queue[d].push_back(frame.result);
+      frames_sent[d]++;
+      for (int b = 0; b < frame.sent_beats && !stale(frame); b++) begin
+        ingress_user_t user;
+        bit last;
+        last = !frame.truncated && b == frame.sent_beats - 1;
+        user = frame.user;
+        user.sof = b == 0;
+        @(negedge clk);
+        beat_in[d].tvalid = 1'b1;
+        beat_in[d].tdata = frame.beats[b];
+        beat_in[d].tlast = last;
+        beat_in[d].tuser = USER_W'(user);
+        beat_in[d].tkeep = last && frame.length % BEAT_BYTES != 0
+            ? {KEEP_W{1'b1}} >> (BEAT_BYTES - frame.length % BEAT_BYTES) : {KEEP_W{1'b1}};
+        #4;
+        while (!beat_in[d].tready && !stale(
+            frame
+        )) begin
+          tready_low++;
+          @(negedge clk);
+          #4;
+        end
+      end
+      // Idle time of a 100GbE MAC: preamble, gap and the frame at 100 Gb/s
+      gap = ((frame.length + 20) * 8 * 425 + 99999) / 100000;
+      gap = gap > frame.sent_beats ? gap - frame.sent_beats : 0;
+      if (stale(frame) || (line_pacing && gap != 0)) begin
+        idle();
+        repeat (gap - 1) @(negedge clk);
+      end
+    endtask
+
+    task automatic idle();
+      @(negedge clk);
+      beat_in[d].tvalid = 1'b0;
+    endtask
+  end
+
+  // Parse results, sometimes ahead of the frame end and sometimes behind it
+  for (genvar d = 0; d < DIRS; d++) begin : g_parse
+    initial begin
+      parse_in[d].valid  = 1'b0;
+      parse_in[d].result = '0;
+      parse_in[d].user   = '0;
+      forever begin
+        @(negedge clk);
+        if (flush) begin
+          parse_in[d].valid = 1'b0;
+        end else if (!parse_in[d].valid && parse_queue[d].size() != 0 && $urandom_range(
+                99
+            ) < 60) begin
+          parse_in[d].valid  = 1'b1;
+          parse_in[d].result = parse_queue[d].pop_front();
+        end
+        #4;
+        if (parse_in[d].valid && parse_in[d].ready) begin
+          @(negedge clk);
+          parse_in[d].valid = 1'b0;
+          #0;
+        end
+      end
+    end
+  end
+
+  // Stored packets and drop reports against the model
+  for (genvar d = 0; d < DIRS; d++) begin : g_sink
+    initial begin
+      stored[d].ready = 1'b0;
+      forever begin
+        @(negedge clk);
+        stored[d].ready = !flush && $urandom_range(99) < stored_ready_percent;
+        #4;
+        if (!flush && stored[d].valid && stored[d].ready) begin
+          check_stored(stored[d].pkt, stored[d].result);
+        end
+        if (!flush && drop_valid[d]) begin
+          check_drop(drop_reason[d], drop_tenant[d], drop_dir[d]);
+        end
+      end
+    end
+
+    task automatic check_stored(stored_pkt_t pkt, parse_result_t result);
+      frame_c frame;
+      if (expect_kept[d].size() == 0) begin
+        fail($sformatf("dir %0d stored a packet the model dropped", d));
+        return;
+      end
+      frame = expect_kept[d].pop_front();
+      if (pkt.length != pkt_len_t'(frame.length) || pkt.pages != PAGE_COUNT_W'(frame.pages)
+          || pkt.tenant != frame.user.tenant || pkt.dir != frame.dir || pkt.sa != frame.user.sa
+          || pkt.sa_valid != frame.user.sa_valid || pkt.policy != frame.user.policy
+          || result != frame.result) begin
+        fail($sformatf(
+             "dir %0d frame %0d stored as len %0d pages %0d, expected len %0d pages %0d",
+             d,
+             frame.id,
+             pkt.length,
+             pkt.pages,
+             frame.length,
+             frame.pages
+             ));
+      end
+      frame.chain = new[frame.pages];
+      frame.chain[0] = pkt.head;
+      frame.chain[frame.pages-1] = pkt.tail;
+      frames_done[d]++;
+      inflight_pages[d] -= frame.pages;
+      model_occupancy[frame.user.tenant][d] += frame.pages;
+      pool.push_back(frame);
+    endtask
+
+    task automatic check_drop(ingress_reason_e reason, tenant_t tenant, dir_e dir);
+      frame_c frame;
+      // Under pressure any frame may find the buffer full, and reports keep their order
+      if (pressure && reason == INGRESS_BUF_FULL && expect_kept[d].size() != 0
+          && (expect_dropped[d].size() == 0 || expect_kept[d][0].id < expect_dropped[d][0].id)) begin
+        frame = expect_kept[d].pop_front();
+        frame.expect_reason = INGRESS_BUF_FULL;
+        expect_dropped[d].push_front(frame);
+      end
+      if (expect_dropped[d].size() == 0) begin
+        fail($sformatf(
+             "dir %0d dropped a frame the model kept (reason %0d tenant %0d)", d, reason, tenant));
+        return;
+      end
+      frame = expect_dropped[d].pop_front();
+      if (reason != frame.expect_reason || tenant != frame.user.tenant || dir != frame.dir) begin
+        fail($sformatf(
+             "dir %0d frame %0d drop reason %0d tenant %0d, expected %0d tenant %0d",
+             d,
+             frame.id,
+             reason,
+             tenant,
+             frame.expect_reason,
+             frame.user.tenant
+             ));
+      end
+      if (reason == INGRESS_BUF_FULL) bufull_drops++;
+      frames_done[d]++;
+      inflight_pages[d] -= frame.pages;
+      live_pages -= frame.pages;
+    endtask
+  end
+
+  // Readers: walk the chain, read every known cell through the crossbar, lanes write back
+  for (genvar r = 0; r < XBAR_OUTPUTS; r++) begin : g_reader
+    localparam bit IsLane = r < LANES;
+    localparam int unsigned MaxWindow = IsLane ? LANE_WINDOW : RD_SLOTS;
+    int unsigned reads;
+
+    initial begin
+      cell_rd[r].req_valid = '0;
+      cell_rd[r].req_page = '0;
+      cell_rd[r].req_cell = '0;
+      cell_rd[r].req_head = '0;
+      walk[r].rd_valid = 1'b0;
+      walk[r].rd_page = '0;
+      walk[r].wr_valid = 1'b0;
+      walk[r].wr_page = '0;
+      walk[r].wr_next = '0;
+    end
+
+    task automatic walk_chain(frame_c frame);
+      page_t page;
+      page = frame.chain[0];
+      for (int p = 1; p < frame.pages && !stale(frame); p++) begin
+        @(negedge clk);
+        walk[r].rd_valid = 1'b1;
+        walk[r].rd_page  = page;
+        #4;
+        while (!walk[r].rd_ready && !stale(
+            frame
+        )) begin
+          @(negedge clk);
+          #4;
+        end
+        @(negedge clk);
+        walk[r].rd_valid = 1'b0;
+        #4;
+        while (!walk[r].rd_resp_valid && !stale(
+            frame
+        )) begin
+          @(negedge clk);
+          #4;
+        end
+        page = walk[r].rd_next;
+        if (p == frame.pages - 1 && page != frame.chain[p]) begin
+          fail($sformatf("frame %0d chain ends at %0d, tail is %0d", frame.id, page, frame.chain[p]
+               ));
+        end
+        frame.chain[p] = page;
+      end
+      @(negedge clk);
+      walk[r].rd_valid = 1'b0;
+      if (stale(frame)) return;
+      foreach (frame.chain[p]) begin
+        if (page_owner[frame.chain[p]] != null) begin
+          fail($sformatf(
+               "page %0d of frame %0d also belongs to frame %0d",
+               frame.chain[p],
+               frame.id,
+               page_owner[frame.chain[p]].id
+               ));
+        end
+        page_owner[frame.chain[p]] = frame;
+      end
+    endtask
+
+    task automatic read_cells(frame_c frame, int unsigned window);
+      int unsigned order[$];
+      int unsigned slot_cell[RD_SLOTS];
+      bit slot_busy[RD_SLOTS];
+      bit slot_full[RD_SLOTS];
+      logic [CELL_W-1:0] slot_data[RD_SLOTS];
+      int unsigned next_request;
+      int unsigned next_use;
+      foreach (frame.known[c]) if (frame.known[c]) order.push_back(c);
+      next_request = 0;
+      next_use = 0;
+      foreach (slot_busy[s]) begin
+        slot_busy[s] = 0;
+        slot_full[s] = 0;
+      end
+      while (next_use < order.size() && !stale(
+          frame
+      )) begin
+        @(negedge clk);
+        // Offer the next cells in free slots
+        while (next_request < order.size() && next_request - next_use < window) begin
+          int unsigned slot = next_request % window;
+          int unsigned index = order[next_request];
+          slot_cell[slot] = index;
+          slot_busy[slot] = 1;
+          slot_full[slot] = 0;
+          cell_rd[r].req_valid[slot] = 1'b1;
+          cell_rd[r].req_page[slot] = frame.chain[index/2];
+          cell_rd[r].req_cell[slot] = index % 2;
+          next_request++;
+        end
+        cell_rd[r].req_head = $clog2(RD_SLOTS)'(next_use % window);
+        #4;
+        // Acknowledged slots leave the request next cycle
+        for (int s = 0; s < RD_SLOTS; s++) begin
+          if (cell_rd[r].req_ack[s]) begin
+            if (!cell_rd[r].req_valid[s]) fail($sformatf("reader %0d ack on idle slot %0d", r, s));
+            cell_rd[r].req_valid[s] = 1'b0;
+          end
+        end
+        if (cell_rd[r].resp_valid) begin
+          int unsigned slot = cell_rd[r].resp_slot;
+          if (!slot_busy[slot] || slot_full[slot]) begin
+            fail($sformatf("reader %0d response for slot %0d not waiting", r, slot));
+          end
+          slot_full[slot] = 1;
+          slot_data[slot] = cell_rd[r].resp_data;
+          reads++;
+        end
+        // Use cells in order
+        while (next_use < order.size() && slot_full[next_use%window]) begin
+          int unsigned slot = next_use % window;
+          if (slot_data[slot] !== frame.cells[slot_cell[slot]]) begin
+            fail($sformatf(
+                 "reader %0d frame %0d cell %0d (page %0d) data mismatch",
+                 r,
+                 frame.id,
+                 slot_cell[slot],
+                 frame.chain[slot_cell[slot]/2]
+                 ));
+          end
+          cells_checked++;
+          slot_busy[slot] = 0;
+          slot_full[slot] = 0;
+          next_use++;
+        end
+      end
+      @(negedge clk);
+      cell_rd[r].req_valid = '0;
+    endtask
+
+    if (IsLane) begin : g_lane
+      initial begin
+        lane_wr[r].valid = 1'b0;
+        lane_wr[r].page = '0;
+        lane_wr[r].cell_sel = 1'b0;
+        lane_wr[r].data = '0;
+      end
+
+      // Write back some cells in place, as a lane does
+      task automatic write_back(frame_c frame);
+        int unsigned count;
+        count = $urandom_range(1, 2 * frame.pages);
+        for (int i = 0; i < count && !stale(frame); i++) begin
+          int unsigned index = $urandom_range(2 * frame.pages - 1);
+          logic [CELL_W-1:0] data = random_cell();
+          @(negedge clk);
+          lane_wr[r].valid = 1'b1;
+          lane_wr[r].page = frame.chain[index/2];
+          lane_wr[r].cell_sel = index % 2;
+          lane_wr[r].data = data;
+          #4;
+          while (!lane_wr[r].ready && !stale(
+              frame
+          )) begin
+            @(negedge clk);
+            #4;
+          end
+          frame.cells[index] = data;
+          frame.known[index] = 1;
+          cells_written_back++;
+        end
+        @(negedge clk);
+        lane_wr[r].valid = 1'b0;
+      endtask
+
+      // Lanes read, write back, read again and release
+      initial begin
+        forever begin
+          frame_c frame;
+          take(frame);
+          if (frame != null) begin
+            write_back(frame);
+            read_cells(frame, $urandom_range(1, MaxWindow));
+            give_back(frame);
+          end
+        end
+      end
+    end else begin : g_egress
+      initial begin
+        forever begin
+          frame_c frame;
+          take(frame);
+          if (frame != null) give_back(frame);
+        end
+      end
+    end
+
+    task automatic take(output frame_c frame);
+      frame = null;
+      @(negedge clk);
+      if (!flush && !hold_pool && pool.size() != 0 && $urandom_range(99) < take_percent) begin
+        frame = pool.pop_front();
+        walk_chain(frame);
+        read_cells(frame, $urandom_range(1, MaxWindow));
+      end
+    endtask
+
+    task automatic give_back(frame_c frame);
+      if (!stale(frame)) release_queue[$urandom_range(RELEASE_PORTS-1)].push_back(frame);
+    endtask
+  end
+
+  // Release ports
+  for (genvar p = 0; p < RELEASE_PORTS; p++) begin : g_release
+    initial begin
+      release_in[p].valid = 1'b0;
+      release_in[p].head = '0;
+      release_in[p].tail = '0;
+      release_in[p].pages = '0;
+      release_in[p].tenant = '0;
+      release_in[p].dir = DIR_OUT;
+      forever begin
+        frame_c frame;
+        @(negedge clk);
+        if (!flush && release_queue[p].size() != 0) begin
+          frame = release_queue[p].pop_front();
+          release_in[p].valid = 1'b1;
+          release_in[p].head = frame.chain[0];
+          release_in[p].tail = frame.chain[frame.pages-1];
+          release_in[p].pages = PAGE_COUNT_W'(frame.pages);
+          release_in[p].tenant = frame.user.tenant;
+          release_in[p].dir = frame.dir;
+          #4;
+          while (!release_in[p].ready && !stale(
+              frame
+          )) begin
+            @(negedge clk);
+            #4;
+          end
+          @(negedge clk);
+          release_in[p].valid = 1'b0;
+          if (!stale(frame)) begin
+            foreach (frame.chain[i]) page_owner[frame.chain[i]] = null;
+            model_occupancy[frame.user.tenant][frame.dir] -= frame.pages;
+            if (exact_model) model_release(frame.user.tenant, frame.dir, frame.pages);
+            live_pages -= frame.pages;
+            packets_released++;
+          end
+        end
+      end
+    end
+  end
+
+  // Bank traffic and first-cell spread
+  longint unsigned bank_reads;
+  longint unsigned bank_writes;
+  longint unsigned measured_cycles;
+  bit measuring;
+  int unsigned first_cells[BANKS];
+  int unsigned first_cell_misplaced;
+
+  always @(posedge clk) begin
+    if (rst_n && measuring) begin
+      measured_cycles++;
+      bank_reads += $countones(dut.u_pkt_buf.rd_en);
+      bank_writes += $countones(dut.u_pkt_buf.wr_en_q);
+    end
+  end
+
+  // One-cell frames: every ingress write is a first cell, expected in the bank of the page rule
+  for (genvar d = 0; d < DIRS; d++) begin : g_first
+    int unsigned bank_expected;
+    logic [BANK_ADDR_W-1:0] addr_expected;
+    bit check_next;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        check_next <= 1'b0;
+      end else begin
+        check_next <= 1'b0;
+        if (check_next && !(dut.u_pkt_buf.wr_en_q[bank_expected]
+            && dut.u_pkt_buf.wr_addr_q[bank_expected] == addr_expected)) begin
+          first_cell_misplaced++;
+        end
+        if (dut.ingress_cells[d].valid && dut.ingress_cells[d].ready && small_frames) begin
+          if (!dut.ingress_cells[d].cell_sel) begin
+            bank_expected = bank_of(dut.ingress_cells[d].page, 1'b0);
+            addr_expected = dut.ingress_cells[d].page[PAGE_W-1:1];
+            first_cells[bank_expected]++;
+            check_next <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Configuration
+  task automatic set_tenant(int unsigned tenant, int unsigned min_pages, int unsigned quota);
+    @(negedge clk);
+    tenant_cfg.valid = 1'b1;
+    tenant_cfg.tenant = tenant_t'(tenant);
+    tenant_cfg.cfg = '0;
+    tenant_cfg.cfg.buf_min_pages = PAGE_COUNT_W'(min_pages);
+    tenant_cfg.cfg.buf_quota_pages = PAGE_COUNT_W'(quota);
+    cfg_min[tenant] = min_pages;
+    cfg_quota[tenant] = quota;
+    @(negedge clk);
+    tenant_cfg.valid = 1'b0;
+  endtask
+
+  task automatic reset_model();
+    foreach (expect_kept[d]) expect_kept[d].delete();
+    foreach (expect_dropped[d]) expect_dropped[d].delete();
+    foreach (parse_queue[d]) parse_queue[d].delete();
+    pool.delete();
+    foreach (release_queue[p]) release_queue[p].delete();
+    foreach (page_owner[p]) page_owner[p] = null;
+    live_pages = 0;
+    foreach (inflight_pages[d]) inflight_pages[d] = 0;
+    foreach (model_occupancy[t, d]) model_occupancy[t][d] = 0;
+    foreach (cfg_min[t]) begin
+      cfg_min[t] = 0;
+      cfg_quota[t] = PAGES;
+      model_used[t] = 0;
+    end
+    foreach (model_lent[d]) model_lent[d] = 0;
+    foreach (frames_sent[d]) begin
+      frames_sent[d] = 0;
+      frames_done[d] = 0;
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    flush = 1;
+    epoch++;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    reset_model();
+    rst_n = 1'b1;
+    flush = 0;
+  endtask
+
+  // Wait until every frame is answered and every packet released
+  task automatic drain(int unsigned limit);
+    int unsigned waited = 0;
+    while ((frames_done[0] != frames_sent[0] || frames_done[1] != frames_sent[1]
+        || pool.size() != 0 || live_pages != 0) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic wait_answers(int unsigned limit);
+    int unsigned waited = 0;
+    while ((frames_done[0] != frames_sent[0] || frames_done[1] != frames_sent[1])
+        && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+  endtask
+
+  // Quiescent accounting: unit occupancy, free pages and the model agree
+  task automatic check_accounting(string where);
+    int unsigned charged = 0;
+    for (int t = 0; t < TENANTS; t++) begin
+      for (int d = 0; d < DIRS; d++) begin
+        charged += occupancy[t][d];
+        if (occupancy[t][d] != PAGE_COUNT_W'(model_occupancy[t][d])) begin
+          fail($sformatf(
+               "%s: tenant %0d dir %0d holds %0d pages, model %0d",
+               where,
+               t,
+               d,
+               occupancy[t][d],
+               model_occupancy[t][d]
+               ));
+        end
+      end
+    end
+    if (charged + free_pages != PAGES || free_pages != PAGE_COUNT_W'(PAGES - live_pages)) begin
+      fail($sformatf(
+           "%s: charged %0d free %0d, model live %0d", where, charged, free_pages, live_pages));
+    end
+    $display("[%0d] %s: %0d pages charged, %0d free", cycle, where, charged, free_pages);
+  endtask
+
+  // Random traffic from both writers
+  task automatic random_frame_length(output int unsigned length);
+    int unsigned pick = $urandom_range(99);
+    if (small_frames) length = $urandom_range(60, 64);
+    else if (pick < 40) length = $urandom_range(60, 256);
+    else if (pick < 85) length = $urandom_range(257, 2048);
+    else length = $urandom_range(2049, MAX_FRAME_BYTES);
+  endtask
+
+  for (genvar d = 0; d < DIRS; d++) begin : g_traffic
+    task automatic run(int unsigned count, int unsigned tenants);
+      for (int i = 0; i < count && !flush; i++) begin
+        frame_c frame;
+        int unsigned length;
+        int unsigned truncate;
+        random_frame_length(length);
+        // The last frame ends with tlast, since only a later sof closes a truncated one
+        truncate = truncate_percent;
+        if (i == count - 1) truncate_percent = 0;
+        frame = make_frame(dir_e'(d), length, $urandom_range(tenants - 1), 1'b0);
+        truncate_percent = truncate;
+        while (live_pages + frame.pages > live_limit && !flush) @(negedge clk);
+        if (stale(frame)) continue;
+        live_pages += frame.pages;
+        inflight_pages[d] += frame.pages;
+        g_source[d].send(frame);
+      end
+      g_source[d].idle();
+    endtask
+  end
+
+  task automatic run_traffic(int unsigned count, int unsigned tenants);
+    fork
+      g_traffic[0].run(count, tenants);
+      g_traffic[1].run(count, tenants);
+    join
+  endtask
+
+  // One frame at a time with exact admission
+  task automatic send_exact(dir_e dir, int unsigned length, int unsigned tenant);
+    frame_c frame;
+    frame = make_frame(dir, length, tenant, 1'b1);
+    live_pages += frame.pages;
+    inflight_pages[dir] += frame.pages;
+    if (dir == DIR_OUT) begin
+      g_source[DIR_OUT].send(frame);
+      g_source[DIR_OUT].idle();
+    end else begin
+      g_source[DIR_IN].send(frame);
+      g_source[DIR_IN].idle();
+    end
+    wait_answers(2000);
+  endtask
+
+  // Scenarios
+  task automatic test_random();
+    $display("[%0d] random traffic, %0d frames a writer", cycle, frames_per_writer);
+    measuring = 1;
+    run_traffic(frames_per_writer, 8);
+    drain(200000);
+    measuring = 0;
+    check_accounting("after random traffic");
+    if (pressure) begin
+      $display("frames dropped with the buffer full: %0d", bufull_drops);
+      if (bufull_drops == 0) fail("pressure never filled the buffer");
+    end
+  endtask
+
+  task automatic test_reset();
+    $display("[%0d] traffic, then reset in mid-traffic", cycle);
+    fork
+      run_traffic(frames_per_writer, 8);
+      begin
+        repeat ($urandom_range(2000, 6000)) @(negedge clk);
+        apply_reset($urandom_range(1, 5));
+        $display("[%0d] reset done", cycle);
+      end
+    join_any
+    wait fork;
+    // First cycle after reset takes a frame
+    $display("[%0d] traffic after reset", cycle);
+    run_traffic(frames_per_writer / 2, 8);
+    drain(200000);
+    check_accounting("after reset and traffic");
+  endtask
+
+  task automatic test_quota();
+    // Pool traffic only in these steps: readers hold nothing
+    stored_ready_percent = 100;
+    bad_percent = 0;
+    truncate_percent = 0;
+    exact_model = 1;
+    set_tenant(5, 4, 10);
+    set_tenant(6, 8, 40);
+
+    $display("[%0d] tenant 5 up to its quota of 10 pages", cycle);
+    hold_pool = 1;
+    for (int i = 0; i < 6; i++) send_exact(DIR_IN, 500, 5);
+    if (bufull_drops == 0) fail("tenant 5 never hit its quota");
+    check_accounting("tenant 5 at quota");
+
+    $display("[%0d] tenant 1 takes the shared pool and the inbound reserve", cycle);
+    for (int i = 0; i < 40; i++) send_exact(DIR_IN, MAX_FRAME_BYTES, 1);
+    check_accounting("pool and inbound reserve used");
+
+    $display("[%0d] tenant 6 still gets its minimum, tenant 2 the outbound reserve", cycle);
+    for (int i = 0; i < 4; i++) send_exact(DIR_IN, 512, 6);
+    for (int i = 0; i < 6; i++) send_exact(DIR_OUT, 2048, 2);
+    check_accounting("minimum and outbound reserve");
+
+    $display("[%0d] release everything", cycle);
+    hold_pool = 0;
+    drain(100000);
+    check_accounting("all released");
+
+    $display("[%0d] after release tenant 1 gets pages again", cycle);
+    for (int i = 0; i < 3; i++) send_exact(DIR_OUT, 3000, 1);
+    drain(100000);
+    check_accounting("quota scenarios done");
+  endtask
+
+  task automatic test_first_cell_spread();
+    int unsigned total = 0;
+    small_frames = 1;
+    bad_percent = 0;
+    truncate_percent = 0;
+    stored_ready_percent = 100;
+    require_line_rate = 1;
+    $display("[%0d] 64-byte frames from both writers", cycle);
+    run_traffic(frames_per_writer, 8);
+    drain(100000);
+    foreach (first_cells[b]) total += first_cells[b];
+    for (int b = 0; b < BANKS; b++) begin
+      $display("first cells in bank %0d: %0d of %0d", b, first_cells[b], total);
+      if (first_cells[b] * 8 < total) fail($sformatf("bank %0d takes under 1/8 of first cells", b));
+    end
+    if (first_cell_misplaced != 0) begin
+      fail($sformatf(
+           "%0d first cells not written in the bank the page rule gives", first_cell_misplaced));
+    end
+    if (total < 2 * frames_per_writer * 9 / 10) fail("too few first cells seen");
+    check_accounting("first-cell spread");
+  endtask
+
+  task automatic test_saturate();
+    line_pacing = 0;
+    bad_percent = 0;
+    truncate_percent = 0;
+    $display("[%0d] saturated traffic", cycle);
+    measuring = 1;
+    run_traffic(frames_per_writer, 8);
+    drain(200000);
+    measuring = 0;
+    check_accounting("after saturated traffic");
+  endtask
+
+
+  // Watchdog
+  initial begin
+    if (!$value$plusargs("cycles=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    wait (cycle > watchdog_cycles);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("frames=%d", frames_per_writer)) frames_per_writer = 300;
+    pressure = $test$plusargs("pressure");
+    live_limit = pressure ? 2 * PAGES : LIVE_PAGE_LIMIT;
+    take_percent = pressure ? 2 : 50;
+    line_pacing = !pressure;
+    bad_percent = 5;
+    truncate_percent = 2;
+    stored_ready_percent = pressure ? 100 : 80;
+    tenant_cfg.valid = 1'b0;
+    tenant_cfg.tenant = '0;
+    tenant_cfg.cfg = '0;
+    reserve_out = PAGE_COUNT_W'(RESERVE_RESET);
+    reserve_in = PAGE_COUNT_W'(RESERVE_RESET);
+    reset_model();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $display("[%0d] test %s", cycle, test_name);
+
+    case (test_name)
+      "random": test_random();
+      "reset": test_reset();
+      "quota": test_quota();
+      "first_cell_spread": test_first_cell_spread();
+      "saturate": test_saturate();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (measured_cycles != 0) begin
+      $display("cell reads per cycle %0.3f, cell writes per cycle %0.3f over %0d cycles",
+               real'(bank_reads) / real'(measured_cycles),
+               real'(bank_writes) / real'(measured_cycles), measured_cycles);
+    end
+    $display("frames %0d/%0d, packets released %0d, cells checked %0d, written back %0d",
+             frames_sent[0], frames_sent[1], packets_released, cells_checked, cells_written_back);
+    $display("writer tready low cycles: %0d and %0d", g_source[0].tready_low,
+             g_source[1].tready_low);
+    if (require_line_rate && (g_source[0].tready_low + g_source[1].tready_low) != 0) begin
+      fail("a writer held the stream at line rate");
+    end
+    if (frames_sent[0] + frames_sent[1] == 0 || cells_checked == 0) fail("no traffic checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,40 @@
+// Ingress writer checker
+
+module mcx_buf_ingress_chk
+  import mcx_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input logic    tready,
+    input logic    cell_room,
+    input logic    request_room,
+    input logic    close_open,
+    input logic    alloc_req,
+    input logic    alloc_grant,
+    input logic    alloc_deny,
+    input tenant_t alloc_tenant,
+    input dir_e    alloc_dir
+);
+
+  // The writer holds the stream only while its own buffering is full
+  a_tready_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tready |-> !cell_room || !request_room || close_open)
+  else $error("tready low with room in the writer");
+
+  a_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req && !alloc_grant && !alloc_deny |=> alloc_req
+      && $stable(
+      alloc_tenant
+  ) && $stable(
+      alloc_dir
+  ))
+  else $error("page request withdrawn before an answer");
+
+  a_alloc_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_grant || alloc_deny) |-> alloc_req && !(alloc_grant && alloc_deny))
+  else $error("page answer without a request");
+
+endmodule

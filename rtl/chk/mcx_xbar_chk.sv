@@ -1,0 +1,46 @@
+// Crossbar grant checker
+
+module mcx_xbar_chk
+  import mcx_pkg::*;
+#(
+    parameter int unsigned WINDOW = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [      WINDOW-1:0] requested [XBAR_OUTPUTS],
+    input logic [      WINDOW-1:0] ack       [XBAR_OUTPUTS],
+    input logic [XBAR_OUTPUTS-1:0] resp_valid,
+    input logic [       BANKS-1:0] bank_rd_en
+);
+
+  for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_out
+    logic [WINDOW-1:0] out_ack;
+    logic [WINDOW-1:0] out_requested;
+
+    assign out_ack = ack[o];
+    assign out_requested = requested[o];
+
+    a_ack_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_ack))
+    else $error("output %0d given two cells in one cycle", o);
+
+    a_ack_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ($past(
+        out_requested
+    ) & out_ack) == out_ack)
+    else $error("output %0d acknowledged a slot it did not request", o);
+
+    a_ack_not_repeated :
+    assert property (@(posedge clk) disable iff (!rst_n) (out_ack & $past(out_ack)) == '0)
+    else $error("output %0d slot acknowledged twice", o);
+
+    a_resp_follows_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ##2 resp_valid[o])
+    else $error("output %0d response missing", o);
+  end
+
+  a_two_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_rd_en) <= 2)
+  else $error("more than two banks read in one cycle");
+
+endmodule
