@@ -1,0 +1,84 @@
+// IPv6 extension header step
+
+module mcx_parse_ext
+  import mcx_pkg::*;
+  import mcx_parse_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       in_valid,
+    input  hdr_state_t in_state,
+    input  window_t    in_window,
+    output logic       out_valid,
+    output hdr_state_t out_state,
+    output window_t    out_window
+);
+
+  logic       [7:0] next_header;
+  logic       [7:0] ext_len_units;
+  logic             is_ext;
+  logic             skips_insert;
+  logic             fits;
+  pos_t             ext_len;
+  pos_t             next_off;
+  hdr_state_t       state;
+
+  // Read the next header and length bytes
+  assign {next_header, ext_len_units} = window_word(in_window, in_state.chain_off);
+
+  assign is_ext = !in_state.chain_done &&
+      (in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING ||
+       in_state.chain_nh == PROTO_FRAGMENT || in_state.chain_nh == PROTO_DEST_OPTS);
+  assign skips_insert = in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING;
+  assign fits = in_state.chain_off + pos_t'(8) <= pos_t'(WINDOW_BYTES);
+  assign ext_len = in_state.chain_nh == PROTO_FRAGMENT ? pos_t'(8) :
+      pos_t'({ext_len_units, 3'b000}) + pos_t'(8);
+  assign next_off = in_state.chain_off + ext_len;
+
+  // Step over one header
+  always_comb begin
+    state = in_state;
+    if (is_ext) begin
+      if (!fits) begin
+        // The header starts too late to read, so the walk ends past the window
+        state.chain_done = 1'b1;
+        state.hdr_end = in_state.chain_off + pos_t'(8);
+      end else begin
+        state.chain_off = next_off;
+        state.chain_nh = next_header;
+        state.chain_nh_off = in_state.chain_off;
+        state.hdr_end = next_off;
+        if (in_state.chain_nh == PROTO_FRAGMENT) begin
+          state.fragment   = 1'b1;
+          state.chain_done = 1'b1;
+        end
+        if (next_off > pos_t'(WINDOW_BYTES)) begin
+          state.chain_done = 1'b1;
+        end
+        if (!in_state.insert_frozen && skips_insert) begin
+          state.insert_off = next_off;
+          state.insert_nh_off = in_state.chain_off;
+        end else begin
+          state.insert_frozen = 1'b1;
+        end
+      end
+    end else if (!in_state.chain_done) begin
+      state.chain_done = 1'b1;
+      state.insert_frozen = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_state  <= state;
+    out_window <= in_window;
+  end
+
+endmodule
