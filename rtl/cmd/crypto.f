@@ -1,0 +1,2 @@
+rtl/cmd/mcx_key_expand.sv
+rtl/cmd/mcx_hpow.sv
