@@ -2,18 +2,16 @@
 
 interface mcx_ctx_rd_if;
 
-  logic                                          req_valid;
-  mcx_pkg::slot_t                                req_slot;
-  logic                                          req_old;
-  logic                 [mcx_pkg::OLD_CTX_W-1:0] req_old_entry;
-  logic                                          resp_valid;
-  mcx_pkg::crypto_ctx_t                          resp_ctx;
+  logic                 req_valid;
+  mcx_pkg::slot_t       req_slot;
+  logic                 req_version;
+  logic                 resp_valid;
+  mcx_pkg::crypto_ctx_t resp_ctx;
 
   modport client(
       output req_valid,
       output req_slot,
-      output req_old,
-      output req_old_entry,
+      output req_version,
       input resp_valid,
       input resp_ctx
   );
@@ -21,8 +19,7 @@ interface mcx_ctx_rd_if;
   modport server(
       input req_valid,
       input req_slot,
-      input req_old,
-      input req_old_entry,
+      input req_version,
       output resp_valid,
       output resp_ctx
   );
@@ -30,8 +27,7 @@ interface mcx_ctx_rd_if;
   modport monitor(
       input req_valid,
       input req_slot,
-      input req_old,
-      input req_old_entry,
+      input req_version,
       input resp_valid,
       input resp_ctx
   );

@@ -1,0 +1,9 @@
+-f rtl/base.f
+-f rtl/macros.f
+-f rtl/chk.f
+-f rtl/cache/cache.f
+rtl/chk/mcx_cache_chk.sv
+rtl/chk/mcx_cache_fill_chk.sv
+rtl/chk/mcx_cache_bind.sv
+dv/cache/tb_cache_env.sv
+dv/cache/tb_mcx_sa_cache.sv

@@ -1,0 +1,910 @@
+// Context cache test environment
+module tb_cache_env
+  import mcx_pkg::*;
+(
+    input logic clk,
+    output logic rst_n,
+    output logic [31:0] ctx_epoch,
+    output logic [23:0] cold_time,
+    output logic [CACHE_WAY_W:0] set_way_limit,
+    mcx_desc_if.source lookup,
+    mcx_desc_if.source retry,
+    mcx_enq_if.sink enq,
+    mcx_list_op_if.sink list_op,
+    mcx_unpin_if.source unpin,
+    mcx_ctx_rd_if.client dispatch,
+    mcx_cache_cmd_if.client cmd,
+    mcx_tenant_cfg_if.source tenant_cfg,
+    mcx_mem_rd_if.server fill_mem,
+    mcx_mem_wr_if.server wb_mem,
+    mcx_slot_fill_if.unit_models slot_fill,
+    mcx_slot_wb_if.unit_models slot_wb
+);
+
+  localparam logic [31:0] Epoch = 32'h0000_5a01;
+  localparam logic [63:0] CtxBase = 64'h0010_0000;
+  localparam int unsigned RecordBits = CTX_RECORD_BYTES * 8;
+
+  typedef logic [RecordBits-1:0] record_t;
+
+  // Host memory
+  record_t host[int];
+  int read_count[int];
+  int write_count[int];
+  int writes_inflight[int];
+
+  typedef struct {
+    int id;
+    int sa;
+    longint due;
+  } read_job_t;
+  read_job_t reads[$];
+  typedef struct {
+    int sa;
+    record_t data;
+    longint due;
+  } write_job_t;
+  write_job_t writes[$];
+  longint cycle;
+  int latency_min = 200;
+  int latency_max = 2000;
+
+  // Fields held by the sequencing and statistics models
+  logic [63:0] field_seq[SLOTS];
+  replay_window_t field_window[SLOTS];
+  life_count_t field_life[SLOTS];
+  logic [COUNTERS*64-1:0] field_stats[SLOTS];
+
+  // Scheduler model
+  pkt_desc_t queue[TENANTS][$];
+  pkt_desc_t mshr_list[MSHRS][$];
+  pkt_desc_t pending[TENANTS][$];
+  pkt_desc_t retry_out[$];
+  logic [TENANTS-1:0] hold_tenant;
+  int dispatch_percent = 60;
+
+  // Expected order and results
+  int next_sent[int];
+  int next_seen[int];
+  int sent_total;
+  int seen_total;
+  int unpinned_total;
+  int errors;
+  int last_slot[int];
+  int last_version[int];
+  logic [127:0] expect_key[int];
+  logic expect_valid[int];
+
+  typedef struct {
+    pkt_desc_t desc;
+    longint due;
+  } read_wait_t;
+  read_wait_t ctx_waits[$];
+  typedef struct {
+    slot_t  slot;
+    logic   version;
+    longint due;
+  } unpin_job_t;
+  unpin_job_t unpins[$];
+
+  string test_name;
+
+  function automatic void fail(input string text);
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // Records written from the layout in the specification
+  function automatic logic [127:0] key_of(input int sa, input int generation);
+    return {32'(sa), 32'(generation), 32'hc0de_0000 + 32'(sa), 32'h1234_5678};
+  endfunction
+
+  function automatic record_t make_record(input int sa, input int tenant, input logic [31:0] epoch,
+                                          input logic valid, input int generation);
+    record_t r;
+    logic [127:0] key;
+    r = '0;
+    r[8*0+:8] = {7'd0, valid};
+    r[8*1+:8] = 8'(tenant);
+    r[8*2+:8] = 8'h06;
+    r[8*3+:8] = 8'h01;
+    r[8*4+:32] = epoch;
+    r[8*8+:32] = 32'h1000 + 32'(sa);
+    r[8*12+:32] = 32'hdead_0000 + 32'(sa);
+    r[8*16+:16] = 16'd64;
+    for (int k = 0; k < 15; k++) begin
+      key = key_of(sa, generation) ^ {120'd0, 8'(k)};
+      for (int i = 0; i < 16; i++) begin
+        r[8*(128+16*k+i)+:8] = key[127-8*i-:8];
+        if (k < 2) begin
+          r[8*(64+16*k+i)+:8] = key[127-8*i-:8];
+        end
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      r[8*(384+i)+:8] = 8'(sa + i);
+    end
+    r[8*504+:64] = 64'd1000 + 64'(sa);
+    r[8*512+:64] = 64'd77;
+    r[8*704+:64] = 64'(sa) * 3;
+    return r;
+  endfunction
+
+  // Record of an installed context, laid out as the specification's record table
+  function automatic record_t record_of_context(input crypto_ctx_t ctx, input logic [63:0] seq);
+    record_t r;
+    logic aes256;
+    aes256 = ctx.cfg.suite inside {SUITE_GCM256, SUITE_GMAC256};
+    r = '0;
+    r[8*0+:8] = 8'd1;
+    r[8*1+:8] = 8'(ctx.cfg.tenant);
+    r[8*2+:8] = {5'd0, ctx.cfg.esn, ctx.cfg.natt, ctx.cfg.dir == DIR_IN};
+    r[8*3+:8] = {4'd0, 2'(ctx.cfg.mode), 2'(ctx.cfg.suite)};
+    r[8*4+:32] = ctx.cfg.epoch;
+    r[8*8+:32] = ctx.cfg.spi;
+    for (int i = 0; i < 4; i++) r[8*(12+i)+:8] = ctx.cfg.salt[31-8*i-:8];
+    r[8*16+:16] = 16'(ctx.cfg.window);
+    r[8*18+:16] = ctx.cfg.udp_src_port;
+    r[8*20+:16] = ctx.cfg.udp_dst_port;
+    r[8*22+:8]  = ctx.cfg.ttl;
+    r[8*23+:8]  = 8'(ctx.cfg.dscp);
+    for (int i = 0; i < 16; i++) begin
+      r[8*(32+i)+:8] = ctx.cfg.tunnel_src[127-8*i-:8];
+      r[8*(48+i)+:8] = ctx.cfg.tunnel_dst[127-8*i-:8];
+      r[8*(64+i)+:8] = ctx.round_keys[0][127-8*i-:8];
+      r[8*(80+i)+:8] = aes256 ? ctx.round_keys[1][127-8*i-:8] : 8'd0;
+      for (int k = 0; k < 15; k++) r[8*(128+16*k+i)+:8] = ctx.round_keys[k][127-8*i-:8];
+      for (int k = 0; k < 4; k++) r[8*(384+16*k+i)+:8] = ctx.h_powers[k][127-8*i-:8];
+    end
+    r[8*448+:64] = ctx.limits.bytes_soft;
+    r[8*456+:64] = ctx.limits.bytes_hard;
+    r[8*464+:64] = ctx.limits.packets_soft;
+    r[8*472+:64] = ctx.limits.packets_hard;
+    r[8*504+:64] = seq;
+    return r;
+  endfunction
+
+  // Host memory read side: out of order by ID, with beats of open bursts interleaved
+  typedef struct {
+    int id;
+    int beat;
+    record_t data;
+  } stream_t;
+  stream_t streams[$];
+  int presented = -1;
+  int last_presented = -1;
+  int interleaved = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads.delete();
+      streams.delete();
+      presented = -1;
+      fill_mem.resp_valid <= 1'b0;
+    end else begin
+      if (fill_mem.req_valid && fill_mem.req_ready) begin
+        read_job_t job;
+        job.id  = int'(fill_mem.req_id);
+        job.sa  = int'((fill_mem.req_addr - CtxBase) >> 10);
+        job.due = cycle + $urandom_range(latency_max, latency_min);
+        if (fill_mem.req_beats != 8'd16) fail("fill burst is not 16 beats");
+        if (writes_inflight.exists(job.sa) && writes_inflight[job.sa] > 0) begin
+          fail($sformatf("fill of SA %0d while its write-back is in flight", job.sa));
+        end
+        foreach (reads[i]) if (reads[i].id == job.id) fail($sformatf("read ID %0d reused", job.id));
+        foreach (streams[i])
+        if (streams[i].id == job.id) fail($sformatf("read ID %0d reused", job.id));
+        reads.push_back(job);
+        read_count[job.sa] = read_count.exists(job.sa) ? read_count[job.sa] + 1 : 1;
+      end
+
+      // Retire the beat taken this cycle
+      if (fill_mem.resp_valid && fill_mem.resp_ready) begin
+        foreach (streams[i]) begin
+          if (streams[i].id == presented) begin
+            streams[i].beat++;
+            if (streams[i].beat == 16) streams.delete(i);
+            break;
+          end
+        end
+        presented = -1;
+      end
+
+      // Open bursts whose latency has passed, reading memory as it is now
+      for (int i = 0; i < reads.size(); i++) begin
+        if (reads[i].due <= cycle && $urandom_range(3, 0) == 0) begin
+          stream_t opened;
+          opened.id   = reads[i].id;
+          opened.beat = 0;
+          opened.data = host.exists(reads[i].sa) ? host[reads[i].sa] : '0;
+          streams.push_back(opened);
+          reads.delete(i);
+          break;
+        end
+      end
+
+      // Offer a beat of a random open burst, held until taken
+      if (presented < 0) begin
+        fill_mem.resp_valid <= 1'b0;
+        if (streams.size() != 0 && $urandom_range(4, 0) != 0) begin
+          int pick;
+          pick = $urandom_range(streams.size() - 1, 0);
+          presented = streams[pick].id;
+          if (last_presented >= 0 && last_presented != presented) interleaved++;
+          last_presented = presented;
+          fill_mem.resp_valid <= 1'b1;
+          fill_mem.resp_id <= MSHR_W'(streams[pick].id);
+          fill_mem.resp_data <= streams[pick].data[512*streams[pick].beat+:512];
+          fill_mem.resp_last <= streams[pick].beat == 15;
+          fill_mem.resp_error <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) fill_mem.req_ready <= rst_n && ($urandom_range(3, 0) != 0);
+
+  // Host memory write side, answered in order
+  record_t write_data;
+  int write_sa;
+  int write_beat;
+  logic write_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes.delete();
+      writes_inflight.delete();
+      write_open <= 1'b0;
+      wb_mem.done_valid <= 1'b0;
+    end else begin
+      wb_mem.done_valid <= 1'b0;
+      if (wb_mem.req_valid && wb_mem.req_ready) begin
+        write_open <= 1'b1;
+        write_sa = int'((wb_mem.req_addr - CtxBase) >> 10);
+        write_beat = 0;
+        writes_inflight[write_sa] = writes_inflight.exists(write_sa) ?
+            writes_inflight[write_sa] + 1 : 1;
+      end
+      if (wb_mem.data_valid && wb_mem.data_ready) begin
+        write_job_t job;
+        write_data[512*write_beat+:512] = wb_mem.data;
+        if (wb_mem.data_last != (write_beat == 15)) fail("write-back last beat misplaced");
+        if (wb_mem.data_strb != '1) fail("write-back strobe not full");
+        write_beat++;
+        if (wb_mem.data_last) begin
+          write_open <= 1'b0;
+          job.sa   = write_sa;
+          job.data = write_data;
+          job.due  = cycle + $urandom_range(latency_max, latency_min);
+          if (writes.size() != 0 && writes[$].due >= job.due) job.due = writes[$].due + 1;
+          writes.push_back(job);
+        end
+      end
+      if (writes.size() != 0 && writes[0].due <= cycle) begin
+        check_write(writes[0].sa, writes[0].data);
+        host[writes[0].sa] = writes[0].data;
+        writes_inflight[writes[0].sa]--;
+        write_count[writes[0].sa] = write_count.exists(writes[0].sa) ?
+            write_count[writes[0].sa] + 1 : 1;
+        writes.pop_front();
+        wb_mem.done_valid <= 1'b1;
+        wb_mem.done_error <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    logic open_next;
+    open_next = (write_open || (wb_mem.req_valid && wb_mem.req_ready)) &&
+        !(wb_mem.data_valid && wb_mem.data_ready && wb_mem.data_last);
+    wb_mem.req_ready  <= rst_n && !open_next && ($urandom_range(1, 0) == 0);
+    wb_mem.data_ready <= rst_n && open_next && ($urandom_range(3, 0) != 0);
+  end
+
+  // Expected record bytes of a write-back
+  record_t expect_record[int];
+  function automatic void check_write(input int sa, input record_t data);
+    record_t want;
+    if (!expect_record.exists(sa)) begin
+      fail($sformatf("write-back of SA %0d that was never filled", sa));
+      return;
+    end
+    want = expect_record[sa];
+    if (data !== want) begin
+      for (int i = 0; i < CTX_RECORD_BYTES; i++) begin
+        if (data[8*i+:8] !== want[8*i+:8]) begin
+          fail($sformatf(
+               "write-back of SA %0d byte %0d is %02x, expected %02x",
+               sa,
+               i,
+               data[8*i+:8],
+               want[8*i+:8]
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Sequencing and statistics models
+  logic [1:0] wb_seq_delay;
+  logic [1:0] wb_stats_delay;
+  slot_t wb_seq_slot;
+  slot_t wb_stats_slot;
+  always @(posedge clk) begin
+    slot_fill.seq_ready   <= rst_n && ($urandom_range(2, 0) != 0);
+    slot_fill.stats_ready <= rst_n && ($urandom_range(2, 0) != 0);
+  end
+  assign slot_wb.seq_req_ready = rst_n && wb_seq_delay == 0;
+  assign slot_wb.stats_req_ready = rst_n && wb_stats_delay == 0;
+  assign slot_wb.seq = field_seq[wb_seq_slot];
+  assign slot_wb.window = field_window[wb_seq_slot];
+  assign slot_wb.life = field_life[wb_stats_slot];
+  assign slot_wb.stats = field_stats[wb_stats_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_seq_delay <= 0;
+      wb_stats_delay <= 0;
+      slot_wb.seq_resp_valid <= 1'b0;
+      slot_wb.stats_resp_valid <= 1'b0;
+    end else begin
+      if (slot_fill.seq_valid && slot_fill.seq_ready) begin
+        field_seq[slot_fill.slot] <= slot_fill.seq;
+        field_window[slot_fill.slot] <= slot_fill.window;
+      end
+      if (slot_fill.stats_valid && slot_fill.stats_ready) begin
+        field_life[slot_fill.slot] <= slot_fill.life;
+        if (!slot_fill.life_only) field_stats[slot_fill.slot] <= slot_fill.stats;
+      end
+      slot_wb.seq_resp_valid   <= wb_seq_delay == 1;
+      slot_wb.stats_resp_valid <= wb_stats_delay == 1;
+      if (wb_seq_delay != 0) wb_seq_delay <= wb_seq_delay - 1;
+      if (wb_stats_delay != 0) wb_stats_delay <= wb_stats_delay - 1;
+      if (slot_wb.seq_req_valid && slot_wb.seq_req_ready) begin
+        wb_seq_delay <= 2;
+        wb_seq_slot  <= slot_wb.req_slot;
+      end
+      if (slot_wb.stats_req_valid && slot_wb.stats_req_ready) begin
+        wb_stats_delay <= 2;
+        wb_stats_slot  <= slot_wb.req_slot;
+      end
+    end
+  end
+
+  // Scheduler model: lists, splices and retries
+  always @(posedge clk) begin
+    enq.ready <= rst_n && ($urandom_range(4, 0) != 0);
+    list_op.ready <= rst_n && ($urandom_range(2, 0) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queue[t]) queue[t].delete();
+      foreach (mshr_list[m]) mshr_list[m].delete();
+      foreach (pending[t]) pending[t].delete();
+      retry_out.delete();
+    end else begin
+      if (enq.valid && enq.ready) begin
+        if ($test$plusargs("trace"))
+          $display(
+              "cycle %0d enq t%0d sa %0d list %s mshr %0d slot %0d",
+              cycle,
+              enq.desc.pkt.tenant,
+              enq.desc.pkt.sa,
+              enq.list.name(),
+              enq.mshr,
+              enq.desc.slot
+          );
+        case (enq.list)
+          LIST_QUEUE: queue[enq.desc.pkt.tenant].push_back(enq.desc);
+          LIST_MSHR: mshr_list[enq.mshr].push_back(enq.desc);
+          default: pending[enq.desc.pkt.tenant].push_back(enq.desc);
+        endcase
+      end
+      if (list_op.valid && list_op.ready) begin
+        if ($test$plusargs("trace"))
+          $display(
+              "cycle %0d listop %s t%0d mshr %0d",
+              cycle,
+              list_op.op.name(),
+              list_op.tenant,
+              list_op.mshr
+          );
+        if (list_op.op == LIST_OP_SPLICE_MSHR) begin
+          if (mshr_list[list_op.mshr].size() == 0) fail("splice of an empty MSHR list");
+          while (mshr_list[list_op.mshr].size() != 0) begin
+            queue[list_op.tenant].push_back(mshr_list[list_op.mshr].pop_front());
+          end
+        end else if (pending[list_op.tenant].size() != 0) begin
+          retry_out.push_back(pending[list_op.tenant].pop_front());
+        end
+      end
+      if (retry.valid && retry.ready) begin
+        void'(retry_out.pop_front());
+      end
+    end
+    retry.valid <= rst_n && retry_out.size() != 0;
+    retry.desc  <= retry_out.size() != 0 ? retry_out[0] : '0;
+  end
+
+  // Dispatch, context check and commit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch.req_valid <= 1'b0;
+      ctx_waits.delete();
+      unpins.delete();
+      unpin.valid <= 1'b0;
+    end else begin
+      dispatch.req_valid <= 1'b0;
+      unpin.valid <= 1'b0;
+      if ($urandom_range(99, 0) < dispatch_percent) begin
+        int t;
+        t = $urandom_range(TENANTS - 1, 0);
+        for (int k = 0; k < TENANTS; k++) begin
+          int u;
+          u = (t + k) % TENANTS;
+          if (queue[u].size() != 0 && !hold_tenant[u]) begin
+            pkt_desc_t d;
+            read_wait_t w;
+            int sa;
+            d  = queue[u].pop_front();
+            sa = int'(d.pkt.sa);
+            if (int'({d.pkt.head, d.pkt.tail}) != next_seen[sa]) begin
+              fail($sformatf(
+                   "SA %0d packet %0d dispatched, expected %0d",
+                   sa,
+                   {
+                     d.pkt.head, d.pkt.tail
+                   },
+                   next_seen[sa]
+                   ));
+            end
+            next_seen[sa] = int'({d.pkt.head, d.pkt.tail}) + 1;
+            seen_total++;
+            last_slot[sa] = int'(d.slot);
+            last_version[sa] = int'(d.version);
+            if (d.action == ACTION_APPLY) begin
+              dispatch.req_valid <= 1'b1;
+              dispatch.req_slot <= d.slot;
+              dispatch.req_version <= d.version;
+              w.desc = d;
+              w.due  = cycle + 2;
+              ctx_waits.push_back(w);
+            end
+            break;
+          end
+        end
+      end
+      if (ctx_waits.size() != 0 && ctx_waits[0].due + 3 < cycle) fail("context response missing");
+      if (dispatch.resp_valid) begin
+        read_wait_t w;
+        unpin_job_t j;
+        int sa;
+        if (ctx_waits.size() == 0) begin
+          fail("context response without a request");
+          w.desc = '0;
+        end else begin
+          w = ctx_waits.pop_front();
+        end
+        sa = int'(w.desc.pkt.sa);
+        if (dispatch.resp_ctx.cfg.valid !== expect_valid[sa]) begin
+          fail($sformatf(
+               "SA %0d context valid %0b, expected %0b",
+               sa,
+               dispatch.resp_ctx.cfg.valid,
+               expect_valid[sa]
+               ));
+        end else if (expect_valid[sa] && (dispatch.resp_ctx.cfg.spi != 32'h1000 + 32'(sa) ||
+                                          dispatch.resp_ctx.round_keys[0] !== expect_key[sa])) begin
+          fail($sformatf("SA %0d dispatched with the wrong context", sa));
+        end
+        // Advance the sequence model, and the record that a write-back must carry with it
+        if (w.desc.pkt.dir == DIR_OUT) begin
+          field_seq[w.desc.slot] = field_seq[w.desc.slot] + 1;
+          if (expect_record.exists(sa)) expect_record[sa][8*504+:64] = field_seq[w.desc.slot];
+        end
+        j.slot = w.desc.slot;
+        j.version = w.desc.version;
+        j.due = cycle + $urandom_range(40, 5);
+        unpins.push_back(j);
+      end
+      for (int i = 0; i < unpins.size(); i++) begin
+        if (unpins[i].due <= cycle) begin
+          unpin.valid <= 1'b1;
+          unpin.slot <= unpins[i].slot;
+          unpin.version <= unpins[i].version;
+          unpins.delete(i);
+          unpinned_total++;
+          break;
+        end
+      end
+    end
+  end
+
+  // Descriptor source
+  pkt_desc_t send_q[$];
+  always @(posedge clk) begin
+    if (lookup.valid && lookup.ready) begin
+      if (!rst_n) fail("lookup taken during reset");
+      void'(send_q.pop_front());
+    end
+    lookup.valid <= send_q.size() != 0;
+    lookup.desc  <= send_q.size() != 0 ? send_q[0] : '0;
+  end
+
+  task automatic send(input int tenant, input int sa, input action_e action = ACTION_APPLY);
+    pkt_desc_t d;
+    int number;
+    d = '0;
+    number = next_sent.exists(sa) ? next_sent[sa] : 0;
+    next_sent[sa] = number + 1;
+    if (!next_seen.exists(sa)) next_seen[sa] = 0;
+    {d.pkt.head, d.pkt.tail} = 20'(number);
+    d.pkt.tenant = tenant_t'(tenant);
+    d.pkt.sa = sa_t'(sa);
+    d.pkt.sa_valid = 1'b1;
+    d.pkt.dir = DIR_OUT;
+    d.action = action;
+    send_q.push_back(d);
+    sent_total++;
+  endtask
+
+  // Install an SA record in host memory
+  task automatic put_record(input int sa, input int tenant, input logic [31:0] epoch = Epoch,
+                            input logic valid = 1'b1);
+    host[sa] = make_record(sa, tenant, epoch, valid, 0);
+    expect_record[sa] = host[sa];
+    expect_key[sa] = key_of(sa, 0);
+    expect_valid[sa] = valid && epoch == Epoch;
+  endtask
+
+  task automatic set_tenant(input int tenant, input int mshr_cap, input int occupancy_cap);
+    @(posedge clk);
+    tenant_cfg.valid <= 1'b1;
+    tenant_cfg.tenant <= tenant_t'(tenant);
+    tenant_cfg.cfg <= '0;
+    tenant_cfg.cfg.mshr_cap <= (MSHR_W + 1)'(mshr_cap);
+    tenant_cfg.cfg.occupancy_cap <= 11'(occupancy_cap);
+    @(posedge clk);
+    tenant_cfg.valid <= 1'b0;
+  endtask
+
+  task automatic command(input cache_op_e op, input int tenant, input int sa,
+                         input crypto_ctx_t ctx, output cmd_status_e status, output slot_t slot);
+    @(posedge clk);
+    cmd.req_valid <= 1'b1;
+    cmd.req_op <= op;
+    cmd.req_tenant <= tenant_t'(tenant);
+    cmd.req_sa <= sa_t'(sa);
+    cmd.req_ctx <= ctx;
+    @(posedge clk);
+    while (!cmd.req_ready) @(posedge clk);
+    cmd.req_valid <= 1'b0;
+    while (!cmd.resp_valid) @(posedge clk);
+    status = cmd.resp_status;
+    slot   = cmd.resp_slot;
+    $display("cycle %0d: command %s on SA %0d gives %s in slot %0d", cycle, op.name(), sa,
+             status.name(), slot);
+  endtask
+
+  task automatic wait_quiet(input int limit);
+    int waited = 0;
+    while ((seen_total != sent_total || unpins.size() != 0 || ctx_waits.size() != 0 ||
+            writes.size() != 0 || reads.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic reset_engine();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic crypto_ctx_t new_context(input int sa, input int tenant, input int generation);
+    crypto_ctx_t ctx;
+    ctx = '0;
+    ctx.cfg.valid = 1'b1;
+    ctx.cfg.epoch = Epoch;
+    ctx.cfg.tenant = tenant_t'(tenant);
+    ctx.cfg.suite = SUITE_GCM256;
+    ctx.cfg.spi = 32'h1000 + 32'(sa);
+    for (int k = 0; k < 15; k++) ctx.round_keys[k] = key_of(sa, generation) ^ {120'd0, 8'(k)};
+    return ctx;
+  endfunction
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 64'(tb_mcx_sa_cache.WatchdogCycles)) begin
+      $display("TEST FAILED: watchdog expired at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_merge_and_order();
+    int sa;
+    sa = 5;
+    put_record(sa, 1);
+    set_tenant(1, 4, 64);
+    $display("sending 40 packets to one cold SA");
+    for (int i = 0; i < 40; i++) send(1, sa);
+    wait_quiet(20000);
+    if (read_count[sa] != 1)
+      fail($sformatf("SA %0d read %0d times, expected once", sa, read_count[sa]));
+    $display("sending bursts to 20 SAs of four tenants");
+    for (int s = 100; s < 120; s++) put_record(s, s % 4);
+    for (int t = 0; t < 4; t++) set_tenant(t, 3, 200);
+    for (int i = 0; i < 600; i++) begin
+      int s;
+      s = 100 + $urandom_range(19, 0);
+      send(s % 4, s);
+    end
+    wait_quiet(100000);
+    for (int s = 100; s < 120; s++) begin
+      if (read_count.exists(s) && read_count[s] > 1)
+        fail($sformatf("SA %0d read %0d times", s, read_count[s]));
+    end
+  endtask
+
+  // Many SAs on few sets force evictions with write-back
+  task automatic test_writeback();
+    for (int t = 0; t < 8; t++) set_tenant(t, 4, 1000);
+    for (int k = 0; k < 40; k++) put_record(3 + 128 * k, k % 8);
+    for (int round = 0; round < 6; round++) begin
+      $display("round %0d of 120 packets over 40 SAs of one set", round);
+      for (int i = 0; i < 120; i++) begin
+        int k;
+        k = $urandom_range(39, 0);
+        send(k % 8, 3 + 128 * k);
+      end
+      wait_quiet(200000);
+    end
+  endtask
+
+  task automatic test_wrong_epoch();
+    set_tenant(2, 4, 100);
+    put_record(9, 2, Epoch + 1);
+    put_record(10, 2, Epoch, 1'b0);
+    put_record(11, 3, Epoch);
+    expect_valid[11] = 1'b0;
+    put_record(12, 2, Epoch);
+    $display("filling records of another epoch, invalid, of another tenant and valid");
+    for (int i = 0; i < 5; i++) begin
+      send(2, 9);
+      send(2, 10);
+      send(2, 11);
+      send(2, 12);
+    end
+    wait_quiet(50000);
+  endtask
+
+  task automatic test_pinned_set_add();
+    cmd_status_e status;
+    slot_t slot;
+    for (int t = 0; t < 10; t++) set_tenant(t, 4, 100);
+    set_way_limit = 4'd8;
+    for (int t = 0; t < 8; t++) put_record(7 + 128 * t, t);
+    put_record(7 + 128 * 8, 8);
+    hold_tenant = '1;
+    $display("eight tenants pin all ways of set 7");
+    for (int t = 0; t < 8; t++) begin
+      for (int i = 0; i < 3; i++) send(t, 7 + 128 * t);
+    end
+    repeat (6000) @(posedge clk);
+    $display("ninth tenant misses in the pinned set");
+    send(8, 7 + 128 * 8);
+    repeat (6000) @(posedge clk);
+    if (queue[8].size() != 1 || queue[8][0].slot < SLOT_W'(CACHE_LINES)) begin
+      fail("ninth tenant's miss did not land on an overflow line");
+    end
+    $display("SA_ADD into the pinned set");
+    command(CACHE_OP_LOCK, 9, 7 + 128 * 9, '0, status, slot);
+    if (status != STATUS_NO_SA) fail("lock of a new SA did not report no SA");
+    if (slot < SLOT_W'(CACHE_LINES)) fail("lock did not take an overflow line");
+    command(CACHE_OP_INSTALL, 9, 7 + 128 * 9, new_context(7 + 128 * 9, 9, 1), status, slot);
+    command(CACHE_OP_UNLOCK, 9, 7 + 128 * 9, '0, status, slot);
+
+    // An installed SA starts at sequence number one with empty counters
+    expect_record[7+128*9] = record_of_context(new_context(7 + 128 * 9, 9, 1), 64'd1);
+    expect_key[7+128*9] = key_of(7 + 128 * 9, 1);
+    expect_valid[7+128*9] = 1'b1;
+    $display("tenant 9 sends on its new SA, then every set drains");
+    for (int i = 0; i < 4; i++) send(9, 7 + 128 * 9);
+    hold_tenant = '0;
+    wait_quiet(50000);
+    if (!write_count.exists(7 + 128 * 9))
+      fail("the overflow line of the new SA was not written back");
+    if (!write_count.exists(7 + 128 * 8))
+      fail("the ninth tenant's overflow line was not written back");
+  endtask
+
+  task automatic test_update_drain();
+    cmd_status_e status;
+    slot_t slot;
+    int sa;
+    sa = 21;
+    set_tenant(3, 4, 100);
+    put_record(sa, 3);
+    hold_tenant = '1;
+    $display("queue old-version packets, then update the SA");
+    for (int i = 0; i < 6; i++) send(3, sa);
+    repeat (5000) @(posedge clk);
+    command(CACHE_OP_LOCK, 3, sa, '0, status, slot);
+    if (status != STATUS_OK) fail("lock of a valid SA failed");
+    command(CACHE_OP_UPDATE, 3, sa, new_context(sa, 3, 1), status, slot);
+    command(CACHE_OP_UNLOCK, 3, sa, '0, status, slot);
+    fork
+      begin
+        command(CACHE_OP_DRAIN, 3, sa, '0, status, slot);
+        if (seen_total != sent_total || unpins.size() != 0)
+          fail("drain finished with old packets inside");
+      end
+      begin
+        repeat (200) @(posedge clk);
+        $display("releasing the old-version packets");
+        hold_tenant = '0;
+      end
+    join
+    $display("new packets use the new key");
+    expect_key[sa] = key_of(sa, 1);
+    for (int i = 0; i < 6; i++) send(3, sa);
+    wait_quiet(20000);
+  endtask
+
+  task automatic test_occupancy_cap();
+    set_way_limit = 4'd8;
+    set_tenant(4, 4, 2);
+    set_tenant(5, 4, 100);
+    for (int k = 0; k < 4; k++) put_record(30 + 128 * k, 4);
+    for (int k = 4; k < 6; k++) put_record(30 + 128 * k, 5);
+    $display("tenant 4 at its cap of two misses on four SAs of one set");
+    for (int k = 0; k < 4; k++) begin
+      send(4, 30 + 128 * k);
+      wait_quiet(20000);
+      if (k >= 2 && last_slot[30+128*k] != last_slot[30+128*(k-2)]) begin
+        fail($sformatf(
+             "tenant 4 took slot %0d instead of its own oldest %0d",
+             last_slot[30+128*k],
+             last_slot[30+128*(k-2)]
+             ));
+      end
+    end
+    $display("tenant 5 still gets invalid ways and hits them");
+    for (int k = 4; k < 6; k++) begin
+      send(5, 30 + 128 * k);
+      wait_quiet(20000);
+      if (last_slot[30+128*k] >= CACHE_LINES) fail("tenant 5 was sent to an overflow line");
+    end
+    for (int k = 4; k < 6; k++) send(5, 30 + 128 * k);
+    wait_quiet(20000);
+    if (read_count[30+128*4] != 1 || read_count[30+128*5] != 1)
+      fail("tenant 5 missed its own lines");
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    cmd_status_e status;
+    slot_t slot;
+    int outstanding;
+    for (int t = 0; t < 4; t++) set_tenant(t, 4, 100);
+    for (int k = 0; k < 24; k++) put_record(5 + 128 * k, k % 4);
+    $display("six SAs of each of four tenants in one set");
+    for (int i = 0; i < 300; i++) begin
+      int k;
+      k = $urandom_range(23, 0);
+      send(k % 4, 5 + 128 * k);
+    end
+    repeat ($urandom_range(3000, 1500)) @(posedge clk);
+    outstanding = reads.size() + streams.size();
+    $display("reset with %0d fills and %0d write-backs outstanding", outstanding, writes.size());
+    if (outstanding == 0) fail("no fill was outstanding at the reset");
+
+    // The driver moves to a new epoch, so every record written before is invalid
+    send_q.delete();
+    ctx_epoch = Epoch + 1;
+    for (int k = 0; k < 24; k++) expect_valid[5+128*k] = 1'b0;
+    next_seen.delete();
+    next_sent.delete();
+    sent_total = 0;
+    seen_total = 0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    // A bypass packet waits at the lookup port and must be taken only once reset has ended
+    send(0, 5, ACTION_BYPASS);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (send_q.size() != 0) fail("lookup not taken in the first cycle after reset");
+
+    $display("add four SAs again under the new epoch");
+    for (int t = 0; t < 4; t++) set_tenant(t, 4, 100);
+    for (int k = 0; k < 4; k++) begin
+      crypto_ctx_t ctx;
+      ctx = new_context(5 + 128 * k, k % 4, 2);
+      ctx.cfg.epoch = Epoch + 1;
+      command(CACHE_OP_LOCK, k % 4, 5 + 128 * k, '0, status, slot);
+      if (status != STATUS_NO_SA) fail("lock after reset found a valid SA");
+      command(CACHE_OP_INSTALL, k % 4, 5 + 128 * k, ctx, status, slot);
+      command(CACHE_OP_UNLOCK, k % 4, 5 + 128 * k, '0, status, slot);
+      expect_record[5+128*k] = record_of_context(ctx, 64'd1);
+      expect_key[5+128*k] = key_of(5 + 128 * k, 2);
+      expect_valid[5+128*k] = 1'b1;
+    end
+    $display("traffic to added and stale SAs");
+    for (int i = 0; i < 300; i++) begin
+      int k;
+      k = $urandom_range(23, 0);
+      send(k % 4, 5 + 128 * k);
+    end
+    wait_quiet(200000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
+    rst_n = 1'b0;
+    ctx_epoch = Epoch;
+    cold_time = 24'd65536;
+    set_way_limit = 4'd4;
+    hold_tenant = '0;
+    cycle = 0;
+    errors = 0;
+    sent_total = 0;
+    seen_total = 0;
+    unpinned_total = 0;
+    tenant_cfg.valid = 1'b0;
+    cmd.req_valid = 1'b0;
+    if ($test$plusargs("short_latency")) begin
+      latency_min = 20;
+      latency_max = 200;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      field_seq[s] = '0;
+      field_window[s] = '0;
+      field_life[s] = '0;
+      field_stats[s] = '0;
+    end
+    reset_engine();
+    $display("running %s", test_name);
+    case (test_name)
+      "cache_merge_and_order": test_merge_and_order();
+      "cache_writeback": test_writeback();
+      "cache_wrong_epoch": test_wrong_epoch();
+      "cache_pinned_set_add": test_pinned_set_add();
+      "cache_update_drain": test_update_drain();
+      "cache_occupancy_cap": test_occupancy_cap();
+      "cache_reset_mid_traffic": test_reset_mid_traffic();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (seen_total != sent_total)
+      fail($sformatf("%0d of %0d packets dispatched", seen_total, sent_total));
+    foreach (mshr_list[m]) if (mshr_list[m].size() != 0) fail($sformatf("MSHR list %0d left", m));
+    foreach (pending[t]) if (pending[t].size() != 0) fail($sformatf("pending list %0d left", t));
+    begin
+      int read_total;
+      int write_total;
+      read_total  = 0;
+      write_total = 0;
+      foreach (read_count[a]) read_total += read_count[a];
+      foreach (write_count[a]) write_total += write_count[a];
+      $display("%0d packets, %0d fills, %0d write-backs, %0d fill beats interleaved", sent_total,
+               read_total, write_total, interleaved);
+      if (test_name == "cache_writeback" && write_total == 0) fail("no write-back happened");
+      if (test_name inside {"cache_merge_and_order", "cache_writeback", "cache_reset_mid_traffic"} &&
+          interleaved == 0)
+        fail("no fill beats were interleaved");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

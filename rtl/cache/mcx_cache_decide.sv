@@ -1,0 +1,527 @@
+// Context cache decision stage
+module mcx_cache_decide
+  import mcx_pkg::*;
+  import mcx_cache_pkg::*;
+(
+    input logic [CACHE_WAY_W:0] set_way_limit,
+
+    // Item and its set as read a cycle earlier
+    input logic                                    d_valid,
+    input stage_item_t                             d_item,
+    input line_tag_t   [CACHE_WAYS-1:0]            s_tags,
+    input logic        [CACHE_WAYS-1:0][PIN_W-1:0] s_pins_q,
+    input logic        [CACHE_WAYS-1:0][LRU_W-1:0] s_ages_q,
+    input logic        [CACHE_WAYS-1:0]            s_cold_q,
+    input logic                                    s_overflow_hit,
+    input mshr_t                                   s_overflow_index,
+    input logic                                    s_mshr_hit,
+    input mshr_t                                   s_mshr_index,
+    input logic                                    s_occupancy_ok,
+    input logic                                    s_mshr_ok,
+    input logic                                    pending_nonempty,
+
+    // Pins and age of the previous hit, not yet in the snapshot
+    input logic fwd_valid,
+    input set_t fwd_set,
+    input way_t fwd_way,
+
+    // One slot read in this cycle
+    output slot_t                 slot_read,
+    input  line_tag_t             slot_tag,
+    input  logic      [PIN_W-1:0] slot_pins,
+
+    // Miss registers
+    input tenant_t [MSHRS-1:0]                   entry_tenant,
+    input dir_e    [MSHRS-1:0]                   entry_dir,
+    input slot_t   [MSHRS-1:0]                   entry_slot,
+    input logic    [MSHRS-1:0]                   entry_command,
+    input logic    [MSHRS-1:0]                   entry_counted,
+    input logic    [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
+    input mshr_t                                 free_index,
+    input mshr_t                                 free_overflow_index,
+    input logic                                  fill_rec_valid,
+    input logic                                  fill_rec_owner,
+
+    // Room downstream
+    input logic  out_ready,
+    input logic  wb_push_ready,
+    input logic  old_free,
+    input logic  unpin_q,
+    input slot_t unpin_slot_q,
+
+    // Completion of the item
+    output logic d_done,
+    output logic d_heavy,
+    output logic step_done,
+    output logic step_more,
+    output logic fill_done_ready,
+
+    // Scheduler output
+    output logic        out_push,
+    output sched_item_t out_item,
+
+    // Tag, use and pin updates
+    output logic                  tag_write,
+    output slot_t                 tag_slot,
+    output line_tag_t             tag_data,
+    output logic                  touch,
+    output slot_t                 touch_slot,
+    output logic                  pin_add,
+    output slot_t                 pin_add_slot,
+    output logic      [PIN_W-1:0] pin_add_count,
+
+    // Miss register updates
+    output logic alloc,
+    output mshr_t alloc_index,
+    output slot_t alloc_slot,
+    output logic alloc_command,
+    output logic alloc_locked,
+    output logic alloc_counted,
+    output logic merge,
+    output logic lock_join,
+    output logic to_lock,
+    output logic release_entry,
+    output mshr_t release_index,
+    output logic [MSHRS-1:0] release_set,
+
+    // Write-back of a victim
+    output logic  wb_push,
+    output slot_t wb_push_slot,
+    output sa_t   wb_push_sa,
+    output logic  wb_push_deleted,
+
+    // Command results
+    output logic grant_valid,
+    output slot_t grant_slot,
+    output logic grant_rec_valid,
+    output logic grant_from_fill,
+    output logic old_load,
+    output logic [PIN_W-1:0] old_load_count,
+
+    // Tenant counter updates
+    output logic    looked_up,
+    output logic    pend_add,
+    output logic    pend_take,
+    output logic    pend_clear,
+    output logic    used_add,
+    output logic    used_drop,
+    output tenant_t used_drop_tenant,
+    output logic    occ_add,
+    output logic    occ_drop,
+    output tenant_t occ_drop_tenant
+);
+
+  // Fold the hit of the previous cycle into the snapshot
+  logic [CACHE_WAYS-1:0][PIN_W-1:0] s_pins;
+  logic [CACHE_WAYS-1:0][LRU_W-1:0] s_ages;
+  logic [CACHE_WAYS-1:0] s_cold;
+
+  always_comb begin
+    s_pins = s_pins_q;
+    s_ages = s_ages_q;
+    s_cold = s_cold_q;
+    if (fwd_valid && fwd_set == d_item.set) begin
+      s_pins[fwd_way] = s_pins_q[fwd_way] + 1'b1;
+      s_ages = lru_touch(s_ages_q, fwd_way);
+      s_cold[fwd_way] = 1'b0;
+    end
+  end
+
+  // Hit and victim candidates
+  logic [CACHE_WAYS-1:0] way_hit;
+  logic set_hit;
+  way_t hit_way;
+  logic hit;
+  slot_t hit_slot;
+  line_tag_t hit_tag;
+  logic [CACHE_WAYS-1:0] way_free;
+  logic [CACHE_WAYS-1:0] way_own;
+  logic [CACHE_WAYS-1:0] way_other_cold;
+  logic [CACHE_WAYS-1:0] way_flush;
+  logic [CACHE_WAY_W:0] own_ways;
+  logic [CACHE_WAY_W:0] flush_matches;
+  logic set_ok;
+  logic victim_way_found;
+  way_t victim_way;
+  logic victim_free_way;
+  way_t own_oldest;
+  logic own_found;
+  way_t other_oldest;
+  logic other_found;
+  way_t invalid_way;
+  logic invalid_found;
+  way_t flush_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the write-back fields of a victim are read
+  line_tag_t victim_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  slot_t victim_slot;
+  mshr_t victim_mshr;
+
+  function automatic way_t oldest(input logic [CACHE_WAYS-1:0] mask,
+                                  input logic [CACHE_WAYS-1:0][LRU_W-1:0] ages);
+    way_t pick;
+    pick = '0;
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      logic is_oldest;
+      is_oldest = mask[w];
+      for (int u = 0; u < CACHE_WAYS; u++) begin
+        if (mask[u] && ages[u] > ages[w]) begin
+          is_oldest = 1'b0;
+        end
+      end
+      if (is_oldest) begin
+        pick = way_t'(w);
+      end
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    set_hit = 1'b0;
+    hit_way = '0;
+    own_ways = '0;
+    flush_matches = '0;
+    invalid_found = 1'b0;
+    invalid_way = '0;
+    flush_way = '0;
+    for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+      way_hit[w] = s_tags[w].valid && s_tags[w].sa == d_item.sa;
+      way_free[w] = s_tags[w].valid && !s_tags[w].filling && !s_tags[w].locked && s_pins[w] == '0;
+      way_own[w] = way_free[w] && s_tags[w].tenant == d_item.tenant;
+      way_other_cold[w] = way_free[w] && s_tags[w].tenant != d_item.tenant && s_cold[w];
+      way_flush[w] = way_own[w];
+      if (way_hit[w]) begin
+        set_hit = 1'b1;
+        hit_way = way_t'(w);
+      end
+      if (!s_tags[w].valid) begin
+        invalid_found = 1'b1;
+        invalid_way   = way_t'(w);
+      end
+      if (way_flush[w]) begin
+        flush_way = way_t'(w);
+      end
+    end
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      own_ways = own_ways + (CACHE_WAY_W + 1)'(s_tags[w].valid && s_tags[w].tenant == d_item.tenant);
+      flush_matches = flush_matches + (CACHE_WAY_W + 1)'(way_flush[w]);
+    end
+    own_found = |way_own;
+    other_found = |way_other_cold;
+    own_oldest = oldest(way_own, s_ages);
+    other_oldest = oldest(way_other_cold, s_ages);
+    set_ok = own_ways < set_way_limit;
+    hit = set_hit || s_overflow_hit;
+    hit_slot = set_hit ? {1'b0, d_item.set, hit_way} : SLOT_W'(CACHE_LINES) + SLOT_W'(s_overflow_index);
+    hit_tag = set_hit ? s_tags[hit_way] : slot_tag;
+
+    // Victim order: invalid way, own LRU way, another tenant's cold way, overflow line
+    victim_way_found = 1'b1;
+    victim_free_way = 1'b0;
+    victim_way = invalid_way;
+    if (invalid_found && s_occupancy_ok && set_ok) begin
+      victim_free_way = 1'b1;
+    end else if (own_found) begin
+      victim_way = own_oldest;
+    end else if (other_found && s_occupancy_ok && set_ok) begin
+      victim_way = other_oldest;
+    end else begin
+      victim_way_found = 1'b0;
+    end
+    victim_tag = s_tags[victim_way];
+    victim_mshr = victim_way_found ? free_index : free_overflow_index;
+    victim_slot = victim_way_found ? {1'b0, d_item.set, victim_way} :
+        SLOT_W'(CACHE_LINES) + SLOT_W'(free_overflow_index);
+  end
+
+  // Decision
+  logic item_apply;
+  logic need_out;
+  logic need_wb;
+  logic slot_is_line;
+  logic slot_free;
+  logic miss;
+  logic splice;
+  mshr_t splice_mshr;
+  logic [LIST_COUNT_W-1:0] splice_count;
+  logic evict;
+  slot_t evict_slot;
+  line_tag_t evict_tag;
+
+  assign item_apply = d_item.desc.action == ACTION_APPLY;
+  assign slot_is_line = d_item.desc.slot < SLOT_W'(CACHE_LINES);
+  assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_pins == '0;
+  assign slot_read = d_item.kind != STAGE_LOOKUP ? d_item.desc.slot :
+      s_mshr_hit ? entry_slot[s_mshr_index] : SLOT_W'(CACHE_LINES) + SLOT_W'(s_overflow_index);
+
+  assign splice_count = entry_count[splice_mshr];
+
+  always_comb begin
+    need_out = 1'b0;
+    need_wb = 1'b0;
+    out_item = '0;
+    out_item.desc = d_item.desc;
+    out_item.list = LIST_QUEUE;
+    out_item.tenant = d_item.tenant;
+    out_item.dir = d_item.desc.pkt.dir;
+    tag_write = 1'b0;
+    tag_slot = d_item.desc.slot;
+    tag_data = slot_tag;
+    touch = 1'b0;
+    touch_slot = hit_slot;
+    pin_add = 1'b0;
+    pin_add_slot = hit_slot;
+    pin_add_count = PIN_W'(1);
+    alloc = 1'b0;
+    alloc_index = victim_mshr;
+    alloc_slot = victim_slot;
+    alloc_command = 1'b0;
+    alloc_locked = 1'b0;
+    alloc_counted = 1'b0;
+    merge = 1'b0;
+    lock_join = 1'b0;
+    to_lock = 1'b0;
+    release_entry = 1'b0;
+    release_index = d_item.mshr;
+    wb_push_slot = victim_slot;
+    wb_push_sa = victim_tag.sa;
+    wb_push_deleted = victim_tag.deleted;
+    release_set = '0;
+    grant_valid = 1'b0;
+    grant_slot = hit_slot;
+    grant_rec_valid = hit_tag.rec_valid;
+    grant_from_fill = 1'b0;
+    step_more = 1'b0;
+    old_load = 1'b0;
+    looked_up = 1'b0;
+    pend_add = 1'b0;
+    pend_take = 1'b0;
+    pend_clear = 1'b0;
+    used_add = 1'b0;
+    used_drop = 1'b0;
+    used_drop_tenant = entry_tenant[d_item.mshr];
+    occ_add = 1'b0;
+    occ_drop = 1'b0;
+    occ_drop_tenant = victim_tag.tenant;
+    miss = 1'b0;
+    splice = 1'b0;
+    splice_mshr = d_item.mshr;
+    evict = 1'b0;
+    evict_slot = d_item.desc.slot;
+    evict_tag = slot_tag;
+
+    case (d_item.kind)
+      STAGE_LOOKUP: begin
+        need_out = 1'b1;
+        if (d_item.retry) begin
+          pend_take = 1'b1;
+        end
+        if (!d_item.retry && pending_nonempty) begin
+          out_item.list = LIST_PENDING;
+          pend_add = 1'b1;
+        end else if (!item_apply) begin
+          looked_up = 1'b1;
+        end else if (s_mshr_hit) begin
+          looked_up = 1'b1;
+          merge = 1'b1;
+          out_item.list = LIST_MSHR;
+          out_item.mshr = s_mshr_index;
+          out_item.desc.slot = entry_slot[s_mshr_index];
+          out_item.desc.version = slot_tag.version;
+        end else if (hit && hit_tag.deleted) begin
+          looked_up = 1'b1;
+          out_item.desc.action = ACTION_DROP;
+          out_item.desc.drop_reason = DROP_SA_INVALID;
+        end else if (hit) begin
+          looked_up = 1'b1;
+          touch = 1'b1;
+          pin_add = 1'b1;
+          // A line filled from an unusable record is never written back over it
+          tag_write = !hit_tag.dirty && hit_tag.rec_valid && hit_tag.rec_owner;
+          tag_slot = hit_slot;
+          tag_data = hit_tag;
+          tag_data.dirty = 1'b1;
+          out_item.desc.slot = hit_slot;
+          out_item.desc.version = hit_tag.version;
+        end else if (!s_mshr_ok) begin
+          out_item.list = LIST_PENDING;
+          pend_add = 1'b1;
+        end else begin
+          looked_up = 1'b1;
+          miss = 1'b1;
+          alloc_counted = 1'b1;
+          used_add = 1'b1;
+          out_item.list = LIST_MSHR;
+          out_item.mshr = victim_mshr;
+          out_item.desc.slot = victim_slot;
+          out_item.desc.version = 1'b0;
+        end
+      end
+
+      STAGE_LOCK: begin
+        if (s_mshr_hit) begin
+          lock_join = 1'b1;
+        end else if (hit) begin
+          alloc = 1'b1;
+          alloc_index = free_index;
+          alloc_slot = hit_slot;
+          alloc_command = 1'b1;
+          alloc_locked = 1'b1;
+          tag_write = 1'b1;
+          tag_slot = hit_slot;
+          tag_data = hit_tag;
+          tag_data.locked = 1'b1;
+          grant_valid = 1'b1;
+        end else begin
+          miss = 1'b1;
+          alloc_command = 1'b1;
+        end
+      end
+
+      STAGE_FILL: begin
+        splice = 1'b1;
+        tag_write = 1'b1;
+        tag_data = '0;
+        tag_data.valid = 1'b1;
+        tag_data.sa = d_item.sa;
+        tag_data.tenant = d_item.tenant;
+        tag_data.locked = entry_command[d_item.mshr];
+        tag_data.dirty = splice_count != '0 && fill_rec_valid && fill_rec_owner;
+        tag_data.rec_valid = fill_rec_valid;
+        tag_data.rec_owner = fill_rec_owner;
+        touch = 1'b1;
+        touch_slot = d_item.desc.slot;
+        used_drop = entry_counted[d_item.mshr];
+        if (entry_command[d_item.mshr]) begin
+          to_lock = 1'b1;
+          grant_valid = 1'b1;
+          grant_slot = d_item.desc.slot;
+          grant_rec_valid = fill_rec_valid;
+          grant_from_fill = 1'b1;
+        end else begin
+          release_entry = 1'b1;
+        end
+      end
+
+      STAGE_RELEASE, STAGE_EVICT: begin
+        if (slot_tag.valid && (d_item.kind == STAGE_RELEASE || slot_tag.sa == d_item.sa)) begin
+          if (slot_free) begin
+            evict = 1'b1;
+            occ_drop = slot_is_line;
+            occ_drop_tenant = slot_tag.tenant;
+            step_more = 1'b1;
+          end
+        end else begin
+          step_more = 1'b1;
+        end
+      end
+
+      STAGE_INSTALL: begin
+        tag_write = 1'b1;
+        tag_data.dirty = 1'b1;
+        tag_data.rec_valid = 1'b1;
+        tag_data.rec_owner = 1'b1;
+        tag_data.deleted = 1'b0;
+      end
+
+      STAGE_UPDATE: begin
+        tag_write = 1'b1;
+        tag_data.dirty = 1'b1;
+        tag_data.version = !slot_tag.version;
+        old_load = 1'b1;
+      end
+
+      STAGE_DELETE: begin
+        tag_write = 1'b1;
+        tag_data.dirty = 1'b1;
+        tag_data.deleted = 1'b1;
+      end
+
+      STAGE_UNLOCK: begin
+        splice = 1'b1;
+        splice_mshr = s_mshr_index;
+        tag_write = 1'b1;
+        tag_data.locked = 1'b0;
+        tag_data.dirty = slot_tag.dirty || (splice_count != '0 && slot_tag.rec_valid &&
+            slot_tag.rec_owner);
+        release_entry = 1'b1;
+        release_index = s_mshr_index;
+        if (!slot_is_line && splice_count == '0 && slot_pins == '0) begin
+          release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
+        end
+      end
+
+      default: begin
+        pend_clear = 1'b1;
+        if (d_item.retry) begin
+          evict = slot_free && slot_tag.tenant == d_item.tenant;
+        end else if (flush_matches != '0) begin
+          evict = 1'b1;
+          evict_slot = {1'b0, d_item.set, flush_way};
+          evict_tag = s_tags[flush_way];
+          occ_drop = 1'b1;
+          occ_drop_tenant = d_item.tenant;
+          step_more = flush_matches > (CACHE_WAY_W + 1)'(1);
+        end
+      end
+    endcase
+
+    // Move a parked list into the tenant queue and pin the line once for each packet on it
+    if (splice) begin
+      need_out = splice_count != '0;
+      out_item.is_list_op = 1'b1;
+      out_item.mshr = splice_mshr;
+      out_item.tenant = entry_tenant[splice_mshr];
+      out_item.dir = entry_dir[splice_mshr];
+      pin_add = need_out;
+      pin_add_slot = d_item.desc.slot;
+      pin_add_count = PIN_W'(splice_count);
+    end
+
+    // Write back a dirty line and invalidate it
+    if (evict) begin
+      need_wb = evict_tag.dirty;
+      wb_push_slot = evict_slot;
+      wb_push_sa = evict_tag.sa;
+      wb_push_deleted = evict_tag.deleted;
+      tag_write = 1'b1;
+      tag_slot = evict_slot;
+      tag_data = evict_tag;
+      tag_data.valid = 1'b0;
+    end
+
+    // Claim a line for a miss
+    if (miss) begin
+      alloc = 1'b1;
+      alloc_index = victim_mshr;
+      alloc_slot = victim_slot;
+      tag_write = 1'b1;
+      tag_slot = victim_slot;
+      tag_data = '0;
+      tag_data.valid = 1'b1;
+      tag_data.filling = 1'b1;
+      tag_data.sa = d_item.sa;
+      tag_data.tenant = d_item.tenant;
+      touch = victim_way_found;
+      touch_slot = victim_slot;
+      need_wb = victim_way_found && !victim_free_way && victim_tag.dirty;
+      occ_add = victim_way_found && (victim_free_way || victim_tag.tenant != d_item.tenant);
+      occ_drop = victim_way_found && !victim_free_way && victim_tag.tenant != d_item.tenant;
+    end
+  end
+
+  assign d_done = d_valid && (!need_out || out_ready) && (!need_wb || wb_push_ready) &&
+      (d_item.kind != STAGE_UPDATE || old_free);
+  assign d_heavy = d_item.kind != STAGE_LOOKUP || miss;
+  assign out_push = d_done && need_out;
+  assign wb_push = d_done && need_wb;
+  assign fill_done_ready = d_done && d_item.kind == STAGE_FILL;
+  assign step_done = d_done && d_item.kind != STAGE_LOOKUP && d_item.kind != STAGE_FILL &&
+      d_item.kind != STAGE_RELEASE && d_item.kind != STAGE_LOCK;
+  // Packets parked on the lock were not pinned yet, and they keep the old version too
+  assign old_load_count = slot_pins + (s_mshr_hit ? PIN_W'(entry_count[s_mshr_index]) : '0) -
+      PIN_W'(unpin_q && unpin_slot_q == d_item.desc.slot);
+
+
+endmodule

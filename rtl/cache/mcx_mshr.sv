@@ -1,0 +1,298 @@
+// Miss status registers and context fill
+module mcx_mshr
+  import mcx_pkg::*;
+  import mcx_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXI_ADDR_W-1:0] ctx_base,
+    input logic [          31:0] ctx_epoch,
+
+    // Search by SA
+    input  sa_t   search_sa,
+    output logic  search_hit,
+    output mshr_t search_index,
+
+    // Free registers, and free ones whose overflow line is free too
+    input  logic  [MSHRS-1:0] overflow_busy,
+    output mshr_t             free_index,
+    output mshr_t             free_overflow_index,
+    output logic  [ MSHR_W:0] free_overflow_count,
+
+    // Updates from the decision stage
+    input logic    alloc,
+    input mshr_t   alloc_index,
+    input sa_t     alloc_sa,
+    input tenant_t alloc_tenant,
+    input dir_e    alloc_dir,
+    input slot_t   alloc_slot,
+    input logic    alloc_command,
+    input logic    alloc_locked,
+    input logic    alloc_counted,
+    input logic    merge,
+    input mshr_t   merge_index,
+    input dir_e    merge_dir,
+    input logic    lock_join,
+    input mshr_t   lock_join_index,
+    input logic    to_lock,
+    input mshr_t   to_lock_index,
+    input logic    release_entry,
+    input mshr_t   release_index,
+
+    // Register contents
+    output sa_t     [MSHRS-1:0]                   entry_sa,
+    output tenant_t [MSHRS-1:0]                   entry_tenant,
+    output dir_e    [MSHRS-1:0]                   entry_dir,
+    output slot_t   [MSHRS-1:0]                   entry_slot,
+    output logic    [MSHRS-1:0]                   entry_command,
+    output logic    [MSHRS-1:0]                   entry_counted,
+    output logic    [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
+    output logic    [MSHRS-1:0]                   entry_valid,
+
+    // Write-backs still in flight hold the fill of their SA
+    input logic  [WB_DEPTH-1:0] wb_inflight,
+    input sa_t   [WB_DEPTH-1:0] wb_sa,
+    input logic  [WB_DEPTH-1:0] wb_uncaptured,
+    input slot_t [WB_DEPTH-1:0] wb_slot,
+
+    // Crypto array write
+    output logic        array_valid,
+    input  logic        array_ready,
+    output slot_t       array_slot,
+    output crypto_ctx_t array_data,
+
+    // Per-slot fields
+    output logic         fields_valid,
+    input  logic         fields_done,
+    output slot_t        fields_slot,
+    output sa_t          fields_sa,
+    output dir_e         fields_dir,
+    output slot_fields_t fields_data,
+
+    // Fill completion toward the decision stage
+    output logic        done_valid,
+    input  logic        done_ready,
+    output mshr_t       done_index,
+    output logic        done_rec_valid,
+    output logic        done_rec_owner,
+    output crypto_ctx_t done_ctx,
+    output logic        done_error,
+
+    mcx_mem_rd_if.client mem
+);
+
+  typedef enum logic [1:0] {
+    FILL_VICTIM,
+    FILL_ARRAY,
+    FILL_FIELDS,
+    FILL_DONE
+  } fill_state_e;
+
+  fill_state_e state;
+
+  logic [MSHRS-1:0] valid;
+  logic [MSHRS-1:0] locked;
+  logic [MSHRS-1:0] read_sent;
+  logic [MSHRS-1:0] read_ready;
+  logic [MSHRS-1:0] free_overflow;
+
+  logic request_held;
+  mshr_t request_id;
+  logic request_found;
+  mshr_t request_pick;
+
+  logic record_valid;
+  record_t record_q;
+  mshr_t fill_id;
+  logic fill_error;
+  logic victim_pending;
+  logic usable;
+  tenant_t stored_tenant;
+
+  assign entry_valid = valid;
+
+  // Search by SA
+  always_comb begin
+    search_hit   = 1'b0;
+    search_index = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (valid[m] && entry_sa[m] == search_sa) begin
+        search_hit   = 1'b1;
+        search_index = mshr_t'(m);
+      end
+    end
+  end
+
+  // Free registers
+  always_comb begin
+    free_index = '0;
+    free_overflow_index = '0;
+    free_overflow_count = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      free_overflow[m] = !valid[m] && !overflow_busy[m];
+      if (!valid[m]) begin
+        free_index = mshr_t'(m);
+      end
+      if (free_overflow[m]) begin
+        free_overflow_index = mshr_t'(m);
+      end
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      free_overflow_count = free_overflow_count + (MSHR_W + 1)'(free_overflow[m]);
+    end
+  end
+
+  // Register updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      locked <= '0;
+      read_sent <= '0;
+    end else begin
+      if (merge) begin
+        entry_count[merge_index] <= entry_count[merge_index] + 1'b1;
+        entry_dir[merge_index]   <= merge_dir;
+      end
+      if (lock_join) begin
+        entry_command[lock_join_index] <= 1'b1;
+      end
+      if (to_lock) begin
+        locked[to_lock_index] <= 1'b1;
+        entry_count[to_lock_index] <= '0;
+      end
+      if (release_entry) begin
+        valid[release_index]  <= 1'b0;
+        locked[release_index] <= 1'b0;
+      end
+      if (alloc) begin
+        valid[alloc_index] <= 1'b1;
+        locked[alloc_index] <= alloc_locked;
+        read_sent[alloc_index] <= 1'b0;
+        entry_sa[alloc_index] <= alloc_sa;
+        entry_tenant[alloc_index] <= alloc_tenant;
+        entry_dir[alloc_index] <= alloc_dir;
+        entry_slot[alloc_index] <= alloc_slot;
+        entry_command[alloc_index] <= alloc_command;
+        entry_counted[alloc_index] <= alloc_counted;
+        entry_count[alloc_index] <= LIST_COUNT_W'(!alloc_command);
+      end
+      if (mem.req_valid && mem.req_ready) begin
+        read_sent[request_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Pick a fill to send, once no write-back of its SA is in flight
+  always_comb begin
+    request_found = 1'b0;
+    request_pick  = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      read_ready[m] = valid[m] && !locked[m] && !read_sent[m] &&
+          !(request_held && request_id == mshr_t'(m));
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        if (wb_inflight[e] && wb_sa[e] == entry_sa[m]) begin
+          read_ready[m] = 1'b0;
+        end
+      end
+      if (read_ready[m]) begin
+        request_found = 1'b1;
+        request_pick  = mshr_t'(m);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_held <= 1'b0;
+      request_id   <= '0;
+    end else if (!request_held || mem.req_ready) begin
+      request_held <= request_found;
+      request_id   <= request_pick;
+    end
+  end
+
+  assign mem.req_valid = rst_n && request_held;
+  assign mem.req_id = request_id;
+  assign mem.req_addr = ctx_base + (AXI_ADDR_W'(entry_sa[request_id]) << $clog2(CTX_RECORD_BYTES));
+  assign mem.req_beats = AXI_LEN_W'(CTX_RECORD_BEATS);
+
+  // Whole records from the fill buffer
+  mcx_fill_buffer u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .resp_valid(mem.resp_valid),
+      .resp_ready(mem.resp_ready),
+      .resp_data(mem.resp_data),
+      .resp_last(mem.resp_last),
+      .resp_error(mem.resp_error),
+      .resp_id(mem.resp_id),
+      .record_valid(record_valid),
+      .record_ready(done_valid && done_ready),
+      .record_id(fill_id),
+      .record_error(fill_error),
+      .record(record_q)
+  );
+
+  // Steps of the oldest complete record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= FILL_VICTIM;
+    end else if (record_valid) begin
+      case (state)
+        FILL_VICTIM: begin
+          if (!victim_pending) begin
+            state <= FILL_ARRAY;
+          end
+        end
+        FILL_ARRAY: begin
+          if (array_ready) begin
+            state <= FILL_FIELDS;
+          end
+        end
+        FILL_FIELDS: begin
+          if (fields_done) begin
+            state <= FILL_DONE;
+          end
+        end
+        FILL_DONE: begin
+          if (done_ready) begin
+            state <= FILL_VICTIM;
+          end
+        end
+        default: state <= FILL_VICTIM;
+      endcase
+    end
+  end
+
+  // Hold the fill until the victim has left its slot
+  always_comb begin
+    victim_pending = 1'b0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      if (wb_uncaptured[e] && wb_slot[e] == entry_slot[fill_id]) begin
+        victim_pending = 1'b1;
+      end
+    end
+  end
+
+  // Judge the record
+  assign usable = record_usable(record_q, ctx_epoch) && !fill_error;
+  assign stored_tenant = record_tenant(record_q);
+  assign done_rec_valid = usable;
+  assign done_rec_owner = stored_tenant == entry_tenant[fill_id];
+  assign done_ctx = decode_crypto(record_q, usable && done_rec_owner);
+  assign done_error = fill_error;
+  assign done_index = fill_id;
+  assign done_valid = record_valid && state == FILL_DONE;
+
+  assign array_valid = record_valid && state == FILL_ARRAY;
+  assign array_slot = entry_slot[fill_id];
+  assign array_data = done_ctx;
+
+  assign fields_valid = record_valid && state == FILL_FIELDS;
+  assign fields_slot = entry_slot[fill_id];
+  assign fields_sa = entry_sa[fill_id];
+  assign fields_dir = entry_dir[fill_id];
+  assign fields_data = decode_fields(record_q);
+
+endmodule
