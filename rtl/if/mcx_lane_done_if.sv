@@ -5,6 +5,7 @@ interface mcx_lane_done_if;
   logic                                          done_valid;
   logic                                          done_ready;
   mcx_pkg::lane_done_t                           done;
+  // Output cells written from the start of the packet, for one packet at a time
   logic                                          progress_valid;
   mcx_pkg::tag_t                                 progress_tag;
   logic                [mcx_pkg::PAGE_COUNT_W:0] progress_cells;

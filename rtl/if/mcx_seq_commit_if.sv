@@ -8,6 +8,7 @@ interface mcx_seq_commit_if;
   mcx_pkg::seq_t                               req_seq;
   logic           [mcx_pkg::WINDOW_SIZE_W-1:0] req_window;
   logic                                        req_update;
+  // One answer per request, in request order, never held off
   logic                                        resp_valid;
   logic                                        resp_replay;
 

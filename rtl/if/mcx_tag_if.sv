@@ -17,10 +17,13 @@ interface mcx_tag_if;
   mcx_pkg::host_status_e                              host_status;
   mcx_pkg::drop_reason_e                              drop_reason;
   logic                                               to_lane;
+  mcx_pkg::lane_t                                     lane;
   logic                                               cut_through_ok;
   mcx_pkg::page_t                                     head;
+  mcx_pkg::page_t                                     tail;
   logic                  [ mcx_pkg::PAGE_COUNT_W-1:0] pages;
   mcx_pkg::pkt_len_t                                  length;
+  mcx_pkg::pkt_len_t                                  out_length;
   mcx_pkg::seq_t                                      seq;
   logic                  [mcx_pkg::WINDOW_SIZE_W-1:0] window;
 
@@ -40,10 +43,13 @@ interface mcx_tag_if;
       output host_status,
       output drop_reason,
       output to_lane,
+      output lane,
       output cut_through_ok,
       output head,
+      output tail,
       output pages,
       output length,
+      output out_length,
       output seq,
       output window
   );
@@ -64,10 +70,13 @@ interface mcx_tag_if;
       input host_status,
       input drop_reason,
       input to_lane,
+      input lane,
       input cut_through_ok,
       input head,
+      input tail,
       input pages,
       input length,
+      input out_length,
       input seq,
       input window
   );
@@ -88,10 +97,13 @@ interface mcx_tag_if;
       input host_status,
       input drop_reason,
       input to_lane,
+      input lane,
       input cut_through_ok,
       input head,
+      input tail,
       input pages,
       input length,
+      input out_length,
       input seq,
       input window
   );

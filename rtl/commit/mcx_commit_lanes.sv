@@ -1,0 +1,69 @@
+// Lane result intake
+
+module mcx_commit_lanes
+  import mcx_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             running,
+           mcx_lane_done_if.sink                             lane_done     [LANES],
+    output logic                                             done_valid,
+    output lane_done_t                                       done,
+    output logic                 [LANES-1:0]                 progress_valid,
+    output tag_t                 [LANES-1:0]                 progress_tag,
+    output logic                 [LANES-1:0][PAGE_COUNT_W:0] progress_cells
+);
+
+  logic [LANES-1:0] request;
+  logic [LANES-1:0] grant;
+  logic [LANE_W-1:0] grant_index;
+  lane_done_t results[LANES];
+
+  // Take one lane result per cycle, round robin
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign request[lane] = running && lane_done[lane].done_valid;
+    assign lane_done[lane].done_ready = grant[lane];
+    assign results[lane] = lane_done[lane].done;
+
+    // Latch write progress
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        progress_valid[lane] <= 1'b0;
+        progress_tag[lane]   <= '0;
+        progress_cells[lane] <= '0;
+      end else begin
+        progress_valid[lane] <= lane_done[lane].progress_valid;
+        if (lane_done[lane].progress_valid) begin
+          progress_tag[lane]   <= lane_done[lane].progress_tag;
+          progress_cells[lane] <= lane_done[lane].progress_cells;
+        end
+      end
+    end
+  end
+
+  mcx_arb_rr #(
+      .N(LANES)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(request),
+      .advance(1'b1),
+      .grant(grant),
+      .grant_index(grant_index)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= |grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|grant) begin
+      done <= results[grant_index];
+    end
+  end
+
+endmodule

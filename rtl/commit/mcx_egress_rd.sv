@@ -1,0 +1,110 @@
+// Egress cell read adapter
+
+module mcx_egress_rd
+  import mcx_pkg::*;
+#(
+    parameter  int unsigned READ_SLOTS = 8,
+    localparam int unsigned SlotWidth  = $clog2(READ_SLOTS)
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            req_valid,
+    output logic                                            req_ready,
+    input  page_t                                           req_page,
+    input  logic                                            req_cell,
+    output logic                                            cell_valid,
+    input  logic                                            cell_ready,
+    output logic                 [              CELL_W-1:0] cell_data,
+    output logic                 [$clog2(READ_SLOTS+1)-1:0] cells_ready,
+           mcx_cell_rd_if.reader                            cell_rd
+);
+
+  localparam int unsigned CountWidth = $clog2(READ_SLOTS + 1);
+
+  logic [READ_SLOTS-1:0] asking;
+  logic [READ_SLOTS-1:0] full;
+  page_t [READ_SLOTS-1:0] pages;
+  logic [READ_SLOTS-1:0] cells;
+  logic [SlotWidth-1:0] alloc;
+  logic [SlotWidth-1:0] head;
+  logic [CountWidth-1:0] used;
+  logic push;
+  logic read;
+  logic [CELL_W-1:0] read_data;
+
+  // Slots are handed out in ring order and drained in the same order
+  assign req_ready = used != CountWidth'(READ_SLOTS);
+  assign push = req_valid && req_ready;
+  assign read = full[head] && (!cell_valid || cell_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asking <= '0;
+      full <= '0;
+      alloc <= '0;
+      head <= '0;
+      used <= '0;
+      cell_valid <= 1'b0;
+    end else begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (push && alloc == SlotWidth'(s)) begin
+          asking[s] <= 1'b1;
+        end else if (cell_rd.req_ack[s]) begin
+          asking[s] <= 1'b0;
+        end
+        if (cell_rd.resp_valid && cell_rd.resp_slot == SlotWidth'(s)) begin
+          full[s] <= 1'b1;
+        end else if (read && head == SlotWidth'(s)) begin
+          full[s] <= 1'b0;
+        end
+      end
+      if (push) begin
+        alloc <= alloc + 1'b1;
+      end
+      if (read) begin
+        head <= head + 1'b1;
+      end
+      used <= used + CountWidth'(push) - CountWidth'(read);
+      cell_valid <= read || (cell_valid && !cell_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      pages[alloc] <= req_page;
+      cells[alloc] <= req_cell;
+    end
+  end
+
+  assign cell_rd.req_valid = asking;
+  assign cell_rd.req_page  = pages;
+  assign cell_rd.req_cell  = cells;
+  assign cell_rd.req_head  = head;
+
+  // Cells wait here in slot order
+  mcx_ram_1r1w #(
+      .DEPTH(READ_SLOTS),
+      .WIDTH(CELL_W)
+  ) u_cells (
+      .clk  (clk),
+      .ren  (read),
+      .raddr(head),
+      .rdata(read_data),
+      .wen  (cell_rd.resp_valid),
+      .waddr(cell_rd.resp_slot),
+      .wdata(cell_rd.resp_data)
+  );
+
+  mcx_commit_hold #(
+      .WIDTH(CELL_W)
+  ) u_hold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .read (read),
+      .rdata(read_data),
+      .data (cell_data)
+  );
+
+  assign cells_ready = CountWidth'($countones(full)) + CountWidth'(cell_valid);
+
+endmodule
