@@ -1,0 +1,10 @@
+-f rtl/base.f
+-f rtl/macros.f
+-f rtl/sched/sched.f
+rtl/chk/mcx_valid_ready_chk.sv
+rtl/chk/mcx_fifo_chk.sv
+rtl/chk/mcx_common_bind.sv
+rtl/chk/mcx_drr_chk.sv
+rtl/chk/mcx_sched_chk.sv
+rtl/chk/mcx_sched_bind.sv
+dv/sched/tb_sched.sv

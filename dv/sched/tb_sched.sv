@@ -1,0 +1,950 @@
+// Scheduler and dispatch testbench
+
+module tb;
+
+  import mcx_pkg::*;
+
+  localparam int unsigned MAX_WEIGHT_SUM = 30;
+  localparam int unsigned TICK = 1024;
+  localparam int unsigned WINDOW = 65536;
+  localparam int unsigned MAX_TICKS = 1024;
+  localparam int unsigned PROGRESS_BOUND = 16500;
+
+  typedef struct {
+    int unsigned  id;
+    page_t        page;
+    tenant_t      tenant;
+    dir_e         dir;
+    int unsigned  length;
+    action_e      action;
+    drop_reason_e drop_reason;
+    slot_t        slot;
+    logic [31:0]  seq_low;
+    l3_e          l3;
+    ip_addr_t     dst_addr;
+  } packet_t;
+
+  // SA configuration as the context server returns it
+  typedef struct {
+    logic        valid;
+    tenant_t     tenant;
+    dir_e        dir;
+    mode_e       mode;
+    logic        esn;
+    logic        deleted;
+    ip_addr_t    tunnel_dst;
+    logic [63:0] bytes_hard;
+    logic [63:0] packets_hard;
+    logic [63:0] bytes_soft;
+  } sa_model_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  mcx_tenant_cfg_if tenant_cfg ();
+  mcx_enq_if enq ();
+  mcx_list_op_if list_op ();
+  mcx_desc_if retry ();
+  mcx_ctx_rd_if ctx ();
+  mcx_seq_dispatch_if seq ();
+  mcx_life_if life ();
+  mcx_tag_if tag ();
+  mcx_lane_job_if lane[LANES] ();
+
+  logic [15:0] drr_quantum;
+  logic [23:0] inflight_out;
+  logic [23:0] inflight_in;
+  logic return_valid;
+  dir_e return_dir;
+  pkt_len_t return_length;
+
+  mcx_sched dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .drr_quantum  (drr_quantum),
+      .inflight_out (inflight_out),
+      .inflight_in  (inflight_in),
+      .tenant_cfg   (tenant_cfg),
+      .enq          (enq),
+      .list_op      (list_op),
+      .retry        (retry),
+      .ctx          (ctx),
+      .seq          (seq),
+      .life         (life),
+      .tag          (tag),
+      .lane         (lane),
+      .return_valid (return_valid),
+      .return_dir   (return_dir),
+      .return_length(return_length)
+  );
+
+  // Test state
+  string test_name;
+  int unsigned errors = 0;
+  longint cycle = 0;
+  longint watchdog = 2_000_000;
+  int unsigned tag_ready_pct = 95;
+  int unsigned lane_ready_pct = 90;
+  int unsigned retry_ready_pct = 80;
+  int unsigned egress_bytes_per_cycle = 0;
+
+  packet_t packets[PAGES];
+  logic page_busy[PAGES];
+  page_t free_pages[$];
+  int unsigned next_id = 0;
+  int unsigned handed = 0;
+  int unsigned enqueued = 0;
+  int unsigned retried = 0;
+
+  // Expected order per queue, per MSHR list and per pending list
+  int unsigned queue_order[QUEUES][$];
+  int unsigned mshr_order[MSHRS][$];
+  int unsigned pending_order[TENANTS][$];
+
+  // Reference state of SAs, written from the rules and never read from the design
+  sa_model_t sa_table[SLOTS];
+  seq_t model_seq[SLOTS];
+  life_count_t model_life[SLOTS];
+  logic replay_slot[SLOTS];
+
+  // Arrays behind the servers, written only by the design's take and write ports
+  seq_t server_seq[SLOTS];
+  seq_t server_lease[SLOTS];
+  life_count_t server_life[SLOTS];
+
+  // Fairness and rate records
+  longint tenant_bytes[DIRS][TENANTS];
+  longint tick_bytes[MAX_TICKS][DIRS][TENANTS];
+  int unsigned ticks = 0;
+  longint last_served[QUEUES];
+  longint dir_bytes[DIRS];
+
+  // Return queue standing for commit and egress
+  int unsigned returns_dir[$];
+  int unsigned returns_length[$];
+  longint returns_due[$];
+  int unsigned egress_credit[DIRS];
+  int unsigned return_delay = 20;
+
+  // ---------------------------------------------------------------------------------------
+  // Servers
+
+  // Context: two cycles after the request
+  crypto_ctx_t ctx_pipe[2];
+  logic ctx_valid_pipe[2];
+  always @(posedge clk) begin
+    ctx_valid_pipe[0] <= ctx.req_valid;
+    ctx_valid_pipe[1] <= ctx_valid_pipe[0];
+    ctx_pipe[1] <= ctx_pipe[0];
+    if (ctx.req_valid) begin
+      ctx_pipe[0] <= build_ctx(ctx.req_slot);
+    end
+  end
+  assign ctx.resp_valid = ctx_valid_pipe[1];
+  assign ctx.resp_ctx   = ctx_pipe[1];
+
+  function automatic crypto_ctx_t build_ctx(slot_t slot);
+    crypto_ctx_t value;
+    value = '0;
+    value.cfg.valid = sa_table[slot].valid;
+    value.cfg.tenant = sa_table[slot].tenant;
+    value.cfg.dir = sa_table[slot].dir;
+    value.cfg.mode = sa_table[slot].mode;
+    value.cfg.esn = sa_table[slot].esn;
+    value.cfg.window = 11'd64;
+    value.cfg.salt = 32'h5a170000 | 32'(slot);
+    value.cfg.suite = SUITE_GCM256;
+    value.cfg.tunnel_dst = sa_table[slot].tunnel_dst;
+    value.deleted = sa_table[slot].deleted;
+    value.limits.bytes_hard = sa_table[slot].bytes_hard;
+    value.limits.packets_hard = sa_table[slot].packets_hard;
+    value.limits.bytes_soft = sa_table[slot].bytes_soft;
+    for (int k = 0; k < AES_ROUND_KEYS; k++) begin
+      value.round_keys[k] = {96'h0, 16'(slot), 16'(k)};
+    end
+    return value;
+  endfunction
+
+  // Sequence and lifetime: one cycle after the request, writes seen from the next cycle
+  always @(posedge clk) begin
+    seq.resp_valid  <= seq.req_valid;
+    life.resp_valid <= life.req_valid;
+    if (seq.req_valid) begin
+      seq.resp_seq <= seq.req_dir == DIR_IN ? {32'h0, seq.req_seq_low} : server_seq[seq.req_slot];
+      seq.resp_replay <= replay_slot[seq.req_slot] && seq.req_seq_low[0];
+      seq.resp_lease_end <= server_lease[seq.req_slot];
+    end
+    if (life.req_valid) begin
+      life.resp_count <= server_life[life.req_slot];
+    end
+    if (seq.take_valid) begin
+      server_seq[seq.take_slot] <= seq.take_next;
+    end
+    if (life.write_valid) begin
+      server_life[life.write_slot] <= life.write_count;
+    end
+  end
+
+  // Commit tags, taken in turn
+  tag_t next_tag = '0;
+  assign tag.free_valid = 1'b1;
+  assign tag.free_tag   = next_tag;
+  always @(posedge clk) begin
+    tag.ready <= ($urandom % 100) < tag_ready_pct;
+  end
+
+  // Lanes drain one block a cycle
+  int unsigned lane_blocks[LANES];
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign lane[l].queued_blocks = 8'(lane_blocks[l] > 255 ? 255 : lane_blocks[l]);
+    always @(posedge clk) begin
+      lane[l].ready <= ($urandom % 100) < lane_ready_pct;
+      if (lane[l].valid && lane[l].ready) begin
+        lane_blocks[l] <= lane_blocks[l] + (int'(lane[l].job.length) + 15) / 16;
+        check_job(l, lane[l].job, lane[l].keys);
+      end else if (lane_blocks[l] > 0) begin
+        lane_blocks[l] <= lane_blocks[l] - 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    retry.ready <= ($urandom % 100) < retry_ready_pct;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Checks
+
+  int unsigned tag_packet [TAGS];
+  int unsigned lane_of_tag[TAGS];
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check_job(int unsigned l, lane_job_t job, key_material_t keys);
+    packet_t p;
+    p = packets[tag_packet[job.tag]];
+    if (lane_of_tag[job.tag] != l) begin
+      fail($sformatf(
+           "job of tag %0d on lane %0d, tag named lane %0d", job.tag, l, lane_of_tag[job.tag]));
+    end
+    if (job.head != p.page || int'(job.length) != p.length) begin
+      fail($sformatf("job of tag %0d names page %0d length %0d", job.tag, job.head, job.length));
+    end
+    if (keys.round_keys[1] != {96'h0, 16'(p.slot), 16'(1)} || !keys.aes256) begin
+      fail($sformatf("job of tag %0d carries keys of another SA", job.tag));
+    end
+  endfunction
+
+  // Expected outcome of the dispatch checks, in the order of the specification
+  function automatic drop_reason_e expected_reason(packet_t p, output seq_t number);
+    sa_model_t   sa;
+    life_count_t count;
+    number = '0;
+    if (p.action != ACTION_APPLY) begin
+      return p.action == ACTION_DROP ? p.drop_reason : DROP_NONE;
+    end
+    sa = sa_table[p.slot];
+    count = model_life[p.slot];
+    if (sa.valid && sa.tenant != p.tenant) return DROP_OWNERSHIP;
+    if (p.dir == DIR_IN) begin
+      if (p.l3 == L3_IPV4 ? sa.tunnel_dst != {p.dst_addr[31:0], 96'h0} : sa.tunnel_dst != p.dst_addr)
+        return DROP_DST_MISMATCH;
+    end
+    if (!sa.valid || sa.deleted || sa.dir != p.dir) return DROP_SA_INVALID;
+    if (count.hard_expired) return DROP_HARD_LIFE;
+    if (p.dir == DIR_IN) begin
+      number = {32'h0, p.seq_low};
+      if (replay_slot[p.slot] && p.seq_low[0]) return DROP_REPLAY;
+      return DROP_NONE;
+    end
+    number = model_seq[p.slot];
+    if (sa.esn ? number == '0 : number[63:32] != '0) begin
+      model_life[p.slot].hard_expired = 1'b1;
+      return DROP_SEQ_OVERFLOW;
+    end
+    if ((sa.bytes_hard != 0 && count.bytes + 64'(p.length) > sa.bytes_hard) ||
+        (sa.packets_hard != 0 && count.packets + 1 > sa.packets_hard)) begin
+      model_life[p.slot].hard_expired = 1'b1;
+      return DROP_HARD_LIFE;
+    end
+    model_seq[p.slot] = number + 1;
+    model_life[p.slot].bytes = count.bytes + 64'(p.length);
+    model_life[p.slot].packets = count.packets + 1;
+    if (sa.bytes_soft != 0 && count.bytes + 64'(p.length) >= sa.bytes_soft) begin
+      model_life[p.slot].soft_raised = 1'b1;
+    end
+    return DROP_NONE;
+  endfunction
+
+  function automatic dest_e expected_dest(packet_t p, drop_reason_e reason);
+    if (reason != DROP_NONE) return DEST_NONE;
+    if (p.action == ACTION_EXCEPTION || p.dir == DIR_IN) return DEST_HOST;
+    return DEST_NET;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && tag.valid && tag.ready) begin
+      handoff();
+    end
+    if (rst_n && retry.valid && retry.ready) begin
+      retried_one();
+    end
+  end
+
+  task automatic handoff();
+    packet_t p;
+    int unsigned queue;
+    drop_reason_e reason;
+    seq_t number;
+    if (!page_busy[tag.head]) begin
+      fail($sformatf("tag names page %0d, which holds no packet", tag.head));
+      return;
+    end
+    p = packets[tag.head];
+    queue = {p.tenant, p.dir};
+    if (queue_order[queue].size() == 0 || queue_order[queue][0] != p.id) begin
+      fail($sformatf(
+           "packet %0d of queue %0d dispatched out of order (expected %0d)",
+           p.id,
+           queue,
+           queue_order[queue].size() ? queue_order[queue][0] : -1
+           ));
+    end else begin
+      void'(queue_order[queue].pop_front());
+    end
+    reason = expected_reason(p, number);
+    if (tag.drop_reason != reason) begin
+      fail($sformatf(
+           "packet %0d slot %0d: reason %0d, expected %0d", p.id, p.slot, tag.drop_reason, reason));
+    end
+    if (reason == DROP_NONE && p.action == ACTION_APPLY && tag.seq != number) begin
+      fail($sformatf(
+           "packet %0d slot %0d: sequence %0d, expected %0d", p.id, p.slot, tag.seq, number));
+    end
+    if (tag.to_lane != (p.action == ACTION_APPLY && reason == DROP_NONE) ||
+        tag.dest != expected_dest(
+            p, reason
+        ) || tag.chain_is_sa != (p.action == ACTION_APPLY) || tag.tenant != p.tenant ||
+            tag.dir != p.dir || int'(tag.length) != p.length) begin
+      fail($sformatf("packet %0d: tag fields differ", p.id));
+    end
+    if (tag.to_lane && lane_blocks[tag.lane] >= LANE_QUEUE_LIMIT_BLOCKS) begin
+      fail($sformatf("lane %0d given work at %0d blocks", tag.lane, lane_blocks[tag.lane]));
+    end
+    tag_packet[tag.free_tag]  = p.page;
+    lane_of_tag[tag.free_tag] = tag.lane;
+    next_tag <= next_tag + 1'b1;
+    tenant_bytes[p.dir][p.tenant] += p.length;
+    dir_bytes[p.dir] += p.length;
+    last_served[queue] = cycle;
+    handed++;
+    returns_dir.push_back(p.dir);
+    returns_length.push_back(p.length);
+    returns_due.push_back(cycle + return_delay);
+    page_busy[tag.head] = 1'b0;
+    free_pages.push_back(tag.head);
+  endtask
+
+  task automatic retried_one();
+    packet_t p;
+    p = packets[retry.desc.pkt.head];
+    if (pending_order[p.tenant].size() == 0 || pending_order[p.tenant][0] != p.id) begin
+      fail($sformatf("retry of packet %0d out of order", p.id));
+    end else begin
+      void'(pending_order[p.tenant].pop_front());
+    end
+    retried++;
+    page_busy[retry.desc.pkt.head] = 1'b0;
+    free_pages.push_back(retry.desc.pkt.head);
+  endtask
+
+  // Commit and egress return the bytes of handed packets
+  always @(posedge clk) begin
+    return_valid <= 1'b0;
+    for (int d = 0; d < DIRS; d++) begin
+      if (egress_bytes_per_cycle != 0 && egress_credit[d] < 20000) begin
+        egress_credit[d] <= egress_credit[d] + egress_bytes_per_cycle;
+      end
+    end
+    if (returns_due.size() != 0 && returns_due[0] <= cycle) begin
+      if (egress_bytes_per_cycle == 0 || egress_credit[returns_dir[0]] >= returns_length[0]) begin
+        return_valid <= 1'b1;
+        return_dir <= dir_e'(returns_dir[0]);
+        return_length <= pkt_len_t'(returns_length[0]);
+        if (egress_bytes_per_cycle != 0) begin
+          egress_credit[returns_dir[0]] <= egress_credit[returns_dir[0]] - returns_length[0];
+        end
+        void'(returns_dir.pop_front());
+        void'(returns_length.pop_front());
+        void'(returns_due.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stimulus
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic idle_inputs();
+    enq.valid <= 1'b0;
+    list_op.valid <= 1'b0;
+    tenant_cfg.valid <= 1'b0;
+  endtask
+
+  task automatic set_tenant(int tenant, int weight, int rate, int burst);
+    tenant_cfg.valid <= 1'b1;
+    tenant_cfg.tenant <= tenant_t'(tenant);
+    tenant_cfg.cfg <= '0;
+    tenant_cfg.cfg.weight <= WEIGHT_W'(weight);
+    tenant_cfg.cfg.rate <= 16'(rate);
+    tenant_cfg.cfg.rate_enable <= rate != 0;
+    tenant_cfg.cfg.burst <= 24'(burst);
+    @(posedge clk);
+    tenant_cfg.valid <= 1'b0;
+  endtask
+
+  // Returns false when every page is in use
+  function automatic logic new_packet(output packet_t p, input int tenant, input dir_e dir,
+                                      input int length, input action_e action, input slot_t slot);
+    page_t page;
+    if (free_pages.size() == 0) return 1'b0;
+    page = free_pages.pop_front();
+    p = '{
+        id: next_id,
+        page: page,
+        tenant: tenant_t'(tenant),
+        dir: dir,
+        length: length,
+        action: action,
+        drop_reason: action == ACTION_DROP ? DROP_POLICY : DROP_NONE,
+        slot: slot,
+        seq_low: 32'(next_id),
+        l3: L3_IPV6,
+        dst_addr: sa_table[slot].tunnel_dst
+    };
+    next_id++;
+    return 1'b1;
+  endfunction
+
+  function automatic pkt_desc_t make_desc(packet_t p);
+    pkt_desc_t desc;
+    desc = '0;
+    desc.pkt.head = p.page;
+    desc.pkt.tail = p.page;
+    desc.pkt.pages = 1;
+    desc.pkt.length = pkt_len_t'(p.length);
+    desc.pkt.dir = p.dir;
+    desc.pkt.tenant = p.tenant;
+    desc.pkt.sa_valid = p.action == ACTION_APPLY;
+    desc.action = p.action;
+    desc.drop_reason = p.drop_reason;
+    desc.slot = p.slot;
+    desc.seq_low = p.seq_low;
+    desc.l3 = p.l3;
+    desc.dst_addr = p.dst_addr;
+    desc.spi = 32'hc0000000 | 32'(p.slot);
+    return desc;
+  endfunction
+
+  task automatic enqueue(packet_t p, list_kind_e kind, int mshr);
+    packets[p.page]   = p;
+    page_busy[p.page] = 1'b1;
+    enq.valid <= 1'b1;
+    enq.list  <= kind;
+    enq.mshr  <= mshr_t'(mshr);
+    enq.desc  <= make_desc(p);
+    case (kind)
+      LIST_MSHR: mshr_order[mshr].push_back(p.id);
+      LIST_PENDING: pending_order[p.tenant].push_back(p.id);
+      default: queue_order[{p.tenant, p.dir}].push_back(p.id);
+    endcase
+    enqueued++;
+    @(posedge clk);
+    while (!enq.ready) @(posedge clk);
+    enq.valid <= 1'b0;
+  endtask
+
+  task automatic list_move(list_op_e op, int mshr, int tenant, dir_e dir);
+    list_op.valid <= 1'b1;
+    list_op.op <= op;
+    list_op.mshr <= mshr_t'(mshr);
+    list_op.tenant <= tenant_t'(tenant);
+    list_op.dir <= dir;
+    @(posedge clk);
+    while (!list_op.ready) @(posedge clk);
+    list_op.valid <= 1'b0;
+    if (op == LIST_OP_SPLICE_MSHR) begin
+      while (mshr_order[mshr].size() != 0) begin
+        queue_order[{tenant_t'(tenant), dir}].push_back(mshr_order[mshr].pop_front());
+      end
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    idle_inputs();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Plain outbound SAs, one per tenant and direction, at slot 2 * tenant + direction
+  task automatic plain_sas();
+    for (int s = 0; s < SLOTS; s++) begin
+      sa_table[s] = '{
+          valid: 1'b1,
+          tenant: tenant_t'(s / 2),
+          dir: dir_e'(s % 2),
+          mode: MODE_TUNNEL6,
+          esn: 1'b1,
+          deleted: 1'b0,
+          tunnel_dst: {96'h20010db8_0000_0000_0000_0000, 32'(s)},
+          bytes_hard: 0,
+          packets_hard: 0,
+          bytes_soft: 0
+      };
+      model_seq[s] = 1;
+      server_seq[s] = 1;
+      server_lease[s] = '1;
+      model_life[s] = '0;
+      server_life[s] = '0;
+      replay_slot[s] = 1'b0;
+    end
+  endtask
+
+  task automatic wait_drained(longint limit);
+    longint start;
+    start = cycle;
+    while (handed + retried < enqueued && cycle - start < limit) @(posedge clk);
+    if (handed + retried < enqueued) begin
+      fail($sformatf(
+           "%0d of %0d packets left after %0d cycles", enqueued - handed - retried, enqueued, limit
+           ));
+    end
+  endtask
+
+  // Keep the tenants of one direction backlogged with arrivals in proportion to their weights
+  task automatic backlog_run(int weights[8], dir_e dirs[2], int cycles, int sizes_max);
+    real credit[8][2];
+    int active_dirs;
+    active_dirs = dirs[0] == dirs[1] ? 1 : 2;
+    for (int t = 0; t < 8; t++) credit[t] = '{0.0, 0.0};
+    for (int c = 0; c < cycles; c++) begin
+      packet_t p;
+      int chosen_tenant;
+      int chosen_dir;
+      chosen_tenant = -1;
+      for (int k = 0; k < active_dirs; k++) begin
+        for (int t = 0; t < 8; t++) begin
+          credit[t][k] += 1.5 * 29.4 * weights[t] / MAX_WEIGHT_SUM;
+        end
+      end
+      for (int k = 0; k < active_dirs && chosen_tenant < 0; k++) begin
+        int start;
+        start = $urandom % 8;
+        for (int i = 0; i < 8; i++) begin
+          int t;
+          t = (start + i) % 8;
+          if (credit[t][k] >= 64.0 && queue_order[{tenant_t'(t), dirs[k]}].size() < 120 / active_dirs) begin
+            chosen_tenant = t;
+            chosen_dir = k;
+            break;
+          end
+        end
+      end
+      if (chosen_tenant >= 0 && new_packet(
+              p, chosen_tenant, dirs[chosen_dir], 64 + $urandom % (sizes_max - 63), ACTION_BYPASS, 0
+          )) begin
+        credit[chosen_tenant][chosen_dir] -= p.length;
+        enqueue(p, LIST_QUEUE, 0);
+      end else begin
+        @(posedge clk);
+      end
+      if (cycle % TICK == 0 && ticks < MAX_TICKS) begin
+        tick_bytes[ticks] = tenant_bytes;
+        ticks++;
+      end
+    end
+  endtask
+
+  // Each tenant's bytes over every window stay within one quantum plus 9,216 of its share
+  task automatic check_fairness(int weights[8], int first_tick, dir_e dir);
+    int worst;
+    int weight_sum;
+    weight_sum = 0;
+    for (int t = 0; t < 8; t++) weight_sum += weights[t];
+    worst = 0;
+    for (int start = first_tick; start + WINDOW / TICK < ticks; start++) begin
+      longint total;
+      int stop;
+      stop  = start + WINDOW / TICK;
+      total = 0;
+      for (int t = 0; t < 8; t++) total += tick_bytes[stop][dir][t] - tick_bytes[start][dir][t];
+      for (int t = 0; t < 8; t++) begin
+        longint got;
+        real share;
+        real bound;
+        got   = tick_bytes[stop][dir][t] - tick_bytes[start][dir][t];
+        share = real'(total) * weights[t] / weight_sum;
+        bound = real'(weights[t]) * drr_quantum + 9216.0;
+        if ((got > share ? got - share : share - got) > bound) begin
+          fail($sformatf(
+               "tenant %0d took %0d bytes in window %0d, share %0.0f, bound %0.0f",
+               t,
+               got,
+               start,
+               share,
+               bound
+               ));
+        end
+        if (int'(got > share ? got - share : share - got) > worst) begin
+          worst = int'(got > share ? got - share : share - got);
+        end
+      end
+    end
+    $display("fairness of direction %0d: %0d windows checked", dir,
+             ticks - first_tick - WINDOW / TICK);
+    $display("largest deviation %0d bytes", worst);
+    if (ticks - first_tick <= WINDOW / TICK) fail("no whole window was measured");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_drr_weights_eight();
+    int weights[8] = '{1, 1, 2, 2, 4, 4, 8, 8};
+    dir_e dirs[2] = '{DIR_OUT, DIR_OUT};
+    egress_bytes_per_cycle = 29;
+    inflight_out = 24'd16384;
+    for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
+    backlog_run(weights, dirs, 5 * WINDOW / 2, 1500);
+    check_fairness(weights, 8, DIR_OUT);
+  endtask
+
+  task automatic test_drr_two_way_congested();
+    int weights[8] = '{1, 2, 4, 8, 1, 2, 4, 8};
+    dir_e dirs[2] = '{DIR_OUT, DIR_IN};
+    egress_bytes_per_cycle = 29;
+    inflight_out = 24'd16384;
+    inflight_in = 24'd16384;
+    for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
+    backlog_run(weights, dirs, 5 * WINDOW / 2, 1500);
+    check_fairness(weights, 8, DIR_OUT);
+    check_fairness(weights, 8, DIR_IN);
+    if (dir_bytes[DIR_IN] < dir_bytes[DIR_OUT] * 9 / 10 ||
+        dir_bytes[DIR_OUT] < dir_bytes[DIR_IN] * 9 / 10) begin
+      fail($sformatf("directions got %0d and %0d bytes", dir_bytes[DIR_OUT], dir_bytes[DIR_IN]));
+    end
+  endtask
+
+  // Every backlogged queue is served within the bound that the checker asserts too
+  task automatic test_drr_progress_bound();
+    int weights[8] = '{8, 1, 8, 1, 8, 1, 8, 1};
+    dir_e dirs[2] = '{DIR_OUT, DIR_IN};
+    longint longest;
+    egress_bytes_per_cycle = 0;
+    for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
+    for (int q = 0; q < QUEUES; q++) last_served[q] = cycle;
+    longest = 0;
+    fork
+      backlog_run(weights, dirs, 40000, 9216);
+      begin
+        repeat (39000) begin
+          @(posedge clk);
+          for (int t = 0; t < 8; t++) begin
+            for (int d = 0; d < 2; d++) begin
+              if (queue_order[{tenant_t'(t), dir_e'(d)}].size() != 0 &&
+                  cycle - last_served[{tenant_t'(t), dir_e'(d)}] > longest) begin
+                longest = cycle - last_served[{tenant_t'(t), dir_e'(d)}];
+              end
+            end
+          end
+        end
+      end
+    join
+    $display("longest wait of a backlogged queue: %0d cycles", longest);
+    if (longest > PROGRESS_BOUND) begin
+      fail($sformatf("a queue waited %0d cycles", longest));
+    end
+  endtask
+
+  task automatic test_token_bucket_rate();
+    // Tenant 0 at 1,882/256 bytes per cycle, tenant 1 unlimited, both backlogged
+    longint start_bytes[2];
+    longint start_cycle;
+    real measured;
+    set_tenant(0, 1, 1882, 4096);
+    set_tenant(1, 1, 0, 0);
+    fork
+      begin
+        for (int c = 0; c < 60000; c++) begin
+          packet_t p;
+          int t;
+          t = c % 2;
+          if (queue_order[{tenant_t'(t), DIR_OUT}].size() < 60 && new_packet(
+                  p, t, DIR_OUT, 64 + $urandom % 1400, ACTION_BYPASS, 0
+              )) begin
+            enqueue(p, LIST_QUEUE, 0);
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+      begin
+        repeat (10000) @(posedge clk);
+        start_bytes = '{tenant_bytes[DIR_OUT][0], tenant_bytes[DIR_OUT][1]};
+        start_cycle = cycle;
+        repeat (40000) @(posedge clk);
+        measured = real'(tenant_bytes[DIR_OUT][0] - start_bytes[0]) / real'(cycle - start_cycle);
+        $display("rate-limited tenant: %0.3f bytes per cycle, set %0.3f", measured, 1882.0 / 256);
+        if (measured > 1882.0 / 256 * 1.02 + 4096.0 / 40000 || measured < 1882.0 / 256 * 0.95) begin
+          fail($sformatf("rate %0.3f bytes per cycle", measured));
+        end
+        if (tenant_bytes[DIR_OUT][1] - start_bytes[1] < 10 * (tenant_bytes[DIR_OUT][0] - start_bytes[0])) begin
+          fail("unlimited tenant was held back");
+        end
+      end
+    join
+  endtask
+
+  task automatic test_inflight_limit();
+    // Commit never returns bytes: dispatch stops once the limit is passed
+    longint held_bytes;
+    inflight_out = 24'd8000;
+    return_delay = 1_000_000;
+    set_tenant(0, 1, 0, 0);
+    for (int k = 0; k < 40; k++) begin
+      packet_t p;
+      void'(new_packet(p, 0, DIR_OUT, 1000, ACTION_BYPASS, 0));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    repeat (200) @(posedge clk);
+    $display("in-flight limit 8000: %0d bytes dispatched", dir_bytes[DIR_OUT]);
+    if (dir_bytes[DIR_OUT] < 8001 || dir_bytes[DIR_OUT] > 8000 + 1000 + 4 * 1000) begin
+      fail($sformatf("%0d bytes dispatched against a limit of 8000", dir_bytes[DIR_OUT]));
+    end
+    held_bytes = dir_bytes[DIR_OUT];
+    repeat (200) @(posedge clk);
+    if (dir_bytes[DIR_OUT] != held_bytes) fail("dispatch went on past the limit");
+    // Inbound is not held by the outbound limit
+    for (int k = 0; k < 10; k++) begin
+      packet_t p;
+      void'(new_packet(p, 1, DIR_IN, 500, ACTION_BYPASS, 0));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    repeat (200) @(posedge clk);
+    if (dir_bytes[DIR_IN] != 5000) fail("inbound held by the outbound limit");
+    // Returned bytes open the direction again
+    return_delay = 0;
+    for (int k = 0; k < returns_due.size(); k++) returns_due[k] = cycle;
+    wait_drained(20000);
+  endtask
+
+  task automatic test_mshr_splice_order();
+    // Misses park on MSHR lists while their queue is busy, then splice behind it. MSHR m holds
+    // packets of tenant m % 4 in direction m / 4 % 2 only, as one SA would.
+    for (int t = 0; t < 4; t++) set_tenant(t, 1 + t, 0, 0);
+    for (int round = 0; round < 80; round++) begin
+      int   mshr;
+      int   t;
+      dir_e dir;
+      mshr = $urandom % MSHRS;
+      t = mshr % 4;
+      dir = dir_e'(mshr / 4 % 2);
+      for (int k = 0; k < 1 + $urandom % 6; k++) begin
+        packet_t p;
+        if (new_packet(p, t, dir, 64 + $urandom % 2000, ACTION_BYPASS, 0)) begin
+          enqueue(p, ($urandom % 2) ? LIST_MSHR : LIST_QUEUE, mshr);
+        end
+      end
+      if ($urandom % 3 == 0) begin
+        list_move(LIST_OP_SPLICE_MSHR, mshr, t, dir);
+      end
+      repeat ($urandom % 20) @(posedge clk);
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      list_move(LIST_OP_SPLICE_MSHR, m, m % 4, dir_e'(m / 4 % 2));
+    end
+    wait_drained(50000);
+  endtask
+
+  task automatic test_pending_retry_order();
+    for (int t = 0; t < 4; t++) set_tenant(t, 1, 0, 0);
+    for (int round = 0; round < 80; round++) begin
+      int t;
+      t = $urandom % 4;
+      for (int k = 0; k < 1 + $urandom % 5; k++) begin
+        packet_t p;
+        if (new_packet(p, t, dir_e'($urandom % 2), 64 + $urandom % 1500, ACTION_BYPASS, 0)) begin
+          enqueue(p, ($urandom % 3) ? LIST_PENDING : LIST_QUEUE, 0);
+        end
+      end
+      if ($urandom % 2 == 0) begin
+        list_move(LIST_OP_PENDING_RETRY, 0, $urandom % 4, DIR_OUT);
+      end
+      repeat ($urandom % 10) @(posedge clk);
+    end
+    for (int t = 0; t < 4; t++) begin
+      while (pending_order[t].size() != 0) begin
+        list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
+        repeat (20) @(posedge clk);
+      end
+    end
+    wait_drained(50000);
+    $display("%0d packets retried, %0d dispatched", retried, handed);
+  endtask
+
+  // One tenant's packets meet every dispatch check, some back to back on one SA
+  task automatic test_dispatch_drops();
+    set_tenant(1, 1, 0, 0);
+    set_tenant(2, 1, 0, 0);
+    sa_table[10].tenant = 7;  // ownership
+    sa_table[11].tunnel_dst = '1;  // destination
+    sa_table[12].deleted = 1'b1;  // deleted
+    sa_table[13].dir = DIR_IN;  // direction
+    server_life[14].hard_expired = 1'b1;  // expired
+    model_life[14].hard_expired = 1'b1;
+    replay_slot[15] = 1'b1;  // replay
+    sa_table[16].esn = 1'b0;  // overflow after two
+    server_seq[16] = 64'hffff_fffe;
+    model_seq[16] = 64'hffff_fffe;
+    sa_table[17].bytes_hard = 20000;  // byte limit
+    sa_table[17].bytes_soft = 8000;
+    sa_table[18].packets_hard = 7;  // packet limit
+    for (int s = 10; s <= 20; s++) begin
+      sa_table[s].valid = 1'b1;
+      if (s != 10) sa_table[s].tenant = 1;
+      sa_table[s].dir = s == 13 ? DIR_IN : (s == 11 || s == 15 ? DIR_IN : DIR_OUT);
+    end
+    for (int k = 0; k < 400; k++) begin
+      packet_t p;
+      slot_t slot;
+      int tenant;
+      dir_e dir;
+      action_e action;
+      slot = slot_t'(10 + $urandom % 9);
+      dir = slot == 11 || slot == 15 ? DIR_IN : DIR_OUT;
+      tenant = 1;
+      action = ($urandom % 8 == 0) ? ACTION_DROP : ACTION_APPLY;
+      if ($urandom % 6 == 0) begin
+        slot = 20;
+        dir  = DIR_OUT;
+      end
+      if (slot == 11 && $urandom % 2) begin
+        tenant = 1;
+      end
+      sa_table[20].tenant = 1;
+      sa_table[20].dir = DIR_OUT;
+      while (!new_packet(p, tenant, dir, 64 + $urandom % 3000, action, slot)) @(posedge clk);
+      if (slot == 11 && $urandom % 2) p.dst_addr = sa_table[11].tunnel_dst;
+      enqueue(p, LIST_QUEUE, 0);
+      if ($urandom % 4 == 0) repeat ($urandom % 8) @(posedge clk);
+    end
+    wait_drained(50000);
+    for (int s = 10; s <= 20; s++) begin
+      if (server_seq[s] != model_seq[s] || server_life[s] != model_life[s]) begin
+        fail($sformatf(
+             "slot %0d holds sequence %0d and %0d bytes, expected %0d and %0d",
+             s,
+             server_seq[s],
+             server_life[s].bytes,
+             model_seq[s],
+             model_life[s].bytes
+             ));
+      end
+    end
+    if (!server_life[17].soft_raised) fail("soft limit of slot 17 not raised");
+  endtask
+
+  // Dispatch waits at the end of a lease and keeps the sequence gapless
+  task automatic test_lease_wait();
+    set_tenant(3, 1, 0, 0);
+    sa_table[6].tenant = 3;
+    sa_table[6].dir = DIR_OUT;
+    server_lease[6] = 5;
+    for (int k = 0; k < 12; k++) begin
+      packet_t p;
+      void'(new_packet(p, 3, DIR_OUT, 200, ACTION_APPLY, 6));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    repeat (300) @(posedge clk);
+    if (handed != 4) fail($sformatf("%0d packets passed a lease of 4 numbers", handed));
+    server_lease[6] = 100;
+    wait_drained(5000);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    int weights[8] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    dir_e dirs[2] = '{DIR_OUT, DIR_IN};
+    for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
+    backlog_run(weights, dirs, 3000, 1500);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    // Everything queued is gone with the reset
+    for (int q = 0; q < QUEUES; q++) queue_order[q].delete();
+    free_pages.delete();
+    for (int p = 0; p < PAGES; p++) begin
+      page_busy[p] = 1'b0;
+      free_pages.push_back(page_t'(p));
+    end
+    returns_dir.delete();
+    returns_length.delete();
+    returns_due.delete();
+    handed   = 0;
+    enqueued = 0;
+    retried  = 0;
+    // An enqueue in the first cycle after reset is taken
+    for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
+    backlog_run(weights, dirs, 3000, 1500);
+    wait_drained(50000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "drr_weights_eight";
+    void'($value$plusargs("watchdog=%d", watchdog));
+    drr_quantum = 16'd1024;
+    inflight_out = 24'd65536;
+    inflight_in = 24'd65536;
+    return_valid = 1'b0;
+    return_dir = DIR_OUT;
+    return_length = '0;
+    for (int l = 0; l < LANES; l++) lane_blocks[l] = 0;
+    for (int p = 0; p < PAGES; p++) begin
+      page_busy[p] = 1'b0;
+      free_pages.push_back(page_t'(p));
+    end
+    plain_sas();
+    apply_reset();
+    $display("test %s starts", test_name);
+    case (test_name)
+      "drr_weights_eight": test_drr_weights_eight();
+      "drr_two_way_congested": test_drr_two_way_congested();
+      "drr_progress_bound": test_drr_progress_bound();
+      "token_bucket_rate": test_token_bucket_rate();
+      "inflight_limit": test_inflight_limit();
+      "mshr_splice_order": test_mshr_splice_order();
+      "pending_retry_order": test_pending_retry_order();
+      "dispatch_drops": test_dispatch_drops();
+      "lease_wait": test_lease_wait();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (20) @(posedge clk);
+    $display("%0d packets enqueued, %0d dispatched, %0d retried", enqueued, handed, retried);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,64 @@
+// Checkers on the scheduler
+
+bind mcx_drr mcx_drr_chk u_drr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .allow         (allow),
+    .serve         (serve),
+    .grant         (grant),
+    .open          (open),
+    .queue_nonempty(queue_nonempty),
+    .conforming    (conforming),
+    .pick_valid    (pick_valid),
+    .pick_queue    (pick_queue),
+    .inflight_out  (inflight[mcx_pkg::DIR_OUT]),
+    .inflight_in   (inflight[mcx_pkg::DIR_IN]),
+    .return_valid  (return_valid),
+    .return_dir    (return_dir),
+    .return_length (return_length)
+);
+
+bind mcx_sched mcx_sched_chk u_sched_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pop_valid      (pop_valid),
+    .pop_nonempty   (nonempty[candidate_list[pop_select]]),
+    .s3_valid       (u_dispatch.s3_valid),
+    .s3_apply       (u_dispatch.s3_apply),
+    .ctx_resp_valid (ctx.resp_valid),
+    .check_in_ready (u_dispatch.check_in_ready),
+    .key_in_ready   (u_dispatch.key_in_ready),
+    .r_valid        (u_dispatch.r_valid),
+    .r_apply        (u_dispatch.r_check.apply),
+    .seq_resp_valid (seq.resp_valid),
+    .life_resp_valid(life.resp_valid),
+    .retry_read     (u_retry.read_pending),
+    .retry_room     (u_retry.out_ready),
+    .take_valid     (seq.take_valid),
+    .write_valid    (life.write_valid),
+    .h_valid        (u_dispatch.h_valid),
+    .h_to_lane      (u_dispatch.h_hand.to_lane),
+    .h_lane_valid   (u_dispatch.h_lane_valid),
+    .tag_valid      (tag.valid),
+    .tag_ready      (tag.ready)
+);
+
+bind mcx_dispatch mcx_valid_ready_chk #(
+    .WIDTH(mcx_pkg::LANE_W + $bits(mcx_pkg::drop_reason_e) + mcx_pkg::SEQ_W + mcx_pkg::PAGE_W)
+) u_tag_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (tag.valid),
+    .ready  (tag.ready),
+    .payload({tag.lane, tag.drop_reason, tag.seq, tag.head})
+);
+
+bind mcx_sched mcx_valid_ready_chk #(
+    .WIDTH($bits(mcx_pkg::pkt_desc_t))
+) u_retry_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (retry.valid),
+    .ready  (retry.ready),
+    .payload(retry.desc)
+);

@@ -1,0 +1,63 @@
+// Scheduler and dispatch checks
+module mcx_sched_chk
+  import mcx_pkg::*;
+  import mcx_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pop_valid,
+    input logic pop_nonempty,
+    input logic s3_valid,
+    input logic s3_apply,
+    input logic ctx_resp_valid,
+    input logic check_in_ready,
+    input logic key_in_ready,
+    input logic r_valid,
+    input logic r_apply,
+    input logic seq_resp_valid,
+    input logic life_resp_valid,
+    input logic retry_read,
+    input logic retry_room,
+    input logic take_valid,
+    input logic write_valid,
+    input logic h_valid,
+    input logic h_to_lane,
+    input logic h_lane_valid,
+    input logic tag_valid,
+    input logic tag_ready
+);
+
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_nonempty)
+  else $error("popped an empty list");
+
+  a_ctx_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_resp_valid == (s3_valid && s3_apply))
+  else $error("context response out of step with the dispatch pipeline");
+
+  a_check_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> check_in_ready && key_in_ready)
+  else $error("check or key queue overflowed past its credits");
+
+  a_reads_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid && r_apply |-> seq_resp_valid && life_resp_valid)
+  else $error("sequence or lifetime read not answered in the decision stage");
+
+  a_retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_read |-> retry_room)
+  else $error("retry output overflowed");
+
+  a_take_charges :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> write_valid)
+  else $error("sequence number taken without a lifetime charge");
+
+  a_lane_before_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_valid && h_to_lane |-> h_lane_valid && h_valid)
+  else $error("tag offered before a lane was chosen");
+
+  c_tag_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_valid && !tag_ready);
+
+endmodule

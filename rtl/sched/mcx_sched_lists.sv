@@ -1,0 +1,152 @@
+// Packet descriptors and linked lists
+module mcx_sched_lists
+  import mcx_pkg::*;
+  import mcx_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      append_valid,
+    input list_t     append_list,
+    input pkt_desc_t append_desc,
+
+    input logic   splice_valid,
+    input mshr_t  splice_mshr,
+    input queue_t splice_queue,
+
+    input  list_t [CANDIDATES-1:0] candidate_list,
+    output page_t [CANDIDATES-1:0] candidate_head,
+    output page_t [CANDIDATES-1:0] candidate_tail,
+
+    input  logic                   pop_valid,
+    input  logic      [CAND_W-1:0] pop_select,
+    output pkt_len_t               pop_length,
+    output pkt_desc_t              read_desc,
+    output logic      [ LISTS-1:0] nonempty
+);
+
+  page_t head[LISTS];
+  page_t tail[LISTS];
+  pkt_len_t [CANDIDATES-1:0] candidate_length;
+  page_t pop_page;
+  list_t splice_target;
+  pkt_len_t head_length[LISTS];
+
+  // Head taken from the link read of the previous pop
+  logic fix_valid;
+  list_t fix_list;
+  link_t link_read;
+
+  logic link_write;
+  page_t link_write_addr;
+  link_t link_write_data;
+
+  list_t pop_list;
+  logic pop_last;
+  list_t splice_source;
+  logic splice_take;
+
+  // Effective heads of the candidates
+  for (genvar c = 0; c < CANDIDATES; c++) begin : g_candidate
+    logic fixing;
+    assign fixing = fix_valid && fix_list == candidate_list[c];
+    assign candidate_head[c] = fixing ? link_read.next : head[candidate_list[c]];
+    assign candidate_length[c] = fixing ? link_read.length : head_length[candidate_list[c]];
+    assign candidate_tail[c] = tail[candidate_list[c]];
+  end
+
+  // Pop
+  assign pop_list = candidate_list[pop_select];
+  assign pop_page = candidate_head[pop_select];
+  assign pop_length = candidate_length[pop_select];
+  assign pop_last = pop_page == tail[pop_list];
+
+  // Splice takes the whole MSHR list
+  assign splice_source = list_t'(MSHR_BASE) + list_t'(splice_mshr);
+  assign splice_take = splice_valid && nonempty[splice_source];
+  assign splice_target = list_t'(splice_queue);
+
+  // Link writes: an append or a splice onto a non-empty list
+  always_comb begin
+    link_write = 1'b0;
+    link_write_addr = tail[append_list];
+    link_write_data = '{next: append_desc.pkt.head, length: append_desc.pkt.length};
+    if (append_valid) begin
+      link_write = nonempty[append_list];
+    end else if (splice_take) begin
+      link_write = nonempty[splice_target];
+      link_write_addr = tail[splice_target];
+      link_write_data = '{next: head[splice_source], length: head_length[splice_source]};
+    end
+  end
+
+  // List state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nonempty  <= '0;
+      fix_valid <= 1'b0;
+      fix_list  <= '0;
+    end else begin
+      fix_valid <= pop_valid && !pop_last;
+      fix_list  <= pop_list;
+
+      // Settle the head read by the previous pop
+      if (fix_valid) begin
+        head[fix_list] <= link_read.next;
+        head_length[fix_list] <= link_read.length;
+      end
+
+      // Pop the last entry
+      if (pop_valid && pop_last) begin
+        nonempty[pop_list] <= 1'b0;
+      end
+
+      // Append one descriptor
+      if (append_valid) begin
+        tail[append_list] <= append_desc.pkt.head;
+        nonempty[append_list] <= 1'b1;
+        if (!nonempty[append_list] || (pop_valid && pop_last && pop_list == append_list)) begin
+          head[append_list] <= append_desc.pkt.head;
+          head_length[append_list] <= append_desc.pkt.length;
+        end
+      end else if (splice_take) begin
+        tail[splice_target] <= tail[splice_source];
+        nonempty[splice_target] <= 1'b1;
+        nonempty[splice_source] <= 1'b0;
+        if (!nonempty[splice_target] || (pop_valid && pop_last && pop_list == splice_target)) begin
+          head[splice_target] <= head[splice_source];
+          head_length[splice_target] <= head_length[splice_source];
+        end
+      end
+    end
+  end
+
+  // Descriptors by head page
+  mcx_ram_1r1w #(
+      .DEPTH(PAGES),
+      .WIDTH($bits(pkt_desc_t))
+  ) u_desc_ram (
+      .clk  (clk),
+      .ren  (pop_valid),
+      .raddr(pop_page),
+      .rdata(read_desc),
+      .wen  (append_valid),
+      .waddr(append_desc.pkt.head),
+      .wdata(append_desc)
+  );
+
+  // Next page and its length
+  mcx_ram_1r1w #(
+      .DEPTH(PAGES),
+      .WIDTH($bits(link_t))
+  ) u_link_ram (
+      .clk  (clk),
+      .ren  (pop_valid),
+      .raddr(pop_page),
+      .rdata(link_read),
+      .wen  (link_write),
+      .waddr(link_write_addr),
+      .wdata(link_write_data)
+  );
+
+endmodule

@@ -1,0 +1,122 @@
+// Scheduler definitions
+package mcx_sched_pkg;
+
+  import mcx_pkg::*;
+
+  // Lists: 128 queues, then 32 MSHR lists, then one pending list per tenant
+  localparam int unsigned MSHR_BASE = QUEUES;
+  localparam int unsigned PENDING_BASE = QUEUES + MSHRS;
+  localparam int unsigned LISTS = PENDING_BASE + TENANTS;
+  localparam int unsigned LIST_W = $clog2(LISTS);
+
+  // Pop candidates: the current queue of each direction and the pending list in retry
+  localparam int unsigned CANDIDATES = DIRS + 1;
+  localparam int unsigned CAND_W = 2;
+  localparam int unsigned RETRY_CANDIDATE = DIRS;
+
+  // Deficits carry a sign, and a debt is at most one packet
+  localparam int unsigned SIGNED_DEFICIT_W = DEFICIT_W + 2;
+  localparam int unsigned DEBT_W = PKT_LEN_W;
+
+  // Token buckets count 1/256 byte, and each is topped up once a sweep of all queues
+  localparam int unsigned BUCKET_W = 24 + 8 + 1;
+  localparam int unsigned SWEEP_SHIFT = QUEUE_W;
+
+  localparam int unsigned INFLIGHT_W = 25;
+
+  // Packets picked but not yet past the check queue
+  localparam int unsigned CHECK_DEPTH = 4;
+  localparam int unsigned CREDIT_W = $clog2(CHECK_DEPTH + 1);
+  localparam int unsigned KEY_DEPTH = 8;
+
+  typedef logic [LIST_W-1:0] list_t;
+
+  typedef struct packed {
+    page_t    next;
+    pkt_len_t length;
+  } link_t;
+
+  typedef enum logic [1:0] {
+    DRR_SEEK  = 2'd0,
+    DRR_SCALE = 2'd1,
+    DRR_LOAD  = 2'd2,
+    DRR_SERVE = 2'd3
+  } drr_state_e;
+
+
+  typedef logic signed [SEQ_W:0] room_t;
+
+  // Packet with its context checks, waiting for the sequence and lifetime reads
+  typedef struct packed {
+    pkt_desc_t                desc;
+    logic                     apply;
+    logic                     owner_fail;
+    logic                     dst_fail;
+    logic                     invalid_fail;
+    suite_e                   suite;
+    mode_e                    mode;
+    logic                     natt;
+    logic                     esn;
+    logic [WINDOW_SIZE_W-1:0] window;
+    logic [31:0]              salt;
+    logic                     bytes_hard_on;
+    logic                     packets_hard_on;
+    logic                     bytes_soft_on;
+    logic                     packets_soft_on;
+    room_t                    bytes_hard_room;
+    room_t                    packets_hard_room;
+    room_t                    bytes_soft_room;
+    room_t                    packets_soft_room;
+  } check_t;
+
+  // Outbound state written by one decision, kept two cycles for forwarding
+  typedef struct packed {
+    logic        seq_valid;
+    logic        life_valid;
+    slot_t       slot;
+    seq_t        next_seq;
+    life_count_t count;
+    logic        soft_crossed;
+    logic        hard_crossed;
+    logic        seq_overflow;
+  } record_t;
+
+  // Decided packet waiting for its tag and lane
+  typedef struct packed {
+    logic                     chain_is_sa;
+    slot_t                    slot;
+    tenant_t                  tenant;
+    dir_e                     dir;
+    sa_t                      sa;
+    logic                     sa_valid;
+    logic                     version;
+    dest_e                    dest;
+    host_status_e             host_status;
+    drop_reason_e             drop_reason;
+    logic                     to_lane;
+    logic                     keys_held;
+    logic                     cut_through_ok;
+    page_t                    head;
+    page_t                    tail;
+    logic [PAGE_COUNT_W-1:0]  pages;
+    pkt_len_t                 length;
+    seq_t                     seq;
+    logic [WINDOW_SIZE_W-1:0] window;
+    mode_e                    mode;
+    logic                     gmac;
+    logic                     natt;
+    logic                     esn;
+    l3_e                      l3;
+    logic [95:0]              nonce;
+    spi_t                     spi;
+    offset_t                  strip_offset;
+    offset_t                  payload_offset;
+    offset_t                  next_header_offset;
+    logic [7:0]               next_header;
+  } hand_t;
+
+  function automatic list_t queue_list(input tenant_t tenant, input dir_e dir);
+    return list_t'({tenant, dir});
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+rtl/sched/mcx_sched_pkg.sv
+rtl/sched/mcx_sched_lists.sv
+rtl/sched/mcx_token_bucket.sv
+rtl/sched/mcx_drr_dir.sv
+rtl/sched/mcx_drr.sv
+rtl/sched/mcx_sched_retry.sv
+rtl/sched/mcx_dispatch.sv
+rtl/sched/mcx_sched.sv
