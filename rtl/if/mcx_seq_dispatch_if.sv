@@ -2,18 +2,28 @@
 
 interface mcx_seq_dispatch_if;
 
+  // Request: an outbound read, or an inbound pre-check
   logic                                        req_valid;
+  logic                                        req_ready;
   mcx_pkg::dir_e                               req_dir;
   mcx_pkg::slot_t                              req_slot;
   logic                                        req_esn;
   logic           [mcx_pkg::WINDOW_SIZE_W-1:0] req_window;
   logic           [                      31:0] req_seq_low;
-  logic                                        req_commit;
-  logic                                        resp_valid;
+
+  // Outbound answer in the cycle after the request
   mcx_pkg::seq_t                               resp_seq;
-  logic                                        resp_overflow;
+  mcx_pkg::seq_t                               resp_lease_end;
+
+  // Inbound answer three cycles after the accepting edge
+  logic                                        resp_valid;
+  mcx_pkg::seq_t                               resp_check_seq;
   logic                                        resp_replay;
-  logic                                        resp_lease_wait;
+
+  // Outbound number taken: the slot's next number to issue
+  logic                                        take_valid;
+  mcx_pkg::slot_t                              take_slot;
+  mcx_pkg::seq_t                               take_next;
 
   modport client(
       output req_valid,
@@ -22,12 +32,15 @@ interface mcx_seq_dispatch_if;
       output req_esn,
       output req_window,
       output req_seq_low,
-      output req_commit,
-      input resp_valid,
+      output take_valid,
+      output take_slot,
+      output take_next,
+      input req_ready,
       input resp_seq,
-      input resp_overflow,
-      input resp_replay,
-      input resp_lease_wait
+      input resp_lease_end,
+      input resp_valid,
+      input resp_check_seq,
+      input resp_replay
   );
 
   modport server(
@@ -37,27 +50,33 @@ interface mcx_seq_dispatch_if;
       input req_esn,
       input req_window,
       input req_seq_low,
-      input req_commit,
-      output resp_valid,
+      input take_valid,
+      input take_slot,
+      input take_next,
+      output req_ready,
       output resp_seq,
-      output resp_overflow,
-      output resp_replay,
-      output resp_lease_wait
+      output resp_lease_end,
+      output resp_valid,
+      output resp_check_seq,
+      output resp_replay
   );
 
   modport monitor(
       input req_valid,
+      input req_ready,
       input req_dir,
       input req_slot,
       input req_esn,
       input req_window,
       input req_seq_low,
-      input req_commit,
-      input resp_valid,
+      input take_valid,
+      input take_slot,
+      input take_next,
       input resp_seq,
-      input resp_overflow,
-      input resp_replay,
-      input resp_lease_wait
+      input resp_lease_end,
+      input resp_valid,
+      input resp_check_seq,
+      input resp_replay
   );
 
 endinterface

@@ -1,0 +1,661 @@
+// Sequencing unit testbench
+
+module tb;
+
+  import mcx_pkg::*;
+
+  localparam int unsigned OUT_SLOTS = 4;
+  localparam int unsigned IN_SLOTS = 4;
+  localparam int CHECK_DRAIN = 12;
+  localparam logic [AXI_ADDR_W-1:0] CtxBase = 64'h0000_0040_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string test_name;
+  longint watchdog = 200000;
+  logic [31:0] lease_length = 32'd65536;
+
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Design
+  mcx_seq_dispatch_if disp ();
+  mcx_seq_commit_if com ();
+  mcx_slot_fill_if fil ();
+  mcx_slot_wb_if wbi ();
+  mcx_mem_wr_if mem ();
+
+  logic count_window;
+  logic count_seq_read;
+  logic count_seq_write;
+
+  mcx_seq_replay dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_base(CtxBase),
+      .seq_lease(lease_length),
+      .dispatch(disp),
+      .commit(com),
+      .fill(fil),
+      .wb(wbi),
+      .lease_mem(mem),
+      .count_window(count_window),
+      .count_seq_read(count_seq_read),
+      .count_seq_write(count_seq_write)
+  );
+
+  task automatic fail(input string message);
+    errors++;
+    $display("%0d: ERROR %s", cycle, message);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Host memory: lease writes, answered in order after a random delay
+
+  typedef struct {
+    int     sa;
+    seq_t   value;
+    longint due;
+  } lease_wr_t;
+
+  lease_wr_t lease_open[$];
+  seq_t lease_confirmed[int];
+  int lease_writes = 0;
+  int hold_responses = 0;
+  int mem_latency_max = 40;
+  int mem_ready_pct = 70;
+  logic have_addr = 1'b0;
+  logic [AXI_ADDR_W-1:0] write_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem.req_ready <= 1'b0;
+      mem.data_ready <= 1'b0;
+      mem.done_valid <= 1'b0;
+      mem.done_error <= 1'b0;
+      have_addr <= 1'b0;
+      lease_open.delete();
+    end else begin
+      mem.req_ready  <= $urandom_range(99) < mem_ready_pct;
+      mem.data_ready <= $urandom_range(99) < mem_ready_pct;
+      mem.done_valid <= 1'b0;
+      if (mem.req_valid && mem.req_ready) begin
+        if (have_addr) fail("second lease address before its data");
+        if (mem.req_beats != 1) fail($sformatf("lease write of %0d beats", mem.req_beats));
+        if ((mem.req_addr - CtxBase) % CTX_RECORD_BYTES != CTX_OFF_SEQ_LEASE)
+          fail($sformatf("lease write at 0x%0h", mem.req_addr));
+        write_addr <= mem.req_addr;
+        have_addr  <= 1'b1;
+      end
+      if (mem.data_valid && mem.data_ready) begin
+        if (!have_addr) fail("lease data before its address");
+        if (mem.data_strb != 64'hff00_0000_0000_0000) fail("lease strobe wrong");
+        if (!mem.data_last) fail("lease beat without last");
+        lease_open.push_back('{int'((write_addr - CtxBase) >> 10), mem.data[511:448],
+                             cycle + $urandom_range(mem_latency_max, 2)});
+        lease_writes++;
+        have_addr <= 1'b0;
+      end
+      if (hold_responses == 0 && lease_open.size() != 0 && lease_open[0].due <= cycle) begin
+        mem.done_valid <= 1'b1;
+        lease_confirmed[lease_open[0].sa] = lease_open[0].value;
+        void'(lease_open.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model of the slots
+
+  typedef struct {
+    slot_t slot;
+    int    sa;
+    logic  esn;
+    seq_t  next;
+    int    issued;
+    int    waits;
+  } out_slot_t;
+
+  typedef struct {
+    slot_t slot;
+    logic  esn;
+    int    window;
+    seq_t  top;
+    bit    accepted[seq_t];
+  } in_slot_t;
+
+  out_slot_t outs[OUT_SLOTS];
+  in_slot_t ins[IN_SLOTS];
+  in_slot_t ins_seen[IN_SLOTS];
+  bit ever_accepted[IN_SLOTS][seq_t];
+
+  function automatic logic replay_of(input in_slot_t state, input seq_t seq);
+    if (seq == 0) return 1'b1;
+    if (state.top >= seq && state.top - seq >= seq_t'(state.window)) return 1'b1;
+    return seq <= state.top && state.accepted.exists(seq);
+  endfunction
+
+  // High half per RFC 4303 Appendix A; returns 1 in negative when the guess falls below zero
+  function automatic seq_t infer(input in_slot_t state, input logic [31:0] low,
+                                 output bit negative);
+    logic [31:0] th;
+    logic [31:0] tl;
+    logic [31:0] w;
+    logic [31:0] sh;
+    th = state.top[63:32];
+    tl = state.top[31:0];
+    w = state.window;
+    negative = 0;
+    if (!state.esn) return {32'd0, low};
+    if (tl >= w - 1) begin
+      sh = low >= tl - w + 1 ? th : th + 1;
+    end else begin
+      if (low >= tl - w + 1) begin
+        negative = th == 0;
+        sh = th - 1;
+      end else begin
+        sh = th;
+      end
+    end
+    return {sh, low};
+  endfunction
+
+  function automatic void accept_into(ref in_slot_t state, input seq_t seq);
+    if (seq > state.top) state.top = seq;
+    state.accepted[seq] = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill and write-back, as the cache drives them
+
+  task automatic fill_slot(input slot_t slot, input int sa, input dir_e dir, input seq_t seq,
+                           input replay_window_t window);
+    @(negedge clk);
+    fil.seq_valid = 1'b1;
+    fil.slot = slot;
+    fil.sa = sa_t'(sa);
+    fil.dir = dir;
+    fil.from_record = 1'b1;
+    fil.seq = seq;
+    fil.window = window;
+    do @(posedge clk); while (!fil.seq_ready);
+    @(negedge clk);
+    fil.seq_valid = 1'b0;
+  endtask
+
+  task automatic check_wb(input slot_t slot, input seq_t seq, input logic check_seq,
+                          input in_slot_t state, input logic check_window);
+    replay_window_t window;
+    @(negedge clk);
+    wbi.seq_req_valid = 1'b1;
+    wbi.req_slot = slot;
+    do @(posedge clk); while (!wbi.seq_req_ready);
+    @(negedge clk);
+    wbi.seq_req_valid = 1'b0;
+    while (!wbi.seq_resp_valid) @(negedge clk);
+    window = wbi.window;
+    if (check_seq && wbi.seq != seq)
+      fail($sformatf("write-back of slot %0d: next %0d, model %0d", slot, wbi.seq, seq));
+    if (check_window) begin
+      if (window.top != state.top)
+        fail($sformatf("write-back of slot %0d: top %0h, model %0h", slot, window.top, state.top));
+      for (int k = 0; k < WINDOW_MAX && seq_t'(k) <= state.top; k++) begin
+        seq_t n = state.top - seq_t'(k);
+        if (window.bitmap[n[9:0]] != state.accepted.exists(n))
+          fail($sformatf("write-back of slot %0d: bit of %0h is %0b", slot, n, window.bitmap[n[9:0]]
+               ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Dispatch: outbound read, decide, take one cycle later; inbound pre-check
+
+  typedef struct {
+    logic  valid;
+    slot_t slot;
+    seq_t  next;
+  } take_t;
+
+  take_t take_now;
+  take_t take_last;
+  take_t take_prev;
+  int out_pick = -1;
+  int out_pick_q = -1;
+  longint overflows = 0;
+  logic check_pending[$];
+
+  typedef struct {
+    int   index;
+    seq_t seq;
+    logic replay;
+  } check_exp_t;
+
+  check_exp_t check_exp[$];
+  int checks_done = 0;
+  int in_replays = 0;
+
+  // Commit side
+  typedef struct {
+    int   index;
+    seq_t seq;
+    logic update;
+    logic replay;
+  } commit_exp_t;
+
+  commit_exp_t commit_exp[$];
+  commit_exp_t commit_req;
+  logic commit_busy = 1'b0;
+  int commits_done = 0;
+  int commit_dups = 0;
+
+  int out_rate = 40;
+  int in_rate = 30;
+  int commit_rate = 50;
+  logic traffic = 1'b0;
+  logic same_slot = 1'b0;
+  logic trace = 1'b0;
+
+  // Drive the next cycle's requests at the falling edge
+  always @(negedge clk) begin
+    if (!rst_n || !traffic) begin
+      disp.req_valid = 1'b0;
+      com.req_valid = 1'b0;
+      out_pick = -1;
+    end else begin
+      // Keep an inbound request until taken
+      if (!(disp.req_valid && disp.req_dir == DIR_IN)) begin
+        disp.req_valid = 1'b0;
+        out_pick = -1;
+        if ($urandom_range(99) < out_rate) begin
+          out_pick = same_slot ? 0 : $urandom_range(OUT_SLOTS - 1);
+          disp.req_valid = 1'b1;
+          disp.req_dir = DIR_OUT;
+          disp.req_slot = outs[out_pick].slot;
+          disp.req_esn = outs[out_pick].esn;
+        end else if ($urandom_range(99) < in_rate) begin
+          automatic int   i = same_slot ? 0 : $urandom_range(IN_SLOTS - 1);
+          automatic seq_t guess;
+          guess = ins[i].top - seq_t'($urandom_range(ins[i].window + 8)) +
+              seq_t'($urandom_range(6));
+          disp.req_valid = 1'b1;
+          disp.req_dir = DIR_IN;
+          disp.req_slot = ins[i].slot;
+          disp.req_esn = ins[i].esn;
+          disp.req_window = WINDOW_SIZE_W'(ins[i].window);
+          disp.req_seq_low = guess[31:0];
+          disp.req_seq_low = $urandom_range(9) == 0 ? $urandom : disp.req_seq_low;
+          check_pending.push_back(1'b1);
+          out_pick = -1 - i;
+        end
+      end
+      if (!com.req_valid && $urandom_range(99) < commit_rate) begin
+        automatic int   i = same_slot ? 0 : $urandom_range(IN_SLOTS - 1);
+        automatic seq_t s;
+        if (ins[i].accepted.size() != 0 && $urandom_range(3) == 0) begin
+          void'(ins[i].accepted.first(s));
+          repeat ($urandom_range(ins[i].accepted.size() - 1)) void'(ins[i].accepted.next(s));
+        end else begin
+          s = ins[i].top - seq_t'($urandom_range(ins[i].window + 4)) + seq_t'($urandom_range(40));
+        end
+        com.req_valid = 1'b1;
+        com.req_slot = ins[i].slot;
+        com.req_seq = s;
+        com.req_window = WINDOW_SIZE_W'(ins[i].window);
+        com.req_update = $urandom_range(9) != 0;
+        commit_req = '{i, s, com.req_update, 1'b0};
+      end
+    end
+    disp.take_valid = take_now.valid;
+    disp.take_slot  = take_now.slot;
+    disp.take_next  = take_now.next;
+  end
+
+  // Sample at the rising edge
+  int check_index_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      take_prev = take_last;
+      take_last = take_now;
+      take_now.valid = 1'b0;
+
+      // Outbound answer for last cycle's read: forward the takes the read could not see
+      if (out_pick_q >= 0) begin
+        automatic int   o = out_pick_q;
+        automatic seq_t now;
+        now = disp.resp_seq;
+        if (take_prev.valid && take_prev.slot == outs[o].slot) now = take_prev.next;
+        if (take_last.valid && take_last.slot == outs[o].slot) now = take_last.next;
+        if (outs[o].esn ? now == 0 : now[63:32] != 0) begin
+          overflows++;
+          if (!(outs[o].esn ? outs[o].next == 0 : outs[o].next[63:32] != 0))
+            fail($sformatf(
+                 "slot %0d reads %0h as spent, model next %0h", outs[o].slot, now, outs[o].next));
+        end else if (now != outs[o].next) begin
+          fail($sformatf("slot %0d reads next %0h, model %0h", outs[o].slot, now, outs[o].next));
+        end else if (now == disp.resp_lease_end) begin
+          outs[o].waits++;
+        end else begin
+          // Safety: the number is below the lease that host memory has confirmed
+          if (!lease_confirmed.exists(
+                  outs[o].sa
+              ) || lease_confirmed[outs[o].sa] == 0 ? 0 : now >= lease_confirmed[outs[o].sa])
+            fail($sformatf("slot %0d issues %0h beyond the confirmed lease", outs[o].slot, now));
+          if (!lease_confirmed.exists(outs[o].sa))
+            fail($sformatf("slot %0d issues %0h before any lease response", outs[o].slot, now));
+          outs[o].next = now + 1;
+          outs[o].issued++;
+          take_now = '{1'b1, outs[o].slot, now + 1};
+        end
+      end
+      out_pick_q = -1;
+      if (disp.req_valid && disp.req_ready && disp.req_dir == DIR_OUT) out_pick_q = out_pick;
+
+      // Pre-check accepted: expected from the commits answered in earlier cycles
+      if (disp.req_valid && disp.req_ready && disp.req_dir == DIR_IN) begin
+        automatic int   i = -1 - out_pick;
+        automatic bit   negative;
+        automatic seq_t s;
+        s = infer(ins_seen[i], disp.req_seq_low, negative);
+        check_exp.push_back('{i, s, negative || replay_of(ins_seen[i], s)});
+      end
+      if (disp.resp_valid) begin
+        automatic check_exp_t e;
+        if (check_exp.size() == 0) fail("pre-check answer with none expected");
+        else begin
+          e = check_exp.pop_front();
+          if (disp.resp_check_seq != e.seq && !e.replay)
+            fail($sformatf("pre-check infers %0h, model %0h", disp.resp_check_seq, e.seq));
+          if (disp.resp_replay != e.replay)
+            fail($sformatf(
+                 "pre-check of %0h on slot %0d: replay %0b, model %0b",
+                 e.seq,
+                 ins[e.index].slot,
+                 disp.resp_replay,
+                 e.replay
+                 ));
+          in_replays += int'(e.replay);
+          checks_done++;
+        end
+      end
+
+      // Commit answers are compared in order, then become visible to later pre-checks
+      if (com.resp_valid) begin
+        automatic commit_exp_t e;
+        if (commit_exp.size() == 0) fail("commit answer with none expected");
+        else begin
+          e = commit_exp.pop_front();
+          if (com.resp_replay != e.replay)
+            fail($sformatf(
+                 "commit of %0h on slot %0d: replay %0b, model %0b",
+                 e.seq,
+                 ins[e.index].slot,
+                 com.resp_replay,
+                 e.replay
+                 ));
+          if (!com.resp_replay && e.update) begin
+            if (ever_accepted[e.index].exists(e.seq))
+              fail($sformatf("slot %0d accepts %0h twice", ins[e.index].slot, e.seq));
+            ever_accepted[e.index][e.seq] = 1;
+            accept_into(ins_seen[e.index], e.seq);
+          end
+          if (trace)
+            $display(
+                "%0d: commit slot %0d seq %0h update %0b replay %0b",
+                cycle,
+                ins[e.index].slot,
+                e.seq,
+                e.update,
+                com.resp_replay
+            );
+          commit_dups += int'(e.replay);
+          commits_done++;
+        end
+      end
+      if (com.req_valid && com.req_ready) begin
+        commit_req.replay = replay_of(ins[commit_req.index], commit_req.seq);
+        if (!commit_req.replay && commit_req.update)
+          accept_into(ins[commit_req.index], commit_req.seq);
+        commit_exp.push_back(commit_req);
+        com.req_valid <= 1'b0;
+      end
+      if (disp.req_valid && disp.req_ready && disp.req_dir == DIR_IN) disp.req_valid <= 1'b0;
+    end else begin
+      take_now.valid  = 1'b0;
+      take_last.valid = 1'b0;
+      take_prev.valid = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Set-up and tests
+
+  task automatic reset_engine();
+    rst_n = 1'b0;
+    traffic = 1'b0;
+    take_now = '{1'b0, '0, '0};
+    take_last = take_now;
+    take_prev = take_now;
+    out_pick_q = -1;
+    check_exp.delete();
+    commit_exp.delete();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic fill_all(input seq_t out_start, input logic out_esn, input seq_t in_top,
+                          input logic in_esn, input int window);
+    replay_window_t empty;
+    empty = '0;
+    for (int o = 0; o < OUT_SLOTS; o++) begin
+      outs[o] = '{slot_t'(o * 263 + 5), 100 + o, out_esn, out_start + seq_t'(o), 0, 0};
+      lease_confirmed.delete(100 + o);
+      fill_slot(outs[o].slot, outs[o].sa, DIR_OUT, outs[o].next, empty);
+    end
+    for (int i = 0; i < IN_SLOTS; i++) begin
+      replay_window_t record;
+      ins[i].slot = slot_t'(i * 251 + 40);
+      ins[i].esn = in_esn;
+      ins[i].window = i == 0 ? window : (window >> i) < 32 ? 32 : window >> i;
+      ins[i].top = in_top;
+      ins[i].accepted.delete();
+      ever_accepted[i].delete();
+      // Mark a few numbers below the top as already seen
+      record = '0;
+      record.top = in_top;
+      for (int k = 0; k < 5 && seq_t'(k * 3) < in_top; k++) begin
+        seq_t n = in_top - seq_t'(k * 3);
+        record.bitmap[n[9:0]] = 1'b1;
+        ins[i].accepted[n] = 1;
+        ever_accepted[i][n] = 1;
+      end
+      ins_seen[i] = ins[i];
+      fill_slot(ins[i].slot, 200 + i, DIR_IN, '0, record);
+    end
+  endtask
+
+  task automatic run_traffic(input int cycles);
+    traffic = 1'b1;
+    repeat (cycles) @(posedge clk);
+    traffic = 1'b0;
+    repeat (CHECK_DRAIN) @(posedge clk);
+  endtask
+
+  task automatic check_all_wb();
+    for (int o = 0; o < OUT_SLOTS; o++) check_wb(outs[o].slot, outs[o].next, 1'b1, ins[0], 1'b0);
+    for (int i = 0; i < IN_SLOTS; i++) check_wb(ins[i].slot, '0, 1'b0, ins[i], 1'b1);
+  endtask
+
+  task automatic progress(input string phase);
+    int issued = 0;
+    int waits = 0;
+    foreach (outs[o]) begin
+      issued += outs[o].issued;
+      waits += outs[o].waits;
+    end
+    $display(
+        "%0d: %s: %0d numbers issued, %0d lease waits, %0d overflows, %0d pre-checks (%0d replays), %0d commits (%0d replays), %0d lease writes",
+        cycle, phase, issued, waits, overflows, checks_done, in_replays, commits_done, commit_dups,
+        lease_writes);
+  endtask
+
+  task automatic test_replay_never_dup(input logic esn, input int checks_wanted);
+    fill_all(64'd1, esn, esn ? 64'h0000_0003_0000_0100 : 64'd5000, esn, 1024);
+    repeat (200) @(posedge clk);
+    run_traffic(6000);
+    progress("random traffic");
+    check_all_wb();
+    if (commits_done < 1000 || checks_done < checks_wanted) fail("too little traffic");
+  endtask
+
+  task automatic test_esn_wrap();
+    // The top sits just below the low-half wrap, so commits straddle it
+    fill_all(64'd1, 1'b1, 64'h0000_0004_ffff_ffe0, 1'b1, 64);
+    repeat (200) @(posedge clk);
+    run_traffic(3000);
+    progress("across the wrap");
+    check_all_wb();
+    for (int i = 0; i < IN_SLOTS; i++) begin
+      if (ins[i].top[63:32] != 32'h5)
+        fail($sformatf("slot %0d top %0h did not cross the wrap", ins[i].slot, ins[i].top));
+    end
+    // Then just above it, where the window reaches back before the wrap
+    fill_all(64'd1, 1'b1, 64'h0000_0005_0000_0010, 1'b1, 64);
+    repeat (200) @(posedge clk);
+    run_traffic(3000);
+    progress("window straddling the wrap");
+    check_all_wb();
+  endtask
+
+  task automatic test_overflow();
+    fill_all(64'h0000_0000_ffff_ffe0, 1'b0, 64'd100, 1'b0, 64);
+    repeat (200) @(posedge clk);
+    in_rate = 0;
+    commit_rate = 0;
+    run_traffic(2000);
+    progress("non-ESN overflow");
+    foreach (outs[o]) begin
+      if (outs[o].next != 64'h1_0000_0000)
+        fail($sformatf("slot %0d ended at %0h", outs[o].slot, outs[o].next));
+    end
+    if (overflows == 0) fail("no overflow seen");
+    check_all_wb();
+    // ESN goes on past 2^32 and stops at 2^64
+    overflows = 0;
+    fill_all(64'hffff_ffff_ffff_ffe8, 1'b1, 64'd100, 1'b1, 64);
+    repeat (200) @(posedge clk);
+    run_traffic(2000);
+    progress("ESN overflow");
+    if (overflows == 0) fail("no ESN overflow seen");
+    foreach (outs[o])
+      if (outs[o].next != 0) fail($sformatf("slot %0d ended at %0h", outs[o].slot, outs[o].next));
+  endtask
+
+  task automatic test_lease();
+    int issued;
+    // No number before the lease response
+    hold_responses = 1;
+    in_rate = 0;
+    commit_rate = 0;
+    fill_all(64'd77, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(500);
+    progress("lease responses held");
+    foreach (outs[o]) if (outs[o].issued != 0) fail("number issued before the lease response");
+    // A reset before the response leaves nothing issued, and the refill leases again
+    reset_engine();
+    hold_responses = 0;
+    lease_writes   = 0;
+    fill_all(64'd77, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(2000);
+    progress("after reset");
+    if (lease_writes < OUT_SLOTS) fail("refill wrote no lease");
+    foreach (outs[o])
+      if (outs[o].issued == 0) fail($sformatf("slot %0d issued nothing", outs[o].slot));
+    // Short leases renew at half and slow memory makes dispatch wait
+    lease_length = 32'd16;
+    mem_latency_max = 200;
+    fill_all(64'd1000, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(6000);
+    progress("short leases");
+    issued = 0;
+    foreach (outs[o]) issued += outs[o].issued;
+    if (lease_writes < issued / 16) fail("leases were not renewed");
+    check_all_wb();
+    // Fast memory and a long lease never make dispatch wait after the first lease
+    lease_length = 32'd64;
+    mem_latency_max = 4;
+    fill_all(64'd5000, 1'b0, 64'd100, 1'b0, 64);
+    repeat (100) @(posedge clk);
+    foreach (outs[o]) outs[o].waits = 0;
+    run_traffic(4000);
+    progress("renewal ahead of use");
+    foreach (outs[o])
+      if (outs[o].waits != 0) fail($sformatf("slot %0d waited with numbers left", outs[o].slot));
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    fill_all(64'd1, 1'b1, 64'h0000_0001_0000_0000, 1'b1, 256);
+    repeat (200) @(posedge clk);
+    traffic = 1'b1;
+    repeat (1500) @(posedge clk);
+    progress("before reset");
+    reset_engine();
+    // The first cycle after reset: a fill and requests find the unit ready
+    fill_all(64'd9, 1'b0, 64'd300, 1'b0, 128);
+    repeat (200) @(posedge clk);
+    run_traffic(3000);
+    progress("after reset");
+    check_all_wb();
+  endtask
+
+  initial begin
+    disp.req_valid = 1'b0;
+    disp.take_valid = 1'b0;
+    com.req_valid = 1'b0;
+    fil.seq_valid = 1'b0;
+    fil.stats_valid = 1'b0;
+    wbi.seq_req_valid = 1'b0;
+    wbi.stats_req_valid = 1'b0;
+    take_now = '{1'b0, '0, '0};
+    if (!$value$plusargs("test=%s", test_name)) test_name = "seq_replay_never_dup";
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if ($test$plusargs("same_slot")) same_slot = 1'b1;
+    if ($test$plusargs("trace")) trace = 1'b1;
+    $display("test %s", test_name);
+    reset_engine();
+    case (test_name)
+      "seq_replay_never_dup": test_replay_never_dup(1'b1, 500);
+      "seq_replay_non_esn": test_replay_never_dup(1'b0, 500);
+      "seq_back_to_back": begin
+        out_rate = 70;
+        commit_rate = 90;
+        // Commits take the window port first, so pre-checks get fewer turns
+        test_replay_never_dup(1'b1, 100);
+      end
+      "seq_esn_wrap_window_straddle": test_esn_wrap();
+      "seq_overflow_non_esn": test_overflow();
+      "seq_lease_before_issue": test_lease();
+      "seq_reset_mid_traffic": test_reset_mid_traffic();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+endmodule

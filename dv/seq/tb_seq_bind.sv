@@ -1,0 +1,21 @@
+// Checker binding for the sequencing unit
+
+bind mcx_seq_replay mcx_seq_chk u_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .check_accept(check_valid && check_ready),
+    .check_answer(dispatch.resp_valid),
+    .commit_accept(commit.req_valid && commit.req_ready),
+    .commit_answer(commit.resp_valid),
+    .lease_push(u_out.u_lease.push_valid),
+    .lease_queue_ready(u_out.u_lease.queue_ready),
+    .lease_done(lease_mem.done_valid),
+    .lease_sent_valid(u_out.u_lease.sent_valid),
+    .mem_req_valid(lease_mem.req_valid),
+    .mem_req_ready(lease_mem.req_ready),
+    .mem_req_addr(lease_mem.req_addr),
+    .wb_answer(wb.seq_resp_valid),
+    .wb_slot_pending(u_out.pending[wb_slot]),
+    .window_write(u_window.update_write),
+    .window_read_granted(u_window.update_read && u_window.update_grant)
+);

@@ -1,0 +1,149 @@
+// Sequence lease writer
+
+module mcx_seq_lease
+  import mcx_pkg::*;
+  import mcx_seq_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                [AXI_ADDR_W-1:0] ctx_base,
+    input  logic                                 push_valid,
+    input  lease_write_t                         push_write,
+    output logic                                 room,
+    output logic                [     SLOTS-1:0] pending,
+           mcx_mem_wr_if.client                  mem
+);
+
+  typedef enum logic [1:0] {
+    WRITE_IDLE,
+    WRITE_ADDR,
+    WRITE_DATA
+  } write_state_e;
+
+  localparam int unsigned LaneShift = 8 * (CTX_OFF_SEQ_LEASE % AXI_STRB_W);
+
+  write_state_e state;
+  lease_write_t head;
+  logic head_valid;
+  logic pop;
+  logic [AXI_ADDR_W-1:0] addr_q;
+  seq_t value_q;
+  slot_t slot_q;
+  logic sent_valid;
+  slot_t sent_slot;
+  logic done;
+  logic [LEASE_COUNT_W-1:0] in_flight;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_ready;
+  logic sent_ready;
+  logic [LEASE_COUNT_W-1:0] queue_count;
+  logic [LEASE_COUNT_W-1:0] sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Writes waiting for the port
+  mcx_fifo #(
+      .WIDTH($bits(lease_write_t)),
+      .DEPTH(LEASE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push_valid),
+      .in_ready(queue_ready),
+      .in_data(push_write),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data(head),
+      .count(queue_count)
+  );
+
+  // Writes sent and waiting for their response, answered in order
+  mcx_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(LEASE_DEPTH)
+  ) u_sent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mem.req_valid && mem.req_ready),
+      .in_ready(sent_ready),
+      .in_data(slot_q),
+      .out_valid(sent_valid),
+      .out_ready(done),
+      .out_data(sent_slot),
+      .count(sent_count)
+  );
+
+  // Leave one place for the push decided in the cycle before
+  assign room = int'(in_flight) + 2 <= LEASE_DEPTH;
+  assign done = mem.done_valid && sent_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + LEASE_COUNT_W'(push_valid) - LEASE_COUNT_W'(done);
+    end
+  end
+
+  // Slots whose newest lease has no response yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      if (done) begin
+        pending[sent_slot] <= 1'b0;
+      end
+      if (push_valid) begin
+        pending[push_write.slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Address, then one beat
+  assign pop = state == WRITE_IDLE && head_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= WRITE_IDLE;
+    end else begin
+      case (state)
+        WRITE_IDLE: begin
+          if (head_valid) begin
+            state <= WRITE_ADDR;
+          end
+        end
+        WRITE_ADDR: begin
+          if (mem.req_ready) begin
+            state <= WRITE_DATA;
+          end
+        end
+        WRITE_DATA: begin
+          if (mem.data_ready) begin
+            state <= WRITE_IDLE;
+          end
+        end
+        default: state <= WRITE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      addr_q <= ctx_base + (AXI_ADDR_W'(head.sa) << $clog2(
+          CTX_RECORD_BYTES
+      )) + AXI_ADDR_W'(CTX_OFF_SEQ_LEASE);
+      value_q <= head.value;
+      slot_q <= head.slot;
+    end
+  end
+
+  assign mem.req_valid = rst_n && state == WRITE_ADDR;
+  assign mem.req_addr = addr_q;
+  assign mem.req_beats = AXI_LEN_W'(1);
+  assign mem.data_valid = rst_n && state == WRITE_DATA;
+  assign mem.data = AXI_DATA_W'(value_q) << LaneShift;
+  assign mem.data_strb = AXI_STRB_W'(8'hff) << (CTX_OFF_SEQ_LEASE % AXI_STRB_W);
+  assign mem.data_last = 1'b1;
+
+endmodule

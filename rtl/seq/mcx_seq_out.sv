@@ -1,0 +1,198 @@
+// Outbound sequence numbers and leases
+
+module mcx_seq_out
+  import mcx_pkg::*;
+  import mcx_seq_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                [AXI_ADDR_W-1:0] ctx_base,
+    input  logic                [          31:0] seq_lease,
+    // Dispatch read and take
+    input  logic                                 read_valid,
+    input  slot_t                                read_slot,
+    output seq_t                                 read_seq,
+    output seq_t                                 read_lease_end,
+    input  logic                                 take_valid,
+    input  slot_t                                take_slot,
+    input  seq_t                                 take_next,
+    // Fill
+    input  logic                                 fill_valid,
+    output logic                                 fill_ready,
+    input  slot_t                                fill_slot,
+    input  sa_t                                  fill_sa,
+    input  logic                                 fill_outbound,
+    input  seq_t                                 fill_seq,
+    // Write-back read, answered in the next cycle
+    input  logic                                 wb_valid,
+    output logic                                 wb_ready,
+    input  slot_t                                wb_slot,
+    output seq_t                                 wb_seq,
+    // Access counters
+    output logic                                 count_read,
+    output logic                                 count_write,
+           mcx_mem_wr_if.client                  mem
+);
+
+  logic [31:0] lease_q;
+  logic [31:0] half_q;
+
+  logic next_ren;
+  slot_t next_raddr;
+  seq_t next_rdata;
+  logic next_wen;
+  slot_t next_waddr;
+  seq_t next_wdata;
+  lease_word_t lease_rdata;
+
+  logic read_q;
+  slot_t read_slot_q;
+  lease_word_t lease_now;
+  logic pending_now;
+  seq_t room_left;
+  logic renew;
+
+  logic write_1;
+  slot_t write_1_slot;
+  lease_word_t write_1_word;
+  logic write_2;
+  slot_t write_2_slot;
+  lease_word_t write_2_word;
+  logic push_1;
+
+  logic [SLOTS-1:0] pending;
+  logic lease_room;
+  logic fill_take;
+
+  // Lease length and renewal mark, registered off the register file
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lease_q <= SEQ_LEASE_RESET;
+      half_q  <= SEQ_LEASE_RESET >> 1;
+    end else begin
+      lease_q <= seq_lease;
+      half_q  <= seq_lease >> 1;
+    end
+  end
+
+  // Next number per slot: dispatch reads first, takes write first
+  assign next_ren   = read_valid || (wb_valid && wb_ready);
+  assign next_raddr = read_valid ? read_slot : wb_slot;
+  assign fill_take  = fill_valid && fill_ready;
+  assign next_wen   = take_valid || fill_take;
+  assign next_waddr = take_valid ? take_slot : fill_slot;
+  assign next_wdata = take_valid ? take_next : fill_seq;
+
+  mcx_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(SEQ_W)
+  ) u_next (
+      .clk  (clk),
+      .ren  (next_ren),
+      .raddr(next_raddr),
+      .rdata(next_rdata),
+      .wen  (next_wen),
+      .waddr(next_waddr),
+      .wdata(next_wdata)
+  );
+
+  // Lease ends per slot, read beside the number
+  mcx_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH($bits(lease_word_t))
+  ) u_lease_ends (
+      .clk  (clk),
+      .ren  (read_valid),
+      .raddr(read_slot),
+      .rdata(lease_rdata),
+      .wen  (write_1),
+      .waddr(write_1_slot),
+      .wdata(write_1_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      read_slot_q <= read_slot;
+    end
+  end
+
+  // Forward the lease words written this cycle and the cycle before
+  always_comb begin
+    lease_now = lease_rdata;
+    if (write_2 && write_2_slot == read_slot_q) begin
+      lease_now = write_2_word;
+    end
+    if (write_1 && write_1_slot == read_slot_q) begin
+      lease_now = write_1_word;
+    end
+  end
+
+  // A renewal decided last cycle counts as in flight before its push lands
+  assign pending_now = pending[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
+  assign read_seq = next_rdata;
+  assign read_lease_end = pending_now ? lease_now.end_old : lease_now.end_new;
+
+  // Renew at half the lease. The read may miss up to two takes, so the mark is a little late.
+  // An end of 0 already runs to 2^64 and is never renewed.
+  assign room_left = lease_now.end_new - next_rdata;
+  assign renew = read_q && !pending_now && lease_now.end_new != '0 &&
+      room_left <= SEQ_W'(half_q) && lease_room;
+
+  // Fills go in a cycle with no renewal decision and no take
+  assign fill_ready = rst_n && !read_q && !take_valid && lease_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_1 <= 1'b0;
+      write_2 <= 1'b0;
+      push_1  <= 1'b0;
+    end else begin
+      write_1 <= renew || fill_take;
+      write_2 <= write_1;
+      push_1  <= renew || (fill_take && fill_outbound);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (renew) begin
+      write_1_slot <= read_slot_q;
+      write_1_word.sa <= lease_now.sa;
+      write_1_word.end_old <= lease_now.end_new;
+      write_1_word.end_new <= lease_add(lease_now.end_new, lease_q);
+    end else if (fill_take) begin
+      write_1_slot <= fill_slot;
+      write_1_word.sa <= fill_sa;
+      write_1_word.end_old <= fill_seq;
+      write_1_word.end_new <= fill_outbound ? lease_add(fill_seq, lease_q) : fill_seq;
+    end
+    write_2_slot <= write_1_slot;
+    write_2_word <= write_1_word;
+  end
+
+  mcx_seq_lease u_lease (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_base(ctx_base),
+      .push_valid(push_1),
+      .push_write('{slot: write_1_slot, sa: write_1_word.sa, value: write_1_word.end_new}),
+      .room(lease_room),
+      .pending(pending),
+      .mem(mem)
+  );
+
+  // A write-back waits for the slot's lease response and its last take
+  assign wb_ready = rst_n && !read_valid && !pending[wb_slot] && !(take_valid && take_slot == wb_slot);
+  assign wb_seq = next_rdata;
+
+  assign count_read = next_ren;
+  assign count_write = next_wen;
+
+endmodule

@@ -1,0 +1,32 @@
+// Sequencing unit definitions
+
+package mcx_seq_pkg;
+
+  import mcx_pkg::*;
+
+  // Lease writes in flight at once
+  localparam int unsigned LEASE_DEPTH = 16;
+  localparam int unsigned LEASE_COUNT_W = $clog2(LEASE_DEPTH + 1);
+
+  // Lease state of one outbound slot. While a renewal is in flight the older end applies.
+  typedef struct packed {
+    sa_t  sa;
+    seq_t end_old;
+    seq_t end_new;
+  } lease_word_t;
+
+  // One lease write for the memory port
+  typedef struct packed {
+    slot_t slot;
+    sa_t   sa;
+    seq_t  value;
+  } lease_write_t;
+
+  // A lease end that passes 2^64 is stored as 0, the wrapped form that dispatch reads as spent
+  function automatic seq_t lease_add(input seq_t base, input logic [31:0] length);
+    logic [SEQ_W:0] sum;
+    sum = {1'b0, base} + (SEQ_W + 1)'(length);
+    return sum[SEQ_W] ? '0 : sum[SEQ_W-1:0];
+  endfunction
+
+endpackage
