@@ -1,0 +1,9 @@
+-f rtl/base.f
+-f rtl/macros.f
+-f rtl/chk.f
+-f rtl/axi/axi.f
+rtl/chk/mcx_axi_chk.sv
+dv/common/tb_common_pkg.sv
+dv/axi/tb_axi_mem.sv
+dv/axi/tb_axi_master.sv
+dv/axi/tb_regs.sv

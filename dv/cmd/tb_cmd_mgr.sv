@@ -1,0 +1,960 @@
+// Command manager testbench
+
+module tb_cmd_mgr;
+  import mcx_pkg::*;
+
+  localparam int unsigned RING_W = 17;
+  localparam int unsigned KEYS = 16;
+  localparam logic [AXI_ADDR_W-1:0] CMD_BASE = 64'h0000_0001_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] CPL_BASE = 64'h0000_0001_0010_0000;
+  localparam logic [7:0] FULL_SPI_MARK = 8'hfe;
+
+  typedef byte unsigned record_t[CMD_RECORD_BYTES];
+
+  typedef struct {
+    cache_op_e   op;
+    tenant_t     tenant;
+    sa_t         sa;
+    crypto_ctx_t ctx;
+    logic        check_ctx;
+  } cache_call_t;
+
+  typedef struct {
+    logic    delete;
+    tenant_t tenant;
+    spi_t    spi;
+    sa_t     sa;
+  } spi_call_t;
+
+  typedef struct {
+    tenant_t     tenant;
+    tenant_cfg_t cfg;
+  } tenant_call_t;
+
+  typedef struct {
+    record_t     bytes;
+    cmd_status_e status;
+  } command_t;
+
+  // Predicted state, written from the specification
+  typedef struct {
+    logic [15:0] base;
+    logic [15:0] count;
+    logic [10:0] min;
+  } tenant_entry_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned watchdog;
+  string test;
+
+  global_cfg_t cfg;
+  logic engine_ready;
+  logic [RING_W-1:0] cmd_prod;
+  logic [RING_W-1:0] cmd_cons;
+  logic [RING_W-1:0] cpl_cons;
+  logic [RING_W-1:0] cpl_prod;
+  logic busy;
+  logic mem_error;
+  logic [TENANTS-1:0][DIRS-1:0][15:0] admitted_count;
+  logic [TENANTS-1:0][DIRS-1:0][15:0] looked_up_count;
+
+  mcx_mem_rd_if fill_rd ();
+  mcx_mem_rd_if cmd_rd ();
+  mcx_mem_wr_if wb_wr ();
+  mcx_mem_wr_if cmd_wr ();
+  mcx_mem_wr_if event_wr ();
+  mcx_mem_wr_if lease_wr ();
+  mcx_cache_cmd_if cache ();
+  mcx_spi_cmd_if spi ();
+  mcx_tenant_cfg_if tenant_cfg ();
+
+  mcx_cmd_mgr dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .engine_ready   (engine_ready),
+      .cmd_prod       (cmd_prod),
+      .cmd_cons       (cmd_cons),
+      .cpl_cons       (cpl_cons),
+      .cpl_prod       (cpl_prod),
+      .busy           (busy),
+      .cmd_rd         (cmd_rd),
+      .cpl_wr         (cmd_wr),
+      .cache          (cache),
+      .spi            (spi),
+      .tenant_cfg     (tenant_cfg),
+      .admitted_count (admitted_count),
+      .looked_up_count(looked_up_count)
+  );
+
+  // Memory port with the other clients idle
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  assign fill_rd.req_valid = 1'b0;
+  assign fill_rd.resp_ready = 1'b1;
+  assign wb_wr.req_valid = 1'b0;
+  assign wb_wr.data_valid = 1'b0;
+  assign event_wr.req_valid = 1'b0;
+  assign event_wr.data_valid = 1'b0;
+  assign lease_wr.req_valid = 1'b0;
+  assign lease_wr.data_valid = 1'b0;
+
+  mcx_axi_master u_axi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_rd      (fill_rd),
+      .cmd_rd       (cmd_rd),
+      .wb_wr        (wb_wr),
+      .cmd_wr       (cmd_wr),
+      .event_wr     (event_wr),
+      .lease_wr     (lease_wr),
+      .mem_error    (mem_error),
+      .m_axi_awid   (awid),
+      .m_axi_awaddr (awaddr),
+      .m_axi_awlen  (awlen),
+      .m_axi_awsize (awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata  (wdata),
+      .m_axi_wstrb  (wstrb),
+      .m_axi_wlast  (wlast),
+      .m_axi_wvalid (wvalid),
+      .m_axi_wready (wready),
+      .m_axi_bid    (bid),
+      .m_axi_bresp  (bresp),
+      .m_axi_bvalid (bvalid),
+      .m_axi_bready (bready),
+      .m_axi_arid   (arid),
+      .m_axi_araddr (araddr),
+      .m_axi_arlen  (arlen),
+      .m_axi_arsize (arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid    (rid),
+      .m_axi_rdata  (rdata),
+      .m_axi_rresp  (rresp),
+      .m_axi_rlast  (rlast),
+      .m_axi_rvalid (rvalid),
+      .m_axi_rready (rready)
+  );
+
+  tb_axi_mem mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (arsize),
+      .arburst(arburst),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Key vectors from the cryptography package, read at test time
+  logic key_aes256[KEYS];
+  logic [255:0] key_value[KEYS];
+  logic [AES_ROUND_KEYS-1:0][127:0] key_rounds[KEYS];
+  logic [H_POWERS-1:0][127:0] key_powers[KEYS];
+
+  // Prediction model
+  tenant_entry_t tenants[TENANTS];
+  int unsigned min_total;
+  logic sa_valid[sa_t];
+  crypto_ctx_t sa_ctx[sa_t];
+  sa_t spi_owner[logic [TENANT_W+31:0]];
+  command_t commands[$];
+  cache_call_t expected_cache[$];
+  spi_call_t expected_spi[$];
+  tenant_call_t expected_tenant[$];
+
+  // Observations
+  cache_call_t seen_cache[$];
+  spi_call_t seen_spi[$];
+  tenant_call_t seen_tenant[$];
+  int unsigned completions_checked;
+  int unsigned commands_written;
+  int unsigned status_counts[int];
+
+  // Unit models
+  logic model_valid[sa_t];
+  crypto_ctx_t model_ctx[sa_t];
+  sa_t model_spi[logic [TENANT_W+31:0]];
+  logic [DIRS-1:0][15:0] deliver_admitted;
+  logic deliver_waits;
+  logic locked;
+
+  function automatic void load_keys(int seed);
+    string path;
+    string kind;
+    int fd;
+    int flag;
+    path = $sformatf("dv/tests/cases/cmd/keys_%0d.txt", seed);
+    if ($system(
+            $sformatf(
+                "python3 dv/lane/gen_vectors.py --scenario keys --seed %0d --out %s", seed, path
+            )
+        ) != 0) begin
+      fail("key vector generator failed");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    for (int k = 0; k < KEYS; k++) begin
+      if ($fscanf(fd, "%s %d %h", kind, flag, key_value[k]) != 3 || kind != "X") begin
+        fail("key vector file is short");
+        break;
+      end
+      key_aes256[k] = flag != 0;
+      for (int r = 0; r < AES_ROUND_KEYS; r++) void'($fscanf(fd, "%h", key_rounds[k][r]));
+      for (int p = 0; p < H_POWERS; p++) void'($fscanf(fd, "%h", key_powers[k][p]));
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic int draw_key(logic aes256);
+    int k;
+    do k = $urandom_range(KEYS - 1); while (key_aes256[k] != aes256);
+    return k;
+  endfunction
+
+  // Record byte helpers, integers little-endian and byte strings in order
+  function automatic void put_int(ref record_t bytes, input int offset, input int size,
+                                  input logic [63:0] value);
+    for (int i = 0; i < size; i++) bytes[offset+i] = value[8*i+:8];
+  endfunction
+
+  function automatic void put_string(ref record_t bytes, input int offset, input int size,
+                                     input logic [255:0] value);
+    for (int i = 0; i < size; i++) bytes[offset+i] = value[255-8*i-:8];
+  endfunction
+
+  function automatic logic [127:0] get_string(ref record_t bytes, input int offset);
+    logic [127:0] value;
+    for (int i = 0; i < 16; i++) value[127-8*i-:8] = bytes[offset+i];
+    return value;
+  endfunction
+
+  function automatic logic [63:0] get_int(ref record_t bytes, input int offset, input int size);
+    logic [63:0] value = '0;
+    for (int i = 0; i < size; i++) value[8*i+:8] = bytes[offset+i];
+    return value;
+  endfunction
+
+  function automatic record_t header(opcode_e opcode, int tenant, int sa);
+    record_t bytes;
+    foreach (bytes[i]) bytes[i] = 8'h00;
+    bytes[CMD_OFF_OPCODE] = opcode;
+    bytes[CMD_OFF_TENANT] = 8'(tenant);
+    put_int(bytes, CMD_OFF_COOKIE, 4, $urandom());
+    put_int(bytes, CMD_OFF_SA, 2, sa);
+    return bytes;
+  endfunction
+
+  // Crypto context that the command must install, from the record and the key vector
+  function automatic crypto_ctx_t keyed_ctx(crypto_ctx_t base, ref record_t bytes, input int k);
+    crypto_ctx_t ctx = base;
+    ctx.cfg.salt = get_string(bytes, CMD_OFF_SALT) [127:96];
+    ctx.cfg.udp_src_port = 16'(get_int(bytes, CMD_OFF_UDP_SRC, 2));
+    ctx.cfg.udp_dst_port = 16'(get_int(bytes, CMD_OFF_UDP_DST, 2));
+    ctx.cfg.ttl = bytes[CMD_OFF_TTL];
+    ctx.cfg.dscp = bytes[CMD_OFF_DSCP][5:0];
+    ctx.cfg.tunnel_src = get_string(bytes, CMD_OFF_TUNNEL_SRC);
+    ctx.cfg.tunnel_dst = get_string(bytes, CMD_OFF_TUNNEL_DST);
+    ctx.round_keys = key_rounds[k];
+    ctx.h_powers = key_powers[k];
+    ctx.limits.bytes_soft = get_int(bytes, CMD_OFF_LIFE_BYTES_SOFT, 8);
+    ctx.limits.bytes_hard = get_int(bytes, CMD_OFF_LIFE_BYTES_HARD, 8);
+    ctx.limits.packets_soft = get_int(bytes, CMD_OFF_LIFE_PKTS_SOFT, 8);
+    ctx.limits.packets_hard = get_int(bytes, CMD_OFF_LIFE_PKTS_HARD, 8);
+    return ctx;
+  endfunction
+
+  function automatic void fill_keyed_fields(ref record_t bytes, input int k);
+    put_string(bytes, CMD_OFF_KEY, 32, key_value[k]);
+    put_int(bytes, CMD_OFF_SALT, 4, $urandom());
+    put_int(bytes, CMD_OFF_UDP_SRC, 2, $urandom());
+    put_int(bytes, CMD_OFF_UDP_DST, 2, 4500);
+    for (int i = 0; i < 4; i++)
+    put_int(bytes, CMD_OFF_LIFE_BYTES_SOFT + 8 * i, 8, {$urandom(), $urandom()});
+    put_string(bytes, CMD_OFF_TUNNEL_SRC, 16, {
+               $urandom(), $urandom(), $urandom(), $urandom(), 128'h0});
+    put_string(bytes, CMD_OFF_TUNNEL_DST, 16, {
+               $urandom(), $urandom(), $urandom(), $urandom(), 128'h0});
+    bytes[CMD_OFF_TTL]  = 8'($urandom());
+    bytes[CMD_OFF_DSCP] = 8'($urandom_range(63));
+  endfunction
+
+  function automatic void expect_cache(cache_op_e op, int tenant, int sa);
+    cache_call_t call;
+    call.op = op;
+    call.tenant = tenant_t'(tenant);
+    call.sa = sa_t'(sa);
+    call.ctx = '0;
+    call.check_ctx = 1'b0;
+    expected_cache.push_back(call);
+  endfunction
+
+  function automatic void expect_spi(logic delete, int tenant, spi_t spi_value, int sa);
+    expected_spi.push_back('{delete, tenant_t'(tenant), spi_value, sa_t'(sa)});
+  endfunction
+
+  function automatic logic in_range(int tenant, int sa);
+    return sa >= tenants[tenant].base && sa < tenants[tenant].base + tenants[tenant].count;
+  endfunction
+
+  function automatic void add_command(record_t bytes, cmd_status_e status);
+    commands.push_back('{bytes, status});
+  endfunction
+
+  // TENANT_SET and its predicted outcome
+  function automatic void tenant_set(int tenant, int base, int count, int min, int weight = 1,
+                                     int default_action = 1, int mshr_cap = 4);
+    record_t bytes = header(OP_TENANT_SET, tenant, 0);
+    cmd_status_e status = STATUS_OK;
+    tenant_cfg_t expected = '0;
+    bytes[TCMD_OFF_WEIGHT] = 8'(weight);
+    bytes[TCMD_OFF_DEFAULT] = 8'(default_action);
+    bytes[TCMD_OFF_RATE_ENABLE] = 8'($urandom_range(1));
+    bytes[TCMD_OFF_MSHR_CAP] = 8'(mshr_cap);
+    put_int(bytes, TCMD_OFF_RATE, 4, $urandom_range(65535));
+    put_int(bytes, TCMD_OFF_BURST, 4, $urandom_range(24'hff_ffff));
+    put_int(bytes, TCMD_OFF_BUF_MIN, 4, min);
+    put_int(bytes, TCMD_OFF_BUF_QUOTA, 4, $urandom_range(2047));
+    put_int(bytes, TCMD_OFF_SA_BASE, 2, base);
+    put_int(bytes, TCMD_OFF_SA_COUNT, 2, count);
+    put_int(bytes, TCMD_OFF_OCCUPANCY_CAP, 2, $urandom_range(2047));
+    if (tenant >= TENANTS || weight == 0 || default_action > 2 || mshr_cap > MSHRS ||
+        base + count > SA_COUNT) begin
+      status = STATUS_BAD_FIELD;
+    end else if (min_total - tenants[tenant].min + min + 2 * RESERVE_RESET > PAGES) begin
+      status = STATUS_BAD_CONFIG;
+    end else begin
+      min_total = min_total - tenants[tenant].min + min;
+      tenants[tenant] = '{16'(base), 16'(count), 11'(min)};
+      expected.weight = 8'(weight);
+      expected.rate = 16'(get_int(bytes, TCMD_OFF_RATE, 2));
+      expected.rate_enable = bytes[TCMD_OFF_RATE_ENABLE][0];
+      expected.burst = 24'(get_int(bytes, TCMD_OFF_BURST, 3));
+      expected.buf_min_pages = 11'(min);
+      expected.buf_quota_pages = 11'(get_int(bytes, TCMD_OFF_BUF_QUOTA, 2));
+      expected.default_action = default_e'(default_action);
+      expected.sa_base = sa_t'(base);
+      expected.sa_count = 15'(count);
+      expected.mshr_cap = 6'(mshr_cap);
+      expected.occupancy_cap = 11'(get_int(bytes, TCMD_OFF_OCCUPANCY_CAP, 2));
+      expected_tenant.push_back('{tenant_t'(tenant), expected});
+    end
+    add_command(bytes, status);
+  endfunction
+
+  // SA_ADD and its predicted outcome
+  function automatic void sa_add(int tenant, int sa, logic inbound, spi_t spi_value,
+                                 int window = 64, int mode = 0);
+    logic aes256 = $urandom_range(1);
+    int k = draw_key(aes256);
+    record_t bytes = header(OP_SA_ADD, tenant, sa);
+    cmd_status_e status = STATUS_OK;
+    crypto_ctx_t ctx = '0;
+    logic fields_bad;
+    logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), spi_value};
+    bytes[CMD_OFF_FLAGS] = {5'd0, 1'($urandom_range(1)), 1'($urandom_range(1)), inbound};
+    bytes[CMD_OFF_SUITE_MODE] = {4'd0, 2'(mode), 1'($urandom_range(1)), aes256};
+    put_int(bytes, CMD_OFF_WINDOW, 2, window);
+    put_int(bytes, CMD_OFF_SPI, 4, spi_value);
+    fill_keyed_fields(bytes, k);
+    fields_bad = spi_value < 256 || mode > 2 || (inbound && (window < 32 || window > 1024));
+    if (tenant >= TENANTS || sa >= SA_COUNT) begin
+      status = STATUS_BAD_FIELD;
+    end else if (!in_range(tenant, sa)) begin
+      status = STATUS_OWNERSHIP;
+    end else begin
+      expect_cache(CACHE_OP_LOCK, tenant, sa);
+      if (sa_valid.exists(sa) && sa_valid[sa] && sa_ctx[sa].cfg.tenant != tenant) begin
+        status = STATUS_OWNERSHIP;
+      end else if (fields_bad) begin
+        status = STATUS_BAD_FIELD;
+      end else if (sa_valid.exists(sa) && sa_valid[sa]) begin
+        status = STATUS_BAD_CONFIG;
+      end else begin
+        if (inbound) expect_spi(1'b0, tenant, spi_value, sa);
+        if (inbound && spi_owner.exists(spi_key)) begin
+          status = STATUS_DUP_SPI;
+        end else if (inbound && spi_value[31:24] == FULL_SPI_MARK) begin
+          status = STATUS_TABLE_FULL;
+        end else begin
+          if (inbound) spi_owner[spi_key] = sa_t'(sa);
+          ctx.cfg.valid = 1'b1;
+          ctx.cfg.epoch = cfg.ctx_epoch;
+          ctx.cfg.tenant = tenant_t'(tenant);
+          ctx.cfg.dir = dir_e'(inbound);
+          ctx.cfg.suite = suite_e'(bytes[CMD_OFF_SUITE_MODE][1:0]);
+          ctx.cfg.mode = mode_e'(mode);
+          ctx.cfg.natt = bytes[CMD_OFF_FLAGS][CMD_FLAG_NATT];
+          ctx.cfg.esn = bytes[CMD_OFF_FLAGS][CMD_FLAG_ESN];
+          ctx.cfg.window = WINDOW_SIZE_W'(window);
+          ctx.cfg.spi = spi_value;
+          ctx = keyed_ctx(ctx, bytes, k);
+          expected_cache.push_back('{CACHE_OP_INSTALL, tenant_t'(tenant), sa_t'(sa), ctx, 1'b1});
+          sa_valid[sa] = 1'b1;
+          sa_ctx[sa]   = ctx;
+        end
+      end
+      expect_cache(CACHE_OP_UNLOCK, tenant, sa);
+    end
+    add_command(bytes, status);
+  endfunction
+
+  // SA_UPDATE or SA_DELETE and the predicted outcome
+  function automatic void sa_change(opcode_e opcode, int tenant, int sa);
+    record_t bytes = header(opcode, tenant, sa);
+    cmd_status_e status = STATUS_OK;
+    int k = 0;
+    if (opcode == OP_SA_UPDATE) begin
+      k = draw_key(sa_valid.exists(sa) && sa_valid[sa] ? sa_ctx[sa].cfg.suite[0] : 1'b0);
+      fill_keyed_fields(bytes, k);
+    end
+    if (tenant >= TENANTS || sa >= SA_COUNT) begin
+      status = STATUS_BAD_FIELD;
+    end else if (!in_range(tenant, sa)) begin
+      status = STATUS_OWNERSHIP;
+    end else begin
+      expect_cache(CACHE_OP_LOCK, tenant, sa);
+      if (!sa_valid.exists(sa) || !sa_valid[sa]) begin
+        status = STATUS_NO_SA;
+      end else if (sa_ctx[sa].cfg.tenant != tenant) begin
+        status = STATUS_OWNERSHIP;
+      end else if (opcode == OP_SA_UPDATE) begin
+        crypto_ctx_t ctx = keyed_ctx(sa_ctx[sa], bytes, k);
+        expected_cache.push_back('{CACHE_OP_UPDATE, tenant_t'(tenant), sa_t'(sa), ctx, 1'b1});
+        sa_ctx[sa] = ctx;
+      end else begin
+        logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), sa_ctx[sa].cfg.spi};
+        if (sa_ctx[sa].cfg.dir == DIR_IN) begin
+          expect_spi(1'b1, tenant, sa_ctx[sa].cfg.spi, sa);
+          spi_owner.delete(spi_key);
+        end
+        expect_cache(CACHE_OP_DELETE, tenant, sa);
+        sa_valid[sa] = 1'b0;
+      end
+      expect_cache(CACHE_OP_UNLOCK, tenant, sa);
+      if (status == STATUS_OK) expect_cache(CACHE_OP_DRAIN, tenant, sa);
+    end
+    add_command(bytes, status);
+  endfunction
+
+  function automatic void other_command(int kind, int tenant, int sa);
+    record_t bytes;
+    cmd_status_e status;
+    case (kind)
+      0: begin
+        bytes  = header(OP_NOP, tenant, sa);
+        status = STATUS_OK;
+      end
+      1: begin
+        bytes = header(OP_STATS_READ, tenant, sa);
+        bytes[CMD_OFF_FLAGS] = 8'($urandom_range(1) << CMD_FLAG_BY_TENANT);
+        if (tenant >= TENANTS) status = STATUS_BAD_FIELD;
+        else if (bytes[CMD_OFF_FLAGS][CMD_FLAG_BY_TENANT]) status = STATUS_UNSUPPORTED;
+        else if (sa >= SA_COUNT) status = STATUS_BAD_FIELD;
+        else if (!in_range(tenant, sa)) status = STATUS_OWNERSHIP;
+        else status = STATUS_UNSUPPORTED;
+      end
+      2: begin
+        bytes  = header(OP_FLUSH, tenant, sa);
+        status = tenant >= TENANTS ? STATUS_BAD_FIELD : STATUS_UNSUPPORTED;
+      end
+      default: begin
+        bytes = header(OP_NOP, tenant, sa);
+        bytes[CMD_OFF_OPCODE] = 8'($urandom_range(255, 7));
+        status = STATUS_BAD_OPCODE;
+      end
+    endcase
+    add_command(bytes, status);
+  endfunction
+
+  // Random mix over eight tenants, each with its own 64-index range
+  function automatic void random_commands(int count);
+    for (int n = 0; n < count; n++) begin
+      int tenant = $urandom_range(7);
+      int sa = tenant * 64 + $urandom_range(70);
+      int choice = $urandom_range(99);
+      if ($urandom_range(19) == 0) tenant = $urandom_range(70);
+      if ($urandom_range(29) == 0) sa = $urandom_range(16400);
+      if (choice < 40) begin
+        logic inbound = $urandom_range(1);
+        spi_t spi_value = 32'(256 + $urandom_range(40));
+        if ($urandom_range(9) == 0) spi_value = {FULL_SPI_MARK, 24'($urandom())};
+        if ($urandom_range(19) == 0) spi_value = $urandom_range(255);
+        sa_add(tenant, sa, inbound, spi_value, $urandom_range(9) == 0 ? $urandom_range(2000) : 64,
+               $urandom_range(19) == 0 ? 3 : $urandom_range(2));
+      end else if (choice < 60) begin
+        sa_change(OP_SA_UPDATE, tenant, sa);
+      end else if (choice < 80) begin
+        sa_change(OP_SA_DELETE, tenant, sa);
+      end else if (choice < 85) begin
+        tenant_set(tenant, tenant * 64, 64, $urandom_range(40), $urandom_range(9) == 0 ? 0 : 3);
+      end else begin
+        other_command($urandom_range(3), tenant, sa);
+      end
+    end
+  endfunction
+
+  // Set-up: ranges, then validation cases
+  function automatic void tenant_commands();
+    for (int t = 0; t < 8; t++) tenant_set(t, t * 64, 64, 10 * t);
+    tenant_set(8, 0, 128, 5);
+    tenant_set(9, 16000, 385, 1);
+    tenant_set(9, 16000, 384, 1);
+    tenant_set(10, 0, 0, 900);
+    tenant_set(10, 0, 0, 600);
+    tenant_set(11, 0, 0, 0, 0);
+    tenant_set(11, 0, 0, 0, 1, 3);
+    tenant_set(11, 0, 0, 0, 1, 2, 33);
+    tenant_set(70, 0, 0, 0);
+  endfunction
+
+  // Ownership by context: tenant 8 shares tenant 0's and 1's indices
+  function automatic void ownership_commands();
+    sa_add(0, 3, 1'b1, 32'h1000);
+    sa_add(8, 3, 1'b1, 32'h1001);
+    sa_change(OP_SA_UPDATE, 8, 3);
+    sa_change(OP_SA_DELETE, 8, 3);
+    sa_add(8, 100, 1'b0, 32'h1002);
+    sa_change(OP_SA_DELETE, 1, 100);
+    sa_add(0, 3, 1'b0, 32'h1003);
+    sa_add(1, 70, 1'b1, 32'h1000);
+    sa_add(1, 71, 1'b1, 32'h1000);
+    sa_add(1, 72, 1'b1, {FULL_SPI_MARK, 24'h1});
+    sa_change(OP_SA_DELETE, 1, 70);
+    sa_add(1, 72, 1'b1, 32'h1000);
+    sa_add(2, 5000, 1'b0, 32'h1004);
+    sa_change(OP_SA_UPDATE, 2, 200);
+  endfunction
+
+  // Command driver: fill the ring ahead of the consumer, ring the doorbell in bursts
+  task automatic drive_commands();
+    int unsigned slots = 1 << cfg.cmd_size_log2;
+    while (commands_written < commands.size()) begin
+      int unsigned ahead = 32'((cmd_prod - cmd_cons) & ((2 * slots) - 1));
+      int unsigned burst = $urandom_range(4, 1);
+      for (int b = 0; b < burst && ahead < slots && commands_written < commands.size(); b++) begin
+        logic [AXI_ADDR_W-1:0] address = CMD_BASE + CMD_RECORD_BYTES * (cmd_prod % slots);
+        byte unsigned data[] = new[CMD_RECORD_BYTES];
+        foreach (data[i]) data[i] = commands[commands_written].bytes[i];
+        mem.poke_bytes(address, data);
+        cmd_prod = RING_W'((cmd_prod + 1) % (2 * slots));
+        commands_written++;
+        ahead++;
+      end
+      repeat ($urandom_range(60)) @(posedge clk);
+      if (!rst_n) return;
+    end
+  endtask
+
+  // Completion consumer, sometimes slow so the ring fills
+  task automatic consume_completions(int unsigned total);
+    int unsigned slots = 1 << cfg.cpl_size_log2;
+    while (completions_checked < total) begin
+      @(posedge clk);
+      if (!rst_n) return;
+      if (cpl_prod != cpl_cons && $urandom_range(9) < 3) begin
+        logic [AXI_ADDR_W-1:0] address = CPL_BASE + CPL_RECORD_BYTES * (cpl_cons % slots);
+        command_t command = commands[completions_checked];
+        byte unsigned got[CPL_RECORD_BYTES];
+        for (int i = 0; i < CPL_RECORD_BYTES; i++) got[i] = mem.peek_byte(address + i);
+        if (got[CPL_OFF_OPCODE] != command.bytes[CMD_OFF_OPCODE] ||
+            got[CPL_OFF_STATUS] != command.status || got[CPL_OFF_TENANT] != command.bytes[CMD_OFF_TENANT] ||
+            got[CPL_OFF_VALID] != 8'd1) begin
+          fail($sformatf(
+               "completion %0d: opcode %h status %h tenant %0d valid %0d, expected %h %h %0d 1",
+               completions_checked,
+               got[CPL_OFF_OPCODE],
+               got[CPL_OFF_STATUS],
+               got[CPL_OFF_TENANT],
+               got[CPL_OFF_VALID],
+               command.bytes[CMD_OFF_OPCODE],
+               command.status,
+               command.bytes[CMD_OFF_TENANT]
+               ));
+        end
+        for (int i = 0; i < 4; i++) begin
+          if (got[CPL_OFF_COOKIE+i] != command.bytes[CMD_OFF_COOKIE+i]) begin
+            fail($sformatf("completion %0d: cookie not echoed", completions_checked));
+            break;
+          end
+        end
+        for (int i = 0; i < 2; i++) begin
+          if (got[CPL_OFF_SA+i] != command.bytes[CMD_OFF_SA+i]) fail("completion SA not echoed");
+        end
+        for (int i = CPL_OFF_COUNTERS; i < CPL_RECORD_BYTES; i++) begin
+          if (got[i] != 8'd0) begin
+            fail($sformatf("completion %0d: counter byte %0d not zero", completions_checked, i));
+            break;
+          end
+        end
+        status_counts[command.status]++;
+        mem.poke_bytes(address, '{8'h00, 8'h00, 8'h00, 8'h00});
+        completions_checked++;
+        cpl_cons = RING_W'((cpl_cons + 1) % (2 * slots));
+      end
+    end
+  endtask
+
+  // Cache command port model
+  initial begin
+    cache.req_ready  = 1'b0;
+    cache.resp_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      cache.resp_valid <= 1'b0;
+      cache.req_ready  <= rst_n && $urandom_range(3) != 0;
+      if (!rst_n) begin
+        model_valid.delete();
+        model_ctx.delete();
+        locked = 1'b0;
+      end else if (cache.req_valid && cache.req_ready) begin
+        automatic
+        cache_call_t
+        call = '{cache.req_op, cache.req_tenant, cache.req_sa, cache.req_ctx, 1'b0};
+        automatic cmd_status_e status = STATUS_OK;
+        automatic crypto_ctx_t ctx = '0;
+        seen_cache.push_back(call);
+        case (call.op)
+          CACHE_OP_LOCK: begin
+            if (locked) fail("LOCK while a line is locked");
+            locked = 1'b1;
+            for (int d = 0; d < DIRS && deliver_waits; d++) begin
+              if (16'(looked_up_count[call.tenant][d] - deliver_admitted[d]) >= 16'h8000) begin
+                fail($sformatf(
+                     "LOCK before lookups of tenant %0d direction %0d caught up", call.tenant, d));
+              end
+            end
+            if (!model_valid.exists(call.sa) || !model_valid[call.sa]) begin
+              status = STATUS_NO_SA;
+            end else begin
+              ctx = model_ctx[call.sa];
+              if (ctx.cfg.tenant != call.tenant) status = STATUS_OWNERSHIP;
+            end
+          end
+          CACHE_OP_INSTALL, CACHE_OP_UPDATE: begin
+            if (!locked) fail("context written without LOCK");
+            model_valid[call.sa] = 1'b1;
+            model_ctx[call.sa]   = call.ctx;
+          end
+          CACHE_OP_DELETE: begin
+            if (!locked) fail("DELETE without LOCK");
+            model_valid[call.sa] = 1'b0;
+          end
+          CACHE_OP_UNLOCK: begin
+            if (!locked) fail("UNLOCK without LOCK");
+            locked = 1'b0;
+          end
+          CACHE_OP_DRAIN: if (locked) fail("DRAIN before UNLOCK");
+          default: fail("unexpected cache operation");
+        endcase
+        repeat ($urandom_range(12)) @(posedge clk);
+        cache.resp_valid <= rst_n;
+        cache.resp_status <= status;
+        cache.resp_ctx <= ctx;
+        cache.resp_slot <= '0;
+        cache.req_ready <= 1'b0;
+      end
+    end
+  end
+
+  // SPI table model: a marked SPI finds no place
+  initial begin
+    spi.req_ready  = 1'b0;
+    spi.resp_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      spi.resp_valid <= 1'b0;
+      spi.req_ready  <= rst_n && $urandom_range(3) != 0;
+      if (!rst_n) begin
+        model_spi.delete();
+      end else if (spi.req_valid && spi.req_ready) begin
+        automatic spi_call_t call = '{spi.req_delete, spi.req_tenant, spi.req_spi, spi.req_sa};
+        automatic logic [TENANT_W+31:0] spi_key = {call.tenant, call.spi};
+        automatic cmd_status_e status = STATUS_OK;
+        seen_spi.push_back(call);
+        if (!locked) fail("SPI change without a locked line");
+        if (call.delete) begin
+          if (!model_spi.exists(spi_key) || model_spi[spi_key] != call.sa) status = STATUS_NO_SA;
+          else model_spi.delete(spi_key);
+        end else if (model_spi.exists(spi_key)) begin
+          status = STATUS_DUP_SPI;
+        end else if (call.spi[31:24] == FULL_SPI_MARK) begin
+          status = STATUS_TABLE_FULL;
+        end else begin
+          model_spi[spi_key] = call.sa;
+        end
+        repeat ($urandom_range(8)) @(posedge clk);
+        spi.resp_valid  <= rst_n;
+        spi.resp_status <= status;
+        spi.req_ready   <= 1'b0;
+      end
+    end
+  end
+
+  // Tenant broadcasts, and the admitted count when each command is taken
+  always @(posedge clk) begin
+    if (rst_n && tenant_cfg.valid) seen_tenant.push_back('{tenant_cfg.tenant, tenant_cfg.cfg});
+    if (rst_n && dut.cmd_valid && dut.cmd_ready) begin
+      deliver_admitted <= admitted_count[dut.cmd_record[8*CMD_OFF_TENANT+:TENANT_W]];
+      deliver_waits <= dut.cmd_record[7:0] == OP_SA_UPDATE || dut.cmd_record[7:0] == OP_SA_DELETE;
+    end
+  end
+
+  // Packet traffic: admissions jump ahead, lookups follow one every few cycles
+  logic traffic_on;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TENANTS; t++) begin
+        for (int d = 0; d < DIRS; d++) begin
+          admitted_count[t][d]  <= 16'hfff0;
+          looked_up_count[t][d] <= 16'hfff0;
+        end
+      end
+    end else if (traffic_on) begin
+      int t = $urandom_range(7);
+      int d = $urandom_range(1);
+      if ($urandom_range(49) == 0)
+        admitted_count[t][d] <= admitted_count[t][d] + 16'($urandom_range(60));
+      for (int u = 0; u < 8; u++) begin
+        for (int e = 0; e < DIRS; e++) begin
+          if (looked_up_count[u][e] != admitted_count[u][e] && $urandom_range(3) == 0) begin
+            looked_up_count[u][e] <= looked_up_count[u][e] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void compare_calls();
+    if (seen_cache.size() != expected_cache.size()) begin
+      fail($sformatf("%0d cache requests, expected %0d", seen_cache.size(), expected_cache.size()));
+    end
+    for (int i = 0; i < seen_cache.size() && i < expected_cache.size(); i++) begin
+      cache_call_t seen = seen_cache[i];
+      cache_call_t want = expected_cache[i];
+      if (seen.op != want.op || seen.tenant != want.tenant || seen.sa != want.sa) begin
+        fail($sformatf(
+             "cache request %0d: %s tenant %0d SA %0d, expected %s tenant %0d SA %0d",
+             i,
+             seen.op.name(),
+             seen.tenant,
+             seen.sa,
+             want.op.name(),
+             want.tenant,
+             want.sa
+             ));
+        break;
+      end
+      if (want.check_ctx && seen.ctx != want.ctx) begin
+        if (seen.ctx.round_keys != want.ctx.round_keys)
+          fail($sformatf("request %0d: round keys differ", i));
+        if (seen.ctx.h_powers != want.ctx.h_powers)
+          fail($sformatf("request %0d: H powers differ", i));
+        if (seen.ctx.cfg != want.ctx.cfg) fail($sformatf("request %0d: SA settings differ", i));
+        if (seen.ctx.limits != want.ctx.limits) fail($sformatf("request %0d: limits differ", i));
+      end
+    end
+    if (seen_spi.size() != expected_spi.size()) begin
+      fail($sformatf("%0d SPI requests, expected %0d", seen_spi.size(), expected_spi.size()));
+    end
+    for (int i = 0; i < seen_spi.size() && i < expected_spi.size(); i++) begin
+      if (seen_spi[i] != expected_spi[i]) begin
+        fail($sformatf("SPI request %0d differs", i));
+        break;
+      end
+    end
+    if (seen_tenant.size() != expected_tenant.size()) begin
+      fail($sformatf(
+           "%0d tenant broadcasts, expected %0d", seen_tenant.size(), expected_tenant.size()));
+    end
+    for (int i = 0; i < seen_tenant.size() && i < expected_tenant.size(); i++) begin
+      if (seen_tenant[i] != expected_tenant[i]) fail($sformatf("tenant broadcast %0d differs", i));
+    end
+  endfunction
+
+  function automatic void clear_model();
+    foreach (tenants[t]) tenants[t] = '{16'd0, 16'd0, 11'd0};
+    min_total = 0;
+    sa_valid.delete();
+    sa_ctx.delete();
+    spi_owner.delete();
+    commands.delete();
+    expected_cache.delete();
+    expected_spi.delete();
+    expected_tenant.delete();
+    seen_cache.delete();
+    seen_spi.delete();
+    seen_tenant.delete();
+    completions_checked = 0;
+    commands_written = 0;
+  endfunction
+
+  // Registers as the driver programs them after reset
+  task automatic program_registers(int unsigned epoch, int cmd_size, int cpl_size);
+    cfg = '0;
+    cfg.cmd_base = CMD_BASE;
+    cfg.cmd_size_log2 = 5'(cmd_size);
+    cfg.cpl_base = CPL_BASE;
+    cfg.cpl_size_log2 = 5'(cpl_size);
+    cfg.ctx_epoch = epoch;
+    cfg.reserve_out = 11'(RESERVE_RESET);
+    cfg.reserve_in = 11'(RESERVE_RESET);
+    cmd_prod = '0;
+    cpl_cons = '0;
+  endtask
+
+  task automatic run_all();
+    fork
+      drive_commands();
+      consume_completions(commands.size());
+    join
+    repeat (50) @(posedge clk);
+    compare_calls();
+    if (cmd_cons != cmd_prod || busy) fail("commands left after the last completion");
+    $display("cycle %0d: %0d commands completed", cycle, completions_checked);
+  endtask
+
+  // Reset with commands in flight, then start over under a new epoch
+  task automatic reset_in_traffic();
+    fork
+      begin
+        fork
+          drive_commands();
+          consume_completions(commands.size());
+        join
+      end
+      begin
+        repeat ($urandom_range(20000, 3000)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    $display("cycle %0d: reset after %0d of %0d completions", cycle, completions_checked,
+             commands.size());
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    clear_model();
+    program_registers(32'h2, 3, 2);
+    @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == watchdog) begin
+      fail("watchdog");
+      $display("TEST FAILED: watchdog, %0d of %0d completions", completions_checked,
+               commands.size());
+      $fatal(1, "watchdog");
+    end
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test)) test = "cmd_basic";
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
+    seed = $urandom_range(999999);
+    load_keys(seed);
+    rst_n = 1'b0;
+    engine_ready = 1'b0;
+    traffic_on = 1'b0;
+    clear_model();
+    program_registers(32'h1, 3, 2);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+    engine_ready <= 1'b1;
+    traffic_on   <= test == "cmd_hitless";
+
+    if (test == "cmd_reset") begin
+      tenant_commands();
+      random_commands(120);
+      reset_in_traffic();
+    end
+    $display("cycle %0d: %s", cycle, test);
+    tenant_commands();
+    if (test == "cmd_ownership") ownership_commands();
+    else random_commands(test == "cmd_hitless" ? 60 : 150);
+    run_all();
+    foreach (status_counts[s]) $display("status %0d: %0d completions", s, status_counts[s]);
+    if (errors == 0) begin
+      $display("TEST PASSED: %s, %0d commands", test, completions_checked);
+      $finish;
+    end
+    $display("TEST FAILED: %s, %0d errors", test, errors);
+    $fatal(1, "%0d errors", errors);
+  end
+
+endmodule

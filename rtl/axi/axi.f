@@ -1,0 +1,2 @@
+rtl/axi/mcx_regs.sv
+rtl/axi/mcx_axi_master.sv

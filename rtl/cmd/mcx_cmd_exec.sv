@@ -1,0 +1,515 @@
+// Command decode and execution
+
+module mcx_cmd_exec
+  import mcx_pkg::*;
+#(
+    localparam int unsigned RecordWidth = 8 * CMD_RECORD_BYTES,
+    localparam int unsigned CountWidth  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Settings
+    input logic [            31:0] ctx_epoch,
+    input logic [PAGE_COUNT_W-1:0] reserve_out,
+    input logic [PAGE_COUNT_W-1:0] reserve_in,
+
+    // Fetched commands
+    input  logic                   cmd_valid,
+    output logic                   cmd_ready,
+    input  logic [RecordWidth-1:0] cmd_record,
+    input  logic                   cmd_error,
+
+    // Completions
+    input  logic                   cpl_room,
+    output logic                   cpl_valid,
+    input  logic                   cpl_ready,
+    output logic [RecordWidth-1:0] cpl_record,
+
+    // Unit ports
+    mcx_cache_cmd_if.client  cache,
+    mcx_spi_cmd_if.client    spi,
+    mcx_tenant_cfg_if.source tenant_cfg,
+
+    // Packets admitted and looked up, per tenant and direction
+    input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] admitted_count,
+    input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] looked_up_count,
+
+    output logic busy
+);
+
+  localparam int unsigned BufferPages = PAGES;
+  localparam int unsigned SpiMin = 256;
+  localparam int unsigned MshrCapMax = MSHRS;
+  localparam int unsigned TotalWidth = PAGE_COUNT_W + TENANT_W + 1;
+
+  typedef enum logic [3:0] {
+    EXEC_IDLE,
+    EXEC_DECODE,
+    EXEC_TENANT_CHECK,
+    EXEC_TENANT_WRITE,
+    EXEC_WAIT_LOOKUP,
+    EXEC_CACHE_REQ,
+    EXEC_CACHE_WAIT,
+    EXEC_KEYS,
+    EXEC_HPOW,
+    EXEC_SPI_REQ,
+    EXEC_SPI_WAIT,
+    EXEC_COMPLETE
+  } exec_state_e;
+
+  exec_state_e state;
+  logic [RecordWidth-1:0] cmd;
+  logic fetch_error;
+  cmd_status_e status;
+  cache_op_e cache_op;
+  crypto_ctx_t ctx;
+
+  // Command fields
+  opcode_e opcode;
+  logic [7:0] flags;
+  logic [7:0] tenant_byte;
+  logic [7:0] suite_mode;
+  logic [15:0] sa_field;
+  logic [15:0] window_field;
+  spi_t spi_field;
+  tenant_t tenant;
+  sa_t sa;
+  dir_e cmd_dir;
+  logic tenant_bad;
+  logic sa_bad;
+  logic fields_bad;
+  logic is_sa_command;
+  logic in_range;
+
+  // TENANT_SET fields
+  logic [7:0] weight;
+  logic [7:0] default_field;
+  logic [7:0] mshr_cap_field;
+  logic [15:0] range_base;
+  logic [15:0] range_count;
+  tenant_cfg_t new_cfg;
+  logic tenant_fields_bad;
+  logic [TotalWidth-1:0] buf_total;
+  logic [TotalWidth-1:0] buf_others;
+
+  // Tenant table
+  tenant_t read_tenant;
+  sa_t table_base;
+  logic [SA_W:0] table_count;
+  logic [PAGE_COUNT_W-1:0] table_min;
+  logic [PAGE_COUNT_W+TENANT_W-1:0] table_total;
+  logic table_write;
+
+  // Lookup drain
+  logic [DIRS-1:0][CountWidth-1:0] snapshot;
+  logic [DIRS-1:0][CountWidth-1:0] looked_up;
+  logic [DIRS-1:0][CountWidth-1:0] behind;
+  logic lookups_done;
+
+  // Key material
+  logic expand_start;
+  logic expand_aes256;
+  logic expand_busy;
+  logic expand_done;
+  logic keys_ready;
+  logic [255:0] key;
+  logic [AES_ROUND_KEYS-1:0][127:0] round_keys;
+  logic hpow_start;
+  logic hpow_busy;
+  logic hpow_done;
+  logic [H_POWERS-1:0][127:0] h_powers;
+
+  function automatic logic [7:0] field8(input logic [RecordWidth-1:0] record, input int offset);
+    return record[8*offset+:8];
+  endfunction
+
+  // Integers are little-endian in host records
+  function automatic logic [15:0] field16(input logic [RecordWidth-1:0] record, input int offset);
+    return record[8*offset+:16];
+  endfunction
+
+  function automatic logic [31:0] field32(input logic [RecordWidth-1:0] record, input int offset);
+    return record[8*offset+:32];
+  endfunction
+
+  function automatic logic [63:0] field64(input logic [RecordWidth-1:0] record, input int offset);
+    return record[8*offset+:64];
+  endfunction
+
+  // Keys, salts and addresses are byte strings, byte 0 most significant
+  function automatic logic [31:0] string32(input logic [RecordWidth-1:0] record, input int offset);
+    logic [31:0] value;
+    for (int i = 0; i < 4; i++) value[31-8*i-:8] = record[8*(offset+i)+:8];
+    return value;
+  endfunction
+
+  function automatic logic [127:0] string128(input logic [RecordWidth-1:0] record,
+                                             input int offset);
+    logic [127:0] value;
+    for (int i = 0; i < 16; i++) value[127-8*i-:8] = record[8*(offset+i)+:8];
+    return value;
+  endfunction
+
+  // Decode
+  assign opcode = opcode_e'(field8(cmd, CMD_OFF_OPCODE));
+  assign flags = field8(cmd, CMD_OFF_FLAGS);
+  assign tenant_byte = field8(cmd, CMD_OFF_TENANT);
+  assign suite_mode = field8(cmd, CMD_OFF_SUITE_MODE);
+  assign sa_field = field16(cmd, CMD_OFF_SA);
+  assign window_field = field16(cmd, CMD_OFF_WINDOW);
+  assign spi_field = field32(cmd, CMD_OFF_SPI);
+  assign tenant = tenant_byte[TENANT_W-1:0];
+  assign sa = sa_field[SA_W-1:0];
+  assign cmd_dir = dir_e'(flags[CMD_FLAG_DIR_IN]);
+  assign key = {string128(cmd, CMD_OFF_KEY), string128(cmd, CMD_OFF_KEY + 16)};
+
+  assign tenant_bad = tenant_byte >= 8'(TENANTS);
+  assign sa_bad = sa_field >= 16'(SA_COUNT);
+  assign is_sa_command = opcode == OP_SA_ADD || opcode == OP_SA_UPDATE || opcode == OP_SA_DELETE ||
+      (opcode == OP_STATS_READ && !flags[CMD_FLAG_BY_TENANT]);
+  assign in_range = sa >= table_base && {1'b0, sa} < {1'b0, table_base} + table_count;
+  assign fields_bad = spi_field < 32'(SpiMin) ||
+      suite_mode[SUITE_MODE_MODE_LSB+:2] > 2'(MODE_TRANSPORT) ||
+      (cmd_dir == DIR_IN &&
+       (window_field < 16'(WINDOW_MIN) || window_field > 16'(WINDOW_MAX)));
+
+  // TENANT_SET fields
+  assign weight = field8(cmd, TCMD_OFF_WEIGHT);
+  assign default_field = field8(cmd, TCMD_OFF_DEFAULT);
+  assign mshr_cap_field = field8(cmd, TCMD_OFF_MSHR_CAP);
+  assign range_base = field16(cmd, TCMD_OFF_SA_BASE);
+  assign range_count = field16(cmd, TCMD_OFF_SA_COUNT);
+  assign tenant_fields_bad = weight == '0 || default_field > 8'(DEFAULT_EXCEPTION) ||
+      mshr_cap_field > 8'(MshrCapMax) ||
+      17'(range_base) + 17'(range_count) > 17'(SA_COUNT);
+
+  always_comb begin
+    new_cfg = '0;
+    new_cfg.weight = weight;
+    new_cfg.rate = field32(cmd, TCMD_OFF_RATE) [15:0];
+    new_cfg.rate_enable = field8(cmd, TCMD_OFF_RATE_ENABLE) [0];
+    new_cfg.burst = field32(cmd, TCMD_OFF_BURST) [23:0];
+    new_cfg.buf_min_pages = field32(cmd, TCMD_OFF_BUF_MIN) [PAGE_COUNT_W-1:0];
+    new_cfg.buf_quota_pages = field32(cmd, TCMD_OFF_BUF_QUOTA) [PAGE_COUNT_W-1:0];
+    new_cfg.default_action = default_e'(default_field[1:0]);
+    new_cfg.sa_base = range_base[SA_W-1:0];
+    new_cfg.sa_count = range_count[SA_W:0];
+    new_cfg.mshr_cap = mshr_cap_field[MSHR_W:0];
+    new_cfg.occupancy_cap = field16(cmd, TCMD_OFF_OCCUPANCY_CAP) [10:0];
+  end
+
+  mcx_cmd_tenants u_tenants (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_tenant   (read_tenant),
+      .sa_base       (table_base),
+      .sa_count      (table_count),
+      .buf_min       (table_min),
+      .buf_min_total (table_total),
+      .write_valid   (table_write),
+      .write_tenant  (tenant),
+      .write_sa_base (new_cfg.sa_base),
+      .write_sa_count(new_cfg.sa_count),
+      .write_buf_min (new_cfg.buf_min_pages)
+  );
+
+  // Read the entry while the command is taken, so it is there at decode
+  assign read_tenant = state == EXEC_IDLE ? cmd_record[8*CMD_OFF_TENANT+:TENANT_W] : tenant;
+  assign table_write = state == EXEC_TENANT_WRITE;
+  assign buf_total   = buf_others + TotalWidth'(new_cfg.buf_min_pages);
+
+  // Lookup drain: both directions, compared modulo the counter width
+  always_comb begin
+    lookups_done = 1'b1;
+    for (int d = 0; d < DIRS; d++) begin
+      behind[d] = looked_up[d] - snapshot[d];
+      if (behind[d][CountWidth-1]) lookups_done = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    looked_up <= looked_up_count[tenant];
+    if (state == EXEC_DECODE) begin
+      snapshot <= admitted_count[tenant];
+    end
+  end
+
+  // Key schedule and hash powers
+  mcx_key_expand u_key_expand (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (expand_start),
+      .aes256    (expand_aes256),
+      .key       (key),
+      .busy      (expand_busy),
+      .done      (expand_done),
+      .round_keys(round_keys)
+  );
+
+  mcx_hpow u_hpow (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (hpow_start),
+      .aes256    (expand_aes256),
+      .round_keys(round_keys),
+      .busy      (hpow_busy),
+      .done      (hpow_done),
+      .h_powers  (h_powers)
+  );
+
+  // A start of the key schedule clears keys_ready one cycle late, so it blocks the hash start too
+  assign hpow_start = state == EXEC_KEYS && keys_ready && !expand_start && !expand_busy &&
+      !hpow_busy;
+
+  // Unit requests
+  assign cmd_ready = rst_n && state == EXEC_IDLE && cpl_room;
+  assign cache.req_valid = state == EXEC_CACHE_REQ;
+  assign cache.req_op = cache_op;
+  assign cache.req_tenant = tenant;
+  assign cache.req_sa = sa;
+  assign cache.req_ctx = ctx;
+  assign spi.req_valid = state == EXEC_SPI_REQ;
+  assign spi.req_delete = opcode == OP_SA_DELETE;
+  assign spi.req_tenant = tenant;
+  assign spi.req_spi = ctx.cfg.spi;
+  assign spi.req_sa = sa;
+  assign cpl_valid = state == EXEC_COMPLETE;
+  assign busy = state != EXEC_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= EXEC_IDLE;
+      status <= STATUS_OK;
+      cache_op <= CACHE_OP_LOCK;
+      expand_start <= 1'b0;
+      keys_ready <= 1'b0;
+      tenant_cfg.valid <= 1'b0;
+    end else begin
+      expand_start <= 1'b0;
+      tenant_cfg.valid <= 1'b0;
+      if (expand_start) begin
+        keys_ready <= 1'b0;
+      end else if (expand_done) begin
+        keys_ready <= 1'b1;
+      end
+
+      case (state)
+        EXEC_IDLE: begin
+          if (cmd_valid && cmd_ready) begin
+            status <= STATUS_OK;
+            cache_op <= CACHE_OP_LOCK;
+            state <= EXEC_DECODE;
+          end
+        end
+
+        // Ownership first, then fields
+        EXEC_DECODE: begin
+          state <= EXEC_COMPLETE;
+          if (fetch_error) begin
+            status <= STATUS_MEM_ERROR;
+          end else if (opcode == OP_NOP) begin
+            status <= STATUS_OK;
+          end else if (opcode == OP_TENANT_SET) begin
+            if (tenant_bad || tenant_fields_bad) begin
+              status <= STATUS_BAD_FIELD;
+            end else begin
+              state <= EXEC_TENANT_CHECK;
+            end
+          end else if (opcode == OP_FLUSH || (opcode == OP_STATS_READ && !is_sa_command)) begin
+            status <= tenant_bad ? STATUS_BAD_FIELD : STATUS_UNSUPPORTED;
+          end else if (!is_sa_command) begin
+            status <= STATUS_BAD_OPCODE;
+          end else if (tenant_bad || sa_bad) begin
+            status <= STATUS_BAD_FIELD;
+          end else if (!in_range) begin
+            status <= STATUS_OWNERSHIP;
+          end else if (opcode == OP_STATS_READ) begin
+            status <= STATUS_UNSUPPORTED;
+          end else if (opcode == OP_SA_ADD) begin
+            expand_start <= 1'b1;
+            expand_aes256 <= suite_mode[SUITE_MODE_SUITE_LSB];
+            state <= EXEC_CACHE_REQ;
+          end else begin
+            state <= EXEC_WAIT_LOOKUP;
+          end
+        end
+
+        EXEC_TENANT_CHECK: begin
+          if (buf_total > TotalWidth'(BufferPages)) begin
+            status <= STATUS_BAD_CONFIG;
+            state  <= EXEC_COMPLETE;
+          end else begin
+            state <= EXEC_TENANT_WRITE;
+          end
+        end
+
+        EXEC_TENANT_WRITE: begin
+          tenant_cfg.valid <= 1'b1;
+          state <= EXEC_COMPLETE;
+        end
+
+        // Every packet admitted before the command has passed lookup
+        EXEC_WAIT_LOOKUP: begin
+          if (lookups_done) begin
+            state <= EXEC_CACHE_REQ;
+          end
+        end
+
+        EXEC_CACHE_REQ: begin
+          if (cache.req_ready) begin
+            state <= EXEC_CACHE_WAIT;
+          end
+        end
+
+        EXEC_CACHE_WAIT: begin
+          if (cache.resp_valid) begin
+            case (cache_op)
+              CACHE_OP_LOCK: begin
+                cache_op <= CACHE_OP_UNLOCK;
+                state <= EXEC_CACHE_REQ;
+                if (cache.resp_status == STATUS_OWNERSHIP || cache.resp_status == STATUS_MEM_ERROR) begin
+                  status <= cache.resp_status;
+                end else if (opcode == OP_SA_ADD) begin
+                  if (fields_bad) begin
+                    status <= STATUS_BAD_FIELD;
+                  end else if (cache.resp_status == STATUS_OK) begin
+                    status <= STATUS_BAD_CONFIG;
+                  end else begin
+                    state <= EXEC_KEYS;
+                  end
+                end else if (cache.resp_status != STATUS_OK) begin
+                  status <= cache.resp_status;
+                end else if (opcode == OP_SA_UPDATE) begin
+                  expand_start <= 1'b1;
+                  expand_aes256 <= cache.resp_ctx.cfg.suite[0];
+                  state <= EXEC_KEYS;
+                end else if (cache.resp_ctx.cfg.dir == DIR_IN) begin
+                  state <= EXEC_SPI_REQ;
+                end else begin
+                  cache_op <= CACHE_OP_DELETE;
+                end
+              end
+              CACHE_OP_UNLOCK: begin
+                if (status == STATUS_OK && opcode != OP_SA_ADD) begin
+                  cache_op <= CACHE_OP_DRAIN;
+                  state <= EXEC_CACHE_REQ;
+                end else begin
+                  state <= EXEC_COMPLETE;
+                end
+              end
+              CACHE_OP_DRAIN: state <= EXEC_COMPLETE;
+              default: begin
+                if (cache.resp_status != STATUS_OK) begin
+                  status <= cache.resp_status;
+                end
+                cache_op <= CACHE_OP_UNLOCK;
+                state <= EXEC_CACHE_REQ;
+              end
+            endcase
+          end
+        end
+
+        EXEC_KEYS: begin
+          if (hpow_start) begin
+            state <= EXEC_HPOW;
+          end
+        end
+
+        EXEC_HPOW: begin
+          if (hpow_done) begin
+            cache_op <= opcode == OP_SA_ADD ? CACHE_OP_INSTALL : CACHE_OP_UPDATE;
+            state <= opcode == OP_SA_ADD && cmd_dir == DIR_IN ? EXEC_SPI_REQ : EXEC_CACHE_REQ;
+          end
+        end
+
+        // A refused SPI change fails the command with nothing else changed
+        EXEC_SPI_REQ: begin
+          if (spi.req_ready) begin
+            state <= EXEC_SPI_WAIT;
+          end
+        end
+
+        EXEC_SPI_WAIT: begin
+          if (spi.resp_valid) begin
+            state <= EXEC_CACHE_REQ;
+            if (spi.resp_status != STATUS_OK) begin
+              status   <= spi.resp_status;
+              cache_op <= CACHE_OP_UNLOCK;
+            end else begin
+              cache_op <= opcode == OP_SA_ADD ? CACHE_OP_INSTALL : CACHE_OP_DELETE;
+            end
+          end
+        end
+
+        EXEC_COMPLETE: begin
+          if (cpl_ready) begin
+            state <= EXEC_IDLE;
+          end
+        end
+
+        default: state <= EXEC_IDLE;
+      endcase
+    end
+  end
+
+  // Command, context and tenant settings
+  always_ff @(posedge clk) begin
+    if (state == EXEC_IDLE && cmd_valid && cmd_ready) begin
+      cmd <= cmd_record;
+      fetch_error <= cmd_error;
+    end
+    if (state == EXEC_DECODE) begin
+      buf_others <= TotalWidth'(table_total) - TotalWidth'(table_min) + TotalWidth'(reserve_out) +
+          TotalWidth'(reserve_in);
+      ctx <= '0;
+      ctx.cfg.valid <= 1'b1;
+      ctx.cfg.tenant <= tenant;
+      ctx.cfg.dir <= cmd_dir;
+      ctx.cfg.suite <= suite_e'(suite_mode[SUITE_MODE_SUITE_LSB+:2]);
+      ctx.cfg.mode <= mode_e'(suite_mode[SUITE_MODE_MODE_LSB+:2]);
+      ctx.cfg.natt <= flags[CMD_FLAG_NATT];
+      ctx.cfg.esn <= flags[CMD_FLAG_ESN];
+      ctx.cfg.window <= window_field[WINDOW_SIZE_W-1:0];
+      ctx.cfg.spi <= spi_field;
+    end
+    if (state == EXEC_CACHE_WAIT && cache.resp_valid && cache_op == CACHE_OP_LOCK &&
+        opcode != OP_SA_ADD) begin
+      ctx <= cache.resp_ctx;
+    end
+
+    // New keys and the fields that an update replaces
+    if (state == EXEC_HPOW && hpow_done) begin
+      ctx.cfg.epoch <= opcode == OP_SA_ADD ? ctx_epoch : ctx.cfg.epoch;
+      ctx.cfg.salt <= string32(cmd, CMD_OFF_SALT);
+      ctx.cfg.udp_src_port <= field16(cmd, CMD_OFF_UDP_SRC);
+      ctx.cfg.udp_dst_port <= field16(cmd, CMD_OFF_UDP_DST);
+      ctx.cfg.ttl <= field8(cmd, CMD_OFF_TTL);
+      ctx.cfg.dscp <= field8(cmd, CMD_OFF_DSCP) [5:0];
+      ctx.cfg.tunnel_src <= string128(cmd, CMD_OFF_TUNNEL_SRC);
+      ctx.cfg.tunnel_dst <= string128(cmd, CMD_OFF_TUNNEL_DST);
+      ctx.round_keys <= round_keys;
+      ctx.h_powers <= h_powers;
+      ctx.limits.bytes_soft <= field64(cmd, CMD_OFF_LIFE_BYTES_SOFT);
+      ctx.limits.bytes_hard <= field64(cmd, CMD_OFF_LIFE_BYTES_HARD);
+      ctx.limits.packets_soft <= field64(cmd, CMD_OFF_LIFE_PKTS_SOFT);
+      ctx.limits.packets_hard <= field64(cmd, CMD_OFF_LIFE_PKTS_HARD);
+    end
+    if (state == EXEC_TENANT_WRITE) begin
+      tenant_cfg.tenant <= tenant;
+      tenant_cfg.cfg <= new_cfg;
+    end
+  end
+
+  // Completion record
+  always_comb begin
+    cpl_record = '0;
+    cpl_record[8*CPL_OFF_OPCODE+:8] = field8(cmd, CMD_OFF_OPCODE);
+    cpl_record[8*CPL_OFF_STATUS+:8] = status;
+    cpl_record[8*CPL_OFF_TENANT+:8] = tenant_byte;
+    cpl_record[8*CPL_OFF_VALID+:8] = 8'd1;
+    cpl_record[8*CPL_OFF_COOKIE+:32] = field32(cmd, CMD_OFF_COOKIE);
+    cpl_record[8*CPL_OFF_SA+:16] = sa_field;
+  end
+
+endmodule
