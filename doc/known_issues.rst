@@ -1,51 +1,62 @@
 Known issues
 ============
 
-The engine is being built along its data path first. Every feature, target and
-sign-off step below is missing from the current tree and is listed with the
-reason. A release has none of them left.
+Every unit has RTL and its own testbench. The units have not yet run together
+as ``mcx_top``, so every top-level test below is marked known-fail and no
+top-level target has been measured. Each line gives the reason.
 
-Features not built yet
-----------------------
+Top-level tests that do not pass yet
+------------------------------------
+
+.. csv-table::
+   :header: Test, Reason
+   :widths: 35, 65
+
+   ``top_smoke_outbound``, The units are not yet wired into ``mcx_top``.
+   ``top_smoke_inbound``, The units are not yet wired into ``mcx_top``.
+   ``top_mixed``, The units are not yet wired into ``mcx_top``.
+   ``top_lengths``, The units are not yet wired into ``mcx_top``.
+   ``top_icv_fail_after_later``, The units are not yet wired into ``mcx_top``.
+   ``top_reset_mid_traffic``, The units are not yet wired into ``mcx_top``.
+   ``top_latency_1500``, The units are not yet wired into ``mcx_top``.
+   ``top_throughput_1500``, The units are not yet wired into ``mcx_top``.
+
+Features not complete
+---------------------
 
 .. csv-table::
    :header: Feature, Reason
-   :widths: 40, 60
+   :widths: 35, 65
 
-   End-to-end outbound and inbound path, "Parser, lookup, one lane, framing and commit are being written and have not run together at the top level."
-   Six lanes with per-SA reordering, The single-lane path comes first.
-   Commit-time anti-replay and ESN inference, Needs the reordering commit.
-   Context cache misses with MSHRs and overflow lines, Needs the host memory model and the AXI master.
-   Hitless SA_UPDATE and SA_DELETE, Needs cache misses and drain tracking.
-   Cuckoo insertion with moves, SPI insertion needs the command manager.
-   Command ring and completions, Commands come after the data path.
-   Per-SA and per-tenant statistics and STATS_READ, Come after commands.
-   "Lifetimes, events, coalescing and MSI", Come after statistics.
-   FLUSH and TENANT_SET caps, Need the command manager and the cache caps.
-   Token buckets and in-flight limits, Scheduler runs DRR first.
-   RAM access counters (``ACCESS_COUNT``), Added with the throughput tests.
+   FLUSH, The scheduler has no port yet to drop a tenant's queued and parked packets. The command manager answers FLUSH with ``UNSUPPORTED``.
+   STATS_READ, The command manager answers with ``UNSUPPORTED`` until the statistics read port is wired.
+   SPI insert depth, The breadth-first path search covers 64 buckets and so finds paths of at most 3 moves. The table refused inserts only above 93 % load in ``spi_move_visibility``.
+   IPv6 extension headers, At most five are walked. A sixth makes the frame ``MALFORMED``.
 
-Targets not measured yet
-------------------------
+Weaknesses found in the units
+-----------------------------
 
 .. csv-table::
-   :header: Target, Reason
-   :widths: 40, 60
+   :header: Unit, Weakness, Reason
+   :widths: 15, 45, 40
 
-   100 Gb/s each direction and 90 % at 64 B outbound, Needs six lanes and the throughput tests.
-   "Weighted fairness within one quantum plus 9,216 bytes", Needs the scheduler at the top level.
-   Isolation from a thrashing tenant, Needs cache misses and tenant caps.
-   96-cycle first-beat latency, Needs cut-through release at the top level.
+   Lane, "A GCM job of n blocks streams at n/(n+1) blocks per cycle, so back-to-back 64-byte packets leave one idle cycle each.", E_K(J0) takes one slot of the single AES pipeline per job. GMAC and long packets have no bubble.
+   Cache, One fill and one write-back are processed at a time and the decision stage reads and writes tags in one cycle., Not yet synthesized. Misses to different SAs wait for each other.
+   Cache, A lookup is taken only while at least three MSHRs have a free overflow line., Keeps room for a command and a fill in progress.
+   Scheduler, A lease-end stall holds all dispatch until the lease write has its response., The stall is per pipeline rather than per SA.
+   Scheduler, The scheduler testbench fails three tests when built with Verilator., Not yet diagnosed. The same tests pass in the simulator.
+   Sequencing, A long run of commits can hold off pre-checks on the window port., Commits take the single port first.
+   Sequencing, An error response to a lease write is ignored and the slot is released., No policy is specified.
+   Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset.
 
 Checks not run yet
 ------------------
 
 .. csv-table::
    :header: Check, Reason
-   :widths: 40, 60
+   :widths: 35, 65
 
-   ``make model`` (Murphi models of the context protocol and the commit pipeline), Models not written yet.
    ``make coverage``, Waits until every unit runs at the top level.
    ``make formal``, Waits until every unit runs at the top level.
-   ``make mutants``, Each unit's share joins when its own tests first pass.
-   ``make synth`` and ``make pnr``, Need the full RTL.
+   ``make synth`` and ``make pnr``, Not run. Only the lane core and ``mcx_ffs_from`` have been through synthesis.
+   "Mutants M009, M014, M023 and M024", Survive their tests. Each needs a new test or a proof of equivalence.

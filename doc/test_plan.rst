@@ -1,0 +1,171 @@
+Test plan
+=========
+
+The engine is verified at two levels. Units with hard protocols of their own
+have their own testbenches under ``dv/<unit>/``. The whole engine is tested
+through the ports of ``mcx_top`` by the top-level testbench in ``dv/top/``,
+which is written from the interface specification alone.
+
+Top-level testbench
+-------------------
+
+The testbench ``tb_top`` drives every port of ``mcx_top`` (instance ``dut``)
+with behavioral models written as plain SystemVerilog classes:
+
+.. csv-table::
+   :header: Model, Port, Behavior
+   :widths: 22, 18, 60
+
+   Host DMA, host ingress, "Bursts at one beat per cycle, optional idle beats (``+ingress_gaps``), or paced to 100 Gb/s"
+   MAC client, network ingress, "Frames at 100 Gb/s line rate, counting 24 bytes of preamble, FCS and gap per frame"
+   MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
+   Host DMA, host egress, "Random backpressure (``+host_stall``)"
+   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset"
+   Command driver, AXI4-Lite and memory, "Rings, doorbells, completions, event ring and MSI"
+   IPsec peer, network ingress, "ESP frames sealed by scapy with random IVs"
+
+For each test and seed, ``dv/top/gen_traffic.py`` writes the tenants, SAs,
+input frames and crypto results into ``dv/tests/cases/top/``. It seals
+outbound results and inbound frames with scapy's ESP ``SecurityAssociation``,
+and seals frames with a bad trailer with the ``cryptography`` package's
+``AESGCM``. Every frame also carries the header facts that scapy reads back
+from it (addresses, protocol, ports, SPI, sequence number, fragment bits).
+
+The reference model (``ref_model_c``) decides, from the specification, what
+happens to each frame once its last beat is accepted: the ingress reason, the
+classification, the lookup and dispatch checks in the specified order, the
+sequence number, the replay window with ESN inference, lifetimes, the egress
+port and sideband, every counter and every event. The scoreboard matches each
+egress frame byte for byte against the head of its flow (one flow per SA, and
+one per tenant, direction and port for bypass and exception frames).
+
+At the end of a test the testbench waits for every expected frame and for
+``STATUS.IDLE``, then reads back the ingress counters, the tenant counters of
+both directions and the counters of every SA with ``STATS_READ``, and the event
+ring. The specification leaves the timing of drop summaries free, so their
+counts are compared as a total per tenant.
+
+Running the tests
+-----------------
+
+The tests are listed in ``dv/top/tests.list``. You run one with::
+
+    make test TESTS=top_mixed
+
+The generator needs scapy and cryptography from ``make venv``. A test that
+cannot run its generator, read its case file or finish within its cycle
+watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
+
+.. csv-table::
+   :header: Test, Stimulus, Pass condition
+   :widths: 24, 46, 30
+
+   ``top_smoke_outbound``, "One tenant and one outbound SA (tunnel over IPv4, GCM-256) added through the command ring, six packets", "Frames, sequence numbers and counters match"
+   ``top_smoke_inbound``, "The same inbound, with random IVs from the peer", As above
+   ``top_mixed``, "Four tenants with bypass, drop and exception defaults, twelve SAs covering tunnel and transport, IPv4 and IPv6 outer and inner, UDP encapsulation, GCM-128, GCM-256 and GMAC, ESN on one inbound SA. Bypass, policy discard, null SA, non-IP outbound, another tenant's SA index and SPI, unknown SPI, destination mismatch, ICV failure, bad padding, replays, IKE and non-ESP inbound frames, MAC errors, bad IPv4 checksums, short and truncated frames, one and two VLAN tags. SA_ADD and SA_DELETE from the wrong tenant in mid-traffic. Backpressure on both egress ports.", "As above, commands fail with ``OWNERSHIP`` and traffic of the named SAs is unchanged"
+   ``top_lengths``, "Inner packets of 64 to 79, 512 to 527 and 1,456 to 1,471 bytes on six SAs of both directions, and a 9,216-byte frame on each", As above
+   ``top_icv_fail_after_later``, "A 8,800-byte packet with a bad ICV, then a short good packet of the same SA, then good copies of both numbers", "The long packet is dropped under ``ICV``, the short one is delivered, the first number is still accepted, the second is a replay"
+   ``top_reset_mid_traffic``, "Reset at a random point with both directions loaded. In the first cycle after reset, a host ingress beat, an AXI4-Lite read and write of ``CTX_EPOCH``, and ready egress and memory ports. A new epoch, SAs added again with fresh keys except one, and more traffic.", "Nothing sent before the reset is sent twice or wrong, the write is served first, ingress stays closed until ``ENABLE``, the SA left out is ``SA_INVALID`` and its old SPI is ``UNKNOWN_SPI``"
+   ``top_latency_1500``, "A warm-up packet, then one 1,500-byte outbound packet on the idle engine (tunnel over IPv6, GCM-256), host at one beat per cycle, no egress backpressure", "First output beat within 96 cycles of the first input beat being offered"
+   ``top_throughput_1500``, "240 frames of 1,500 bytes each way at 100 Gb/s on four tenants, after one warm-up packet per SA", "Achieved rate of each direction, counted in input frames plus 24 bytes, at least 99 Gb/s"
+
+Invariants
+----------
+
+.. csv-table::
+   :header: Invariant, Where it is checked
+   :widths: 40, 60
+
+   "Every accepted packet leaves once or is counted under exactly one drop reason", "Scoreboard (no frame unmatched, none left over), tenant counters against the model, and sent plus dropped against accepted on the engine's own counters"
+   "Per-SA output order matches input order", "Scoreboard: an egress frame that matches a later frame of its flow is an order error"
+   "Outbound sequence numbers rise with no gaps", "Egress monitor: the ESP sequence number of each outbound SA is one above the previous"
+   "The replay window never accepts a duplicate", "Scoreboard: a sequence number delivered twice on one SA is an error"
+   "No lane uses another tenant's context", "``top_mixed``: another tenant's SPI is ``UNKNOWN_SPI`` and another tenant's SA index is ``OWNERSHIP``, with that SA's numbers still gapless"
+   "Ports are quiet in reset", "Every cycle of reset after the first: every stream, AXI4 and AXI4-Lite valid and ready output is low"
+   "Ingress closed until enabled", "Every cycle: no ingress ``tready`` before ``CONTROL.ENABLE``"
+   "AXI4 burst rules", "Host memory: size 6, INCR, no 4 KiB crossing, ``wlast`` on the last beat"
+
+Requirements and tests
+----------------------
+
+Unit tests are named by their lines in ``dv/<unit>/tests.list``.
+
+.. csv-table::
+   :header: Requirement, Top-level tests, Unit tests
+   :widths: 34, 30, 36
+
+   "AES-GCM-128/256 and GMAC", "``top_mixed``, ``top_lengths``", "``lane_gcm_lengths``, ``lane_gmac_lengths``, ``cmd_key_hpow``, ``esp_out_all``, ``esp_in_all``"
+   "Tunnel and transport, IPv4 and IPv6, UDP encapsulation", "``top_mixed``, ``top_lengths``", "``parser_mix``, ``esp_out_all``, ``esp_in_all``"
+   "Random inbound IVs", "``top_smoke_inbound``, ``top_mixed``", "``esp_in_all``"
+   "Policy, bypass, null SA event, tenant defaults", ``top_mixed``, "``classify_random``, ``classify_event_loss``"
+   "Unknown SPI, destination mismatch, ICV, padding, replay", ``top_mixed``, "``spi_directed``, ``esp_in_errors``, ``seq_replay_never_dup``, ``dispatch_drops``"
+   "Malformed, truncated and bad-checksum frames", ``top_mixed``, "``parser_mix``, ``parser_abort_reset``"
+   "Ownership error changes nothing", ``top_mixed``, ``cmd_ownership``
+   "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``"
+   "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
+   "Rekey or delete while three lanes hold the SA", planned (``top_rekey_three_lanes``), "``cmd_hitless``, ``cache_update_drain``"
+   "ESN low half wrapping with the window across the wrap", planned, ``seq_esn_wrap_window_straddle``
+   "Sequence overflow on a non-ESN SA forces hard expiry", "none, because SA_ADD starts at 1 and 2^32 packets cannot be sent", ``seq_overflow_non_esn``
+   "Payloads 0 to 15 bytes past a block boundary, 9,216-byte jumbos", ``top_lengths``, "``lane_gcm_lengths``, ``lane_jumbo``, ``esp_out_lengths``, ``esp_in_jumbo``, ``parser_jumbo``"
+   "ICV failure after a later packet verified", ``top_icv_fail_after_later``, ``commit_icv_fail_after_later_verified``
+   "Reset in mid-traffic and an access in the first cycle after", ``top_reset_mid_traffic``, "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``reset_mid_traffic``, ``lane_reset_traffic``"
+   "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
+   "Lifetimes and their events", planned, "``life_hard_exact``, ``life_inbound_forged``"
+   "Event ring, coalescing and MSI", "every top-level test (events and MSI checked at the end)", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
+   "100 Gb/s each way at 1,500 bytes", ``top_throughput_1500``, none
+   "100 Gb/s for 128 to 9,216 bytes and IMIX, 90 % at 64 bytes outbound", planned, none
+   "Weighted fairness within one quantum plus 9,216 bytes", planned, "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
+   "Thrashing tenant isolation", planned, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "First-beat latency of 96 cycles", ``top_latency_1500``, none
+
+Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
+DR-02 (``top_latency_1500``), DR-03 (``top_mixed`` seals IPv6 UDP-encapsulated
+frames both ways and scapy checks the UDP checksum), DR-11 and DR-13
+(``top_reset_mid_traffic``) and DR-17 (``top_reset_mid_traffic`` resets inside
+frames, ``top_mixed`` truncates frames with ``sof``).
+
+Cover points
+------------
+
+No cover point is collected yet. The planned points are the suite, mode,
+outer family and UDP encapsulation of every delivered packet in each direction,
+zero to two VLAN tags, the inner length modulo 16, every drop reason and
+ingress reason per direction, every host egress status, a reset with a frame
+open on each port, egress backpressure during a cut-through frame, and every
+command opcode with every status it can return.
+
+Readings of the specification
+-----------------------------
+
+Where the specification left a choice, the testbench takes the following
+reading.
+
+* Frames carry no Ethernet padding, because bypass frames are sent unchanged
+  while bytes past the IP length are not sent on.
+* A drop summary may or may not count ``UNKNOWN_SPI`` drops, so either total
+  is accepted.
+* Outputs are checked as quiet from the second cycle of a reset, because a
+  synchronous reset reaches registered outputs at its first edge.
+* SA_ADD on an index whose record has an old epoch succeeds, because such a
+  record is invalid.
+* Tenant counters of a direction include that direction's frames delivered as
+  exceptions to host egress.
+* An outbound packet may reach its hard limit exactly and is sent. Only a
+  packet that would pass it is dropped.
+* An inbound IKE frame under the bypass default is delivered with status
+  ``BYPASS``.
+* The outbound fragment test of a transport SA comes after the ``OWNERSHIP``
+  and ``SA_INVALID`` checks of dispatch. No test depends on it yet.
+* Latency is counted from the edge at which the first input beat is first
+  offered, and the figure from its acceptance is printed beside it.
+
+State
+-----
+
+All top-level tests are marked ``known-fail`` until ``mcx_top`` is integrated.
+They have been compiled and run only against a port-compatible stand-in,
+which exercises the models, the scoreboard and the command path but does no
+ESP processing, so no top-level test has passed against the design. On the
+first seed of every unit test list, 103 runs passed and three event-writer runs
+(``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``) failed on a FIFO
+checker assertion.

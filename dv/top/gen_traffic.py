@@ -1,0 +1,622 @@
+#!/usr/bin/env python3
+"""Top-level traffic for one scenario and seed: tenants, SAs, input frames and the ESP results."""
+import argparse
+import os
+import random
+import socket
+import sys
+
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+from scapy.all import IP, TCP, UDP, Dot1Q, Ether, IPv6, Raw, conf
+from scapy.layers.ipsec import ESP, SecurityAssociation
+
+conf.verb = 0
+
+PORT_HOST_IN, PORT_NET_IN = 0, 1
+DIR_OUT, DIR_IN = 0, 1
+GCM128, GCM256, GMAC128, GMAC256 = 0, 1, 2, 3
+TUNNEL4, TUNNEL6, TRANSPORT = 0, 1, 2
+APPLY, BYPASS, DISCARD = 0, 1, 2
+DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION = 0, 1, 2
+L3_NONE, L3_IPV4, L3_IPV6 = 0, 1, 2
+NATT_PORT = 4500
+MAX_FRAME = 9216
+MAC = dict(dst="02:00:00:00:00:02", src="02:00:00:00:00:01")
+
+
+def address_bytes(address):
+    """An IPv4 address fills bytes 0 to 3 of the 16-byte field."""
+    if ":" in address:
+        return socket.inet_pton(socket.AF_INET6, address)
+    return socket.inet_pton(socket.AF_INET, address) + bytes(12)
+
+
+class Sa:
+    def __init__(self, index, tenant, direction, suite, mode, natt, esn, rng, phase=0):
+        self.index = index
+        self.tenant = tenant
+        self.direction = direction
+        self.suite = suite
+        self.mode = mode
+        self.natt = natt
+        self.esn = esn
+        self.phase = phase
+        self.window = rng.choice([32, 64, 128, 1024]) if direction == DIR_IN else 0
+        self.spi = rng.randrange(0x1000, 0xFFFFFFFF)
+        key_bytes = 16 if suite in (GCM128, GMAC128) else 32
+        self.key = rng.randbytes(key_bytes)
+        self.salt = rng.randbytes(4)
+        self.udp_src = rng.randrange(1024, 65535) if natt else 0
+        self.udp_dst = NATT_PORT if natt else 0
+        self.ttl = rng.randrange(16, 255)
+        self.dscp = rng.randrange(0, 64)
+        v6 = mode == TUNNEL6 or (mode == TRANSPORT and rng.random() < 0.5)
+        self.outer_v6 = v6
+        if v6:
+            self.tunnel_src = "2001:db8:%x::%x" % (tenant, rng.randrange(1, 0xFFFF))
+            self.tunnel_dst = "2001:db8:%x::%x" % (tenant + 0x100, rng.randrange(1, 0xFFFF))
+        else:
+            self.tunnel_src = "10.%d.%d.%d" % (tenant, rng.randrange(256), rng.randrange(1, 255))
+            self.tunnel_dst = "10.%d.%d.%d" % (tenant + 100, rng.randrange(256), rng.randrange(1, 255))
+        self.life = [0, 0, 0, 0]
+        self.next_seq = 1
+
+    def algorithm(self):
+        return "AES-NULL-GMAC" if self.suite in (GMAC128, GMAC256) else "AES-GCM"
+
+    def scapy_sa(self, inner_ecn=0):
+        tunnel = None
+        if self.mode == TUNNEL4:
+            tunnel = IP(src=self.tunnel_src, dst=self.tunnel_dst, tos=(self.dscp << 2) | inner_ecn,
+                        id=0, flags="DF", ttl=self.ttl)
+        elif self.mode == TUNNEL6:
+            tunnel = IPv6(src=self.tunnel_src, dst=self.tunnel_dst, tc=(self.dscp << 2) | inner_ecn,
+                          fl=0, hlim=self.ttl)
+        nat = UDP(sport=self.udp_src, dport=self.udp_dst) if self.natt else None
+        return SecurityAssociation(ESP, spi=self.spi, crypt_algo=self.algorithm(),
+                                   crypt_key=self.key + self.salt, auth_algo="NULL",
+                                   tunnel_header=tunnel, nat_t_header=nat, esn_en=bool(self.esn))
+
+    def line(self):
+        mode_v6 = 1 if self.outer_v6 else 0
+        return ("SA %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %s %s" % (
+            self.phase, self.index, self.tenant, self.direction, self.suite, self.mode, self.natt,
+            self.esn, self.window, self.spi, int.from_bytes(self.salt, "big"), self.udp_src,
+            self.udp_dst, self.ttl, self.dscp, mode_v6, *self.life,
+            self.key.rjust(32, b"\0").hex(), self.salt.hex(), address_bytes(self.tunnel_src).hex(),
+            address_bytes(self.tunnel_dst).hex()))
+
+
+def fix_udp6_checksum(packet):
+    """IPv6 UDP encapsulation carries a real checksum, which scapy's NAT-T header leaves at zero."""
+    if packet.haslayer(IPv6) and packet.haslayer(UDP) and packet[UDP].dport == NATT_PORT:
+        packet[UDP].chksum = None
+        return packet.__class__(bytes(packet))
+    return packet
+
+
+def l2_header(vlans):
+    header = Ether(**MAC)
+    for vlan in vlans:
+        header = header / Dot1Q(vlan=vlan)
+    return header
+
+
+def inner_packet(rng, length, v6, tenant, proto=None):
+    """An IP packet of exactly length bytes with a TCP or UDP payload."""
+    proto = proto or rng.choice(["udp", "tcp"])
+    ecn = rng.randrange(4)
+    if v6:
+        ip = IPv6(src="2001:db8:a:%x::%x" % (tenant, rng.randrange(1, 0xFFFF)),
+                  dst="2001:db8:b:%x::%x" % (tenant, rng.randrange(1, 0xFFFF)),
+                  tc=(rng.randrange(64) << 2) | ecn, hlim=64)
+    else:
+        ip = IP(src="192.168.%d.%d" % (tenant, rng.randrange(1, 255)),
+                dst="172.16.%d.%d" % (tenant, rng.randrange(1, 255)),
+                tos=(rng.randrange(64) << 2) | ecn, ttl=64, id=rng.randrange(65536))
+    l4 = UDP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024)) if proto == "udp" else \
+        TCP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024), flags="A")
+    overhead = len(ip / l4)
+    payload = max(0, length - overhead)
+    packet = ip / l4 / Raw(rng.randbytes(payload))
+    return packet.__class__(bytes(packet)), ecn
+
+
+class Frame:
+    def __init__(self, port, tenant, data):
+        self.port = port
+        self.tenant = tenant
+        self.data = bytes(data)
+        self.sa = 0
+        self.sa_valid = 0
+        self.policy = APPLY
+        self.error_sof = 0
+        self.error_last = 0
+        self.truncate_beats = 0
+        self.l3 = L3_NONE
+        self.fragment = 0
+        self.esp = 0
+        self.ike = 0
+        self.malformed = 0
+        self.window = 0
+        self.ipv4_bad = 0
+        self.udp_bad = 0
+        self.spi = 0
+        self.seq = 0
+        self.icv_bad = 0
+        self.pad_bad = 0
+        self.proto = 0
+        self.sport = 0
+        self.dport = 0
+        self.src = bytes(16)
+        self.dst = bytes(16)
+        self.gen_seq = 0
+        self.expected = b""
+        self.phase = 0
+        self.hold = 0
+
+    def describe(self):
+        """Read the fields the model needs back from scapy's dissection of the frame."""
+        packet = Ether(self.data)
+        layer = packet.payload
+        while isinstance(layer, Dot1Q):
+            layer = layer.payload
+        if isinstance(layer, IP):
+            self.l3 = L3_IPV4
+            self.src = address_bytes(layer.src)
+            self.dst = address_bytes(layer.dst)
+            self.fragment = int(bool(layer.flags.MF) or layer.frag != 0)
+            self.proto = layer.proto
+            upper = layer.payload
+        elif isinstance(layer, IPv6):
+            self.l3 = L3_IPV6
+            self.src = address_bytes(layer.src)
+            self.dst = address_bytes(layer.dst)
+            self.proto = layer.nh
+            upper = layer.payload
+        else:
+            return
+        if isinstance(upper, (UDP, TCP)):
+            self.sport = upper.sport
+            self.dport = upper.dport
+        if isinstance(upper, ESP):
+            self.esp = 1
+            self.spi, self.seq = upper.spi, upper.seq
+        elif isinstance(upper, UDP) and upper.dport == NATT_PORT:
+            body = bytes(upper.payload)
+            if body[:4] == bytes(4) or body == b"\xff":
+                self.ike = 1
+            elif len(body) >= 8:
+                self.esp = 1
+                self.spi = int.from_bytes(body[0:4], "big")
+                self.seq = int.from_bytes(body[4:8], "big")
+
+    def line(self, number):
+        fields = [number, self.phase, self.port, self.tenant, self.sa, self.sa_valid, self.policy,
+                  self.error_sof, self.error_last, self.truncate_beats, self.l3, self.fragment,
+                  self.esp, self.ike, self.malformed, self.window, self.ipv4_bad, self.udp_bad,
+                  self.spi, self.seq, self.icv_bad, self.pad_bad, self.proto, self.sport,
+                  self.dport, self.gen_seq, self.hold, len(self.data)]
+        return ("FRAME " + " ".join(str(value) for value in fields) + " %s %s %s" % (
+            self.src.hex(), self.dst.hex(), self.data.hex()))
+
+
+class Scenario:
+    def __init__(self, rng):
+        self.rng = rng
+        self.tenants = {}
+        self.sas = []
+        self.frames = []
+        self.commands = []
+        self.peer_seq = {}
+
+    def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
+        self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
+
+    def add_sa(self, *args, **kwargs):
+        sa = Sa(*args, rng=self.rng, **kwargs)
+        self.sas.append(sa)
+        return sa
+
+    # Outbound frames
+    def outbound(self, sa, length=None, v6=None, vlans=(), phase=0):
+        rng = self.rng
+        length = length or rng.randrange(64, 1400)
+        if v6 is None:
+            v6 = rng.random() < 0.5
+        if sa.mode == TRANSPORT:
+            v6 = sa.outer_v6
+        inner, ecn = inner_packet(rng, length, v6, sa.tenant)
+        frame = Frame(PORT_HOST_IN, sa.tenant, l2_header(vlans) / inner)
+        frame.sa, frame.sa_valid, frame.phase = sa.index, 1, phase
+        frame.describe()
+        frame.gen_seq = sa.next_seq
+        sa.next_seq += 1
+        protected = sa.scapy_sa(ecn).encrypt(inner, seq_num=frame.gen_seq & 0xFFFFFFFF,
+                                             iv=frame.gen_seq.to_bytes(8, "big"),
+                                             esn=frame.gen_seq >> 32)
+        protected = fix_udp6_checksum(protected)
+        frame.expected = bytes(l2_header(vlans) / protected)
+        self.frames.append(frame)
+        return frame
+
+    def outbound_plain(self, tenant, policy, sa_index=0, sa_valid=1, length=None, expect_sa=None):
+        """A frame the engine leaves unprotected or drops: bypass, discard, null SA, wrong SA."""
+        rng = self.rng
+        inner, _ = inner_packet(rng, length or rng.randrange(64, 1400), rng.random() < 0.5, tenant)
+        frame = Frame(PORT_HOST_IN, tenant, l2_header(()) / inner)
+        frame.sa, frame.sa_valid, frame.policy = sa_index, sa_valid, policy
+        frame.describe()
+        frame.expected = frame.data
+        self.frames.append(frame)
+        return frame
+
+    def non_ip(self, port, tenant, length=200, sa_index=0):
+        frame = Frame(port, tenant, Ether(type=0x88B5, **MAC) / Raw(self.rng.randbytes(length - 14)))
+        frame.sa, frame.sa_valid = sa_index, 1 if port == PORT_HOST_IN else 0
+        frame.expected = frame.data
+        self.frames.append(frame)
+        return frame
+
+    # Inbound frames, sealed by the peer with random IVs
+    def peer_packet(self, sa, seq, inner, ecn, bad_pad=False):
+        iv = self.rng.randbytes(8)
+        peer = sa.scapy_sa(ecn)
+        if not bad_pad:
+            return fix_udp6_checksum(peer.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv,
+                                                  esn=seq >> 32))
+        # Seal a trailer with wrong pad bytes by hand, with a valid ICV over it
+        good = peer.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv, esn=seq >> 32)
+        esp = good[ESP]
+        header_len = len(good) - len(esp)
+        plain = peer.decrypt(good)
+        body = bytes(plain if sa.mode != TRANSPORT else plain.payload)
+        next_header = 4 if isinstance(inner, IP) else 41
+        if sa.mode == TRANSPORT:
+            next_header = inner.proto if isinstance(inner, IP) else inner.nh
+        pad = bytes([1, 2, 7])
+        trailer = body + pad + bytes([len(pad), next_header])
+        aad = sa.spi.to_bytes(4, "big") + ((seq >> 32).to_bytes(4, "big") if sa.esn else b"") + \
+            (seq & 0xFFFFFFFF).to_bytes(4, "big")
+        cipher = AESGCM(sa.key)
+        if sa.suite in (GMAC128, GMAC256):
+            sealed = trailer + cipher.encrypt(sa.salt + iv, b"", aad + iv + trailer)
+        else:
+            sealed = cipher.encrypt(sa.salt + iv, trailer, aad)
+        esp_bytes = sa.spi.to_bytes(4, "big") + (seq & 0xFFFFFFFF).to_bytes(4, "big") + iv + sealed
+        outer = bytes(good)[:header_len]
+        packet = good.__class__(outer + esp_bytes)
+        if packet.haslayer(IP):
+            packet[IP].len = None
+            packet[IP].chksum = None
+        if packet.haslayer(IPv6):
+            packet[IPv6].plen = None
+        if packet.haslayer(UDP):
+            packet[UDP].len = None
+        packet = packet.__class__(bytes(packet))
+        return fix_udp6_checksum(packet)
+
+    def inbound(self, sa, length=None, seq=None, v6=None, vlans=(), icv_bad=False, bad_pad=False,
+                wrong_dst=False, phase=0):
+        rng = self.rng
+        length = length or rng.randrange(64, 1400)
+        if seq is None:
+            seq = self.peer_seq.get(sa.index, 0) + 1
+        self.peer_seq[sa.index] = max(self.peer_seq.get(sa.index, 0), seq)
+        if v6 is None:
+            v6 = rng.random() < 0.5
+        if sa.mode == TRANSPORT:
+            v6 = sa.outer_v6
+        inner, ecn = inner_packet(rng, length, v6, sa.tenant)
+        if sa.mode == TRANSPORT:
+            if v6:
+                inner[IPv6].dst = sa.tunnel_dst
+            else:
+                inner[IP].dst = sa.tunnel_dst
+            inner = inner.__class__(bytes(inner))
+        protected = self.peer_packet(sa, seq, inner, ecn, bad_pad)
+        if wrong_dst:
+            protected = self.redirect(protected)
+        data = bytearray(bytes(l2_header(vlans) / protected))
+        if icv_bad:
+            data[-1 - rng.randrange(16)] ^= 1 << rng.randrange(8)
+        frame = Frame(PORT_NET_IN, sa.tenant, data)
+        frame.phase = phase
+        frame.describe()
+        frame.icv_bad = int(icv_bad)
+        frame.pad_bad = int(bad_pad)
+        frame.gen_seq = seq
+        if not icv_bad and not bad_pad:
+            plain = sa.scapy_sa(ecn).decrypt(protected)
+            frame.expected = bytes(l2_header(vlans) / plain)
+        self.frames.append(frame)
+        return frame
+
+    def redirect(self, packet):
+        if packet.haslayer(IP):
+            packet[IP].dst = "10.250.250.250"
+            packet[IP].chksum = None
+        else:
+            packet[IPv6].dst = "2001:db8:ffff::1"
+        packet = packet.__class__(bytes(packet))
+        return fix_udp6_checksum(packet)
+
+    def replay(self, frame):
+        copy = Frame(frame.port, frame.tenant, frame.data)
+        copy.__dict__.update({key: value for key, value in frame.__dict__.items() if key != "data"})
+        self.frames.append(copy)
+        return copy
+
+    def inbound_plain(self, tenant, ike=False, keepalive=False, length=300):
+        rng = self.rng
+        if ike or keepalive:
+            body = b"\xff" if keepalive else bytes(4) + rng.randbytes(length)
+            packet = IP(src="10.9.9.9", dst="10.%d.1.1" % tenant) / \
+                UDP(sport=NATT_PORT, dport=NATT_PORT) / Raw(body)
+            packet = packet.__class__(bytes(packet))
+            data = bytes(Ether(**MAC) / packet)
+            if len(data) < 60:
+                data = None
+        else:
+            packet, _ = inner_packet(rng, length, rng.random() < 0.5, tenant)
+            data = bytes(Ether(**MAC) / packet)
+        if data is None:
+            return None
+        frame = Frame(PORT_NET_IN, tenant, data)
+        frame.describe()
+        frame.expected = frame.data
+        self.frames.append(frame)
+        return frame
+
+    def malformed(self, port, tenant, kind, sa_index=0):
+        rng = self.rng
+        inner, _ = inner_packet(rng, rng.randrange(200, 800), False, tenant)
+        data = bytearray(bytes(Ether(**MAC) / inner))
+        frame = Frame(port, tenant, data)
+        frame.sa, frame.sa_valid = sa_index, 1 if port == PORT_HOST_IN else 0
+        if kind == "short":
+            frame.data = bytes(data[:len(data) - 40])
+            frame.malformed = 1
+        elif kind == "ipv4_csum":
+            data[24] ^= 0x5A
+            frame.data = bytes(data)
+            frame.ipv4_bad = 1
+        elif kind == "mac_error":
+            frame.error_last = 1
+        elif kind == "truncated":
+            frame.truncate_beats = max(1, len(data) // 64 - 1)
+            frame.malformed = 1
+        elif kind == "jumbo":
+            inner, _ = inner_packet(rng, MAX_FRAME + 50, False, tenant)
+            frame.data = bytes(Ether(**MAC) / inner)
+            frame.malformed = 1
+        frame.describe()
+        self.frames.append(frame)
+        return frame
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            for (phase, number), (weight, default, sa_base, sa_count) in sorted(self.tenants.items()):
+                handle.write("TENANT %d %d %d %d %d %d\n" % (phase, number, weight, default, sa_base,
+                                                             sa_count))
+            for sa in self.sas:
+                handle.write(sa.line() + "\n")
+            for command in self.commands:
+                handle.write("CMD " + " ".join(str(value) for value in command) + "\n")
+            for number, frame in enumerate(self.frames):
+                handle.write(frame.line(number) + "\n")
+                if frame.expected:
+                    handle.write("EXPECT %d %s\n" % (number, frame.expected.hex()))
+            handle.write("END\n")
+
+
+# Scenarios
+def smoke_outbound(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 16, 16)
+    sa = scenario.add_sa(16, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    for _ in range(6):
+        scenario.outbound(sa, v6=False)
+
+
+def smoke_inbound(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 16, 16)
+    sa = scenario.add_sa(17, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    for _ in range(6):
+        scenario.inbound(sa, v6=False)
+
+
+def mixed(scenario):
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_EXCEPTION, 100, 20, weight=2)
+    scenario.tenant(2, DEFAULT_BYPASS, 200, 20, weight=1)
+    scenario.tenant(3, DEFAULT_DROP, 300, 20, weight=4)
+    scenario.tenant(4, DEFAULT_EXCEPTION, 400, 20, weight=1)
+    combos = [(GCM256, TUNNEL4, 0), (GCM128, TUNNEL6, 1), (GMAC256, TRANSPORT, 0),
+              (GCM128, TRANSPORT, 1), (GMAC128, TUNNEL4, 1), (GCM256, TUNNEL6, 0)]
+    outbound, inbound = [], []
+    for number, (suite, mode, natt) in enumerate(combos):
+        tenant = 1 + number % 4
+        outbound.append(scenario.add_sa(tenant * 100 + number, tenant, DIR_OUT, suite, mode, natt, 0))
+        inbound.append(scenario.add_sa(tenant * 100 + 10 + number, tenant, DIR_IN, suite, mode, natt,
+                                       int(number == 1)))
+    first_good = {}
+    for step in range(160):
+        pick = rng.random()
+        sa = rng.choice(outbound)
+        if pick < 0.55:
+            scenario.outbound(sa, vlans=rng.choice([(), (7,), (7, 9)]))
+        elif pick < 0.62:
+            scenario.outbound_plain(sa.tenant, BYPASS)
+        elif pick < 0.67:
+            scenario.outbound_plain(sa.tenant, DISCARD)
+        elif pick < 0.74:
+            scenario.outbound_plain(rng.randrange(1, 5), APPLY, sa_valid=0)
+        elif pick < 0.79:
+            scenario.outbound_plain(sa.tenant, APPLY, sa_index=(sa.tenant % 4 + 1) * 100 + 1)
+        elif pick < 0.83:
+            scenario.non_ip(PORT_HOST_IN, sa.tenant, sa_index=sa.index)
+        else:
+            scenario.malformed(PORT_HOST_IN, sa.tenant,
+                               rng.choice(["short", "ipv4_csum", "mac_error", "truncated"]),
+                               sa_index=sa.index)
+        pick = rng.random()
+        sa = rng.choice(inbound)
+        if pick < 0.5:
+            frame = scenario.inbound(sa, vlans=rng.choice([(), (5,)]))
+            first_good.setdefault(sa.index, frame)
+        elif pick < 0.56:
+            scenario.inbound(sa, icv_bad=True)
+        elif pick < 0.61:
+            scenario.inbound(sa, bad_pad=True)
+        elif pick < 0.66:
+            scenario.inbound(sa, wrong_dst=True)
+        elif pick < 0.72 and sa.index in first_good:
+            scenario.replay(first_good[sa.index])
+        elif pick < 0.77:
+            other = rng.choice([item for item in inbound if item.tenant != sa.tenant])
+            frame = scenario.inbound(other)
+            frame.tenant = sa.tenant
+        elif pick < 0.84:
+            scenario.inbound_plain(sa.tenant, ike=rng.random() < 0.4)
+        elif pick < 0.88:
+            scenario.non_ip(PORT_NET_IN, sa.tenant)
+        else:
+            scenario.malformed(PORT_NET_IN, sa.tenant,
+                               rng.choice(["short", "ipv4_csum", "mac_error", "truncated"]))
+    # Close both ports with an ordinary frame, so no truncated frame is left open
+    scenario.outbound(outbound[0])
+    scenario.inbound(inbound[0])
+
+    # A command from tenant 2 naming tenant 1's SA fails and changes nothing
+    scenario.commands.append(("OWNERSHIP_ADD", 0, 2, outbound[0].index, 40))
+    scenario.commands.append(("OWNERSHIP_DELETE", 0, 3, inbound[0].index, 80))
+
+
+def lengths(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 0, 64)
+    sas = [scenario.add_sa(1, 1, DIR_OUT, GCM128, TUNNEL4, 0, 0),
+           scenario.add_sa(2, 1, DIR_OUT, GCM256, TRANSPORT, 1, 0),
+           scenario.add_sa(3, 1, DIR_OUT, GMAC256, TUNNEL6, 0, 0),
+           scenario.add_sa(4, 1, DIR_IN, GCM128, TUNNEL6, 1, 0),
+           scenario.add_sa(5, 1, DIR_IN, GMAC128, TRANSPORT, 0, 0),
+           scenario.add_sa(6, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)]
+    for sa in sas:
+        send = scenario.outbound if sa.direction == DIR_OUT else scenario.inbound
+        for base in (64, 512, 1456):
+            for extra in range(16):
+                send(sa, length=base + extra, v6=False)
+    for sa in sas:
+        if sa.direction == DIR_OUT:
+            scenario.outbound(sa, length=MAX_FRAME - 14, v6=False)
+        else:
+            scenario.inbound(sa, length=jumbo_inner(sa), v6=False)
+
+
+def jumbo_inner(sa):
+    """Longest inner packet whose inbound frame still fits in 9,216 bytes."""
+    ip_header = 40 if sa.outer_v6 else 20
+    fixed = 14 + (8 if sa.natt else 0) + 8 + 8 + 2 + 16
+    for inner in range(MAX_FRAME, 0, -1):
+        payload = inner if sa.mode != TRANSPORT else inner - 20
+        header = ip_header if sa.mode != TRANSPORT else 20
+        if fixed + header + payload + (-(payload + 2) % 4) <= MAX_FRAME:
+            return inner
+    return 0
+
+
+def icv_fail_after_later(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    sa = scenario.add_sa(3, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    seq = 0
+    # Fail a long packet, verify a short later one, then resend both numbers
+    for _ in range(6):
+        scenario.inbound(sa, length=8800, seq=seq + 1, icv_bad=True)
+        scenario.inbound(sa, length=100, seq=seq + 2)
+        scenario.inbound(sa, length=200, seq=seq + 1)
+        scenario.inbound(sa, length=100, seq=seq + 2)
+        seq += 2
+
+
+def reset_mid_traffic(scenario):
+    rng = scenario.rng
+    for phase in (0, 1):
+        scenario.tenant(1, DEFAULT_EXCEPTION, 10, 10, phase=phase)
+        scenario.tenant(2, DEFAULT_BYPASS, 20, 10, phase=phase)
+    old = [scenario.add_sa(10, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0),
+           scenario.add_sa(11, 1, DIR_IN, GCM128, TUNNEL6, 1, 0),
+           scenario.add_sa(20, 2, DIR_OUT, GMAC128, TRANSPORT, 0, 0),
+           scenario.add_sa(21, 2, DIR_IN, GCM256, TUNNEL4, 0, 0),
+           scenario.add_sa(22, 2, DIR_OUT, GCM128, TUNNEL6, 0, 0)]
+    for _ in range(120):
+        sa = rng.choice(old[::2])
+        scenario.outbound(sa)
+        scenario.inbound(rng.choice([old[1], old[3]]))
+    # Phase 1 re-adds every SA but 22 with fresh keys, so index 22 keeps an old-epoch record
+    new = [scenario.add_sa(sa.index, sa.tenant, sa.direction, sa.suite, sa.mode, sa.natt, 0, phase=1)
+           for sa in old[:4]]
+    for _ in range(50):
+        frame = scenario.outbound(rng.choice([new[0], new[2]]), phase=1)
+        frame = scenario.inbound(rng.choice([new[1], new[3]]), phase=1)
+    for frame in [scenario.outbound(old[4], phase=1), scenario.inbound(old[3], phase=1)]:
+        frame.expected = b""
+
+
+def latency_1500(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    sa = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL6, 0, 0)
+    scenario.outbound(sa, length=200, v6=False)
+    scenario.outbound(sa, length=1500 - 14, v6=False).hold = 1
+
+
+def throughput_1500(scenario):
+    rng = scenario.rng
+    for tenant in range(1, 5):
+        scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
+    outbound = [scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+                for tenant in range(1, 5)]
+    inbound = [scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)
+               for tenant in range(1, 5)]
+    for sa in outbound:
+        scenario.outbound(sa, length=1500 - 14, v6=False)
+    for sa in inbound:
+        scenario.inbound(sa, length=1500 - 14 - 20 - 36, v6=False)
+    count = int(os.environ.get("TOP_FRAMES", "240"))
+    for index in range(count):
+        scenario.outbound(outbound[index % 4], length=1500 - 14, v6=False).hold = int(index == 0)
+        scenario.inbound(inbound[index % 4], length=1500 - 14 - 20 - 36, v6=False).hold = \
+            int(index == 0)
+    del rng
+
+
+SCENARIOS = {
+    "smoke_outbound": smoke_outbound,
+    "smoke_inbound": smoke_inbound,
+    "mixed": mixed,
+    "lengths": lengths,
+    "icv_fail_after_later": icv_fail_after_later,
+    "reset_mid_traffic": reset_mid_traffic,
+    "latency_1500": latency_1500,
+    "throughput_1500": throughput_1500,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    scenario = Scenario(rng)
+    SCENARIOS[args.scenario](scenario)
+    os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
+    scenario.write(args.out)
+    outbound = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN)
+    print("gen_traffic: %s seed %d: %d SAs, %d outbound and %d inbound frames in %s" % (
+        args.scenario, args.seed, len(scenario.sas), outbound, len(scenario.frames) - outbound,
+        args.out))
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,6 @@
+-f rtl/macros.f
+-f rtl/mcx_top.f
+-f rtl/chk.f
+dv/top/tb_top_if.sv
+dv/top/tb_top_pkg.sv
+dv/top/tb_top.sv

@@ -1,0 +1,1595 @@
+// Top-level testbench classes
+
+package tb_top_pkg;
+  import mcx_pkg::*;
+
+  typedef byte unsigned byte_q_t[$];
+
+  localparam int PORT_HOST_IN = 0;
+  localparam int PORT_NET_IN = 1;
+  localparam int PORT_NET_OUT = 2;
+  localparam int PORT_HOST_OUT = 3;
+
+  longint unsigned cycle = 0;
+  int unsigned error_count = 0;
+
+  function automatic void fail(string message);
+    error_count++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic longint unsigned spi_key(int tenant, longint unsigned spi);
+    return (longint'(tenant) << 32) | (spi & 'hffff_ffff);
+  endfunction
+
+  function automatic int hex_nibble(byte character);
+    if (character >= "0" && character <= "9") return character - "0";
+    if (character >= "a" && character <= "f") return character - "a" + 10;
+    if (character >= "A" && character <= "F") return character - "A" + 10;
+    return 0;
+  endfunction
+
+  function automatic void hex_to_bytes(string text, ref byte_q_t bytes);
+    bytes.delete();
+    for (int i = 0; i + 1 < text.len(); i += 2) begin
+      bytes.push_back(byte'((hex_nibble(text[i]) << 4) | hex_nibble(text[i+1])));
+    end
+  endfunction
+
+  function automatic string bytes_diff(const ref byte_q_t seen, const ref byte_q_t expected);
+    int first;
+    first = -1;
+    for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+      if (seen[i] != expected[i]) begin
+        first = i;
+        break;
+      end
+    end
+    if (first < 0 && seen.size() == expected.size()) return "equal";
+    if (first < 0) first = seen.size() < expected.size() ? seen.size() : expected.size();
+    return $sformatf(
+        "length %0d expected %0d, first difference at byte %0d (%02x expected %02x)",
+        seen.size(),
+        expected.size(),
+        first,
+        first < seen.size() ? seen[first] : 0,
+        first < expected.size() ? expected[first] : 0
+    );
+  endfunction
+
+  // Find the ESP header of a frame by its outer headers
+  function automatic bit esp_fields(const ref byte_q_t data, output longint unsigned spi,
+                                    output longint unsigned seq);
+    int offset;
+    int ether_type;
+    int proto;
+    offset = 12;
+    spi = 0;
+    seq = 0;
+    ether_type = {data[offset], data[offset+1]};
+    while (ether_type == 'h8100 || ether_type == 'h88a8) begin
+      offset += 4;
+      ether_type = {data[offset], data[offset+1]};
+    end
+    offset += 2;
+    if (ether_type == 'h0800) begin
+      proto = data[offset+9];
+      offset += 4 * (data[offset] & 'hf);
+    end else if (ether_type == 'h86dd) begin
+      proto = data[offset+6];
+      offset += 40;
+    end else begin
+      return 0;
+    end
+    if (proto == 17 && {data[offset+2], data[offset+3]} == NATT_PORT) begin
+      offset += 8;
+      proto = 50;
+    end
+    if (proto != 50 || offset + 8 > data.size()) return 0;
+    spi = {data[offset], data[offset+1], data[offset+2], data[offset+3]};
+    seq = {data[offset+4], data[offset+5], data[offset+6], data[offset+7]};
+    return 1;
+  endfunction
+
+  class frame_c;
+    int number;
+    int phase;
+    int port;
+    int tenant;
+    int sa;
+    int sa_valid;
+    int policy;
+    int error_sof;
+    int error_last;
+    int truncate_beats;
+    int l3;
+    int fragment;
+    int esp;
+    int ike;
+    int malformed;
+    int window;
+    int ipv4_bad;
+    int udp_bad;
+    longint unsigned spi;
+    longint unsigned seq;
+    int icv_bad;
+    int pad_bad;
+    int proto;
+    int sport;
+    int dport;
+    longint unsigned gen_seq;
+    int hold;
+    bit pushed;
+    byte unsigned src[16];
+    byte unsigned dst[16];
+    byte_q_t data;
+    byte_q_t expected;
+    longint first_offer;
+    longint first_accept;
+    longint last_accept;
+  endclass
+
+  class sa_c;
+    int phase;
+    int index;
+    int tenant;
+    int dir;
+    int suite;
+    int mode;
+    int natt;
+    int esn;
+    int window;
+    longint unsigned spi;
+    longint unsigned salt;
+    int udp_src;
+    int udp_dst;
+    int ttl;
+    int dscp;
+    int outer_v6;
+    longint unsigned life[4];
+    byte_q_t key;
+    byte_q_t salt_bytes;
+    byte unsigned tunnel_src[16];
+    byte unsigned tunnel_dst[16];
+
+    // Model state
+    bit installed;
+    bit expired;
+    bit soft_raised;
+    longint unsigned next_seq;
+    longint unsigned top;
+    bit bitmap[longint unsigned];
+    longint unsigned life_bytes;
+    longint unsigned life_packets;
+    longint unsigned sent_packets;
+    longint unsigned sent_bytes;
+    longint unsigned drops[DROP_REASONS];
+    bit delivered[longint unsigned];
+    longint unsigned last_seq_seen;
+
+    function void clear_state();
+      installed = 0;
+      expired = 0;
+      soft_raised = 0;
+      next_seq = 1;
+      top = 0;
+      bitmap.delete();
+      life_bytes = 0;
+      life_packets = 0;
+      sent_packets = 0;
+      sent_bytes = 0;
+      foreach (drops[i]) drops[i] = 0;
+      delivered.delete();
+      last_seq_seen = 0;
+    endfunction
+  endclass
+
+  class event_c;
+    int kind;
+    int tenant;
+    int sa;
+    int proto;
+    int reason;
+    int src_port;
+    int dst_port;
+    longint unsigned count;
+    byte unsigned src[16];
+    byte unsigned dst[16];
+
+    function string text();
+      return $sformatf("type %0d tenant %0d sa %0d proto %0d ports %0d/%0d count %0d", kind, tenant,
+                       sa, proto, src_port, dst_port, count);
+    endfunction
+  endclass
+
+  class tenant_c;
+    int number;
+    int phase;
+    int weight;
+    int default_action;
+    int sa_base;
+    int sa_count;
+  endclass
+
+  class command_c;
+    string kind;
+    int phase;
+    int tenant;
+    int sa;
+    int after_frame;
+  endclass
+
+  // Expected egress frame
+  class expect_c;
+    int port;
+    string key;
+    int number;
+    int tenant;
+    int sa;
+    int sa_valid;
+    int status;
+    longint unsigned seq;
+    byte_q_t data;
+  endclass
+
+  // Scenario file from the generator
+  class scenario_c;
+    tenant_c tenants[$];
+    sa_c sas[$];
+    command_c commands[$];
+    frame_c frames[$];
+
+    function bit load(string path);
+      int fd;
+      string tag;
+      string text;
+      int count;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open %s", path));
+        return 0;
+      end
+      forever begin
+        count = $fscanf(fd, "%s", tag);
+        if (count != 1 || tag == "END") break;
+        if (tag == "TENANT") begin
+          tenant_c tenant = new();
+          void'($fscanf(fd, "%d %d %d %d %d %d", tenant.phase, tenant.number, tenant.weight,
+                        tenant.default_action, tenant.sa_base, tenant.sa_count));
+          tenants.push_back(tenant);
+        end else if (tag == "SA") begin
+          sa_c sa = new();
+          string key;
+          string salt;
+          string source;
+          string destination;
+          byte_q_t bytes;
+          void'($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %s %s",
+              sa.phase,
+              sa.index,
+              sa.tenant,
+              sa.dir,
+              sa.suite,
+              sa.mode,
+              sa.natt,
+              sa.esn,
+              sa.window,
+              sa.spi,
+              sa.salt,
+              sa.udp_src,
+              sa.udp_dst,
+              sa.ttl,
+              sa.dscp,
+              sa.outer_v6,
+              sa.life[0],
+              sa.life[1],
+              sa.life[2],
+              sa.life[3],
+              key,
+              salt,
+              source,
+              destination
+          ));
+          hex_to_bytes(key, sa.key);
+          hex_to_bytes(salt, sa.salt_bytes);
+          hex_to_bytes(source, bytes);
+          foreach (sa.tunnel_src[i]) sa.tunnel_src[i] = bytes[i];
+          hex_to_bytes(destination, bytes);
+          foreach (sa.tunnel_dst[i]) sa.tunnel_dst[i] = bytes[i];
+          sa.clear_state();
+          sas.push_back(sa);
+        end else if (tag == "CMD") begin
+          command_c command = new();
+          void'($fscanf(fd, "%s %d %d %d %d", command.kind, command.phase, command.tenant,
+                        command.sa, command.after_frame));
+          commands.push_back(command);
+        end else if (tag == "FRAME") begin
+          frame_c frame = new();
+          string source;
+          string destination;
+          string data;
+          int length;
+          byte_q_t bytes;
+          void'($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %s",
+              frame.number,
+              frame.phase,
+              frame.port,
+              frame.tenant,
+              frame.sa,
+              frame.sa_valid,
+              frame.policy,
+              frame.error_sof,
+              frame.error_last,
+              frame.truncate_beats,
+              frame.l3,
+              frame.fragment,
+              frame.esp,
+              frame.ike,
+              frame.malformed,
+              frame.window,
+              frame.ipv4_bad,
+              frame.udp_bad,
+              frame.spi,
+              frame.seq,
+              frame.icv_bad,
+              frame.pad_bad,
+              frame.proto,
+              frame.sport,
+              frame.dport,
+              frame.gen_seq,
+              frame.hold,
+              length,
+              source,
+              destination,
+              data
+          ));
+          hex_to_bytes(source, bytes);
+          foreach (frame.src[i]) frame.src[i] = bytes[i];
+          hex_to_bytes(destination, bytes);
+          foreach (frame.dst[i]) frame.dst[i] = bytes[i];
+          hex_to_bytes(data, frame.data);
+          if (frame.data.size() != length) fail($sformatf("frame %0d: bad length", frame.number));
+          frames.push_back(frame);
+        end else if (tag == "EXPECT") begin
+          int number;
+          void'($fscanf(fd, "%d %s", number, text));
+          hex_to_bytes(text, frames[number].expected);
+        end else begin
+          fail($sformatf("unknown record %s in %s", tag, path));
+          break;
+        end
+      end
+      $fclose(fd);
+      return error_count == 0;
+    endfunction
+  endclass
+
+  // Egress matching and invariants
+  class scoreboard_c;
+    expect_c queues[string][$];
+    int pending;
+    int matched;
+    int lost_at_reset;
+    longint unsigned last_out_seq[longint unsigned];
+    bit delivered_seq[string];
+    int out_sa_by_spi[longint unsigned];
+
+    function void expect_frame(expect_c entry);
+      queues[entry.key].push_back(entry);
+      pending++;
+    endfunction
+
+    // A reset loses every frame inside the engine
+    function void reset();
+      foreach (queues[key]) begin
+        lost_at_reset += queues[key].size();
+        queues[key].delete();
+      end
+      pending = 0;
+      last_out_seq.delete();
+      out_sa_by_spi.delete();
+    endfunction
+
+    function void observe(int port, const ref byte_q_t data, input int tenant, input int sa,
+                          input int sa_valid, input int status, input longint first_cycle);
+      string key;
+      longint unsigned spi;
+      longint unsigned seq;
+      bit is_esp;
+      expect_c head;
+      is_esp = 0;
+      if (port == PORT_NET_OUT) begin
+        is_esp = esp_fields(data, spi, seq);
+        if (is_esp && out_sa_by_spi.exists(spi)) key = $sformatf("sa%0d", out_sa_by_spi[spi]);
+        else key = $sformatf("t%0do", tenant);
+      end else if (status == HOST_STATUS_DECRYPTED) begin
+        key = $sformatf("sa%0d", sa);
+      end else if (status == HOST_STATUS_EXC_NULL_SA || status == HOST_STATUS_EXC_OUTBOUND) begin
+        key = $sformatf("x%0do", tenant);
+      end else begin
+        key = $sformatf("x%0di", tenant);
+      end
+
+      // Outbound sequence numbers rise by one per SA
+      if (port == PORT_NET_OUT && is_esp && out_sa_by_spi.exists(spi)) begin
+        longint unsigned last;
+        last = last_out_seq.exists(spi) ? last_out_seq[spi] : 0;
+        if (seq != last + 1)
+          fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last));
+        last_out_seq[spi] = seq;
+      end
+
+      if (!queues.exists(key) || queues[key].size() == 0) begin
+        fail($sformatf("%s frame of %0d bytes on key %s that no packet should produce (tenant %0d status %0d)",
+                       port == PORT_NET_OUT ? "net_out" : "host_out", data.size(), key, tenant,
+                       status));
+        return;
+      end
+      head = queues[key][0];
+      if (bytes_diff(data, head.data) != "equal") begin
+        for (int i = 1; i < queues[key].size(); i++) begin
+          if (bytes_diff(data, queues[key][i].data) == "equal") begin
+            fail($sformatf("%s: frame %0d left before frame %0d of the same flow", key,
+                           queues[key][i].number, head.number));
+            queues[key].delete(i);
+            pending--;
+            return;
+          end
+        end
+        fail($sformatf("%s: frame %0d differs: %s", key, head.number, bytes_diff(data, head.data)));
+        void'(queues[key].pop_front());
+        pending--;
+        return;
+      end
+      void'(queues[key].pop_front());
+      pending--;
+      matched++;
+      if (port == PORT_HOST_OUT) begin
+        string replay_key;
+        if (tenant != head.tenant || status != head.status || sa_valid != head.sa_valid ||
+            (head.sa_valid && sa != head.sa))
+          fail($sformatf("%s: frame %0d sideband tenant %0d sa %0d/%0d status %0d, expected %0d %0d/%0d %0d",
+                         key, head.number, tenant, sa, sa_valid, status, head.tenant, head.sa,
+                         head.sa_valid, head.status));
+        if (status == HOST_STATUS_DECRYPTED) begin
+          replay_key = $sformatf("%0d:%0d", sa, head.seq);
+          if (delivered_seq.exists(replay_key))
+            fail($sformatf("SA %0d delivered sequence %0d twice", sa, head.seq));
+          delivered_seq[replay_key] = 1;
+        end
+      end else if (tenant != head.tenant) begin
+        fail($sformatf("%s: frame %0d net_out tenant %0d, expected %0d", key, head.number, tenant,
+                       head.tenant));
+      end
+    endfunction
+
+    function void report_pending();
+      foreach (queues[key]) begin
+        for (int i = 0; i < queues[key].size(); i++) begin
+          fail($sformatf("%s: frame %0d never left", key, queues[key][i].number));
+        end
+      end
+    endfunction
+  endclass
+
+  // Reference model of which packets leave, their order, numbers, drops, counters and events
+  class ref_model_c;
+    scoreboard_c board;
+    tenant_c tenants[int];
+    sa_c sas[int];
+    int spi_table[longint unsigned];
+    longint unsigned ingress[2][INGRESS_REASONS];
+    longint unsigned sent_packets[int][2];
+    longint unsigned sent_bytes[int][2];
+    longint unsigned drops[int][2][DROP_REASONS];
+    event_c events[$];
+    longint unsigned accepted[2];
+    int outcome_counts[string];
+
+    function new(scoreboard_c board);
+      this.board = board;
+    endfunction
+
+    function void reset();
+      tenants.delete();
+      foreach (sas[index]) sas[index].installed = 0;
+      spi_table.delete();
+      foreach (ingress[dir, reason]) ingress[dir][reason] = 0;
+      sent_packets.delete();
+      sent_bytes.delete();
+      drops.delete();
+      events.delete();
+      accepted[0] = 0;
+      accepted[1] = 0;
+    endfunction
+
+    function void touch_tenant(int tenant);
+      if (!sent_packets.exists(tenant)) begin
+        for (int dir = 0; dir < 2; dir++) begin
+          sent_packets[tenant][dir] = 0;
+          sent_bytes[tenant][dir] = 0;
+          for (int reason = 0; reason < DROP_REASONS; reason++) drops[tenant][dir][reason] = 0;
+        end
+      end
+    endfunction
+
+    // Commands
+    function int tenant_set(tenant_c tenant);
+      tenants[tenant.number] = tenant;
+      touch_tenant(tenant.number);
+      return STATUS_OK;
+    endfunction
+
+    function bit in_range(int tenant, int sa);
+      if (!tenants.exists(tenant)) return 0;
+      return sa >= tenants[tenant].sa_base && sa < tenants[tenant].sa_base + tenants[tenant].sa_count;
+    endfunction
+
+    function int sa_add(sa_c sa, int tenant);
+      if (!in_range(tenant, sa.index)) return STATUS_OWNERSHIP;
+      if (sas.exists(sa.index) && sas[sa.index].installed) begin
+        if (sas[sa.index].tenant != tenant) return STATUS_OWNERSHIP;
+        return STATUS_BAD_CONFIG;
+      end
+      if (sa.dir == DIR_IN && spi_table.exists(spi_key(sa.tenant, sa.spi))) return STATUS_DUP_SPI;
+      sa.clear_state();
+      sa.installed = 1;
+      sas[sa.index] = sa;
+      if (sa.dir == DIR_IN) spi_table[spi_key(sa.tenant, sa.spi)] = sa.index;
+      else board.out_sa_by_spi[sa.spi] = sa.index;
+      return STATUS_OK;
+    endfunction
+
+    function int sa_delete(int sa, int tenant);
+      if (!in_range(tenant, sa)) return STATUS_OWNERSHIP;
+      if (!sas.exists(sa) || !sas[sa].installed) return STATUS_NO_SA;
+      if (sas[sa].tenant != tenant) return STATUS_OWNERSHIP;
+      sas[sa].installed = 0;
+      if (sas[sa].dir == DIR_IN) spi_table.delete(spi_key(sas[sa].tenant, sas[sa].spi));
+      return STATUS_OK;
+    endfunction
+
+    // Egress and drop outcomes
+    function void count(string what);
+      if (!outcome_counts.exists(what)) outcome_counts[what] = 0;
+      outcome_counts[what]++;
+    endfunction
+
+    function void drop(frame_c frame, int dir, int reason, sa_c sa = null);
+      touch_tenant(frame.tenant);
+      drops[frame.tenant][dir][reason]++;
+      if (sa != null && sa.tenant == frame.tenant) begin
+        if (reason inside {DROP_DST_MISMATCH, DROP_HARD_LIFE, DROP_SEQ_OVERFLOW, DROP_REPLAY,
+                           DROP_ICV, DROP_PADDING, DROP_FLUSHED})
+          sa.drops[reason]++;
+      end
+      count($sformatf("drop %s", drop_reason_e'(reason)));
+    endfunction
+
+    function void send(frame_c frame, int dir, int port, string key, const ref byte_q_t data,
+                       input int status = 0, input sa_c sa = null,
+                       input longint unsigned seq = 0);
+      expect_c entry = new();
+      entry.port = port;
+      entry.key = key;
+      entry.number = frame.number;
+      entry.tenant = frame.tenant;
+      entry.sa = sa == null ? 0 : sa.index;
+      entry.sa_valid = port == PORT_HOST_OUT && status == HOST_STATUS_DECRYPTED;
+      entry.status = status;
+      entry.seq = seq;
+      entry.data = data;
+      board.expect_frame(entry);
+      touch_tenant(frame.tenant);
+      sent_packets[frame.tenant][dir]++;
+      sent_bytes[frame.tenant][dir] += data.size();
+      if (sa != null) begin
+        sa.sent_packets++;
+        sa.sent_bytes += data.size();
+      end
+      count(port == PORT_NET_OUT ? "net_out" : $sformatf("host_out status %0d", status));
+    endfunction
+
+    function void raise(int kind, int tenant, int sa, frame_c frame = null);
+      event_c item = new();
+      item.kind = kind;
+      item.tenant = tenant;
+      item.sa = sa;
+      if (frame != null) begin
+        item.proto = frame.proto;
+        item.src_port = frame.proto inside {6, 17, 132} ? frame.sport : 0;
+        item.dst_port = frame.proto inside {6, 17, 132} ? frame.dport : 0;
+        item.src = frame.src;
+        item.dst = frame.dst;
+      end
+      events.push_back(item);
+    endfunction
+
+    function void apply_default(frame_c frame, int dir, int status);
+      int action;
+      action = tenants.exists(frame.tenant) ? tenants[frame.tenant].default_action : DEFAULT_DROP;
+      if (action == DEFAULT_DROP) begin
+        drop(frame, dir, DROP_DEFAULT);
+      end else if (action == DEFAULT_BYPASS && dir == DIR_OUT) begin
+        send(frame, dir, PORT_NET_OUT, $sformatf("t%0do", frame.tenant), frame.data);
+      end else if (action == DEFAULT_BYPASS) begin
+        send(frame, dir, PORT_HOST_OUT, $sformatf("x%0di", frame.tenant), frame.data,
+             HOST_STATUS_BYPASS);
+      end else begin
+        send(frame, dir, PORT_HOST_OUT, $sformatf("x%0d%s", frame.tenant, dir == DIR_OUT ? "o" : "i"),
+             frame.data, status);
+      end
+    endfunction
+
+    function int ingress_reason(frame_c frame);
+      if (frame.error_sof || frame.error_last) return INGRESS_MAC_ERROR;
+      if (frame.malformed || frame.truncate_beats > 0 || frame.data.size() > MAX_FRAME_BYTES)
+        return INGRESS_MALFORMED;
+      if (frame.window) return INGRESS_WINDOW;
+      if (frame.ipv4_bad) return INGRESS_IPV4_CSUM;
+      if (frame.udp_bad && frame.port == PORT_NET_IN) return INGRESS_UDP_CSUM;
+      if (!tenants.exists(frame.tenant)) return INGRESS_BUF_FULL;
+      return INGRESS_OK;
+    endfunction
+
+    // Charge a lifetime count and raise its events
+    function bit charge(sa_c sa, int length, bit inbound);
+      bit hard;
+      sa.life_bytes += length;
+      sa.life_packets++;
+      if (!sa.soft_raised && ((sa.life[0] != 0 && sa.life_bytes >= sa.life[0]) ||
+                              (sa.life[2] != 0 && sa.life_packets >= sa.life[2]))) begin
+        sa.soft_raised = 1;
+        raise(EVT_SOFT_LIFE, sa.tenant, sa.index);
+      end
+      hard = (sa.life[1] != 0 && sa.life_bytes >= sa.life[1]) ||
+          (sa.life[3] != 0 && sa.life_packets >= sa.life[3]);
+      if (inbound && hard && !sa.expired) begin
+        sa.expired = 1;
+        raise(EVT_HARD_LIFE, sa.tenant, sa.index);
+      end
+      return hard;
+    endfunction
+
+    function void outbound(frame_c frame);
+      sa_c sa;
+      longint unsigned limit;
+      if (frame.policy >= POLICY_DISCARD) begin
+        drop(frame, DIR_OUT, DROP_POLICY);
+        return;
+      end
+      if (frame.policy == POLICY_BYPASS) begin
+        send(frame, DIR_OUT, PORT_NET_OUT, $sformatf("t%0do", frame.tenant), frame.data);
+        return;
+      end
+      if (!frame.sa_valid) begin
+        raise(EVT_NULL_SA, frame.tenant, 0, frame);
+        apply_default(frame, DIR_OUT, HOST_STATUS_EXC_NULL_SA);
+        return;
+      end
+      if (frame.l3 == L3_NONE) begin
+        apply_default(frame, DIR_OUT, HOST_STATUS_EXC_OUTBOUND);
+        return;
+      end
+      if (!in_range(frame.tenant, frame.sa)) begin
+        drop(frame, DIR_OUT, DROP_OWNERSHIP);
+        return;
+      end
+
+      // Lookup and dispatch checks
+      if (!sas.exists(frame.sa) || !sas[frame.sa].installed) begin
+        drop(frame, DIR_OUT, DROP_SA_INVALID);
+        return;
+      end
+      sa = sas[frame.sa];
+      if (sa.tenant != frame.tenant) begin
+        drop(frame, DIR_OUT, DROP_OWNERSHIP);
+        return;
+      end
+      if (sa.dir != DIR_OUT) begin
+        drop(frame, DIR_OUT, DROP_SA_INVALID);
+        return;
+      end
+      if (frame.fragment && sa.mode == MODE_TRANSPORT) begin
+        apply_default(frame, DIR_OUT, HOST_STATUS_EXC_OUTBOUND);
+        return;
+      end
+      if (sa.expired) begin
+        drop(frame, DIR_OUT, DROP_HARD_LIFE, sa);
+        return;
+      end
+      limit = sa.esn ? 64'hffff_ffff_ffff_ffff : 64'hffff_ffff;
+      if (sa.next_seq > limit || sa.next_seq == 0) begin
+        drop(frame, DIR_OUT, DROP_SEQ_OVERFLOW, sa);
+        sa.expired = 1;
+        raise(EVT_SEQ_OVERFLOW, sa.tenant, sa.index);
+        return;
+      end
+      if ((sa.life[1] != 0 && sa.life_bytes + frame.data.size() > sa.life[1]) ||
+          (sa.life[3] != 0 && sa.life_packets + 1 > sa.life[3])) begin
+        drop(frame, DIR_OUT, DROP_HARD_LIFE, sa);
+        sa.expired = 1;
+        raise(EVT_HARD_LIFE, sa.tenant, sa.index);
+        return;
+      end
+      if (frame.gen_seq != sa.next_seq)
+        fail($sformatf("frame %0d: generator sealed sequence %0d, model assigns %0d",
+                       frame.number, frame.gen_seq, sa.next_seq));
+      void'(charge(sa, frame.data.size(), 0));
+      send(frame, DIR_OUT, PORT_NET_OUT, $sformatf("sa%0d", sa.index), frame.expected, 0, sa,
+           sa.next_seq);
+      sa.next_seq++;
+    endfunction
+
+    function bit is_replay(sa_c sa, longint unsigned seq);
+      if (seq == 0) return 1;
+      if (seq + sa.window <= sa.top) return 1;
+      if (seq <= sa.top && sa.bitmap.exists(seq)) return 1;
+      return 0;
+    endfunction
+
+    // Infer the high half of an ESN sequence number
+    function bit full_seq(sa_c sa, longint unsigned low, output longint unsigned seq);
+      longint unsigned top_high;
+      longint unsigned top_low;
+      longint unsigned high;
+      longint unsigned bottom;
+      bit in_window;
+      if (!sa.esn) begin
+        seq = low;
+        return 1;
+      end
+      top_high = sa.top >> 32;
+      top_low = sa.top & 'hffff_ffff;
+      bottom = (top_low - sa.window + 1) & 'hffff_ffff;
+      if (top_low >= sa.window - 1) begin
+        in_window = low >= bottom;
+        high = in_window ? top_high : top_high + 1;
+      end else begin
+        in_window = low >= bottom;
+        if (in_window) begin
+          if (top_high == 0) return 0;
+          high = top_high - 1;
+        end else begin
+          high = top_high;
+        end
+      end
+      seq = (high << 32) | low;
+      return 1;
+    endfunction
+
+    function void inbound(frame_c frame);
+      sa_c sa;
+      longint unsigned seq;
+      byte_q_t stripped;
+      if (frame.l3 == L3_NONE || (!frame.esp && !frame.ike) || frame.fragment) begin
+        apply_default(frame, DIR_IN, HOST_STATUS_EXC_NON_ESP);
+        return;
+      end
+      if (frame.ike) begin
+        apply_default(frame, DIR_IN, HOST_STATUS_EXC_IKE);
+        return;
+      end
+      if (!spi_table.exists(spi_key(frame.tenant, frame.spi))) begin
+        drop(frame, DIR_IN, DROP_UNKNOWN_SPI);
+        return;
+      end
+      sa = sas[spi_table[spi_key(frame.tenant, frame.spi)]];
+
+      // Dispatch checks
+      if (sa.tunnel_dst != frame.dst) begin
+        drop(frame, DIR_IN, DROP_DST_MISMATCH, sa);
+        return;
+      end
+      if (sa.expired) begin
+        drop(frame, DIR_IN, DROP_HARD_LIFE, sa);
+        return;
+      end
+      if (!full_seq(sa, frame.seq, seq) || is_replay(sa, seq)) begin
+        drop(frame, DIR_IN, DROP_REPLAY, sa);
+        return;
+      end
+
+      // Lane and commit checks
+      if (frame.icv_bad || (sa.esn && seq != frame.gen_seq)) begin
+        drop(frame, DIR_IN, DROP_ICV, sa);
+        return;
+      end
+      if (frame.pad_bad) begin
+        drop(frame, DIR_IN, DROP_PADDING, sa);
+        return;
+      end
+      // The bitmap is kept by full sequence number, so moving the top clears nothing
+      if (seq > sa.top) sa.top = seq;
+      sa.bitmap[seq] = 1;
+      if (frame.expected.size() == 0)
+        fail($sformatf("frame %0d: model delivers a frame the generator left without a result",
+                       frame.number));
+      void'(charge(sa, frame.data.size(), 1));
+      send(frame, DIR_IN, PORT_HOST_OUT, $sformatf("sa%0d", sa.index), frame.expected,
+           HOST_STATUS_DECRYPTED, sa, seq);
+    endfunction
+
+    // A frame finished at an ingress port
+    function void accept(frame_c frame);
+      int dir;
+      int reason;
+      dir = frame.port == PORT_HOST_IN ? DIR_OUT : DIR_IN;
+      reason = ingress_reason(frame);
+      ingress[dir][reason]++;
+      if (reason != INGRESS_OK) begin
+        count($sformatf("ingress %s", ingress_reason_e'(reason)));
+        return;
+      end
+      accepted[dir]++;
+      if (dir == DIR_OUT) outbound(frame);
+      else inbound(frame);
+    endfunction
+
+    function longint unsigned tenant_counter(int tenant, int dir, int index);
+      if (!sent_packets.exists(tenant)) return 0;
+      if (index == 0) return sent_packets[tenant][dir];
+      if (index == 1) return sent_bytes[tenant][dir];
+      return drops[tenant][dir][index-1];
+    endfunction
+
+    function longint unsigned sa_counter(sa_c sa, int index);
+      if (index == 0) return sa.sent_packets;
+      if (index == 1) return sa.sent_bytes;
+      return sa.drops[index-1];
+    endfunction
+
+    function longint unsigned tenant_drops(int tenant, bit with_unknown_spi);
+      longint unsigned total = 0;
+      if (!drops.exists(tenant)) return 0;
+      for (int dir = 0; dir < 2; dir++)
+        for (int reason = 1; reason < DROP_REASONS; reason++)
+          if (with_unknown_spi || reason != DROP_UNKNOWN_SPI) total += drops[tenant][dir][reason];
+      return total;
+    endfunction
+
+    function void summary();
+      foreach (outcome_counts[what]) $display("model: %s %0d", what, outcome_counts[what]);
+    endfunction
+  endclass
+
+  // Ingress stream driver: host DMA bursts or MAC line-rate pacing
+  class ingress_driver_c;
+    virtual tb_top_stream_if bus;
+    ref_model_c model;
+    int port;
+    frame_c queue[$];
+    int gap_percent;
+    real bytes_per_cycle;
+    real next_start;
+    bit busy;
+    bit abort;
+    int frames_done;
+    longint bytes_done;
+    longint first_cycle;
+    longint last_cycle;
+
+    function new(virtual tb_top_stream_if bus, ref_model_c model, int port);
+      this.bus = bus;
+      this.model = model;
+      this.port = port;
+      bytes_per_cycle = 0;
+      next_start = 0;
+      first_cycle = -1;
+    endfunction
+
+    function logic [31:0] user(frame_c frame, bit sof, bit last);
+      logic error;
+      error = (sof && frame.error_sof) || (last && frame.error_last);
+      if (port == PORT_HOST_IN)
+        return 32'({sof, 6'(frame.tenant), 14'(frame.sa), 1'(frame.sa_valid), 2'(frame.policy), error});
+      return 32'({sof, 6'(frame.tenant), error});
+    endfunction
+
+    function void idle();
+      bus.tvalid <= 0;
+      bus.tlast <= 0;
+      bus.tdata <= '0;
+      bus.tkeep <= '0;
+      bus.tuser <= '0;
+    endfunction
+
+    task run();
+      idle();
+      forever begin
+        frame_c frame;
+        wait (queue.size() > 0);
+        frame = queue[0];
+        busy = 1;
+        send(frame);
+        void'(queue.pop_front());
+        busy = 0;
+      end
+    endtask
+
+    task send(frame_c frame);
+      int beats;
+      int beat;
+      beats = (frame.data.size() + 63) / 64;
+      if (frame.truncate_beats > 0) beats = frame.truncate_beats;
+
+      // Pace frame starts to the offered line rate
+      if (bytes_per_cycle > 0) begin
+        while (real'(cycle) < next_start && !abort) @(posedge bus.clk);
+        next_start = (next_start > real'(cycle) ? next_start : real'(cycle)) +
+            (frame.data.size() + 24) / bytes_per_cycle;
+      end
+      beat = 0;
+      while (beat < beats) begin
+        logic [511:0] data;
+        logic [63:0] keep;
+        bit last;
+        if (abort) return;
+        if (gap_percent > 0 && beat > 0 && $urandom_range(99) < gap_percent) begin
+          bus.tvalid <= 0;
+          @(posedge bus.clk);
+          continue;
+        end
+        data = '0;
+        keep = '0;
+        for (int i = 0; i < 64 && beat * 64 + i < frame.data.size(); i++) begin
+          data[8*i+:8] = frame.data[beat*64+i];
+          keep[i] = 1;
+        end
+        last = beat == beats - 1 && frame.truncate_beats == 0;
+        bus.tdata <= data;
+        bus.tkeep <= keep;
+        bus.tlast <= last;
+        bus.tuser <= user(frame, beat == 0, last);
+        bus.tvalid <= 1;
+        if (beat == 0) frame.first_offer = cycle + 1;
+        do @(posedge bus.clk); while (!(bus.tready && bus.tvalid) && !abort);
+        if (abort) return;
+        if (beat == 0) frame.first_accept = cycle;
+        if (first_cycle < 0) first_cycle = cycle;
+        beat++;
+      end
+      frame.last_accept = cycle;
+      last_cycle = cycle;
+      bus.tvalid <= 0;
+      bus.tlast <= 0;
+      frames_done++;
+      bytes_done += frame.data.size();
+      model.accept(frame);
+    endtask
+  endclass
+
+  // Egress stream receiver with random backpressure
+  class egress_monitor_c;
+    virtual tb_top_stream_if bus;
+    scoreboard_c board;
+    int port;
+    int stall_percent;
+    byte_q_t data;
+    logic [31:0] frame_user;
+    bit open;
+    longint first_cycle;
+    int frames;
+    longint bytes;
+    longint start_cycle;
+    longint end_cycle;
+    longint first_beat_cycles[$];
+    longint measure_from;
+    int measure_frame_bytes;
+    longint measured_bytes;
+    int measured_frames;
+    longint measure_first;
+    longint measure_last;
+
+    function new(virtual tb_top_stream_if bus, scoreboard_c board, int port);
+      this.bus = bus;
+      this.board = board;
+      this.port = port;
+      start_cycle = -1;
+      measure_first = -1;
+      measure_from = 0;
+    endfunction
+
+    function string name();
+      return port == PORT_NET_OUT ? "net_out" : "host_out";
+    endfunction
+
+    task run();
+      bus.tready <= 0;
+      forever begin
+        @(posedge bus.clk);
+        if (!bus.rst_n) begin
+          open = 0;
+          data.delete();
+          bus.tready <= 1;
+          continue;
+        end
+        if (bus.tvalid && bus.tready) beat();
+        bus.tready <= stall_percent == 0 || $urandom_range(99) >= stall_percent;
+      end
+    endtask
+
+    function void beat();
+      bit sof;
+      sof = port == PORT_NET_OUT ? bus.tuser[6] : bus.tuser[25];
+      if (sof && open) fail($sformatf("%s: sof inside an open frame", name()));
+      if (!sof && !open) begin
+        fail($sformatf("%s: beat without sof outside a frame", name()));
+        return;
+      end
+      if (sof) begin
+        open = 1;
+        data.delete();
+        frame_user = bus.tuser;
+        first_cycle = cycle;
+        first_beat_cycles.push_back(cycle);
+      end else if ((bus.tuser & ~(32'h1 << (port == PORT_NET_OUT ? 6 : 25))) !=
+                   (frame_user & ~(32'h1 << (port == PORT_NET_OUT ? 6 : 25)))) begin
+        fail($sformatf("%s: tuser changes inside a frame", name()));
+      end
+      for (int i = 0; i < 64; i++) begin
+        if (bus.tkeep[i]) begin
+          if (i > 0 && !bus.tkeep[i-1]) fail($sformatf("%s: tkeep not contiguous", name()));
+          data.push_back(bus.tdata[8*i+:8]);
+        end else if (!bus.tlast) begin
+          fail($sformatf("%s: tkeep clear on a beat before tlast", name()));
+        end
+      end
+      if (bus.tlast) begin
+        open = 0;
+        frames++;
+        bytes += data.size();
+        if (start_cycle < 0) start_cycle = first_cycle;
+        end_cycle = cycle;
+        if (cycle >= measure_from && measure_from > 0) begin
+          if (measure_first < 0) measure_first = cycle;
+          else measured_bytes += measure_frame_bytes + 24;
+          measure_last = cycle;
+          measured_frames++;
+        end
+        if (port == PORT_NET_OUT)
+          board.observe(port, data, frame_user[5:0], 0, 0, 0, first_cycle);
+        else
+          board.observe(port, data, frame_user[24:19], frame_user[18:5], frame_user[4],
+                        frame_user[3:0], first_cycle);
+      end
+    endfunction
+  endclass
+
+  // Host memory: AXI4 slave with long read latency, out of order by ID
+  class host_memory_c;
+    typedef struct {
+      int id;
+      longint unsigned addr;
+      int len;
+      longint ready_at;
+    } burst_t;
+
+    virtual tb_top_axi_if bus;
+    byte unsigned mem[longint unsigned];
+    burst_t reads[int][$];
+    burst_t writes[$];
+    burst_t responses[int][$];
+    logic [511:0] wdata_q[$];
+    logic [63:0] wstrb_q[$];
+    bit wlast_q[$];
+    int latency_min;
+    int latency_max;
+    bit reading;
+    bit responding;
+    burst_t current;
+    burst_t response;
+    int beat;
+    longint unsigned msi_addr;
+    int msi_count;
+    longint msi_last_cycle;
+    longint last_event_write_cycle;
+    longint unsigned evt_base;
+    longint unsigned evt_bytes;
+    int reads_seen;
+    int writes_seen;
+    bit requests_since_reset;
+
+    function new(virtual tb_top_axi_if bus);
+      this.bus = bus;
+      latency_min = 200;
+      latency_max = 2000;
+    endfunction
+
+    function longint unsigned read64(longint unsigned addr);
+      longint unsigned value = 0;
+      for (int i = 7; i >= 0; i--) value = (value << 8) | (mem.exists(addr + i) ? mem[addr+i] : 0);
+      return value;
+    endfunction
+
+    function byte unsigned read8(longint unsigned addr);
+      return mem.exists(addr) ? mem[addr] : 0;
+    endfunction
+
+    function void write8(longint unsigned addr, byte unsigned value);
+      mem[addr] = value;
+    endfunction
+
+    // Outstanding transactions die with the interconnect
+    function void reset();
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      wdata_q.delete();
+      wstrb_q.delete();
+      wlast_q.delete();
+      reading = 0;
+      responding = 0;
+      requests_since_reset = 0;
+    endfunction
+
+    function void check_burst(string kind, longint unsigned addr, int len, int size, int burst);
+      if (size != 6) fail($sformatf("AXI %s size %0d, expected 6", kind, size));
+      if (burst != 1) fail($sformatf("AXI %s burst type %0d, expected INCR", kind, burst));
+      if ((addr & 'hfff) + (len + 1) * 64 > 4096)
+        fail($sformatf("AXI %s at %h, %0d beats, crosses 4 KiB", kind, addr, len + 1));
+    endfunction
+
+    task run();
+      bus.arready <= 0;
+      bus.awready <= 0;
+      bus.wready <= 0;
+      bus.rvalid <= 0;
+      bus.bvalid <= 0;
+      forever begin
+        @(posedge bus.clk);
+        if (!bus.rst_n) begin
+          reset();
+          bus.arready <= 1;
+          bus.awready <= 1;
+          bus.wready <= 1;
+          bus.rvalid <= 0;
+          bus.bvalid <= 0;
+          continue;
+        end
+        step();
+      end
+    endtask
+
+    function void step();
+      int ids[$];
+
+      // Accept read and write requests
+      if (bus.arvalid && bus.arready) begin
+        burst_t request;
+        check_burst("read", bus.araddr, bus.arlen, bus.arsize, bus.arburst);
+        request.id = bus.arid;
+        request.addr = bus.araddr;
+        request.len = bus.arlen;
+        request.ready_at = cycle + $urandom_range(latency_max, latency_min);
+        reads[request.id].push_back(request);
+        reads_seen++;
+        requests_since_reset = 1;
+      end
+      if (bus.awvalid && bus.awready) begin
+        burst_t request;
+        check_burst("write", bus.awaddr, bus.awlen, bus.awsize, bus.awburst);
+        request.id = bus.awid;
+        request.addr = bus.awaddr;
+        request.len = bus.awlen;
+        writes.push_back(request);
+        writes_seen++;
+        requests_since_reset = 1;
+      end
+      if (bus.wvalid && bus.wready) begin
+        wdata_q.push_back(bus.wdata);
+        wstrb_q.push_back(bus.wstrb);
+        wlast_q.push_back(bus.wlast);
+      end
+      complete_writes();
+
+      // Read data, one whole burst at a time, any ready ID first
+      if (bus.rvalid && bus.rready) begin
+        beat++;
+        if (beat > current.len) begin
+          reading = 0;
+          void'(reads[current.id].pop_front());
+        end
+      end
+      if (!reading) begin
+        foreach (reads[id]) if (reads[id].size() > 0 && reads[id][0].ready_at <= cycle) ids.push_back(id);
+        if (ids.size() > 0) begin
+          current = reads[ids[$urandom_range(ids.size()-1)]][0];
+          reading = 1;
+          beat = 0;
+        end
+      end
+      if (reading) begin
+        logic [511:0] data;
+        for (int i = 0; i < 64; i++) data[8*i+:8] = read8(current.addr + beat * 64 + i);
+        bus.rvalid <= 1;
+        bus.rid <= current.id;
+        bus.rdata <= data;
+        bus.rresp <= 0;
+        bus.rlast <= beat == current.len;
+      end else begin
+        bus.rvalid <= 0;
+        bus.rlast <= 0;
+      end
+
+      // Write responses, any ready ID first, held until taken
+      if (bus.bvalid && bus.bready) begin
+        void'(responses[response.id].pop_front());
+        responding = 0;
+      end
+      if (!responding) begin
+        ids.delete();
+        foreach (responses[id]) if (responses[id].size() > 0 && responses[id][0].ready_at <= cycle) ids.push_back(id);
+        if (ids.size() > 0) begin
+          response = responses[ids[$urandom_range(ids.size()-1)]][0];
+          responding = 1;
+        end
+      end
+      bus.bvalid <= responding;
+      bus.bid <= response.id;
+      bus.bresp <= 0;
+
+      bus.arready <= $urandom_range(9) != 0;
+      bus.awready <= $urandom_range(9) != 0;
+      bus.wready <= $urandom_range(9) != 0;
+    endfunction
+
+    function void complete_writes();
+      int last_index;
+      burst_t request;
+      while (writes.size() > 0) begin
+        request = writes[0];
+        if (wdata_q.size() < request.len + 1) return;
+        for (int beat_index = 0; beat_index <= request.len; beat_index++) begin
+          if (wlast_q[beat_index] != (beat_index == request.len))
+            fail($sformatf("AXI write at %h: wlast on beat %0d of %0d", request.addr, beat_index,
+                           request.len + 1));
+          for (int i = 0; i < 64; i++)
+            if (wstrb_q[beat_index][i])
+              mem[request.addr+beat_index*64+i] = wdata_q[beat_index][8*i+:8];
+        end
+        if (msi_addr != 0 && request.addr <= msi_addr && msi_addr < request.addr + 64) begin
+          msi_count++;
+          msi_last_cycle = cycle;
+        end
+        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes)
+          last_event_write_cycle = cycle;
+        for (int i = 0; i <= request.len; i++) begin
+          void'(wdata_q.pop_front());
+          void'(wstrb_q.pop_front());
+          void'(wlast_q.pop_front());
+        end
+        void'(writes.pop_front());
+        request.ready_at = cycle + $urandom_range(30, 2);
+        responses[request.id].push_back(request);
+      end
+    endfunction
+
+    function bit busy();
+      foreach (reads[id]) if (reads[id].size() > 0) return 1;
+      foreach (responses[id]) if (responses[id].size() > 0) return 1;
+      return writes.size() > 0 || reading || responding;
+    endfunction
+  endclass
+
+  // AXI4-Lite master
+  class lite_master_c;
+    virtual tb_top_lite_if bus;
+    semaphore lock;
+
+    function new(virtual tb_top_lite_if bus);
+      this.bus = bus;
+      lock = new(1);
+    endfunction
+
+    function void idle();
+      bus.awvalid <= 0;
+      bus.wvalid <= 0;
+      bus.arvalid <= 0;
+      bus.bready <= 1;
+      bus.rready <= 1;
+      bus.awaddr <= 0;
+      bus.araddr <= 0;
+      bus.wdata <= 0;
+      bus.wstrb <= 0;
+    endfunction
+
+    task write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp,
+               input logic [3:0] strb = 4'hf);
+      bit address_done;
+      bit data_done;
+      int waited;
+      lock.get();
+      bus.awaddr <= addr;
+      bus.awvalid <= 1;
+      bus.wdata <= data;
+      bus.wstrb <= strb;
+      bus.wvalid <= 1;
+      address_done = 0;
+      data_done = 0;
+      waited = 0;
+      while (!(address_done && data_done)) begin
+        @(posedge bus.clk);
+        if (bus.awvalid && bus.awready) begin
+          address_done = 1;
+          bus.awvalid <= 0;
+        end
+        if (bus.wvalid && bus.wready) begin
+          data_done = 1;
+          bus.wvalid <= 0;
+        end
+        if (++waited > 10000) begin
+          fail($sformatf("AXI4-Lite write to %h not accepted", addr));
+          break;
+        end
+      end
+      waited = 0;
+      do begin
+        @(posedge bus.clk);
+        waited++;
+      end while (!bus.bvalid && waited < 10000);
+      resp = bus.bresp;
+      if (!bus.bvalid) fail($sformatf("AXI4-Lite write to %h has no response", addr));
+      lock.put();
+    endtask
+
+    task read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      int waited;
+      lock.get();
+      bus.araddr <= addr;
+      bus.arvalid <= 1;
+      waited = 0;
+      do begin
+        @(posedge bus.clk);
+        waited++;
+      end while (!bus.arready && waited < 10000);
+      bus.arvalid <= 0;
+      waited = 0;
+      while (!bus.rvalid && waited < 10000) begin
+        @(posedge bus.clk);
+        waited++;
+      end
+      if (!bus.rvalid) fail($sformatf("AXI4-Lite read of %h has no response", addr));
+      data = bus.rdata;
+      resp = bus.rresp;
+      lock.put();
+    endtask
+
+    task write_ok(logic [15:0] addr, logic [31:0] data);
+      logic [1:0] resp;
+      write(addr, data, resp);
+      if (resp != 0) fail($sformatf("register write %h answered %0d", addr, resp));
+    endtask
+
+    task read_ok(logic [15:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      read(addr, data, resp);
+      if (resp != 0) fail($sformatf("register read %h answered %0d", addr, resp));
+    endtask
+
+    task read64(logic [15:0] addr, output longint unsigned value);
+      logic [31:0] low;
+      logic [31:0] high;
+      read_ok(addr, low);
+      read_ok(addr + 4, high);
+      value = {high, low};
+    endtask
+  endclass
+
+  // Host driver: rings, doorbells, completions and events
+  class command_driver_c;
+    host_memory_c memory;
+    lite_master_c lite;
+    longint unsigned cmd_base = 64'h0000_0001_0000_0000;
+    longint unsigned cpl_base = 64'h0000_0001_0010_0000;
+    longint unsigned evt_base = 64'h0000_0001_0020_0000;
+    longint unsigned ctx_base = 64'h0000_0002_0000_0000;
+    longint unsigned msi_addr = 64'h0000_0001_00ff_0040;
+    int cmd_log2 = 6;
+    int cpl_log2 = 6;
+    int evt_log2 = 8;
+    int cmd_prod;
+    int cpl_cons;
+    int evt_cons;
+    int cookie;
+    int timeout_cycles = 200000;
+    event_c events[$];
+
+    function new(host_memory_c memory, lite_master_c lite);
+      this.memory = memory;
+      this.lite = lite;
+    endfunction
+
+    task setup(int epoch, bit msi);
+      cmd_prod = 0;
+      cpl_cons = 0;
+      evt_cons = 0;
+      lite.write_ok(REG_CTX_EPOCH, epoch);
+      lite.write_ok(REG_CMD_BASE_LO, cmd_base[31:0]);
+      lite.write_ok(REG_CMD_BASE_HI, cmd_base[63:32]);
+      lite.write_ok(REG_CMD_SIZE, cmd_log2);
+      lite.write_ok(REG_CPL_BASE_LO, cpl_base[31:0]);
+      lite.write_ok(REG_CPL_BASE_HI, cpl_base[63:32]);
+      lite.write_ok(REG_CPL_SIZE, cpl_log2);
+      lite.write_ok(REG_EVT_BASE_LO, evt_base[31:0]);
+      lite.write_ok(REG_EVT_BASE_HI, evt_base[63:32]);
+      lite.write_ok(REG_EVT_SIZE, evt_log2);
+      lite.write_ok(REG_CTX_BASE_LO, ctx_base[31:0]);
+      lite.write_ok(REG_CTX_BASE_HI, ctx_base[63:32]);
+      lite.write_ok(REG_MSI_ADDR_LO, msi_addr[31:0]);
+      lite.write_ok(REG_MSI_ADDR_HI, msi_addr[63:32]);
+      lite.write_ok(REG_MSI_DATA, 32'h00c0_ffee);
+      lite.write_ok(REG_EVT_COAL_TIMER, 512);
+      memory.msi_addr = msi_addr;
+      memory.evt_base = evt_base;
+      memory.evt_bytes = 64 << evt_log2;
+
+      // Clear the completion ring so a stale valid byte is never taken for a new one
+      for (int i = 0; i < (128 << cpl_log2); i++) memory.write8(cpl_base + i, 0);
+    endtask
+
+    function void put_bytes(ref byte unsigned record[128], input int offset,
+                            input longint unsigned value, input int size);
+      for (int i = 0; i < size; i++) record[offset+i] = byte'(value >> (8 * i));
+    endfunction
+
+    task submit(ref byte unsigned record[128], output byte unsigned completion[128]);
+      int slot;
+      int waited;
+      logic [31:0] produced;
+      cookie++;
+      put_bytes(record, CMD_OFF_COOKIE, cookie, 4);
+      slot = cmd_prod % (1 << cmd_log2);
+      for (int i = 0; i < 128; i++) memory.write8(cmd_base + slot * 128 + i, record[i]);
+      cmd_prod = (cmd_prod + 1) % (2 << cmd_log2);
+      lite.write_ok(REG_CMD_PROD, cmd_prod);
+
+      // Poll CPL_PROD, which may move only once the record is in memory
+      slot = cpl_cons % (1 << cpl_log2);
+      waited = 0;
+      do begin
+        lite.read_ok(REG_CPL_PROD, produced);
+        waited += 8;
+        if (produced == cpl_cons) repeat (8) @(posedge lite.bus.clk);
+      end while (produced == cpl_cons && waited < timeout_cycles);
+      for (int i = 0; i < 128; i++) completion[i] = memory.read8(cpl_base + slot * 128 + i);
+      if (produced == cpl_cons) begin
+        fail($sformatf("command %0d (opcode %0d) has no completion after %0d cycles", cookie,
+                       record[0], waited));
+        return;
+      end
+      if (produced != (cpl_cons + 1) % (2 << cpl_log2))
+        fail($sformatf("CPL_PROD %0d after completion %0d", produced, cpl_cons + 1));
+      if (completion[CPL_OFF_VALID] != 1)
+        fail($sformatf("CPL_PROD moved to %0d before the completion record was written", produced));
+      if (completion[CPL_OFF_OPCODE] != record[0] ||
+          {completion[7], completion[6], completion[5], completion[4]} != cookie ||
+          completion[CPL_OFF_TENANT] != record[CMD_OFF_TENANT])
+        fail($sformatf("completion %0d copies opcode %0d tenant %0d wrongly", cookie,
+                       completion[0], completion[2]));
+      memory.write8(cpl_base + slot * 128 + CPL_OFF_VALID, 0);
+      cpl_cons = (cpl_cons + 1) % (2 << cpl_log2);
+      lite.write_ok(REG_CPL_CONS, cpl_cons);
+    endtask
+
+    task tenant_set(tenant_c tenant, output int status);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      record = '{default: 0};
+      record[CMD_OFF_OPCODE] = OP_TENANT_SET;
+      record[CMD_OFF_TENANT] = tenant.number;
+      record[TCMD_OFF_WEIGHT] = tenant.weight;
+      record[TCMD_OFF_DEFAULT] = tenant.default_action;
+      record[TCMD_OFF_MSHR_CAP] = 8;
+      put_bytes(record, TCMD_OFF_BUF_MIN, 96, 4);
+      put_bytes(record, TCMD_OFF_BUF_QUOTA, 600, 4);
+      put_bytes(record, TCMD_OFF_SA_BASE, tenant.sa_base, 2);
+      put_bytes(record, TCMD_OFF_SA_COUNT, tenant.sa_count, 2);
+      put_bytes(record, TCMD_OFF_OCCUPANCY_CAP, 256, 2);
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    function void sa_record(sa_c sa, int tenant, ref byte unsigned record[128]);
+      record = '{default: 0};
+      record[CMD_OFF_OPCODE] = OP_SA_ADD;
+      record[CMD_OFF_FLAGS] = (sa.dir << CMD_FLAG_DIR_IN) | (sa.natt << CMD_FLAG_NATT) |
+          (sa.esn << CMD_FLAG_ESN);
+      record[CMD_OFF_TENANT] = tenant;
+      record[CMD_OFF_SUITE_MODE] = sa.suite | (sa.mode << 2);
+      put_bytes(record, CMD_OFF_SA, sa.index, 2);
+      put_bytes(record, CMD_OFF_WINDOW, sa.window, 2);
+
+      // Byte strings go in wire order, integers little-endian
+      for (int i = 0; i < 4; i++) record[CMD_OFF_SPI+i] = byte'(sa.spi >> (8 * i));
+      for (int i = 0; i < 32; i++) record[CMD_OFF_KEY+i] = sa.key[i];
+      if (sa.suite == SUITE_GCM128 || sa.suite == SUITE_GMAC128)
+        for (int i = 0; i < 16; i++) begin
+          record[CMD_OFF_KEY+i] = sa.key[16+i];
+          record[CMD_OFF_KEY+16+i] = 0;
+        end
+      for (int i = 0; i < 4; i++) record[CMD_OFF_SALT+i] = sa.salt_bytes[i];
+      put_bytes(record, CMD_OFF_UDP_SRC, sa.udp_src, 2);
+      put_bytes(record, CMD_OFF_UDP_DST, sa.udp_dst, 2);
+      put_bytes(record, CMD_OFF_LIFE_BYTES_SOFT, sa.life[0], 8);
+      put_bytes(record, CMD_OFF_LIFE_BYTES_HARD, sa.life[1], 8);
+      put_bytes(record, CMD_OFF_LIFE_PKTS_SOFT, sa.life[2], 8);
+      put_bytes(record, CMD_OFF_LIFE_PKTS_HARD, sa.life[3], 8);
+      for (int i = 0; i < 16; i++) begin
+        record[CMD_OFF_TUNNEL_SRC+i] = sa.tunnel_src[i];
+        record[CMD_OFF_TUNNEL_DST+i] = sa.tunnel_dst[i];
+      end
+      record[CMD_OFF_TTL] = sa.ttl;
+      record[CMD_OFF_DSCP] = sa.dscp;
+    endfunction
+
+    task sa_add(sa_c sa, int tenant, output int status);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      sa_record(sa, tenant, record);
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    task sa_delete(int sa, int tenant, output int status);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      record = '{default: 0};
+      record[CMD_OFF_OPCODE] = OP_SA_DELETE;
+      record[CMD_OFF_TENANT] = tenant;
+      put_bytes(record, CMD_OFF_SA, sa, 2);
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    task stats_read(bit by_tenant, int tenant, int sa, int dir, output int status,
+                    output longint unsigned counters[14]);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      record = '{default: 0};
+      record[CMD_OFF_OPCODE] = OP_STATS_READ;
+      record[CMD_OFF_FLAGS] = (dir << CMD_FLAG_DIR_IN) | (by_tenant << CMD_FLAG_BY_TENANT);
+      record[CMD_OFF_TENANT] = tenant;
+      put_bytes(record, CMD_OFF_SA, sa, 2);
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+      foreach (counters[i]) begin
+        counters[i] = 0;
+        for (int j = 7; j >= 0; j--)
+          counters[i] = (counters[i] << 8) | completion[CPL_OFF_COUNTERS+8*i+j];
+      end
+    endtask
+
+    // Take every event record up to EVT_PROD
+    task collect_events();
+      logic [31:0] produced;
+      lite.read_ok(REG_EVT_PROD, produced);
+      while (evt_cons != produced) begin
+        event_c item = new();
+        longint unsigned base;
+        base = evt_base + (evt_cons % (1 << evt_log2)) * 64;
+        item.kind = memory.read8(base + EVT_OFF_TYPE);
+        item.tenant = memory.read8(base + EVT_OFF_TENANT);
+        item.sa = memory.read8(base + EVT_OFF_SA) | (memory.read8(base + EVT_OFF_SA + 1) << 8);
+        item.proto = memory.read8(base + EVT_OFF_PROTO);
+        item.reason = memory.read8(base + EVT_OFF_REASON);
+        item.src_port = memory.read8(base + EVT_OFF_SRC_PORT) |
+            (memory.read8(base + EVT_OFF_SRC_PORT + 1) << 8);
+        item.dst_port = memory.read8(base + EVT_OFF_DST_PORT) |
+            (memory.read8(base + EVT_OFF_DST_PORT + 1) << 8);
+        item.count = memory.read64(base + EVT_OFF_COUNT) & 'hffff_ffff;
+        for (int i = 0; i < 16; i++) begin
+          item.src[i] = memory.read8(base + EVT_OFF_SRC_ADDR + i);
+          item.dst[i] = memory.read8(base + EVT_OFF_DST_ADDR + i);
+        end
+        events.push_back(item);
+        evt_cons = (evt_cons + 1) % (2 << evt_log2);
+      end
+      lite.write_ok(REG_EVT_CONS, evt_cons);
+    endtask
+  endclass
+endpackage
