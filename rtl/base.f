@@ -21,6 +21,7 @@ rtl/if/mcx_release_if.sv
 rtl/if/mcx_seq_commit_if.sv
 rtl/if/mcx_slot_fill_if.sv
 rtl/if/mcx_slot_wb_if.sv
+rtl/if/mcx_stats_rd_if.sv
 rtl/if/mcx_seq_dispatch_if.sv
 rtl/if/mcx_spi_cmd_if.sv
 rtl/if/mcx_spi_lookup_if.sv

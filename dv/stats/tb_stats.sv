@@ -1,0 +1,807 @@
+// Lifetimes, statistics and event writer testbench
+
+module tb;
+
+  import mcx_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam longint unsigned EVT_BASE = 64'h0000_0010_0000_0000;
+  localparam longint unsigned MSI_ADDR = 64'h0000_00fe_e000_0044;
+  localparam int unsigned MSI_VALUE = 32'h5a5a_0001;
+
+  typedef logic [COUNTERS-1:0][63:0] counters_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string test_name;
+
+  always #1 clk = !clk;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Interfaces and configuration
+  mcx_life_if life ();
+  mcx_stat_if stat ();
+  mcx_slot_fill_if fill ();
+  mcx_slot_wb_if wb ();
+  mcx_stats_rd_if rd ();
+  mcx_event_if stats_events ();
+  mcx_event_if classify_events ();
+  mcx_event_if seq_events ();
+  mcx_mem_wr_if mem ();
+
+  logic [15:0] coal_count = 16'd8;
+  logic [23:0] coal_timer = 24'd4096;
+  logic msi_enable = 1'b0;
+  logic [4:0] evt_size_log2 = 5'd6;
+  logic [16:0] evt_cons = '0;
+  logic [16:0] evt_prod;
+  logic [31:0] events_lost;
+  logic stats_lost;
+  life_limits_t fill_limits = '0;
+  logic [DIRS-1:0][INGRESS_REASONS-1:0][63:0] ingress_counts;
+  logic life_access;
+  logic sa_stats_access;
+  logic stats_ready;
+  logic host_accept = 1'b0;
+  logic host_drop_valid = 1'b0;
+  ingress_reason_e host_drop_reason = INGRESS_OK;
+  logic net_accept = 1'b0;
+  logic net_drop_valid = 1'b0;
+  ingress_reason_e net_drop_reason = INGRESS_OK;
+
+  mcx_stats dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .evt_coal_count  (coal_count),
+      .evt_coal_timer  (coal_timer),
+      .life            (life.server),
+      .stat            (stat.sink),
+      .fill            (fill.stats_unit),
+      .wb              (wb.stats_unit),
+      .rd              (rd.server),
+      .events          (stats_events.source),
+      .fill_limits     (fill_limits),
+      .host_accept     (host_accept),
+      .host_drop_valid (host_drop_valid),
+      .host_drop_reason(host_drop_reason),
+      .net_accept      (net_accept),
+      .net_drop_valid  (net_drop_valid),
+      .net_drop_reason (net_drop_reason),
+      .ingress_counts  (ingress_counts),
+      .event_lost      (stats_lost),
+      .life_access     (life_access),
+      .sa_stats_access (sa_stats_access),
+      .ready           (stats_ready)
+  );
+
+  mcx_event_wr evt_wr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .msi_enable     (msi_enable),
+      .evt_base       (EVT_BASE),
+      .evt_size_log2  (evt_size_log2),
+      .evt_cons       (evt_cons),
+      .msi_addr       (MSI_ADDR),
+      .msi_data       (MSI_VALUE),
+      .coal_count     (coal_count),
+      .coal_timer     (coal_timer),
+      .classify_events(classify_events.sink),
+      .stats_events   (stats_events.sink),
+      .seq_events     (seq_events.sink),
+      .classify_lost  (1'b0),
+      .stats_lost     (stats_lost),
+      .mem            (mem.client),
+      .evt_prod       (evt_prod),
+      .events_lost    (events_lost)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Host memory: random ready, responses in order after a random delay
+
+  typedef struct {
+    longint unsigned addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    longint due;
+  } write_t;
+
+  longint unsigned aw_queue[$];
+  write_t resp_queue[$];
+  write_t records[$];
+  int msi_count = 0;
+  int records_answered = 0;
+  int answered_at_msi[$];
+  int ready_percent = 70;
+  int max_delay = 40;
+
+  logic data_ready_draw;
+  int addresses_waiting = 0;
+
+  always_ff @(posedge clk) begin
+    mem.req_ready   <= rst_n && ($urandom_range(99) < ready_percent);
+    data_ready_draw <= rst_n && ($urandom_range(99) < ready_percent);
+  end
+
+  // Data is taken only behind an accepted address, as the AXI master does
+  assign mem.data_ready = data_ready_draw && addresses_waiting != 0;
+
+  always @(posedge clk) begin
+    write_t w;
+    mem.done_valid <= 1'b0;
+    mem.done_error <= 1'b0;
+    if (!rst_n) begin
+      aw_queue.delete();
+      resp_queue.delete();
+      addresses_waiting = 0;
+      records.delete();
+      records_answered = 0;
+    end else begin
+      if (mem.req_valid && mem.req_ready) begin
+        if (mem.req_beats != 1) error($sformatf("event write of %0d beats", mem.req_beats));
+        aw_queue.push_back(mem.req_addr);
+      end
+      if (mem.data_valid && mem.data_ready) begin
+        if (aw_queue.size() == 0) error("write data before its address");
+        else begin
+          w.addr = aw_queue.pop_front();
+          w.data = mem.data;
+          w.strb = mem.data_strb;
+          w.due  = cycle + $urandom_range(max_delay);
+          if (w.addr == (MSI_ADDR & ~64'h3f)) begin
+            // An MSI must follow the answers of every record it covers
+            msi_count++;
+            answered_at_msi.push_back(records_answered);
+            if (w.strb != (64'hf << (MSI_ADDR & 64'h3c))) error("MSI strobe");
+            if (w.data[8*(MSI_ADDR&64'h3c)+:32] != MSI_VALUE) error("MSI data");
+          end
+          resp_queue.push_back(w);
+        end
+      end
+      addresses_waiting = aw_queue.size();
+      if (resp_queue.size() != 0 && resp_queue[0].due <= cycle) begin
+        w = resp_queue.pop_front();
+        mem.done_valid <= 1'b1;
+        if (w.addr != (MSI_ADDR & ~64'h3f)) begin
+          records.push_back(w);
+          records_answered++;
+        end
+      end
+    end
+  end
+
+  // EVT_PROD follows the answered records
+  always @(posedge clk) begin
+    // The writer sees a response one cycle after this model sends it, and counts it a cycle later
+    if (rst_n && (records_answered - int'(evt_prod) < 0 || records_answered - int'(evt_prod) > 2))
+    begin
+      error($sformatf("EVT_PROD %0d with %0d records answered", evt_prod, records_answered));
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Helpers
+
+  function automatic void error(string text);
+    errors++;
+    $error("%0d: %s", cycle, text);
+  endfunction
+
+  task automatic idle_inputs();
+    life.req_valid = 1'b0;
+    life.write_valid = 1'b0;
+    life.write_soft_crossed = 1'b0;
+    life.write_hard_crossed = 1'b0;
+    life.write_seq_overflow = 1'b0;
+    stat.valid = 1'b0;
+    fill.stats_valid = 1'b0;
+    fill.seq_valid = 1'b0;
+    wb.stats_req_valid = 1'b0;
+    wb.seq_req_valid = 1'b0;
+    rd.req_valid = 1'b0;
+    classify_events.valid = 1'b0;
+    seq_events.valid = 1'b0;
+  endtask
+
+  task automatic reset_engine(int cycles);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    wait (stats_ready);
+    @(negedge clk);
+  endtask
+
+  task automatic fill_slot(slot_t slot, sa_t sa, life_limits_t limits, counters_t stats);
+    @(negedge clk);
+    fill.stats_valid = 1'b1;
+    fill.slot = slot;
+    fill.sa = sa;
+    fill.life_only = 1'b0;
+    fill.life = '0;
+    fill.stats = stats;
+    fill_limits = limits;
+    do @(posedge clk); while (!fill.stats_ready);
+    #0.5 fill.stats_valid = 1'b0;
+  endtask
+
+  task automatic read_back(input slot_t slot, output life_count_t count, output counters_t stats);
+    @(negedge clk);
+    wb.stats_req_valid = 1'b1;
+    wb.req_slot = slot;
+    do @(posedge clk); while (!wb.stats_req_ready);
+    #0.5 wb.stats_req_valid = 1'b0;
+    @(posedge clk);
+    if (!wb.stats_resp_valid) error("write-back read without response");
+    count = wb.life;
+    stats = wb.stats;
+    #0.5;
+  endtask
+
+  task automatic stats_read(input logic by_tenant, input slot_t slot, input tenant_t tenant,
+                            input dir_e dir, output counters_t counters);
+    @(negedge clk);
+    rd.req_valid = 1'b1;
+    rd.req_by_tenant = by_tenant;
+    rd.req_slot = slot;
+    rd.req_tenant = tenant;
+    rd.req_dir = dir;
+    do @(posedge clk); while (!rd.req_ready);
+    #0.5 rd.req_valid = 1'b0;
+    @(posedge clk);
+    if (!rd.resp_valid) error("STATS_READ without response");
+    counters = rd.resp_counters;
+    #0.5;
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Event model: every event the engine raised, in the order a record must show it
+
+  typedef struct {
+    event_type_e kind;
+    tenant_t tenant;
+    sa_t sa;
+    int count;
+    drop_reason_e reason;
+  } expect_t;
+
+  expect_t expected_life[$];
+  event_t  seen_events  [$];
+
+  always @(posedge clk) begin
+    if (rst_n && stats_events.valid && stats_events.ready) seen_events.push_back(stats_events.evt);
+  end
+
+  function automatic void check_life_events(string what);
+    expect_t e;
+    int found;
+    foreach (expected_life[i]) begin
+      e = expected_life[i];
+      found = 0;
+      foreach (seen_events[j]) begin
+        if (seen_events[j].kind == e.kind && seen_events[j].sa == e.sa &&
+            seen_events[j].tenant == e.tenant)
+          found++;
+      end
+      if (found != 1)
+        error($sformatf("%s: event %s for SA %0d seen %0d times", what, e.kind.name(), e.sa, found
+              ));
+    end
+    foreach (seen_events[j]) begin
+      if (seen_events[j].kind inside {EVT_SOFT_LIFE, EVT_HARD_LIFE, EVT_SEQ_OVERFLOW}) begin
+        found = 0;
+        foreach (expected_life[i])
+        if (expected_life[i].kind == seen_events[j].kind &&
+                                       expected_life[i].sa == seen_events[j].sa)
+          found = 1;
+        if (!found)
+          error($sformatf(
+                "%s: unexpected %s for SA %0d", what, seen_events[j].kind.name(), seen_events[j].sa
+                ));
+      end
+    end
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Outbound: a client that decides like dispatch, one packet per cycle on few slots
+
+  task automatic life_hard_exact();
+    localparam int unsigned Slots = 3;
+    life_limits_t limits[Slots];
+    life_count_t model[Slots];
+    logic [63:0] accepted_bytes[Slots];
+    logic pending_valid[2];
+    slot_t pending_slot[2];
+    life_count_t pending_count[2];
+    slot_t current;
+    slot_t asked;
+    logic asking;
+    pkt_len_t length;
+    life_count_t now_count;
+    logic soft_hit;
+    logic hard_hit;
+
+    $display("life_hard_exact: limits in bytes on slot 0, packets on 1, both on 2");
+    for (int s = 0; s < Slots; s++) begin
+      limits[s] = '0;
+      if (s != 1) begin
+        limits[s].bytes_soft = 64'($urandom_range(20000, 40000));
+        limits[s].bytes_hard = limits[s].bytes_soft + 64'($urandom_range(1, 30000));
+      end
+      if (s != 0) begin
+        limits[s].packets_soft = 64'($urandom_range(20, 60));
+        limits[s].packets_hard = limits[s].packets_soft + 64'($urandom_range(0, 40));
+      end
+      fill_slot(slot_t'(s), sa_t'(100 + s), limits[s], '0);
+      model[s] = '0;
+      accepted_bytes[s] = '0;
+    end
+    pending_valid = '{0, 0};
+    asking = 1'b0;
+
+    // Each cycle: answer of last cycle's read, decision, write; then the next read
+    for (int n = 0; n < 3000; n++) begin
+      @(negedge clk);
+      life.write_valid = 1'b0;
+      life.write_soft_crossed = 1'b0;
+      life.write_hard_crossed = 1'b0;
+      life.write_seq_overflow = 1'b0;
+      if (asking) begin
+        if (!life.resp_valid) error("lifetime read without response");
+        now_count = life.resp_count;
+        for (int p = 1; p >= 0; p--) begin
+          if (pending_valid[p] && pending_slot[p] == asked) now_count = pending_count[p];
+        end
+        if (now_count != model[asked]) begin
+          error($sformatf(
+                "slot %0d read %0d bytes %0d packets, model %0d and %0d",
+                asked,
+                now_count.bytes,
+                now_count.packets,
+                model[asked].bytes,
+                model[asked].packets
+                ));
+        end
+        length = pkt_len_t'($urandom_range(64, 1500));
+        hard_hit = (limits[asked].bytes_hard != 0 &&
+                    model[asked].bytes + length > limits[asked].bytes_hard) ||
+            (limits[asked].packets_hard != 0 &&
+             model[asked].packets + 1 > limits[asked].packets_hard);
+        soft_hit = (limits[asked].bytes_soft != 0 &&
+                    model[asked].bytes + length >= limits[asked].bytes_soft) ||
+            (limits[asked].packets_soft != 0 &&
+             model[asked].packets + 1 >= limits[asked].packets_soft);
+        pending_valid[1] = pending_valid[0];
+        pending_slot[1] = pending_slot[0];
+        pending_count[1] = pending_count[0];
+        pending_valid[0] = 1'b0;
+        if (!model[asked].hard_expired) begin
+          life.write_valid = 1'b1;
+          life.write_slot = asked;
+          life.write_tenant = tenant_t'(asked + 7);
+          life.write_sa = sa_t'(100 + asked);
+          if (hard_hit) begin
+            model[asked].hard_expired = 1'b1;
+            life.write_hard_crossed   = 1'b1;
+            expected_life.push_back('{EVT_HARD_LIFE, tenant_t'(asked + 7), sa_t'(100 + asked), 0,
+                                    DROP_NONE});
+          end else begin
+            model[asked].bytes += 64'(length);
+            model[asked].packets += 1;
+            accepted_bytes[asked] += 64'(length);
+            if (soft_hit && !model[asked].soft_raised) begin
+              life.write_soft_crossed = 1'b1;
+              expected_life.push_back('{EVT_SOFT_LIFE, tenant_t'(asked + 7), sa_t'(100 + asked), 0,
+                                      DROP_NONE});
+            end
+            model[asked].soft_raised |= soft_hit;
+          end
+          life.write_count = model[asked];
+          pending_valid[0] = 1'b1;
+          pending_slot[0]  = asked;
+          pending_count[0] = model[asked];
+        end
+      end else begin
+        pending_valid[1] = pending_valid[0];
+        pending_slot[1]  = pending_slot[0];
+        pending_count[1] = pending_count[0];
+        pending_valid[0] = 1'b0;
+      end
+
+      // Mostly back to back on one slot
+      current = $urandom_range(99) < 80 ? asked : slot_t'($urandom_range(Slots - 1));
+      if (current >= Slots) current = 0;
+      asking = $urandom_range(99) < 90;
+      life.req_valid = asking;
+      life.req_slot = current;
+      asked = current;
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (40) @(posedge clk);
+
+    for (int s = 0; s < Slots; s++) begin
+      life_count_t count;
+      counters_t   stats;
+      read_back(slot_t'(s), count, stats);
+      $display("life_hard_exact: slot %0d charged %0d bytes %0d packets, expired %0b", s,
+               count.bytes, count.packets, count.hard_expired);
+      if (count != model[s]) error($sformatf("slot %0d write-back differs from model", s));
+      if (limits[s].bytes_hard != 0 && count.bytes > limits[s].bytes_hard) error("bytes past hard");
+      if (limits[s].packets_hard != 0 && count.packets > limits[s].packets_hard)
+        error("packets past hard");
+      if (!count.hard_expired) error($sformatf("slot %0d never expired", s));
+    end
+    check_life_events("life_hard_exact");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Inbound: commits charge only packets that passed
+
+  task automatic send_update(tenant_t tenant, dir_e dir, logic sa_known, slot_t slot, logic sent,
+                             drop_reason_e reason, pkt_len_t length);
+    stat.valid = 1'b1;
+    stat.update = '{
+        tenant: tenant,
+        dir: dir,
+        sa_known: sa_known,
+        slot: slot,
+        sent: sent,
+        drop_reason: sent ? DROP_NONE : reason,
+        length: length
+    };
+  endtask
+
+  task automatic life_inbound_forged();
+    life_limits_t limits;
+    life_count_t model;
+    life_count_t count;
+    counters_t stats;
+    counters_t expected_stats;
+    pkt_len_t length;
+    logic passed;
+    drop_reason_e reason;
+    int expired_seen_at;
+    int crossed_at;
+    int k;
+
+    $display("life_inbound_forged: forged and replayed packets between good ones");
+    limits = '0;
+    limits.bytes_soft = 64'd30000;
+    limits.bytes_hard = 64'd60000;
+    limits.packets_hard = 64'd70;
+    fill_slot(slot_t'(5), sa_t'(555), limits, '0);
+    model = '0;
+    expected_stats = '0;
+    crossed_at = -1;
+    expired_seen_at = -1;
+    k = 0;
+    for (int n = 0; n < 600; n++) begin
+      @(negedge clk);
+      stat.valid = 1'b0;
+      life.req_valid = 1'b0;
+      if ($urandom_range(99) < 85) begin
+        length = pkt_len_t'($urandom_range(64, 1500));
+        passed = $urandom_range(99) < 35;
+        reason = $urandom_range(1) ? DROP_ICV : DROP_REPLAY;
+        send_update(tenant_t'(3), DIR_IN, 1'b1, slot_t'(5), passed, reason, length);
+        if (passed) begin
+          model.bytes += 64'(length);
+          model.packets += 1;
+          expected_stats[COUNTER_PACKETS] += 1;
+          expected_stats[COUNTER_BYTES] += 64'(length);
+          if (!model.soft_raised && model.bytes >= limits.bytes_soft) begin
+            model.soft_raised = 1'b1;
+            expected_life.push_back('{EVT_SOFT_LIFE, tenant_t'(3), sa_t'(555), 0, DROP_NONE});
+          end
+          if (!model.hard_expired &&
+              (model.bytes >= limits.bytes_hard || model.packets >= limits.packets_hard)) begin
+            model.hard_expired = 1'b1;
+            crossed_at = k;
+            expected_life.push_back('{EVT_HARD_LIFE, tenant_t'(3), sa_t'(555), 0, DROP_NONE});
+          end
+        end else begin
+          expected_stats[COUNTER_DROP_FIRST+reason-1] += 1;
+        end
+        k++;
+      end
+      // Dispatch polls the slot and must see the expiry within three cycles of its commit
+      life.req_valid = 1'b1;
+      life.req_slot  = slot_t'(5);
+      @(posedge clk);
+      #0.1;
+      if (life.resp_valid && life.resp_count.hard_expired && expired_seen_at < 0) begin
+        expired_seen_at = k;
+      end
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (10) @(posedge clk);
+    read_back(slot_t'(5), count, stats);
+    $display("life_inbound_forged: %0d commits, %0d bytes %0d packets charged", k, count.bytes,
+             count.packets);
+    if (count != model) error("inbound lifetime differs from the model");
+    if (stats != expected_stats) error("per-SA counters differ from the model");
+    if (crossed_at >= 0 && (expired_seen_at < 0 || expired_seen_at > crossed_at + 4)) begin
+      error($sformatf("expiry after commit %0d seen at commit %0d", crossed_at, expired_seen_at));
+    end
+    if (crossed_at < 0) error("test never reached the hard limit");
+    check_life_events("life_inbound_forged");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Counters at commit, STATS_READ and reset in mid-traffic
+
+  counters_t tenant_model[QUEUES];
+  counters_t sa_model[8];
+
+  task automatic counters_random(int updates, logic reset_midway);
+    counters_t got;
+    int stop_at;
+    logic sent;
+    drop_reason_e reason;
+    tenant_t tenant;
+    dir_e dir;
+    slot_t slot;
+    logic known;
+    pkt_len_t length;
+
+    foreach (tenant_model[i]) tenant_model[i] = '0;
+    foreach (sa_model[i]) begin
+      sa_model[i] = '0;
+      fill_slot(slot_t'(i + 16), sa_t'(i), '0, '0);
+    end
+    stop_at = reset_midway ? updates / 2 : updates;
+    $display("counters: %0d updates on 8 slots and 4 tenants%s", updates,
+             reset_midway ? ", reset half way" : "");
+    for (int n = 0; n < stop_at; n++) begin
+      @(negedge clk);
+      stat.valid = 1'b0;
+      if ($urandom_range(99) < 90) begin
+        tenant = tenant_t'($urandom_range(3));
+        dir = dir_e'($urandom_range(1));
+        slot = slot_t'(16 + $urandom_range(7));
+        known = $urandom_range(99) < 70;
+        sent = $urandom_range(99) < 50;
+        reason = drop_reason_e'($urandom_range(1, 12));
+        length = pkt_len_t'($urandom_range(60, 9216));
+        // Inbound sent packets would charge lifetimes, which this test leaves to others
+        send_update(tenant, dir, known, slot, sent, reason, length);
+        if (sent) begin
+          tenant_model[{tenant, dir}][COUNTER_PACKETS] += 1;
+          tenant_model[{tenant, dir}][COUNTER_BYTES] += 64'(length);
+        end else begin
+          tenant_model[{tenant, dir}][COUNTER_DROP_FIRST+reason-1] += 1;
+        end
+        if (known && (sent || reason inside {DROP_DST_MISMATCH, DROP_HARD_LIFE, DROP_SEQ_OVERFLOW,
+                                             DROP_REPLAY, DROP_ICV, DROP_PADDING, DROP_FLUSHED}))
+        begin
+          if (sent) begin
+            sa_model[slot-16][COUNTER_PACKETS] += 1;
+            sa_model[slot-16][COUNTER_BYTES] += 64'(length);
+          end else sa_model[slot-16][COUNTER_DROP_FIRST+reason-1] += 1;
+        end
+      end
+      // Snapshot reads between updates exercise the bypass of writes in flight
+      if (!reset_midway && $urandom_range(99) < 5) begin
+        fork
+          begin
+            counters_t snap;
+            stats_read(1'b1, '0, tenant_t'(0), DIR_OUT, snap);
+          end
+        join_none
+      end
+    end
+    @(negedge clk);
+    stat.valid = 1'b0;
+    wait fork;
+    if (reset_midway) begin
+      $display("counters: reset with updates in flight");
+      reset_engine(3);
+      foreach (tenant_model[i]) tenant_model[i] = '0;
+      foreach (sa_model[i]) begin
+        sa_model[i] = '0;
+        fill_slot(slot_t'(i + 16), sa_t'(i), '0, '0);
+      end
+      // Access in the first cycle after reset
+      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100));
+      tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_PACKETS] += 1;
+      tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_BYTES] += 100;
+      sa_model[1][COUNTER_PACKETS] += 1;
+      sa_model[1][COUNTER_BYTES] += 100;
+      @(negedge clk);
+      stat.valid = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    for (int t = 0; t < 8; t++) begin
+      for (int d = 0; d < 2; d++) begin
+        stats_read(1'b1, '0, tenant_t'(t), dir_e'(d), got);
+        if (got != tenant_model[{tenant_t'(t), dir_e'(d)}])
+          error($sformatf("tenant %0d dir %0d counters differ", t, d));
+      end
+    end
+    for (int s = 0; s < 8; s++) begin
+      stats_read(1'b0, slot_t'(16 + s), '0, DIR_OUT, got);
+      if (got != sa_model[s]) error($sformatf("slot %0d counters differ", 16 + s));
+    end
+    $display("counters: all tenant and SA counters match");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Drop summaries: each summary covers the next drops of its tenant, and names the first reason
+
+  task automatic drop_summary();
+    drop_reason_e drops[4][$];
+    int summed[4];
+    int total;
+    int tenant;
+    drop_reason_e reason;
+    event_t e;
+
+    $display("drop_summary: count 5, timer 300");
+    coal_count = 16'd5;
+    coal_timer = 24'd300;
+    seen_events.delete();
+    total = 0;
+    for (int n = 0; n < 800; n++) begin
+      @(negedge clk);
+      stat.valid = 1'b0;
+      // A quiet stretch lets the timer close every window
+      if ((n < 400 || n > 700) && $urandom_range(99) < 30) begin
+        tenant = $urandom_range(3);
+        reason = drop_reason_e'($urandom_range(1, 12));
+        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64));
+        drops[tenant].push_back(reason);
+        total++;
+      end
+    end
+    @(negedge clk);
+    stat.valid = 1'b0;
+    repeat (700) @(posedge clk);
+    summed = '{0, 0, 0, 0};
+    foreach (seen_events[i]) begin
+      e = seen_events[i];
+      if (e.kind != EVT_DROP_SUMMARY) continue;
+      tenant = e.tenant;
+      if (e.count == 0 || e.count > drops[tenant].size()) begin
+        error($sformatf(
+              "summary of %0d drops for tenant %0d with %0d left",
+              e.count,
+              tenant,
+              drops[tenant].size()
+              ));
+        continue;
+      end
+      if (e.reason != drops[tenant][0])
+        error($sformatf("summary reason %0d, first drop %0d", e.reason, drops[tenant][0]));
+      repeat (e.count) void'(drops[tenant].pop_front());
+      summed[tenant] += e.count;
+    end
+    foreach (drops[t])
+      if (drops[t].size() != 0)
+        error($sformatf("tenant %0d: %0d drops unsummarized", t, drops[t].size()));
+    $display("drop_summary: %0d drops in %0d summaries", total, seen_events.size());
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Event ring: full ring, lost events, MSI coalescing
+
+  task automatic push_classify_event(int index);
+    event_t e;
+    e = '0;
+    e.kind = EVT_NULL_SA;
+    e.tenant = tenant_t'(index % 64);
+    e.l4_proto = 8'(index);
+    e.src_port = 16'(index * 3);
+    e.dst_port = 16'(index * 5);
+    e.src_addr = {$urandom, $urandom, $urandom, $urandom};
+    e.dst_addr = {$urandom, $urandom, $urandom, 32'(index)};
+    @(negedge clk);
+    classify_events.valid = 1'b1;
+    classify_events.evt   = e;
+    do @(posedge clk); while (!classify_events.ready);
+    #0.5 classify_events.valid = 1'b0;
+  endtask
+
+  function automatic int record_field(logic [AXI_DATA_W-1:0] data, int offset, int bytes);
+    return int'(data[8*offset+:32] & ((64'd1 << (8 * bytes)) - 1));
+  endfunction
+
+  task automatic evt_ring_full();
+    int lost_records;
+    int null_records;
+    int last_index;
+    int records_before;
+
+    $display("evt_ring_full: ring of 4, 12 events, consumer stalled");
+    evt_size_log2 = 5'd2;
+    msi_enable = 1'b1;
+    coal_count = 16'd2;
+    coal_timer = 24'd100000;
+    for (int i = 0; i < 12; i++) push_classify_event(i);
+    repeat (200) @(posedge clk);
+    if (records.size() != 4) error($sformatf("%0d records in a ring of 4", records.size()));
+    if (events_lost != 8) error($sformatf("EVENTS_LOST %0d, expected 8", events_lost));
+    if (msi_count != 2) error($sformatf("%0d MSIs for 4 records at count 2", msi_count));
+
+    $display("evt_ring_full: consumer frees the ring");
+    @(negedge clk);
+    evt_cons = 17'd4;
+    push_classify_event(12);
+    repeat (200) @(posedge clk);
+    if (records.size() != 6) error($sformatf("%0d records after room returned", records.size()));
+    else begin
+      if (record_field(records[4].data, EVT_OFF_TYPE, 1) != EVT_EVENTS_LOST)
+        error("first record after room is not EVENTS_LOST");
+      if (record_field(records[4].data, EVT_OFF_COUNT, 4) != 8) error("EVENTS_LOST count");
+      if (record_field(records[5].data, EVT_OFF_PROTO, 1) != 12) error("event after EVENTS_LOST");
+    end
+    // Records go to base plus index mod 4
+    foreach (records[i]) begin
+      if (records[i].addr != EVT_BASE + 64 * (i % 4)) error($sformatf("record %0d address", i));
+    end
+    foreach (answered_at_msi[i]) begin
+      if (answered_at_msi[i] < 2 * (i + 1))
+        error($sformatf("MSI %0d before its records were answered", i));
+    end
+    if (evt_prod != 6) error($sformatf("EVT_PROD %0d", evt_prod));
+    $display("evt_ring_full: %0d records, %0d lost, %0d MSIs", records.size(), events_lost,
+             msi_count);
+  endtask
+
+  task automatic evt_coalesce(logic by_timer);
+    int msis;
+    $display("evt_coalesce: by %s", by_timer ? "timer 500" : "count 4");
+    msi_enable = 1'b1;
+    coal_count = by_timer ? 16'd1000 : 16'd4;
+    coal_timer = by_timer ? 24'd500 : 24'd100000;
+    for (int i = 0; i < 10; i++) push_classify_event(i);
+    repeat (300) @(posedge clk);
+    msis = msi_count;
+    if (!by_timer && msis != 2) error($sformatf("%0d MSIs for 10 records at count 4", msis));
+    if (by_timer && msis != 0) error("MSI before the timer");
+    repeat (400) @(posedge clk);
+    if (by_timer && msi_count != 1) error($sformatf("%0d MSIs after the timer", msi_count));
+    if (!by_timer && msi_count != 2) error("MSI for 2 records before count or timer");
+    foreach (records[i]) begin
+      if (record_field(records[i].data, EVT_OFF_TYPE, 1) != EVT_NULL_SA) error("record type");
+      if (record_field(records[i].data, EVT_OFF_SRC_PORT, 2) != i * 3) error("record port");
+      if (record_field(records[i].data, EVT_OFF_TENANT, 1) != i) error("record tenant");
+    end
+    $display("evt_coalesce: %0d records, %0d MSIs", records.size(), msi_count);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Run
+
+  initial begin
+    idle_inputs();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "life_hard_exact";
+    $display("tb_stats: test %s", test_name);
+    reset_engine(5);
+    case (test_name)
+      "life_hard_exact": life_hard_exact();
+      "life_inbound_forged": life_inbound_forged();
+      "stats_counters": counters_random(3000, 1'b0);
+      "stats_reset_mid_traffic": counters_random(2000, 1'b1);
+      "drop_summary": drop_summary();
+      "evt_ring_full": evt_ring_full();
+      "evt_coal_count": evt_coalesce(1'b0);
+      "evt_coal_timer": evt_coalesce(1'b1);
+      default: error({"unknown test ", test_name});
+    endcase
+    repeat (20) @(posedge clk);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", cycle);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
