@@ -66,12 +66,13 @@ Units
      - SPI lookup
      - ``mcx_spi_lookup``, ``mcx_spi_insert``
      - Two tables of 2,048 buckets by 4 ways, indexed by CRC-32 and CRC-32C of
-       tenant and SPI. Cuckoo insert and delete engine, versioned swap.
+       tenant and SPI. Cuckoo insert and delete engine with a breadth-first
+       path search, versioned swap.
    * - 3
      - SA context cache
      - ``mcx_sa_cache``, ``mcx_mshr``
      - Tags for 128 sets by 8 ways, pin counts, crypto-context array, 32 MSHRs
-       with one overflow line each, fill and write-back, victim choice,
+       with one overflow line each, fill buffer and write-back, victim choice,
        per-tenant caps.
    * - 4
      - Command and key manager
@@ -86,14 +87,14 @@ Units
    * - 6
      - Fair scheduler and crossbar
      - ``mcx_sched``, ``mcx_drr``, ``mcx_xbar``
-     - Descriptor RAM and queue links, 128 queues plus MSHR and pending
-       lists, DRR per direction, token buckets, dispatch, iSLIP read
+     - Descriptor RAM and queue links, 128 queues plus 32 MSHR lists and 64
+       pending lists, DRR per direction, token buckets, dispatch, iSLIP read
        crossbar.
    * - 7
      - AES-GCM lanes (six)
      - ``mcx_gcm_lane``, ``mcx_aes_pipe``, ``mcx_ghash``
      - AES-128/256 counter pipeline with four key slots, GHASH with four
-       accumulators over H^4, GMAC.
+       accumulators over H^4 and a tail fold, GMAC.
    * - 8
      - ESP encapsulation and decapsulation
      - ``mcx_esp_hdr`` (at dispatch), ``mcx_esp_frame`` (in each lane)
@@ -102,8 +103,9 @@ Units
    * - 9
      - Sequencing and anti-replay
      - ``mcx_seq_replay``
-     - Outbound sequence numbers, inbound windows, ESN inference, dispatch
-       pre-check, commit-time check and update, sequence lease.
+     - Outbound sequence numbers and lease ends, inbound windows, ESN
+       inference, dispatch pre-check, commit-time check and update, lease
+       writes.
    * - 10
      - Commit and reorder
      - ``mcx_commit``, ``mcx_egress`` (two)
@@ -223,18 +225,24 @@ one access per port per cycle:
 
 * The cache holds the tags and the crypto array (round keys, H powers, salt,
   configuration, tunnel template, lifetime limits), read once per dispatch.
-* The sequencing unit holds a 1R1W array of outbound sequence numbers and a
-  single-port array of inbound windows (top and bitmap in one word).
+* The sequencing unit holds a 1R1W array of outbound sequence numbers, a
+  1R1W lease-end array beside it (SA index, current and next lease end, where
+  the current end applies while a renewal is in flight) and a single-port
+  array of inbound windows (top and bitmap in one word).
 * The statistics unit holds a 1R1W array of lifetime counters and a 1R1W array
   of per-SA statistics.
 
-A fill writes all of them and a write-back reads the dirty ones. A miss
-allocates an MSHR and later packets of the same SA join that MSHR's list. When
-the fill completes the list is spliced into the tenant queue in one step, so
-per-SA order holds. A miss on an SA whose write-back is in flight is served from
-the write-back buffer or waits for its write response. A line is pinned from
-lookup until its packet commits, and only unpinned lines are replaced. Each
-packet is stamped at lookup with the line's version bit.
+A fill writes all of them and a write-back reads the dirty ones. Read beats
+of different IDs may interleave, so every beat lands at once in a fill buffer
+RAM that holds one 16-beat record per MSHR, and records leave it in the order
+of their last beats. A miss allocates an MSHR and later packets of the same SA
+join that MSHR's list, stamped with its slot and version. When the fill
+completes the list is spliced into the tenant queue in one step and its
+packets are pinned, so per-SA order holds. A lookup also compares the tags of
+the overflow lines, so one SA never has two lines. A miss on an SA whose
+write-back is in flight issues its read only after the write response. A line
+is pinned from lookup until its packet commits, and only unpinned, unlocked
+lines are replaced.
 
 Each tenant has an MSHR cap and an occupancy cap. The occupancy cap applies to
 invalid ways too, and a tenant holds at most ``SET_WAY_LIMIT`` ways of one set.
@@ -250,7 +258,8 @@ A miss takes the first of these that exists:
 A miss never waits for a way, a tenant never displaces another tenant's
 recently used line, and a set whose ways stay pinned starves nobody. A tenant
 at its MSHR cap parks new packets on its own pending list, and while that list
-is not empty all of its new packets join it. Other tenants are not held.
+is not empty all of its new packets join it. There is one pending list per
+tenant, shared by both directions. Other tenants are not held.
 
 Outbound sequence numbers are leased. A fill advances the sequence number in
 host memory by the lease and no number is issued from the line until that write
@@ -267,7 +276,10 @@ The command manager reads 128-byte commands from the command ring and executes
 them in ring order, one completion each. Ownership is checked first. SA_ADD
 locks a line, expands the key, computes H = E_K(0) with an iterative AES and
 H^2 to H^4 with a GF(2^128) multiplier, inserts the SPI for an inbound SA and
-installs the context.
+installs the context. The SPI insert engine shares the table ports with
+lookups and is granted at least one cycle in four. It searches breadth-first
+over at most 64 buckets in 16 groups of four, which reaches every path of two
+moves and some of three, well inside the specification's limit of 8 moves.
 
 SA_UPDATE and SA_DELETE are hitless. Per tenant and direction the engine
 counts packets admitted and packets that have passed lookup. The command takes
@@ -284,11 +296,13 @@ Scheduling and dispatch
 -----------------------
 
 There are 128 queues, tenant by direction, kept as linked lists in a queue link
-RAM beside the descriptor RAM, together with the MSHR and pending lists, so a
-list moves between them in one step. Each direction has its own DRR pointer and
-current-queue state, frozen while the direction is closed by its in-flight
-limit or has no eligible queue. A two-way round robin between the directions
-takes the single dispatch slot per cycle. DRR picks among eligible queues with a
+RAM beside the descriptor RAM, together with the 32 MSHR lists and the 64
+per-tenant pending lists, so a list moves between them in one step. A link
+word holds the next packet's head page and its length, so DRR knows the length
+of a new head packet without reading the descriptor RAM. Each direction has
+its own DRR pointer and current-queue state, frozen while the direction is
+closed by its in-flight limit or has no eligible queue. A two-way round robin
+between the directions takes the single dispatch slot per cycle. DRR picks among eligible queues with a
 128-bit find-first-set from the pointer, keeps a byte deficit per queue, and
 gives a queue a quantum of its weight times the base quantum. A queue whose
 token bucket is empty is not eligible.
@@ -311,8 +325,12 @@ per stage with round keys from one of four key slots, selected by a tag that
 travels with each block. Keystream generation starts at dispatch, before the
 data arrives, because both IVs are known then (outbound from the sequence
 number, inbound from the parser). GHASH aggregates four blocks over H^4 with
-four interleaved accumulators and a two-stage multiplier, and the last four
-blocks of a packet use H^4, H^3, H^2 and H so no extra pass is needed.
+four interleaved accumulators and a two-stage multiplier. A tail then folds in
+the job's last block *E* and the length block *L* as (*Q* xor *E*) x H^2 xor
+*L* x H, where *Q* is the sum of the four accumulators, so no extra pass is
+needed. E_K(J0) takes one AES slot per job, so a GCM job of *n* blocks streams
+at *n*/(*n* + 1) blocks per cycle. GMAC jobs and long texts lose no cycle to
+it.
 
 The framer works as a splice: the input prefix with byte patches, the header
 template from dispatch, the transformed payload, then the trailer and ICV. For
@@ -335,10 +353,16 @@ Inbound, a tag commits when its lane is done and its predecessor is done, and
 only then is the replay window checked again and updated. Outbound, a tag is
 released to egress once its predecessor is done and its first output cell is
 written, and it commits when its lane is done. An outbound tag counts as done
-for its successor only once its egress has started sending it or its output is
-fully written, and fully written packets are sent in release order. This keeps
-a later packet of the same SA from overtaking an earlier one that is still
-waiting for cut-through.
+for its successor once it is released with its output fully written, once its
+egress has started sending it, or when it commits as a drop. Fully written
+packets are sent in release order. This keeps a later packet of the same SA
+from overtaking an earlier one that is still waiting for cut-through.
+
+An outbound tag keeps two sticky bits, predecessor done for release and
+predecessor committed for commit. Commit needs both, so commits follow chain
+order in both directions. A commit clears the SA's tail reference when the tail
+names the committing tag, because the generation number alone wraps while an SA
+is idle.
 
 Budgets
 -------
@@ -399,7 +423,7 @@ in the buffer, which slightly overstates the buffer and lane load. At 425 MHz
      - 1 read and 1 write per cycle each
    * - SPI tables (1RW each)
      - 0.2 lookups per cycle at 128 B inbound, one bucket read per table.
-       A cuckoo insert adds at most 8 moves.
+       A cuckoo insert adds at most 3 moves.
      - 1 per cycle each
    * - AXI4 read data for fills
      - 16 beats per 1 KiB record. The read channel bounds fills at one per 16
@@ -472,9 +496,9 @@ and a write in every cycle, the 1R1W fakeregfile.
      - 6
      - 1,024 x about 200
      - 1R1W
-   * - Queue links
+   * - Queue links (next page and length)
      - 6
-     - 1,024 x 10
+     - 1,024 x 24
      - 1R1W
    * - SPI tables (2)
      - 2
@@ -488,9 +512,17 @@ and a write in every cycle, the 1R1W fakeregfile.
      - 3
      - 1,056 x about 3,200
      - 1RW
+   * - Fill buffer
+     - 3
+     - 512 x 512
+     - 1R1W
    * - Outbound sequence numbers
      - 9
      - 1,056 x 64
+     - 1R1W
+   * - Outbound lease ends
+     - 9
+     - 1,056 x 142
      - 1R1W
    * - Inbound windows
      - 9
@@ -529,4 +561,5 @@ delete and flush), where a message that a state does not expect is an error.
 The second covers one SA from dispatch through the lanes to commit, cycle by
 cycle with its tables. Formal proofs at small sizes cover per-SA order in
 commit, DRR progress within a stated bound and conservation of buffer pages and
-quota. None of these has been run yet.
+quota. ``make model`` has been run and both models pass. The formal proofs have
+not been run yet.

@@ -6,11 +6,16 @@ work started: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets. Every row below was shown with its
 failing case and has been fixed in the architecture and in the interface
 specification. DR-12 to DR-17 cover cases that needed a rule to be chosen
-before the fix could be written.
+before the fix could be written. DR-18 onward were found by the Murphi models
+of the context protocol and the dispatch-to-commit pipeline, either as a
+counterexample while a model was written or as a rule without which the model
+failed.
 
 Severity H means data corruption, loss, a security hole, a deadlock or a missed
 requirement. Severity M means a real defect with a workaround. A test marked
-planned does not exist yet, and no row has been covered by a run so far.
+planned does not exist yet. ``make model`` has been run and both models pass,
+which covers DR-09 and DR-18 onward at the model sizes. No other run covers a
+row so far.
 
 .. csv-table::
    :header: Id, Failing case, Sev, Fix, Covered by
@@ -33,3 +38,14 @@ planned does not exist yet, and no row has been covered by a run so far.
    DR-15, "With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.", H, "Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.", "``sched_drr_direction_closed``, ``top_fairness_weights`` (planned)"
    DR-16, "A tenant at its occupancy cap still takes invalid ways and fills all 8 ways of a set, so it exceeds its cap and another tenant's SA in that set lives in overflow lines.", H, "The occupancy cap is checked before an invalid way is taken, and ``SET_WAY_LIMIT`` (default 4) bounds a tenant's ways per set.", "``cache_set_way_limit`` (planned)"
    DR-17, "The engine is reset while a 9,216-byte frame is arriving. After reset the port takes the rest of the frame as a new one and parses payload as headers. A sender that abandons a frame merges it with the next.", H, "Every stream carries ``tuser.sof``. After reset an ingress port discards beats until ``sof``, and ``sof`` inside an open frame ends it as malformed.", "``top_reset_mid_frame``, ``parser_sof_truncate`` (planned)"
+   DR-18, "An SA sits in an overflow line whose MSHR has been freed. A new packet of the SA misses in its set and a second line is filled, so two lines of one SA hold different windows.", H, "A lookup also compares the tags of the overflow lines, so one SA never has two lines.", "``make model`` context model, ``cache_overflow_hit`` (planned)"
+   DR-19, "A miss with no free way takes an MSHR whose overflow line is still pinned and refills that line, so a lane reads a replaced context.", H, "An MSHR whose overflow line is occupied takes a miss only if the miss gets a way. Otherwise the miss waits as at the MSHR cap.", "``make model`` context model, ``cache_overflow_busy`` (planned)"
+   DR-20, "SA_UPDATE locks an SA whose fill is in flight with packets parked on it. The fill completes into a line that was never locked, the unlock finds no lock, and with a late release the parked packets use the new key.", H, "A lock during a fill joins that MSHR. At fill the parked packets are released first, then the line is locked and granted.", "``make model`` context model, ``cache_update_during_fill`` (planned)"
+   DR-21, "Packets that met the line locked by an SA_DELETE or a failed SA_ADD are released at unlock with the context they parked on.", H, "Packets parked on a lock are looked up again at unlock and take the new version, or are dropped as SA invalid. Packets parked during SA_UPDATE may finish with either version.", "``make model`` context model, ``cache_lock_relookup`` (planned)"
+   DR-22, "Packets of an SA not yet added miss, fill from the invalid record and pin the line. SA_ADD then installs into a line that those packets still hold.", H, "A lookup or fill that finds an invalid or deleted record drops its packets at once and pins nothing.", "``make model`` context model, ``cache_invalid_fill`` (planned)"
+   DR-23, "A packet held on its tenant's pending list is counted as looked up. SA_UPDATE swaps before the packet's lookup, and the packet uses the new key or finds no SA.", H, "A packet has passed lookup only when it hits, parks on an MSHR or is dropped at lookup. A packet on the pending list has not.", "``make model`` context model, ``cache_pending_update`` (planned)"
+   DR-24, "A second SA_UPDATE of one SA starts while old-version packets of the first are pinned, and the two old-version counts are mixed.", H, "Commands run one at a time. SA_UPDATE frees its old-context entry when the old count reaches zero and completes after that.", "``make model`` context model, ``cache_update_twice`` (planned)"
+   DR-25, "SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.", H, "SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.", "``make model`` context model, ``cmd_delete_wb_held`` (planned)"
+   DR-26, "Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.", H, "An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.", "``make model`` pipeline model, ``commit_out_order`` (planned)"
+   DR-27, "SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.", H, "A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.", "``make model`` pipeline model, ``commit_tag_reuse`` (planned)"
+   DR-28, "Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.", H, "A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.", "``make model`` pipeline model, ``commit_done_link`` (planned)"

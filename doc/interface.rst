@@ -23,7 +23,8 @@ Conventions
   IP addresses, hash subkeys and round keys are byte strings stored in the
   order they appear on the wire or in the AES state, byte 0 first. An IPv4
   address fills bytes 0 to 3 of a 16-byte address field and bytes 4 to 15 are
-  zero.
+  zero. Inside the engine an address is a 128-bit value (``ip_addr_t``) whose
+  bits 127:120 hold byte 0, so an IPv4 address is bits 127:96.
 * Reserved fields are written as zero by the engine and must be written as zero
   by the driver. The engine ignores them on read.
 * A cycle is one period of ``clk`` (2,353 ps at 425 MHz).
@@ -67,10 +68,14 @@ Ports
    "``s_axil_ar*``, ``s_axil_r*``", "in, out", , "``araddr`` (16), ``arvalid``, ``arready``, ``rdata`` (32), ``rresp`` (2), ``rvalid``, ``rready``"
 
 The AXI4 master issues INCR bursts of full 64-byte beats (``axsize`` = 6) that
-never cross a 4 KiB boundary. Only the MSI write has a partial strobe. The
-engine relies on ordering only within one ID, so the memory may return
-different IDs in any order. A response other than OKAY sets
-``STATUS.MEM_ERROR``.
+never cross a 4 KiB boundary. Only the MSI write and the lease write (see
+`Sequence lease`_) have partial strobes. The data beats of a write are offered
+only after its address has been accepted. Bit 5 of ``arid`` names the reader
+(0 context fill, 1 command fetch) and bits 4:0 the request. The engine relies
+on ordering only within one ID, so the memory may return different IDs in any
+order and may interleave the read beats of different IDs. Read data is never
+held off, because ``rready`` is high outside reset. A response other than OKAY
+sets ``STATUS.MEM_ERROR``.
 
 Stream sideband
 ---------------
@@ -233,7 +238,7 @@ default.
 
    Ethernet, "Destination, source and EtherType, with up to two VLAN tags (802.1Q TPID 0x8100, 802.1ad TPID 0x88a8, in either position)"
    IPv4, "Version 4, IHL 5 to 15 (options are skipped), header checksum checked"
-   IPv6, "Extension headers hop-by-hop (0), routing (43), fragment (44) and destination options (60), in any order, before the upper layer"
+   IPv6, "Up to five extension headers of the types hop-by-hop (0), routing (43), fragment (44) and destination options (60), in any order, before the upper layer. A sixth is ``MALFORMED``."
    UDP, "Destination port 4500 over IPv4 or IPv6, carrying ESP, the non-ESP marker or a NAT keepalive"
    ESP, "Protocol or next header 50, or inside UDP 4500"
 
@@ -242,15 +247,21 @@ upper-layer ports (outbound) must lie within the first 256 bytes of the frame.
 A frame whose headers run past that parse window is counted under ``WINDOW``.
 A frame shorter than its own headers, an IPv4 header with IHL below 5, or an IP
 length larger than the frame is counted under ``MALFORMED``. Bytes past the IP
-length (Ethernet padding) are ignored and are not sent on. The longest ingress
-frame is 9,216 bytes, and a longer frame is ``MALFORMED``.
+length (Ethernet padding) are ignored, are left out of the UDP checksum and are
+not sent on. The longest ingress frame is 9,216 bytes, and a longer frame is
+``MALFORMED``.
 
 On UDP port 4500 a payload that starts with four zero bytes (the non-ESP marker)
 or is the single byte 0xff (a NAT keepalive) is not ESP and is delivered with
-status ``EXC_IKE`` under the exception default. An inbound IPv4 fragment (MF set
-or a nonzero offset) and an inbound IPv6 packet with a fragment header before
-the ESP header are not ESP either, because reassembly is not supported, and
-take the tenant default with status ``EXC_NON_ESP``.
+status ``EXC_IKE`` under the exception default. An IPv4 packet with MF set or
+a nonzero offset, and an IPv6 packet with a fragment header anywhere in its
+chain, is a fragment. A fragment has no ports and is never ESP, because
+reassembly is not supported, so an inbound fragment takes the tenant default
+with status ``EXC_NON_ESP``.
+
+Only inbound frames are examined for ESP, UDP 4500, the SPI, the sequence
+number and the IV. An outbound frame that already carries ESP is protected
+like any other IP packet.
 
 UDP checksums
 ~~~~~~~~~~~~~
@@ -262,8 +273,12 @@ UDP checksums
    IPv4, Zero, "Zero is accepted. A nonzero checksum is checked, and a wrong one is counted under ``UDP_CSUM``."
    IPv6, "Computed over the pseudo-header, UDP header, ESP header, IV, ciphertext, trailer and ICV", Checked. Zero or a wrong value is counted under ``UDP_CSUM``.
 
-An outbound frame under an IPv6 SA with UDP encapsulation is never cut through,
-because its checksum is known only after the ICV.
+The inbound check covers every UDP datagram that is not a fragment, whatever
+its ports, so a frame that goes on to bypass or exception is also counted
+under ``UDP_CSUM`` when its checksum is wrong. UDP checksums of outbound frames
+from the host are never checked. An outbound frame under an IPv6 SA with UDP
+encapsulation is never cut through, because its checksum is known only after
+the ICV.
 
 Packet classification
 ---------------------
@@ -296,6 +311,23 @@ The tenant default is one of these:
 
 The fragment test of a transport SA needs the SA's mode, so it is made at
 dispatch, after the ownership checks, with the same outcome.
+
+SPI table
+~~~~~~~~~
+
+Inbound SAs are held in two tables of 2,048 buckets with four entries each.
+The key is five bytes, the SPI least significant byte first followed by the
+tenant in the fifth byte. Table 0 is indexed by the low 11 bits of its CRC-32
+(as computed by zlib's ``crc32``) and table 1 by the low 11 bits of its
+CRC-32C (Castagnoli). An entry may sit in either of its two buckets.
+
+SA_ADD places the SPI in a free entry of either bucket. When both are full, a
+breadth-first search over at most 64 buckets looks for a path along which
+entries move to their other bucket. An insert whose nearest free place is at
+most two moves away always succeeds. Whether a place three moves away is found
+is free, a longer path is never used, and a failed search completes the
+command with ``TABLE_FULL``. The insert gets at least one table cycle in four,
+so inbound traffic cannot hold it off.
 
 ESP processing
 --------------
@@ -336,8 +368,9 @@ checksum are rewritten.
 Inbound tunnel mode removes the outer IP, UDP and ESP headers, the IV, the
 trailer and the ICV, and sets the EtherType to that of the inner header.
 Inbound transport mode removes the UDP and ESP headers, the IV, the trailer and
-the ICV, writes the next header into the protocol or next header field, and
-rewrites the IP length and the IPv4 checksum. An inbound tunnel frame whose
+the ICV, writes the next header into the IPv4 protocol field or into the IPv6
+next header field that named ESP or UDP (the last one of the extension chain),
+and rewrites the IP length and the IPv4 checksum. An inbound tunnel frame whose
 next header is not 4 or 41 fails the trailer check.
 
 The largest egress frame is 9,216 bytes plus the outbound overhead, which is at
@@ -348,10 +381,11 @@ Cut-through egress
 
 Inbound frames are sent to host egress only after verification and are sent
 from fully written buffer pages. Outbound frames may start on network egress
-before the lane has finished. A released outbound frame whose output is fully
-written is sent first. When network egress is otherwise idle, a released frame
-starts cut-through as soon as its first output cell is written and then follows
-the lane.
+before the lane has finished. Network egress first picks the oldest released
+frame whose output is fully written, and starts it once four of its cells (or
+all of them, if fewer) have been read. When no such frame waits, it starts the
+oldest released frame cut-through as soon as its first output cell is written
+and then follows the lane, which works on one packet at a time.
 
 A lane produces 16 bytes per cycle, so a cut-through frame leaves at about one
 beat every four cycles, with ``tvalid`` low between beats. Bank contention can
@@ -384,11 +418,16 @@ Sequence lease
 The sequence number of an outbound SA in host memory is a lease. A fill reads
 the stored value *S*, writes *S* + ``SEQ_LEASE`` back and issues no number until
 that write has its response. Numbers *S*, *S* + 1 and so on are then issued.
-Before the issued numbers reach the end of the lease, the engine writes the next
-lease. If that write has no response by the time the lease runs out, dispatch
-of the SA waits. A write-back on eviction stores the next number to issue, so
-an eviction leaves no gap. Only a reset (whose records the epoch rule
-invalidates) can leave one.
+SA_ADD also writes a lease before the first number is issued. Once half of a
+lease has been issued, the engine writes the old end plus ``SEQ_LEASE`` as the
+next lease. If that write has no response when the lease runs out, dispatch
+stops for every queue until the response arrives, because dispatch is in order.
+A lease end past 2^64 - 1 is stored as 0 and is never renewed. A write-back on
+eviction stores the next number to issue, so an eviction leaves no gap. Only a
+reset (whose records the epoch rule invalidates) can leave one.
+
+A lease write is one beat at ``CTX_BASE`` + 1,024 x SA index + 448 with the
+strobes of bytes 56 to 63 set, which is ``seq_lease`` at record offset 504.
 
 ESN inference
 ~~~~~~~~~~~~~
@@ -461,10 +500,14 @@ and direction keep their order among themselves. A packet dropped anywhere
 keeps its place, so a drop never reorders the survivors.
 
 An outbound packet is released to egress once its predecessor on the SA is
-done and its first output cell is written. It is done for its successor only
-once egress has started sending it or its output is fully written. Fully
-written packets are sent in release order. A later packet of the SA can
-therefore never be sent before an earlier one.
+done and its first output cell is written. It is done for its successor when
+it is released with its output fully written, when egress starts sending it,
+or when it commits as a drop. Fully written packets are sent in release order.
+A later packet of the SA can therefore never be sent before an earlier one.
+
+Commits of one SA, with their statistics and lifetime charges, follow arrival
+order in both directions. A packet dispatched after every earlier packet of its
+SA has committed waits for nothing, however long the SA has been idle.
 
 Drop checks
 ~~~~~~~~~~~
@@ -474,7 +517,8 @@ Where several reasons apply, the first one in this order is counted:
 #. ingress reasons, in the order of the ingress table,
 #. ``FLUSHED``, for a frame of a tenant being flushed,
 #. classification (``POLICY``, ``DEFAULT``, ``OWNERSHIP``),
-#. lookup (``UNKNOWN_SPI``, or ``SA_INVALID`` for an invalid record),
+#. lookup (``UNKNOWN_SPI``, or ``SA_INVALID`` for a record that is invalid,
+   of another epoch or deleted, whose packets pin nothing),
 #. dispatch: ``OWNERSHIP`` (context of another tenant), ``DST_MISMATCH``,
    ``SA_INVALID`` (deleted, or direction other than the packet's),
    ``HARD_LIFE`` (SA expired), ``REPLAY`` (pre-check), ``SEQ_OVERFLOW``,
@@ -482,8 +526,8 @@ Where several reasons apply, the first one in this order is counted:
 #. commit: ``ICV``, ``PADDING``, ``REPLAY``.
 
 The destination check compares the outer destination address of an inbound
-packet with the SA's tunnel destination. An IPv4 packet matches only an
-address with bytes 4 to 15 zero.
+packet, in tunnel and in transport mode, with the SA's tunnel destination. An
+IPv4 packet matches only an address with bytes 4 to 15 zero.
 
 Accounting
 ----------
@@ -508,7 +552,7 @@ because the frame never became a packet.
 
    0, ``OK``, Accepted
    1, ``MAC_ERROR``, ``error`` set on the ``sof`` or ``tlast`` beat
-   2, ``MALFORMED``, "Truncated by ``sof``, shorter than its headers, longer than 9,216 bytes, or with inconsistent lengths"
+   2, ``MALFORMED``, "Truncated by ``sof``, shorter than its headers, longer than 9,216 bytes, with more than five IPv6 extension headers, or with inconsistent lengths"
    3, ``WINDOW``, Headers past the 256-byte parse window
    4, ``IPV4_CSUM``, Wrong IPv4 header checksum
    5, ``UDP_CSUM``, "Wrong UDP checksum, see `UDP checksums`_"
@@ -567,7 +611,9 @@ producer index to ``CMD_PROD``. The engine fetches every command from
 ``CMD_CONS`` up to ``CMD_PROD`` in ring order, executes them one at a time and
 writes one completion for each, in the same order. A command starts only when
 its completion has a free entry. The engine advances ``CPL_PROD`` after the
-completion write has its response.
+completion write has its response, even an error response, which also sets
+``STATUS.MEM_ERROR``. A command whose fetch has an error response completes
+with ``MEM_ERROR``.
 
 Commands
 ~~~~~~~~
@@ -615,14 +661,16 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
-   32, 2, ``occupancy_cap``, "Bits 10:0, cache slots the tenant may hold"
+   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count."
 
 A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
-tenant's two queues gains ``rate``/256 bytes per cycle up to ``burst``, loses
-the frame length at dispatch, and makes its queue ineligible while it is
-negative. The bucket starts full. After reset every tenant has weight 1, no
-rate limit, no buffer pages, an empty SA range, both caps zero and the drop
-default, so no frame of a tenant is admitted before its TENANT_SET.
+tenant's two queues gains ``rate`` x 128 / 256 bytes once every 128 cycles, up
+to ``burst``, loses the frame length at dispatch, and makes its queue
+ineligible while it is negative. Every TENANT_SET of the tenant refills it to
+``burst``. After reset every tenant has weight 1, no rate limit, a buffer quota
+and minimum of 0 pages, an empty SA range, both caps zero and the drop default.
+Every frame of a tenant is therefore counted under ``BUF_FULL`` until its
+TENANT_SET.
 
 Completion
 ~~~~~~~~~~
@@ -650,17 +698,24 @@ counters for the direction given by flag bit 0.
 
    0x00, ``OK``, Done
    0x01, ``OWNERSHIP``, "SA outside the tenant's range, or its record names another tenant"
-   0x02, ``TABLE_FULL``, SPI insertion found no place within 8 moves
+   0x02, ``TABLE_FULL``, "SPI insertion found no place, see `SPI table`_"
    0x03, ``DUP_SPI``, The tenant already has an inbound SA with this SPI
-   0x04, ``BAD_FIELD``, "A field out of range (tenant, SA, window, SPI below 256, suite, mode, weight zero, default above 2, SA range past 16,384)"
+   0x04, ``BAD_FIELD``, "A field out of range (tenant, SA, window, SPI below 256, suite, mode, weight zero, default above 2, ``mshr_cap`` zero or above 32, SA range past 16,384)"
    0x05, ``BAD_CONFIG``, "SA_ADD on an index that holds a valid SA, or TENANT_SET whose buffer minimums and reserves exceed 1,024 pages"
-   0x06, ``NO_SA``, "SA_UPDATE, SA_DELETE or STATS_READ on an invalid SA"
+   0x06, ``NO_SA``, "SA_UPDATE, SA_DELETE or STATS_READ on an invalid SA, or SA_DELETE of an inbound SA whose SPI is not in the SPI table"
    0x07, ``BAD_OPCODE``, Unknown opcode
-   0x08, ``MEM_ERROR``, A memory access of the command had an error response
+   0x08, ``MEM_ERROR``, "The fetch or a memory access of the command had an error response"
    0x09, ``UNSUPPORTED``, A valid request that this build does not implement
 
-A command that fails changes nothing. Ownership is checked before any other
-field of an SA command.
+A command that fails changes nothing. An SA command returns the first failure
+in this order:
+
+#. a tenant above 63 or an SA index above 16,383 (``BAD_FIELD``),
+#. an SA index outside the tenant's range (``OWNERSHIP``),
+#. a valid record that names another tenant, read once the command has locked
+   the SA's line (``OWNERSHIP``),
+#. any other field (``BAD_FIELD``),
+#. for SA_ADD, an index that already holds a valid SA (``BAD_CONFIG``).
 
 Command semantics
 ~~~~~~~~~~~~~~~~~
@@ -671,21 +726,24 @@ Command semantics
 
    SA_ADD, "Installs the SA with sequence number 1, window top 0, empty bitmap, zero counters and the current epoch. An inbound SA is inserted in the SPI table. Later packets see the SA."
    SA_UPDATE, "Replaces the key, salt, lifetime limits, tunnel addresses, UDP ports, TTL and DSCP. The SPI, tenant, direction, suite, mode and flags stay. Lifetime counts and the soft and hard flags are cleared, and the sequence number and window carry on. Hitless, see below."
-   SA_DELETE, "Removes the SPI, marks the SA deleted, writes the record back with the valid byte clear and frees the line. Hitless, see below."
+   SA_DELETE, "Removes the SPI, marks the SA deleted, writes the record back with the valid byte clear and frees the line. Completes after the write response of that record. Hitless, see below."
    TENANT_SET, "Replaces every tenant setting. Decisions taken afterwards use the new values, and packets already queued are not revisited."
    STATS_READ, Returns counters in the completion. Reads nothing but counters.
-   FLUSH, "Stops admission for the tenant, drops its queued and parked packets and frames arriving meanwhile under ``FLUSHED``, waits for its dispatched packets to commit, writes back and invalidates its cache lines and resumes admission. The records stay valid."
+   FLUSH, "Stops admission for the tenant, drops its queued and parked packets and frames arriving meanwhile under ``FLUSHED``, waits for its dispatched packets to commit and its fills in flight to finish, writes back and invalidates its cache lines and resumes admission. Completes after the write responses. The records stay valid."
    NOP, Completes with ``OK``
 
 SA_UPDATE and SA_DELETE are hitless. The engine counts, per tenant and
 direction, the packets admitted and the packets that have passed lookup, both
-in admission order. The command snapshots the admitted count of its SA's tenant
-and direction and waits until the looked-up count reaches the snapshot. Then it
-swaps the context (update) or removes the SPI and marks the SA deleted
-(delete). Every packet looked up before the swap is stamped with the old version
-and finishes with the old context. The completion is written only after the
-last of those packets has committed. A packet admitted after the command may see
-either version.
+in admission order. A packet has passed lookup once it hits, parks on a miss or
+is dropped at lookup. A packet held on its tenant's pending list has not. The
+direction of the SA is known only from its context, so the command snapshots
+the admitted counts of both directions of its SA's tenant and waits until both
+looked-up counts reach them. Then it swaps the context (update) or removes the
+SPI and marks the SA deleted (delete). Every packet looked up before the swap is
+stamped with the old version and finishes with the old context. The completion
+is written only after the last of those packets has committed, and SA_UPDATE
+releases its old context before it completes. A packet admitted after the
+command may see either version.
 
 Events
 ~~~~~~
@@ -699,7 +757,7 @@ Events
    2, 2, ``sa``, "SA index, zero for null SA, drop summary and events lost"
    4, 1, ``proto``, Null SA: IP protocol or the last IPv6 next header
    5, 1, ``reason``, Drop summary: drop reason of the first drop counted
-   6, 2, ``src_port``, "Null SA: source port for TCP, UDP or SCTP, else zero"
+   6, 2, ``src_port``, "Null SA: source port for TCP, UDP or SCTP that is not a fragment, else zero"
    8, 2, ``dst_port``, "Null SA: destination port, likewise"
    12, 4, ``count``, Drop summary and events lost: number counted
    16, 16, ``src_addr``, Null SA: source address of the frame
@@ -720,7 +778,9 @@ The engine writes an event record as soon as the event occurs and the ring has
 room, and advances ``EVT_PROD`` after the write has its response. When the ring
 is full, events are dropped and counted in ``EVENTS_LOST``. The first record
 written once there is room is an ``EVENTS_LOST`` record that holds the number
-dropped since the previous one.
+dropped since the previous one. ``NULL_SA`` events wait in a queue of four.
+When that queue is full the event is dropped and counted the same way, because
+a packet never waits for its event.
 
 MSI rule
 ~~~~~~~~
@@ -757,7 +817,7 @@ and never writes it afterwards.
    23, 1, ``dscp``,
    32, 16, ``tunnel_src``,
    48, 16, ``tunnel_dst``,
-   64, 32, ``key``, As in the command
+   64, 32, ``key``, "As in the command. Written back from round key 0 and, for AES-256, round key 1. AES-128 writes bytes 80 to 95 as zero."
    128, 240, ``round_keys``, "Fifteen 16-byte AES round keys, round 0 first. AES-128 uses the first eleven."
    384, 64, ``h_powers``, "H, H^2, H^3 and H^4, 16 bytes each, H = E_K(0^128)"
    448, 32, ``life_limits``, "Bytes soft, bytes hard, packets soft, packets hard, 8 bytes each"
@@ -768,7 +828,12 @@ and never writes it afterwards.
    704, 112, ``stats``, The fourteen per-SA counters in the STATS_READ order
 
 Every other byte is reserved. Fields read while the line is cached may be
-stale, because the cache is write-back.
+stale, because the cache is write-back. A line that has been hit since its
+fill is written back when it leaves the cache, whether or not a field changed.
+A line filled from an unusable record (invalid, of another epoch or of another
+tenant) is never written back. A line leaves the cache only when no packet holds
+it and no command has it locked, and at most one write-back per SA is in
+flight.
 
 Registers
 ---------
@@ -776,8 +841,7 @@ Registers
 The register port is 32 bits wide and byte addressed. Writes must set all four
 strobes. A write with any strobe clear is ignored and answered with SLVERR.
 Reads of unmapped offsets return zero and writes to them are ignored, both with
-OKAY. When a read and a write are presented in the same cycle, the write is
-served first. A 64-bit counter is read low word first, and that read captures
+OKAY. A 64-bit counter is read low word first, and that read captures
 the high word that the next read of the high word returns.
 
 Access: RW read and write, RO read only, W1C write one to clear.
@@ -810,7 +874,7 @@ Access: RW read and write, RO read only, W1C write one to clear.
    0x0A0, ``INFLIGHT_OUT``, RW, "65,536", "Bits 23:0, outbound in-flight byte limit"
    0x0A4, ``INFLIGHT_IN``, RW, "65,536", "Bits 23:0, inbound in-flight byte limit"
    0x0A8, ``DRR_QUANTUM``, RW, "1,024", "Bits 15:0, bytes per unit of weight"
-   0x0AC, ``COLD_TIME``, RW, "65,536", "Bits 23:0, cycles unused before a line is cold"
+   0x0AC, ``COLD_TIME``, RW, "65,536", "Bits 23:0. A line is cold between 1 and 9/8 times this many cycles after its last use."
    0x0B0, ``SEQ_LEASE``, RW, "65,536", "Sequence numbers per lease, nonzero"
    0x0B4, ``SET_WAY_LIMIT``, RW, 4, "Bits 3:0, ways of one set a tenant may hold, 1 to 8"
    0x0B8, ``RESERVE_OUT``, RW, 32, "Bits 10:0, outbound reserve in pages"
@@ -855,6 +919,13 @@ or dropped) exceed its ``INFLIGHT`` limit or it has no eligible queue. A
 queue's quantum is its weight times ``DRR_QUANTUM``. A queue is eligible when
 it is not empty and its token bucket is not negative.
 
+A queue gains its quantum at the start of its turn and is served while its
+deficit is positive. Each packet subtracts its frame length, so a turn ends at
+most one packet in debt, and the debt carries to the next turn. A queue that
+empties loses its remaining credit. While every weight times ``DRR_QUANTUM`` is
+at most 8,192 bytes and every frame is at least 64 bytes, an eligible backlogged
+queue is served within 16,500 cycles.
+
 Over any 65,536-cycle window in which its queue stays backlogged, a tenant's
 committed bytes stay within one quantum plus 9,216 bytes of its weighted share
 of its direction.
@@ -870,23 +941,30 @@ reference model must accept both.
    :header: Requests, Outcome
    :widths: 36 64
 
-   SA_ADD and packets on the same SA, "A packet looked up before the command locks the line sees no SA (``SA_INVALID`` outbound, ``UNKNOWN_SPI`` inbound). A packet that meets the locked line waits and then uses the new SA. Which side of the lock a packet falls on is free."
+   SA_ADD and packets on the same SA, "A packet looked up before the command locks the line sees no SA (``SA_INVALID`` outbound, ``UNKNOWN_SPI`` inbound). Which side of the lock a packet falls on is free."
+   Packets that meet a line locked by a command, "They park on the command's MSHR and are looked up again at unlock. After SA_ADD they use the new SA. After SA_DELETE, or an SA_ADD that failed, they are dropped under ``SA_INVALID``. During SA_UPDATE, whether they finish with the old or the new context is free, and the completion waits for every one that uses the old context."
+   A command on an SA whose fill is in flight, "The command joins that MSHR. At fill, the packets parked on the miss are released first with the filled record, and only then is the line locked for the command."
    SA_ADD into a set whose ways are all pinned, The SA is installed in the overflow line of the command's MSHR and the command completes. It never waits for a way.
    "SA_ADD of an SPI already held by the tenant, or with the table full", "``DUP_SPI`` or ``TABLE_FULL``, nothing changed"
    "SA_UPDATE with old-version packets queued, parked and in lanes", Every packet admitted before the command finishes with the old context. Packets admitted after it may use either version. The completion follows the last old-version commit.
    SA_DELETE with packets of the SA on the tenant's pending list, "They were admitted first, so they are looked up before the delete takes effect and finish with the SA. A later SA_ADD of the index is never seen by them."
    SA_DELETE or SA_UPDATE while a hard expiry is raised, The order is free. The command completes either way.
+   SA_UPDATE or SA_DELETE with packets of the tenant's other direction admitted, The command waits until they too have passed lookup.
    Two commands on one SA, Executed in ring order. The second starts after the first completes.
-   Fill and eviction of one SA, A miss on an SA whose write-back is in flight is served from the write-back data or waits for its write response. It never reads the stale record.
-   Cuckoo move and a lookup of the moved SPI, "The lookup finds the SA in either its old or its new place, never neither."
+   Fill and eviction of one SA, A miss on an SA whose write-back is in flight issues its read only after the write response. It never reads the stale record.
+   Miss on an SA held in an overflow line, The lookup compares the overflow lines' tags too. The packet hits that line and no second line is filled.
+   Miss when the only free MSHR still has its overflow line occupied, The MSHR takes the miss only if the miss gets a way. Otherwise the packet waits as if its tenant were at its MSHR cap. The occupied line is never replaced.
+   "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
-   Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant until the list is empty. Other tenants go on."
+   Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.
    Event ring full, Events are lost and counted. An ``EVENTS_LOST`` record comes first when there is room.
    ``EVT_CONS`` or ``CPL_CONS`` write while the engine tests for room, The order is free. The engine sees the new value at the latest one cycle later.
    Two packets of one SA committing back to back, Committed in order in consecutive cycles. The second sees the window and the counters as updated by the first.
+   Dispatch on an SA in the cycle in which its last packet commits or becomes done, The event is taken as having happened a cycle earlier. The new packet never waits for it.
+   Replay pre-check and a commit of the same inbound SA, The pre-check sees every commit answered in an earlier cycle and none later. A replay that it misses is dropped at commit under the same ``REPLAY`` reason.
    ICV failure on a packet whose later packet has passed ICV, "The later packet waits. The failed packet is dropped under ``ICV`` without touching the window, then the later packet commits."
    Outbound packet waiting for cut-through and its successor fully written, "The successor waits, because the predecessor is not done until its egress has started it or its output is fully written."
    Outbound packets of two SAs on one egress, A fully written packet goes before a cut-through start. Otherwise the order is free.
@@ -894,7 +972,7 @@ reference model must accept both.
    TENANT_SET while the tenant has queued packets, "Queued packets keep their place. Weight, rate and caps apply to the next decision, buffer limits to the next page."
    FLUSH with packets in lanes, Those packets commit normally. Queued and parked packets are dropped under ``FLUSHED``.
    STATS_READ while packets commit, The snapshot is taken in one cycle. Whether a packet committing in that cycle is included is free.
-   Register read and write in the same cycle, The write is served first.
+   Register read and write in the same cycle, "The write is served first. A read also waits while a write with both its address and data is held."
    ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
    "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
    A filled line before its lease write has a response, No sequence number is issued from the line until the response.
