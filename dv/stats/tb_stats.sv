@@ -40,7 +40,6 @@ module tb;
   logic [16:0] evt_prod;
   logic [31:0] events_lost;
   logic stats_lost;
-  life_limits_t fill_limits = '0;
   logic [DIRS-1:0][INGRESS_REASONS-1:0][63:0] ingress_counts;
   logic life_access;
   logic sa_stats_access;
@@ -63,7 +62,6 @@ module tb;
       .wb              (wb.stats_unit),
       .rd              (rd.server),
       .events          (stats_events.source),
-      .fill_limits     (fill_limits),
       .host_accept     (host_accept),
       .host_drop_valid (host_drop_valid),
       .host_drop_reason(host_drop_reason),
@@ -222,7 +220,7 @@ module tb;
     fill.life_only = 1'b0;
     fill.life = '0;
     fill.stats = stats;
-    fill_limits = limits;
+    fill.limits = limits;
     do @(posedge clk); while (!fill.stats_ready);
     #0.5 fill.stats_valid = 1'b0;
   endtask

@@ -36,6 +36,8 @@ module mcx_cache_cmd
     output logic         fields_valid,
     input  logic         fields_done,
     output slot_t        fields_slot,
+    output sa_t          fields_sa,
+    output dir_e         fields_dir,
     output logic         fields_life_only,
     output slot_fields_t fields_data,
 
@@ -137,10 +139,13 @@ module mcx_cache_cmd
   // Install starts the sequence at one with an empty window, an update clears the lifetime counts
   assign fields_valid = state == CMD_FIELDS;
   assign fields_slot = slot_q;
+  assign fields_sa = sa_q;
+  assign fields_dir = ctx_q.cfg.dir;
   assign fields_life_only = op_q == CACHE_OP_UPDATE;
   always_comb begin
     fields_data = '0;
     fields_data.seq = SEQ_W'(1);
+    fields_data.limits = ctx_q.limits;
   end
 
   always_ff @(posedge clk) begin

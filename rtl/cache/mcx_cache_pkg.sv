@@ -77,6 +77,7 @@ package mcx_cache_pkg;
     replay_window_t window;
     life_count_t    life;
     stats_t         stats;
+    life_limits_t   limits;
   } slot_fields_t;
 
   // Each decoder reads only the bits of its own fields
@@ -184,6 +185,7 @@ package mcx_cache_pkg;
     fields.life.soft_raised = flags[CTX_FLAG_SOFT_RAISED];
     fields.life.hard_expired = flags[CTX_FLAG_HARD_EXPIRED];
     fields.stats = record[8*CTX_OFF_STATS+:STATS_W];
+    fields.limits = decode_crypto(record, 1'b1).limits;
     return fields;
   endfunction
 

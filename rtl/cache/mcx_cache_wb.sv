@@ -195,6 +195,7 @@ module mcx_cache_wb
   always_ff @(posedge clk) begin
     if (array_read_valid) begin
       ctx_q <= array_read_data;
+      fields_q.limits <= array_read_data.limits;
     end
     if (fields.seq_resp_valid) begin
       fields_q.seq <= fields.seq;

@@ -131,6 +131,8 @@ module mcx_sa_cache
   logic cmd_fields_valid;
   logic cmd_fields_done;
   slot_t cmd_fields_slot;
+  sa_t cmd_fields_sa;
+  dir_e cmd_fields_dir;
   logic cmd_fields_life_only;
   slot_fields_t cmd_fields_data;
   logic fields_busy;
@@ -383,6 +385,8 @@ module mcx_sa_cache
       .fields_valid(cmd_fields_valid),
       .fields_done(cmd_fields_done),
       .fields_slot(cmd_fields_slot),
+      .fields_sa(cmd_fields_sa),
+      .fields_dir(cmd_fields_dir),
       .fields_life_only(cmd_fields_life_only),
       .fields_data(cmd_fields_data),
       .old_free(old_free),
@@ -461,14 +465,15 @@ module mcx_sa_cache
   assign slot_fill.seq_valid = fields_busy && !seq_taken && !(fields_from_cmd && cmd_fields_life_only);
   assign slot_fill.stats_valid = fields_busy && !stats_taken;
   assign slot_fill.slot = fields_from_cmd ? cmd_fields_slot : fill_fields_slot;
-  assign slot_fill.sa = fields_from_cmd ? d_item.sa : fill_fields_sa;
-  assign slot_fill.dir = fields_from_cmd ? DIR_OUT : fill_fields_dir;
+  assign slot_fill.sa = fields_from_cmd ? cmd_fields_sa : fill_fields_sa;
+  assign slot_fill.dir = fields_from_cmd ? cmd_fields_dir : fill_fields_dir;
   assign slot_fill.from_record = !fields_from_cmd;
   assign slot_fill.life_only = fields_from_cmd && cmd_fields_life_only;
   assign slot_fill.seq = fields_from_cmd ? cmd_fields_data.seq : fill_fields_data.seq;
   assign slot_fill.window = fields_from_cmd ? cmd_fields_data.window : fill_fields_data.window;
   assign slot_fill.life = fields_from_cmd ? cmd_fields_data.life : fill_fields_data.life;
   assign slot_fill.stats = fields_from_cmd ? cmd_fields_data.stats : fill_fields_data.stats;
+  assign slot_fill.limits = fields_from_cmd ? cmd_fields_data.limits : fill_fields_data.limits;
 
   // ---------------------------------------------------------------------------------------------
   // Unpin and overflow release

@@ -15,6 +15,7 @@ interface mcx_slot_fill_if;
   mcx_pkg::replay_window_t                            window;
   mcx_pkg::life_count_t                               life;
   logic                    [mcx_pkg::COUNTERS*64-1:0] stats;
+  mcx_pkg::life_limits_t                              limits;
 
   modport cache(
       output seq_valid,
@@ -28,6 +29,7 @@ interface mcx_slot_fill_if;
       output window,
       output life,
       output stats,
+      output limits,
       input seq_ready,
       input stats_ready
   );
@@ -50,6 +52,7 @@ interface mcx_slot_fill_if;
       input life_only,
       input life,
       input stats,
+      input limits,
       output stats_ready
   );
 
@@ -65,6 +68,7 @@ interface mcx_slot_fill_if;
       input window,
       input life,
       input stats,
+      input limits,
       output seq_ready,
       output stats_ready
   );

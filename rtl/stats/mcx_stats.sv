@@ -16,7 +16,6 @@ module mcx_stats
     mcx_event_if.source         events,
 
     // Limits of the SA being filled, beside the fill handshake
-    input life_limits_t fill_limits,
 
     // Ingress frames per port: accepted, or dropped with a reason
     input logic            host_accept,
@@ -205,7 +204,7 @@ module mcx_stats
       .load_ready       (in_load_ready),
       .load_addr        (fill.slot),
       .load_sa          (fill.sa),
-      .load_limits      (fill_limits),
+      .load_limits      (fill.limits),
       .load_count       (fill.life)
   );
 
