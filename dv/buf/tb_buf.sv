@@ -438,6 +438,13 @@ module tb_buf;
     endtask
   end
 
+  // Directed crossbar test state
+  localparam int unsigned XBAR_TEST_PAGES = 16;
+  logic [CELL_W-1:0] xbar_cells[2*XBAR_TEST_PAGES];
+  bit xbar_go;
+  int unsigned xbar_round_count;
+  int unsigned xbar_readers_done;
+
   // Readers: walk the chain, read every known cell through the crossbar, lanes write back
   for (genvar r = 0; r < XBAR_OUTPUTS; r++) begin : g_reader
     localparam bit IsLane = r < LANES;
@@ -454,6 +461,95 @@ module tb_buf;
       walk[r].wr_valid = 1'b0;
       walk[r].wr_page = '0;
       walk[r].wr_next = '0;
+    end
+
+    // Check that every response answers an ack of its slot two cycles earlier, also right after reset
+    logic [RD_SLOTS-1:0] ack_seen[2];
+    bit reset_seen;
+
+    always @(negedge clk) begin
+      logic [RD_SLOTS-1:0] due;
+      if (!rst_n) begin
+        if (reset_seen && cell_rd[r].resp_valid) fail($sformatf("reader %0d response in reset", r));
+        ack_seen[0] = '0;
+        ack_seen[1] = '0;
+        reset_seen  = 1;
+      end else begin
+        due = ack_seen[1];
+        if (cell_rd[r].resp_valid && !due[cell_rd[r].resp_slot]) begin
+          fail($sformatf(
+               "reader %0d response for slot %0d not acknowledged two cycles earlier",
+               r,
+               cell_rd[r].resp_slot
+               ));
+        end
+        if (due != '0 && !cell_rd[r].resp_valid) begin
+          fail($sformatf("reader %0d response missing for acknowledged slots %b", r, due));
+        end
+        ack_seen[1] = ack_seen[0];
+        ack_seen[0] = cell_rd[r].req_ack;
+        reset_seen  = 0;
+      end
+    end
+
+    // Fill every slot with a random written cell, round after round
+    task automatic xbar_rounds(int unsigned rounds);
+      int unsigned slot_cell[RD_SLOTS];
+      int unsigned acks[RD_SLOTS];
+      bit answered[RD_SLOTS];
+      int unsigned answers;
+      int unsigned waited;
+      for (int round = 0; round < rounds; round++) begin
+        @(negedge clk);
+        for (int s = 0; s < RD_SLOTS; s++) begin
+          slot_cell[s] = $urandom_range(2 * XBAR_TEST_PAGES - 1);
+          acks[s] = 0;
+          answered[s] = 0;
+          cell_rd[r].req_valid[s] = 1'b1;
+          cell_rd[r].req_page[s] = page_t'(slot_cell[s] / 2);
+          cell_rd[r].req_cell[s] = slot_cell[s] % 2;
+        end
+        cell_rd[r].req_head = $clog2(RD_SLOTS)'($urandom_range(RD_SLOTS - 1));
+        answers = 0;
+        waited = 0;
+        while (answers < RD_SLOTS && waited < 200) begin
+          #4;
+          for (int s = 0; s < RD_SLOTS; s++) begin
+            if (cell_rd[r].req_ack[s]) begin
+              acks[s]++;
+              if (acks[s] > 1) fail($sformatf("reader %0d slot %0d acknowledged twice", r, s));
+              cell_rd[r].req_valid[s] = 1'b0;
+            end
+          end
+          if (cell_rd[r].resp_valid) begin
+            int unsigned slot = cell_rd[r].resp_slot;
+            if (answered[slot] || acks[slot] == 0) begin
+              fail($sformatf("reader %0d response for slot %0d not waiting", r, slot));
+            end else if (cell_rd[r].resp_data !== xbar_cells[slot_cell[slot]]) begin
+              fail($sformatf(
+                   "reader %0d slot %0d got the wrong data for cell %0d", r, slot, slot_cell[slot]
+                   ));
+            end
+            if (!answered[slot]) answers++;
+            answered[slot] = 1;
+            cells_checked++;
+          end
+          @(negedge clk);
+          waited++;
+        end
+        for (int s = 0; s < RD_SLOTS; s++) begin
+          if (!answered[s])
+            fail($sformatf("reader %0d round %0d slot %0d never answered", r, round, s));
+        end
+        cell_rd[r].req_valid = '0;
+        repeat ($urandom_range(2)) @(negedge clk);
+      end
+    endtask
+
+    initial begin
+      wait (xbar_go);
+      xbar_rounds(xbar_round_count);
+      xbar_readers_done++;
     end
 
     task automatic walk_chain(frame_c frame);
@@ -979,6 +1075,63 @@ module tb_buf;
   endtask
 
 
+  // Count first-grant collisions and second passes; the counts steer no check
+  int unsigned double_first_grants;
+  int unsigned second_pass[2];
+  int unsigned both_second_pass;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_pkt_buf.u_xbar.first_found[0] && dut.u_pkt_buf.u_xbar.first_found[1]
+          && dut.u_pkt_buf.u_xbar.first_grant[0] == dut.u_pkt_buf.u_xbar.first_grant[1]) begin
+        double_first_grants++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (!dut.u_pkt_buf.u_xbar.first_accepted[k] && dut.u_pkt_buf.u_xbar.second_found[k]) begin
+          second_pass[k]++;
+        end
+      end
+      if (!dut.u_pkt_buf.u_xbar.first_accepted[0] && dut.u_pkt_buf.u_xbar.second_found[0]
+          && !dut.u_pkt_buf.u_xbar.first_accepted[1] && dut.u_pkt_buf.u_xbar.second_found[1]) begin
+        both_second_pass++;
+      end
+    end
+  end
+
+  // Every output keeps eight cells of four banks wanted, so both banks often grant one output
+  task automatic test_xbar_double_grant();
+    hold_pool = 1;
+    $display("[%0d] lane 0 writes %0d cells", cycle, 2 * XBAR_TEST_PAGES);
+    foreach (xbar_cells[c]) begin
+      xbar_cells[c] = random_cell();
+      @(negedge clk);
+      lane_wr[0].valid = 1'b1;
+      lane_wr[0].page = page_t'(c / 2);
+      lane_wr[0].cell_sel = c % 2;
+      lane_wr[0].data = xbar_cells[c];
+      #4;
+      while (!lane_wr[0].ready) begin
+        @(negedge clk);
+        #4;
+      end
+    end
+    @(negedge clk);
+    lane_wr[0].valid = 1'b0;
+    repeat (4) @(negedge clk);
+
+    $display("[%0d] all eight outputs read those cells for %0d rounds", cycle, xbar_round_count);
+    xbar_go = 1;
+    wait (xbar_readers_done == XBAR_OUTPUTS);
+    xbar_go = 0;
+    $display(
+        "[%0d] %0d cells read, %0d first-grant collisions, second passes %0d and %0d, both %0d",
+        cycle, cells_checked, double_first_grants, second_pass[0], second_pass[1],
+        both_second_pass);
+    if (double_first_grants == 0 || second_pass[0] == 0 || second_pass[1] == 0) begin
+      fail("no first-grant collision resolved by a second pass in each bank");
+    end
+  endtask
+
   // Watchdog
   initial begin
     if (!$value$plusargs("cycles=%d", watchdog_cycles)) watchdog_cycles = 400000;
@@ -990,6 +1143,7 @@ module tb_buf;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("frames=%d", frames_per_writer)) frames_per_writer = 300;
+    if (!$value$plusargs("rounds=%d", xbar_round_count)) xbar_round_count = 400;
     pressure = $test$plusargs("pressure");
     live_limit = pressure ? 2 * PAGES : LIVE_PAGE_LIMIT;
     take_percent = pressure ? 2 : 50;
@@ -1013,6 +1167,7 @@ module tb_buf;
       "quota": test_quota();
       "first_cell_spread": test_first_cell_spread();
       "saturate": test_saturate();
+      "xbar_double_grant": test_xbar_double_grant();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -1028,7 +1183,9 @@ module tb_buf;
     if (require_line_rate && (g_source[0].tready_low + g_source[1].tready_low) != 0) begin
       fail("a writer held the stream at line rate");
     end
-    if (frames_sent[0] + frames_sent[1] == 0 || cells_checked == 0) fail("no traffic checked");
+    if (cells_checked == 0) fail("no traffic checked");
+    if (test_name != "xbar_double_grant" && frames_sent[0] + frames_sent[1] == 0)
+      fail("no frame sent");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

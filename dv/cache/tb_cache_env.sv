@@ -789,6 +789,164 @@ module tb_cache_env
       fail("tenant 5 missed its own lines");
   endtask
 
+  // Resident SAs of the way-limit set, in order of use
+  typedef struct {
+    int sa;
+    int tenant;
+    int slot;
+    longint used;
+  } way_model_t;
+  typedef enum {
+    EXPECT_HIT,
+    EXPECT_INVALID,
+    EXPECT_OWN_LRU,
+    EXPECT_OVERFLOW
+  } victim_kind_e;
+  way_model_t set_model[$];
+  longint model_clock;
+
+  function automatic int model_find(input int sa);
+    foreach (set_model[i]) if (set_model[i].sa == sa) return i;
+    return -1;
+  endfunction
+
+  // Predict a miss from the rule alone. Lines never turn cold here, so the
+  // other tenant's cold way is never a candidate.
+  function automatic victim_kind_e model_predict(input int tenant, input int sa, input int limit,
+                                                 input logic own_pinned, output int lru_index);
+    int own;
+    longint oldest_use;
+    lru_index = -1;
+    if (model_find(sa) >= 0) return EXPECT_HIT;
+    own = 0;
+    oldest_use = -1;
+    foreach (set_model[i]) begin
+      if (set_model[i].tenant == tenant) begin
+        own++;
+        if (oldest_use < 0 || set_model[i].used < oldest_use) begin
+          oldest_use = set_model[i].used;
+          lru_index  = i;
+        end
+      end
+    end
+    if (set_model.size() < CACHE_WAYS && own < limit) return EXPECT_INVALID;
+    if (lru_index >= 0 && !own_pinned) return EXPECT_OWN_LRU;
+    return EXPECT_OVERFLOW;
+  endfunction
+
+  // Send one packet, wait for it, and check the slot it was given against the model
+  task automatic way_limit_step(input int tenant, input int sa, input int limit);
+    victim_kind_e want;
+    int lru_index;
+    int reads_before;
+    int slot;
+    way_model_t line;
+    want = model_predict(tenant, sa, limit, 1'b0, lru_index);
+    reads_before = read_count.exists(sa) ? read_count[sa] : 0;
+    send(tenant, sa);
+    wait_quiet(20000);
+    slot = last_slot[sa];
+    $display("tenant %0d SA %0d expects %s, got slot %0d", tenant, sa, want.name(), slot);
+    if (read_count[sa] != reads_before + (want == EXPECT_HIT ? 0 : 1))
+      fail($sformatf(
+           "SA %0d filled %0d times, expected %0d",
+           sa,
+           read_count[sa] - reads_before,
+           want == EXPECT_HIT ? 0 : 1
+           ));
+    if (slot >= CACHE_LINES || slot / CACHE_WAYS != sa % CACHE_SETS)
+      fail($sformatf("SA %0d got slot %0d outside its set", sa, slot));
+    case (want)
+      EXPECT_HIT: begin
+        if (slot != set_model[model_find(sa)].slot)
+          fail($sformatf("SA %0d hit moved from slot %0d", sa, set_model[model_find(sa)].slot));
+        set_model[model_find(sa)].used = model_clock++;
+        return;
+      end
+      EXPECT_INVALID: begin
+        foreach (set_model[i])
+        if (set_model[i].slot == slot)
+          fail($sformatf(
+               "SA %0d replaced SA %0d instead of taking an invalid way", sa, set_model[i].sa));
+      end
+      EXPECT_OWN_LRU: begin
+        if (slot != set_model[lru_index].slot)
+          fail($sformatf(
+               "SA %0d took slot %0d instead of its own LRU slot %0d of SA %0d",
+               sa,
+               slot,
+               set_model[lru_index].slot,
+               set_model[lru_index].sa
+               ));
+        set_model.delete(lru_index);
+      end
+      default: fail("model expected no overflow line here");
+    endcase
+    line.sa = sa;
+    line.tenant = tenant;
+    line.slot = slot;
+    line.used = model_clock++;
+    set_model.push_back(line);
+  endtask
+
+  task automatic test_set_way_limit();
+    localparam int Limit = 3;
+    localparam int TenantA = 6;
+    localparam int TenantB = 7;
+    localparam int Set = 40;
+    victim_kind_e want;
+    int lru_index;
+    int waited;
+    pkt_desc_t held;
+    cold_time = '1;
+    set_way_limit = (CACHE_WAY_W + 1)'(Limit);
+    set_tenant(TenantA, 4, 100);
+    set_tenant(TenantB, 4, 100);
+    for (int k = 0; k < 8; k++) put_record(Set + CACHE_SETS * k, k < 5 ? TenantA : TenantB);
+    model_clock = 0;
+
+    $display("tenant %0d takes two invalid ways of set %0d", TenantB, Set);
+    way_limit_step(TenantB, Set + CACHE_SETS * 5, Limit);
+    way_limit_step(TenantB, Set + CACHE_SETS * 6, Limit);
+
+    $display("tenant %0d fills to the set limit of %0d", TenantA, Limit);
+    for (int k = 0; k < 3; k++) way_limit_step(TenantA, Set + CACHE_SETS * k, Limit);
+
+    $display("tenant %0d at its limit replaces its own LRU way with invalid ways left", TenantA);
+    way_limit_step(TenantA, Set + CACHE_SETS * 3, Limit);
+    way_limit_step(TenantA, Set + CACHE_SETS * 1, Limit);
+    way_limit_step(TenantA, Set + CACHE_SETS * 0, Limit);
+
+    $display("tenant %0d below its limit still takes an invalid way", TenantB);
+    way_limit_step(TenantB, Set + CACHE_SETS * 7, Limit);
+    way_limit_step(TenantB, Set + CACHE_SETS * 6, Limit);
+    way_limit_step(TenantB, Set + CACHE_SETS * 5, Limit);
+    if (set_model.size() != 2 * Limit) fail("set model does not hold both tenants at the limit");
+
+    // Pin every own way of tenant A by holding its hits in the queue
+    $display("tenant %0d with every own way pinned falls back to an overflow line", TenantA);
+    hold_tenant[TenantA] = 1'b1;
+    foreach (set_model[i]) if (set_model[i].tenant == TenantA) send(TenantA, set_model[i].sa);
+    want = model_predict(TenantA, Set + CACHE_SETS * 4, Limit, 1'b1, lru_index);
+    if (want != EXPECT_OVERFLOW) fail($sformatf("model expected %s", want.name()));
+    send(TenantA, Set + CACHE_SETS * 4);
+    waited = 0;
+    while (queue[TenantA].size() != Limit + 1 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queue[TenantA].size() != Limit + 1) begin
+      fail("held packets of the pinned tenant did not all reach its queue");
+    end else begin
+      held = queue[TenantA][Limit];
+      $display("miss of SA %0d got slot %0d", held.pkt.sa, held.slot);
+      if (int'(held.pkt.sa) != Set + CACHE_SETS * 4 || held.slot < SLOT_W'(CACHE_LINES))
+        fail("miss at the set limit with pinned own ways did not take an overflow line");
+    end
+    hold_tenant[TenantA] = 1'b0;
+    wait_quiet(50000);
+  endtask
+
   task automatic test_reset_mid_traffic();
     cmd_status_e status;
     slot_t slot;
@@ -882,6 +1040,7 @@ module tb_cache_env
       "cache_update_drain": test_update_drain();
       "cache_occupancy_cap": test_occupancy_cap();
       "cache_reset_mid_traffic": test_reset_mid_traffic();
+      "cache_set_way_limit": test_set_way_limit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

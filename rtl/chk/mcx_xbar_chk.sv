@@ -34,10 +34,28 @@ module mcx_xbar_chk
     assert property (@(posedge clk) disable iff (!rst_n) (out_ack & $past(out_ack)) == '0)
     else $error("output %0d slot acknowledged twice", o);
 
+    a_resp_after_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> $past(out_ack, 2) != '0)
+    else $error("output %0d response without an ack two cycles earlier", o);
+
     a_resp_follows_ack :
     assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ##2 resp_valid[o])
     else $error("output %0d response missing", o);
   end
+
+  // Count acks of all outputs; with one ack per output this gives one match per output
+  int unsigned acks_total;
+
+  always_comb begin
+    acks_total = 0;
+    for (int o = 0; o < XBAR_OUTPUTS; o++) begin
+      acks_total += $countones(ack[o]);
+    end
+  end
+
+  a_one_match_per_output :
+  assert property (@(posedge clk) disable iff (!rst_n) acks_total == $countones(bank_rd_en))
+  else $error("bank reads and matched outputs differ, two banks served one output");
 
   a_two_reads :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_rd_en) <= 2)
