@@ -51,8 +51,10 @@ def expected_fields(raw, direction):
     fields["payload_off"] = fields["l3_off"]
     malformed = False
     if isinstance(layer, IP):
-        fields.update(l3=L3_IPV4, src=int.from_bytes(bytes(map(int, layer.src.split("."))), "big"),
-                      dst=int.from_bytes(bytes(map(int, layer.dst.split("."))), "big"),
+        # An IPv4 address takes the top 32 bits of the 128-bit address, byte 0 first
+        fields.update(l3=L3_IPV4,
+                      src=int.from_bytes(bytes(map(int, layer.src.split("."))) + bytes(12), "big"),
+                      dst=int.from_bytes(bytes(map(int, layer.dst.split("."))) + bytes(12), "big"),
                       dscp=layer.tos >> 2, ttl=layer.ttl)
         l4_off = fields["l3_off"] + 4 * layer.ihl
         proto = layer.proto

@@ -158,8 +158,8 @@ module mcx_parse_l3
         state.chain_nh = net_hdr[9];
         state.chain_nh_off = net_l3_off + pos_t'(9);
         state.fragment = ipv4_fragment;
-        state.src_addr = ip_addr_t'({net_hdr[12], net_hdr[13], net_hdr[14], net_hdr[15]});
-        state.dst_addr = ip_addr_t'({net_hdr[16], net_hdr[17], net_hdr[18], net_hdr[19]});
+        state.src_addr = {net_hdr[12], net_hdr[13], net_hdr[14], net_hdr[15], 96'h0};
+        state.dst_addr = {net_hdr[16], net_hdr[17], net_hdr[18], net_hdr[19], 96'h0};
         state.dscp = net_hdr[1][7:2];
         state.ttl = net_hdr[8];
       end

@@ -183,10 +183,10 @@ module mcx_parse_l4
         pseudo_words[8+index] = l4_state.dst_addr[16*(7-index)+:16];
       end
     end else begin
-      pseudo_words[0] = l4_state.src_addr[31:16];
-      pseudo_words[1] = l4_state.src_addr[15:0];
-      pseudo_words[2] = l4_state.dst_addr[31:16];
-      pseudo_words[3] = l4_state.dst_addr[15:0];
+      pseudo_words[0] = l4_state.src_addr[127:112];
+      pseudo_words[1] = l4_state.src_addr[111:96];
+      pseudo_words[2] = l4_state.dst_addr[127:112];
+      pseudo_words[3] = l4_state.dst_addr[111:96];
     end
     pseudo_words[16] = udp_len;
     pseudo_words[17] = 16'(PROTO_UDP);
