@@ -1,0 +1,7 @@
+-f rtl/base.f
+-f rtl/chk.f
+-f rtl/lane/lane_core.f
+-f rtl/esp/esp.f
+rtl/chk/mcx_gcm_core_chk.sv
+rtl/chk/mcx_esp_chk.sv
+dv/esp/tb_esp_lane.sv

@@ -1,0 +1,127 @@
+// AES-GCM lane
+
+module mcx_gcm_lane
+  import mcx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    mcx_lane_job_if.sink    lane_job,
+    mcx_link_if.walker      link,
+    mcx_cell_rd_if.reader   rd,
+    mcx_cell_wr_if.source   wr,
+    mcx_lane_done_if.source lane_done
+);
+
+  localparam int unsigned COUNT_W = 5;
+
+  logic [KEY_SLOTS-1:0] slot_busy;
+  logic key_conflict;
+  logic frame_job_valid;
+  logic frame_job_ready;
+  logic job_fire;
+
+  logic core_job_valid;
+  logic core_job_ready;
+  logic [KEY_SLOT_W-1:0] core_job_slot;
+  logic core_job_encrypt;
+  logic core_job_gmac;
+  logic [95:0] core_job_nonce;
+  logic [AES_BLOCK_W-1:0] core_job_aad;
+  logic [COUNT_W-1:0] core_job_aad_bytes;
+  pkt_len_t core_job_text_bytes;
+  logic core_in_valid;
+  logic core_in_ready;
+  logic [AES_BLOCK_W-1:0] core_in_block;
+  logic [COUNT_W-1:0] core_in_bytes;
+  logic core_in_last;
+  logic core_out_valid;
+  logic core_out_ready;
+  logic [AES_BLOCK_W-1:0] core_out_block;
+  logic [COUNT_W-1:0] core_out_bytes;
+  logic core_out_last;
+  logic core_tag_valid;
+  logic core_tag_ready;
+  logic [AES_BLOCK_W-1:0] core_tag;
+
+  // Hold a job that would reload a key slot still in use
+  assign key_conflict = lane_job.job.key_load && slot_busy[lane_job.job.key_slot];
+  assign frame_job_valid = lane_job.valid && !key_conflict;
+  assign lane_job.ready = frame_job_ready && !key_conflict;
+  assign job_fire = lane_job.valid && lane_job.ready;
+
+  mcx_esp_frame u_frame (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_valid          (frame_job_valid),
+      .job_ready          (frame_job_ready),
+      .job                (lane_job.job),
+      .queued_blocks      (lane_job.queued_blocks),
+      .core_job_valid     (core_job_valid),
+      .core_job_ready     (core_job_ready),
+      .core_job_slot      (core_job_slot),
+      .core_job_encrypt   (core_job_encrypt),
+      .core_job_gmac      (core_job_gmac),
+      .core_job_nonce     (core_job_nonce),
+      .core_job_aad       (core_job_aad),
+      .core_job_aad_bytes (core_job_aad_bytes),
+      .core_job_text_bytes(core_job_text_bytes),
+      .core_in_valid      (core_in_valid),
+      .core_in_ready      (core_in_ready),
+      .core_in_block      (core_in_block),
+      .core_in_bytes      (core_in_bytes),
+      .core_in_last       (core_in_last),
+      .core_out_valid     (core_out_valid),
+      .core_out_ready     (core_out_ready),
+      .core_out_block     (core_out_block),
+      .core_out_bytes     (core_out_bytes),
+      .core_out_last      (core_out_last),
+      .core_tag_valid     (core_tag_valid),
+      .core_tag_ready     (core_tag_ready),
+      .core_tag           (core_tag),
+      .link               (link),
+      .rd                 (rd),
+      .wr                 (wr),
+      .lane_done          (lane_done)
+  );
+
+  // The key slot loads in the cycle the job is accepted, ahead of its first keystream block
+  mcx_gcm_core #(
+      .KEY_SLOTS   (KEY_SLOTS),
+      .ROUND_KEYS  (AES_ROUND_KEYS),
+      .H_POWERS    (H_POWERS),
+      .TEXT_BYTES_W(PKT_LEN_W)
+  ) u_core (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .key_load_valid     (job_fire && lane_job.job.key_load),
+      .key_load_slot      (lane_job.job.key_slot),
+      .key_load_aes256    (lane_job.keys.aes256),
+      .key_load_round_keys(lane_job.keys.round_keys),
+      .key_load_h_powers  (lane_job.keys.h_powers),
+      .slot_busy          (slot_busy),
+      .job_valid          (core_job_valid),
+      .job_ready          (core_job_ready),
+      .job_slot           (core_job_slot),
+      .job_encrypt        (core_job_encrypt),
+      .job_gmac           (core_job_gmac),
+      .job_nonce          (core_job_nonce),
+      .job_aad            (core_job_aad),
+      .job_aad_bytes      (core_job_aad_bytes),
+      .job_text_bytes     (core_job_text_bytes),
+      .in_valid           (core_in_valid),
+      .in_ready           (core_in_ready),
+      .in_block           (core_in_block),
+      .in_bytes           (core_in_bytes),
+      .in_last            (core_in_last),
+      .out_valid          (core_out_valid),
+      .out_ready          (core_out_ready),
+      .out_block          (core_out_block),
+      .out_bytes          (core_out_bytes),
+      .out_last           (core_out_last),
+      .tag_valid          (core_tag_valid),
+      .tag_ready          (core_tag_ready),
+      .tag_value          (core_tag)
+  );
+
+endmodule
