@@ -8,6 +8,13 @@ for tops in rtl/*/tops; do
   [ -e "$tops" ] || continue
   unit=$(basename "$(dirname "$tops")")
   lists="rtl/base.f"
+  # Lists of other units that this unit instantiates
+  if [ -f "rtl/$unit/deps" ]; then
+    while read -r dep _; do
+      case "$dep" in ''|'#'*) continue ;; esac
+      lists="$lists $dep"
+    done < "rtl/$unit/deps"
+  fi
   [ -f "rtl/$unit/$unit.f" ] && lists="$lists rtl/$unit/$unit.f"
   while read -r top _; do
     case "$top" in ''|'#'*) continue ;; esac

@@ -1,5 +1,6 @@
 -f rtl/base.f
 -f rtl/macros.f
+rtl/esp/mcx_esp_hdr.sv
 -f rtl/sched/sched.f
 rtl/chk/mcx_valid_ready_chk.sv
 rtl/chk/mcx_fifo_chk.sv

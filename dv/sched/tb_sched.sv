@@ -9,6 +9,8 @@ module tb;
   localparam int unsigned WINDOW = 65536;
   localparam int unsigned MAX_TICKS = 1024;
   localparam int unsigned PROGRESS_BOUND = 16500;
+  localparam int unsigned L3_OFFSET = 14;
+  localparam int unsigned WINDOW_BITS = 64;
 
   typedef struct {
     int unsigned  id;
@@ -30,8 +32,10 @@ module tb;
     tenant_t     tenant;
     dir_e        dir;
     mode_e       mode;
+    logic        natt;
     logic        esn;
     logic        deleted;
+    ip_addr_t    tunnel_src;
     ip_addr_t    tunnel_dst;
     logic [63:0] bytes_hard;
     logic [63:0] packets_hard;
@@ -107,6 +111,7 @@ module tb;
   seq_t model_seq[SLOTS];
   life_count_t model_life[SLOTS];
   logic replay_slot[SLOTS];
+  seq_t window_top[SLOTS];
 
   // Arrays behind the servers, written only by the design's take and write ports
   seq_t server_seq[SLOTS];
@@ -151,8 +156,15 @@ module tb;
     value.cfg.tenant = sa_table[slot].tenant;
     value.cfg.dir = sa_table[slot].dir;
     value.cfg.mode = sa_table[slot].mode;
+    value.cfg.natt = sa_table[slot].natt;
     value.cfg.esn = sa_table[slot].esn;
-    value.cfg.window = 11'd64;
+    value.cfg.window = 11'(WINDOW_BITS);
+    value.cfg.spi = spi_of(slot);
+    value.cfg.ttl = 8'd64;
+    value.cfg.dscp = 6'(slot);
+    value.cfg.udp_src_port = 16'd4500;
+    value.cfg.udp_dst_port = 16'd4500;
+    value.cfg.tunnel_src = sa_table[slot].tunnel_src;
     value.cfg.salt = 32'h5a170000 | 32'(slot);
     value.cfg.suite = SUITE_GCM256;
     value.cfg.tunnel_dst = sa_table[slot].tunnel_dst;
@@ -166,13 +178,36 @@ module tb;
     return value;
   endfunction
 
-  // Sequence and lifetime: one cycle after the request, writes seen from the next cycle
+  // Outbound reads and lifetime reads answer on the next cycle, and writes are seen from the next
+  // cycle. Inbound pre-checks are held off at random and answered three cycles after acceptance.
+  int unsigned window_ready_pct = 70;
+  logic window_free;
+  logic check_pipe_valid[3];
+  seq_t check_pipe_seq[3];
+  logic check_pipe_replay[3];
+
+  assign seq.req_ready = rst_n && (seq.req_dir == DIR_OUT || window_free);
+  assign seq.resp_valid = check_pipe_valid[2];
+  assign seq.resp_check_seq = check_pipe_seq[2];
+  assign seq.resp_replay = check_pipe_replay[2];
+
   always @(posedge clk) begin
-    seq.resp_valid  <= seq.req_valid;
+    window_free <= ($urandom % 100) < window_ready_pct;
     life.resp_valid <= life.req_valid;
-    if (seq.req_valid) begin
-      seq.resp_seq <= seq.req_dir == DIR_IN ? {32'h0, seq.req_seq_low} : server_seq[seq.req_slot];
-      seq.resp_replay <= replay_slot[seq.req_slot] && seq.req_seq_low[0];
+    for (int k = 2; k > 0; k--) begin
+      check_pipe_valid[k]  <= check_pipe_valid[k-1];
+      check_pipe_seq[k]    <= check_pipe_seq[k-1];
+      check_pipe_replay[k] <= check_pipe_replay[k-1];
+    end
+    check_pipe_valid[0] <= seq.req_valid && seq.req_dir == DIR_IN && seq.req_ready;
+    if (seq.req_valid && seq.req_dir == DIR_IN) begin
+      check_pipe_seq[0] <= infer_seq(
+          window_top[seq.req_slot], int'(seq.req_window), seq.req_esn, seq.req_seq_low
+      );
+      check_pipe_replay[0] <= precheck_replay(seq.req_slot, seq.req_seq_low);
+    end
+    if (seq.req_valid && seq.req_dir == DIR_OUT) begin
+      seq.resp_seq <= server_seq[seq.req_slot];
       seq.resp_lease_end <= server_lease[seq.req_slot];
     end
     if (life.req_valid) begin
@@ -184,7 +219,36 @@ module tb;
     if (life.write_valid) begin
       server_life[life.write_slot] <= life.write_count;
     end
+    if (!rst_n) begin
+      for (int k = 0; k < 3; k++) check_pipe_valid[k] <= 1'b0;
+    end
   end
+
+  // Full sequence number from its low half and the window top
+  function automatic seq_t infer_seq(seq_t top, int unsigned window, logic esn, logic [31:0] low);
+    logic [31:0] top_high;
+    logic [31:0] top_low;
+    logic [31:0] floor;
+    if (!esn) return {32'h0, low};
+    top_high = top[63:32];
+    top_low = top[31:0];
+    floor = top_low - 32'(window) + 32'd1;
+    if (top_low >= 32'(window - 1)) return {low >= floor ? top_high : top_high + 32'd1, low};
+    return {low >= floor ? top_high - 32'd1 : top_high, low};
+  endfunction
+
+  // The replay slots hold every odd number as already received
+  function automatic logic precheck_replay(slot_t slot, logic [31:0] low);
+    return replay_slot[slot] && low[0];
+  endfunction
+
+  function automatic spi_t spi_of(slot_t slot);
+    return 32'hc0000000 | 32'(slot);
+  endfunction
+
+  function automatic int unsigned insert_offset_of(l3_e l3);
+    return L3_OFFSET + (l3 == L3_IPV4 ? 20 : 40);
+  endfunction
 
   // Commit tags, taken in turn
   tag_t next_tag = '0;
@@ -200,7 +264,7 @@ module tb;
     assign lane[l].queued_blocks = 8'(lane_blocks[l] > 255 ? 255 : lane_blocks[l]);
     always @(posedge clk) begin
       lane[l].ready <= ($urandom % 100) < lane_ready_pct;
-      if (lane[l].valid && lane[l].ready) begin
+      if (rst_n && lane[l].valid && lane[l].ready) begin
         lane_blocks[l] <= lane_blocks[l] + (int'(lane[l].job.length) + 15) / 16;
         check_job(l, lane[l].job, lane[l].keys);
       end else if (lane_blocks[l] > 0) begin
@@ -216,8 +280,10 @@ module tb;
   // ---------------------------------------------------------------------------------------
   // Checks
 
-  int unsigned tag_packet [TAGS];
+  int unsigned tag_packet[TAGS];
   int unsigned lane_of_tag[TAGS];
+  seq_t seq_of_tag[TAGS];
+  int unsigned templates_checked[4];
 
   function automatic void fail(string message);
     errors++;
@@ -237,6 +303,87 @@ module tb;
     if (keys.round_keys[1] != {96'h0, 16'(p.slot), 16'(1)} || !keys.aes256) begin
       fail($sformatf("job of tag %0d carries keys of another SA", job.tag));
     end
+    if (p.dir == DIR_OUT) check_template(p, job, seq_of_tag[job.tag]);
+  endfunction
+
+  // Outer headers, lengths and patch values of an outbound job
+  function automatic void check_template(packet_t p, lane_job_t job, seq_t number);
+    sa_model_t sa;
+    logic [7:0] bytes[HDR_TEMPLATE_BYTES];
+    int unsigned payload;
+    int unsigned pad;
+    int unsigned esp_total;
+    int unsigned udp;
+    int unsigned outer;
+    int unsigned protocol;
+    int unsigned sum;
+    int unsigned at;
+    string what;
+    sa = sa_table[p.slot];
+    for (int i = 0; i < HDR_TEMPLATE_BYTES; i++) bytes[i] = job.hdr_template[8*i+:8];
+
+    // ESP payload is the inner packet (tunnel) or what follows the IP header (transport)
+    payload = p.length - (sa.mode == MODE_TRANSPORT ? insert_offset_of(p.l3) : L3_OFFSET);
+    pad = (4 - (payload + 2) % 4) % 4;
+    esp_total = ESP_HDR_BYTES + IV_BYTES + payload + pad + ESP_TRAILER_BYTES + ICV_BYTES;
+    udp = sa.natt ? UDP_HDR_BYTES : 0;
+    protocol = sa.natt ? 17 : 50;
+    what = "";
+
+    case (sa.mode)
+      MODE_TUNNEL4: begin
+        outer = 22;
+        if ({bytes[0], bytes[1]} != 16'h0800 || bytes[2] != 8'h45) what = "IPv4 version";
+        if ({bytes[4], bytes[5]} != 16'(20 + udp + esp_total)) what = "IPv4 total length";
+        if (bytes[10] != 8'd64 || bytes[11] != 8'(protocol)) what = "IPv4 TTL or protocol";
+        sum = 0;
+        for (int i = 0; i < 10; i++) sum += {bytes[2+2*i], bytes[3+2*i]};
+        sum = (sum & 16'hffff) + (sum >> 16);
+        sum = (sum & 16'hffff) + (sum >> 16);
+        if (sum != 16'hffff) what = "IPv4 header checksum";
+        if (job.next_header != (p.l3 == L3_IPV6 ? 8'd41 : 8'd4)) what = "next header";
+      end
+      MODE_TUNNEL6: begin
+        outer = 42;
+        if ({bytes[0], bytes[1]} != 16'h86dd || bytes[2][7:4] != 4'h6) what = "IPv6 version";
+        if ({bytes[6], bytes[7]} != 16'(udp + esp_total)) what = "IPv6 payload length";
+        if (bytes[8] != 8'(protocol) || bytes[9] != 8'd64) what = "IPv6 next header or hop limit";
+        for (int i = 0; i < 16; i++) begin
+          if (bytes[26+i] != sa.tunnel_dst[127-8*i-:8]) what = "IPv6 destination";
+        end
+        if (job.next_header != (p.l3 == L3_IPV6 ? 8'd41 : 8'd4)) what = "next header";
+      end
+      default: begin
+        outer = 0;
+        if (job.next_header != 8'(protocol)) what = "transport protocol patch";
+        if (job.strip_offset != offset_t'(insert_offset_of(p.l3))) what = "transport insert offset";
+        if (job.ip_len_offset != offset_t'(L3_OFFSET + (p.l3 == L3_IPV6 ? 4 : 2))) begin
+          what = "IP length offset";
+        end
+      end
+    endcase
+
+    // UDP encapsulation, then SPI, sequence number and IV
+    at = outer;
+    if (sa.natt) begin
+      if ({bytes[at+4], bytes[at+5]} != 16'(UDP_HDR_BYTES + esp_total)) what = "UDP length";
+      if ({bytes[at+6], bytes[at+7]} != 16'h0000) what = "UDP checksum";
+      at += UDP_HDR_BYTES;
+    end
+    if ({bytes[at], bytes[at+1], bytes[at+2], bytes[at+3]} != spi_of(p.slot)) what = "SPI";
+    if ({bytes[at+4], bytes[at+5], bytes[at+6], bytes[at+7]} != number[31:0]) what = "sequence";
+    for (int i = 0; i < 8; i++) begin
+      if (bytes[at+8+i] != number[63-8*i-:8]) what = "IV";
+    end
+    if (int'(job.hdr_len) != outer + udp + ESP_HDR_BYTES + IV_BYTES) what = "header length";
+    if (job.seq != number || job.nonce != {32'h5a170000 | 32'(p.slot), number}) what = "nonce";
+
+    if (what != "") begin
+      fail($sformatf(
+           "packet %0d slot %0d mode %0d: %s differs in the lane job", p.id, p.slot, sa.mode, what
+           ));
+    end
+    templates_checked[sa.natt?3 : (sa.mode==MODE_TUNNEL4?0 : (sa.mode==MODE_TUNNEL6?1 : 2))]++;
   endfunction
 
   // Expected outcome of the dispatch checks, in the order of the specification
@@ -251,14 +398,13 @@ module tb;
     count = model_life[p.slot];
     if (sa.valid && sa.tenant != p.tenant) return DROP_OWNERSHIP;
     if (p.dir == DIR_IN) begin
-      if (p.l3 == L3_IPV4 ? sa.tunnel_dst != {p.dst_addr[31:0], 96'h0} : sa.tunnel_dst != p.dst_addr)
-        return DROP_DST_MISMATCH;
+      if (sa.tunnel_dst != p.dst_addr) return DROP_DST_MISMATCH;
     end
     if (!sa.valid || sa.deleted || sa.dir != p.dir) return DROP_SA_INVALID;
     if (count.hard_expired) return DROP_HARD_LIFE;
     if (p.dir == DIR_IN) begin
-      number = {32'h0, p.seq_low};
-      if (replay_slot[p.slot] && p.seq_low[0]) return DROP_REPLAY;
+      number = infer_seq(window_top[p.slot], WINDOW_BITS, sa.esn, p.seq_low);
+      if (precheck_replay(p.slot, p.seq_low)) return DROP_REPLAY;
       return DROP_NONE;
     end
     number = model_seq[p.slot];
@@ -336,6 +482,7 @@ module tb;
       fail($sformatf("lane %0d given work at %0d blocks", tag.lane, lane_blocks[tag.lane]));
     end
     tag_packet[tag.free_tag]  = p.page;
+    seq_of_tag[tag.free_tag]  = number;
     lane_of_tag[tag.free_tag] = tag.lane;
     next_tag <= next_tag + 1'b1;
     tenant_bytes[p.dir][p.tenant] += p.length;
@@ -396,22 +543,32 @@ module tb;
     end
   end
 
+  // Stimulus is driven with blocking writes on the falling edge, and handshakes are sampled on the
+  // rising edge. Verilator keeps only the first of two nonblocking writes to one variable in a time
+  // step of a suspended process, so back-to-back transfers driven with <= after @(posedge) are lost.
+  logic enq_taken;
+  logic list_op_taken;
+  always @(posedge clk) begin
+    enq_taken <= enq.valid && enq.ready;
+    list_op_taken <= list_op.valid && list_op.ready;
+  end
+
   task automatic idle_inputs();
-    enq.valid <= 1'b0;
-    list_op.valid <= 1'b0;
-    tenant_cfg.valid <= 1'b0;
+    enq.valid = 1'b0;
+    list_op.valid = 1'b0;
+    tenant_cfg.valid = 1'b0;
   endtask
 
   task automatic set_tenant(int tenant, int weight, int rate, int burst);
-    tenant_cfg.valid <= 1'b1;
-    tenant_cfg.tenant <= tenant_t'(tenant);
-    tenant_cfg.cfg <= '0;
-    tenant_cfg.cfg.weight <= WEIGHT_W'(weight);
-    tenant_cfg.cfg.rate <= 16'(rate);
-    tenant_cfg.cfg.rate_enable <= rate != 0;
-    tenant_cfg.cfg.burst <= 24'(burst);
-    @(posedge clk);
-    tenant_cfg.valid <= 1'b0;
+    tenant_cfg.valid = 1'b1;
+    tenant_cfg.tenant = tenant_t'(tenant);
+    tenant_cfg.cfg = '0;
+    tenant_cfg.cfg.weight = WEIGHT_W'(weight);
+    tenant_cfg.cfg.rate = 16'(rate);
+    tenant_cfg.cfg.rate_enable = rate != 0;
+    tenant_cfg.cfg.burst = 24'(burst);
+    @(negedge clk);
+    tenant_cfg.valid = 1'b0;
   endtask
 
   // Returns false when every page is in use
@@ -452,38 +609,41 @@ module tb;
     desc.slot = p.slot;
     desc.seq_low = p.seq_low;
     desc.l3 = p.l3;
+    desc.l3_offset = offset_t'(L3_OFFSET);
+    desc.insert_offset = offset_t'(insert_offset_of(p.l3));
+    desc.payload_offset = offset_t'(insert_offset_of(p.l3));
     desc.dst_addr = p.dst_addr;
-    desc.spi = 32'hc0000000 | 32'(p.slot);
+    desc.spi = spi_of(p.slot);
     return desc;
   endfunction
 
   task automatic enqueue(packet_t p, list_kind_e kind, int mshr);
-    packets[p.page]   = p;
+    packets[p.page] = p;
     page_busy[p.page] = 1'b1;
-    enq.valid <= 1'b1;
-    enq.list  <= kind;
-    enq.mshr  <= mshr_t'(mshr);
-    enq.desc  <= make_desc(p);
+    enq.valid = 1'b1;
+    enq.list = kind;
+    enq.mshr = mshr_t'(mshr);
+    enq.desc = make_desc(p);
     case (kind)
       LIST_MSHR: mshr_order[mshr].push_back(p.id);
       LIST_PENDING: pending_order[p.tenant].push_back(p.id);
       default: queue_order[{p.tenant, p.dir}].push_back(p.id);
     endcase
     enqueued++;
-    @(posedge clk);
-    while (!enq.ready) @(posedge clk);
-    enq.valid <= 1'b0;
+    @(negedge clk);
+    while (!enq_taken) @(negedge clk);
+    enq.valid = 1'b0;
   endtask
 
   task automatic list_move(list_op_e op, int mshr, int tenant, dir_e dir);
-    list_op.valid <= 1'b1;
-    list_op.op <= op;
-    list_op.mshr <= mshr_t'(mshr);
-    list_op.tenant <= tenant_t'(tenant);
-    list_op.dir <= dir;
-    @(posedge clk);
-    while (!list_op.ready) @(posedge clk);
-    list_op.valid <= 1'b0;
+    list_op.valid = 1'b1;
+    list_op.op = op;
+    list_op.mshr = mshr_t'(mshr);
+    list_op.tenant = tenant_t'(tenant);
+    list_op.dir = dir;
+    @(negedge clk);
+    while (!list_op_taken) @(negedge clk);
+    list_op.valid = 1'b0;
     if (op == LIST_OP_SPLICE_MSHR) begin
       while (mshr_order[mshr].size() != 0) begin
         queue_order[{tenant_t'(tenant), dir}].push_back(mshr_order[mshr].pop_front());
@@ -492,10 +652,10 @@ module tb;
   endtask
 
   task automatic apply_reset();
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     idle_inputs();
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
   endtask
 
   // Plain outbound SAs, one per tenant and direction, at slot 2 * tenant + direction
@@ -506,8 +666,10 @@ module tb;
           tenant: tenant_t'(s / 2),
           dir: dir_e'(s % 2),
           mode: MODE_TUNNEL6,
+          natt: 1'b0,
           esn: 1'b1,
           deleted: 1'b0,
+          tunnel_src: {96'h20010db8_0000_0000_0000_0001, 32'(s)},
           tunnel_dst: {96'h20010db8_0000_0000_0000_0000, 32'(s)},
           bytes_hard: 0,
           packets_hard: 0,
@@ -519,13 +681,14 @@ module tb;
       model_life[s] = '0;
       server_life[s] = '0;
       replay_slot[s] = 1'b0;
+      window_top[s] = '0;
     end
   endtask
 
   task automatic wait_drained(longint limit);
     longint start;
     start = cycle;
-    while (handed + retried < enqueued && cycle - start < limit) @(posedge clk);
+    while (handed + retried < enqueued && cycle - start < limit) @(negedge clk);
     if (handed + retried < enqueued) begin
       fail($sformatf(
            "%0d of %0d packets left after %0d cycles", enqueued - handed - retried, enqueued, limit
@@ -568,7 +731,7 @@ module tb;
         credit[chosen_tenant][chosen_dir] -= p.length;
         enqueue(p, LIST_QUEUE, 0);
       end else begin
-        @(posedge clk);
+        @(negedge clk);
       end
       if (cycle % TICK == 0 && ticks < MAX_TICKS) begin
         tick_bytes[ticks] = tenant_bytes;
@@ -660,7 +823,7 @@ module tb;
       backlog_run(weights, dirs, 40000, 9216);
       begin
         repeat (39000) begin
-          @(posedge clk);
+          @(negedge clk);
           for (int t = 0; t < 8; t++) begin
             for (int d = 0; d < 2; d++) begin
               if (queue_order[{tenant_t'(t), dir_e'(d)}].size() != 0 &&
@@ -696,15 +859,15 @@ module tb;
               )) begin
             enqueue(p, LIST_QUEUE, 0);
           end else begin
-            @(posedge clk);
+            @(negedge clk);
           end
         end
       end
       begin
-        repeat (10000) @(posedge clk);
+        repeat (10000) @(negedge clk);
         start_bytes = '{tenant_bytes[DIR_OUT][0], tenant_bytes[DIR_OUT][1]};
         start_cycle = cycle;
-        repeat (40000) @(posedge clk);
+        repeat (40000) @(negedge clk);
         measured = real'(tenant_bytes[DIR_OUT][0] - start_bytes[0]) / real'(cycle - start_cycle);
         $display("rate-limited tenant: %0.3f bytes per cycle, set %0.3f", measured, 1882.0 / 256);
         if (measured > 1882.0 / 256 * 1.02 + 4096.0 / 40000 || measured < 1882.0 / 256 * 0.95) begin
@@ -728,13 +891,13 @@ module tb;
       void'(new_packet(p, 0, DIR_OUT, 1000, ACTION_BYPASS, 0));
       enqueue(p, LIST_QUEUE, 0);
     end
-    repeat (200) @(posedge clk);
+    repeat (200) @(negedge clk);
     $display("in-flight limit 8000: %0d bytes dispatched", dir_bytes[DIR_OUT]);
     if (dir_bytes[DIR_OUT] < 8001 || dir_bytes[DIR_OUT] > 8000 + 1000 + 4 * 1000) begin
       fail($sformatf("%0d bytes dispatched against a limit of 8000", dir_bytes[DIR_OUT]));
     end
     held_bytes = dir_bytes[DIR_OUT];
-    repeat (200) @(posedge clk);
+    repeat (200) @(negedge clk);
     if (dir_bytes[DIR_OUT] != held_bytes) fail("dispatch went on past the limit");
     // Inbound is not held by the outbound limit
     for (int k = 0; k < 10; k++) begin
@@ -742,7 +905,7 @@ module tb;
       void'(new_packet(p, 1, DIR_IN, 500, ACTION_BYPASS, 0));
       enqueue(p, LIST_QUEUE, 0);
     end
-    repeat (200) @(posedge clk);
+    repeat (200) @(negedge clk);
     if (dir_bytes[DIR_IN] != 5000) fail("inbound held by the outbound limit");
     // Returned bytes open the direction again
     return_delay = 0;
@@ -770,7 +933,7 @@ module tb;
       if ($urandom % 3 == 0) begin
         list_move(LIST_OP_SPLICE_MSHR, mshr, t, dir);
       end
-      repeat ($urandom % 20) @(posedge clk);
+      repeat ($urandom % 20) @(negedge clk);
     end
     for (int m = 0; m < MSHRS; m++) begin
       list_move(LIST_OP_SPLICE_MSHR, m, m % 4, dir_e'(m / 4 % 2));
@@ -792,12 +955,12 @@ module tb;
       if ($urandom % 2 == 0) begin
         list_move(LIST_OP_PENDING_RETRY, 0, $urandom % 4, DIR_OUT);
       end
-      repeat ($urandom % 10) @(posedge clk);
+      repeat ($urandom % 10) @(negedge clk);
     end
     for (int t = 0; t < 4; t++) begin
       while (pending_order[t].size() != 0) begin
         list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
-        repeat (20) @(posedge clk);
+        repeat (20) @(negedge clk);
       end
     end
     wait_drained(50000);
@@ -821,10 +984,13 @@ module tb;
     sa_table[17].bytes_hard = 20000;  // byte limit
     sa_table[17].bytes_soft = 8000;
     sa_table[18].packets_hard = 7;  // packet limit
+    sa_table[19].mode = MODE_TUNNEL4;  // inbound IPv4 with ESN inference
+    sa_table[19].tunnel_dst = {32'hc0a80a01, 96'h0};
+    window_top[19] = 64'h1_0000_0100;
     for (int s = 10; s <= 20; s++) begin
       sa_table[s].valid = 1'b1;
       if (s != 10) sa_table[s].tenant = 1;
-      sa_table[s].dir = s == 13 ? DIR_IN : (s == 11 || s == 15 ? DIR_IN : DIR_OUT);
+      sa_table[s].dir = s == 13 ? DIR_IN : (s == 11 || s == 15 || s == 19 ? DIR_IN : DIR_OUT);
     end
     for (int k = 0; k < 400; k++) begin
       packet_t p;
@@ -832,8 +998,8 @@ module tb;
       int tenant;
       dir_e dir;
       action_e action;
-      slot = slot_t'(10 + $urandom % 9);
-      dir = slot == 11 || slot == 15 ? DIR_IN : DIR_OUT;
+      slot = slot_t'(10 + $urandom % 10);
+      dir = slot == 11 || slot == 15 || slot == 19 ? DIR_IN : DIR_OUT;
       tenant = 1;
       action = ($urandom % 8 == 0) ? ACTION_DROP : ACTION_APPLY;
       if ($urandom % 6 == 0) begin
@@ -845,10 +1011,15 @@ module tb;
       end
       sa_table[20].tenant = 1;
       sa_table[20].dir = DIR_OUT;
-      while (!new_packet(p, tenant, dir, 64 + $urandom % 3000, action, slot)) @(posedge clk);
+      while (!new_packet(p, tenant, dir, 64 + $urandom % 3000, action, slot)) @(negedge clk);
       if (slot == 11 && $urandom % 2) p.dst_addr = sa_table[11].tunnel_dst;
+      // An IPv4 address in the low word must not match
+      if (slot == 19) begin
+        p.l3 = L3_IPV4;
+        if ($urandom % 4 == 0) p.dst_addr = {96'h0, 32'hc0a80a01};
+      end
       enqueue(p, LIST_QUEUE, 0);
-      if ($urandom % 4 == 0) repeat ($urandom % 8) @(posedge clk);
+      if ($urandom % 4 == 0) repeat ($urandom % 8) @(negedge clk);
     end
     wait_drained(50000);
     for (int s = 10; s <= 20; s++) begin
@@ -866,6 +1037,43 @@ module tb;
     if (!server_life[17].soft_raised) fail("soft limit of slot 17 not raised");
   endtask
 
+  // Outbound tunnel IPv4, tunnel IPv6, transport and UDP-encapsulated jobs carry their templates
+  task automatic test_dispatch_templates();
+    mode_e modes[4] = '{MODE_TUNNEL4, MODE_TUNNEL6, MODE_TRANSPORT, MODE_TUNNEL4};
+    set_tenant(5, 1, 0, 0);
+    for (int k = 0; k < 4; k++) begin
+      sa_table[40+k].tenant = 5;
+      sa_table[40+k].dir = DIR_OUT;
+      sa_table[40+k].mode = modes[k];
+      sa_table[40+k].natt = k == 3;
+      if (modes[k] == MODE_TUNNEL4) begin
+        sa_table[40+k].tunnel_src = {32'hc6336401, 96'h0};
+        sa_table[40+k].tunnel_dst = {32'hcb007102 + 32'(k), 96'h0};
+      end
+    end
+    for (int k = 0; k < 80; k++) begin
+      packet_t p;
+      int unsigned which;
+      which = k % 4;
+      while (!new_packet(
+          p, 5, DIR_OUT, 90 + $urandom % 1400, ACTION_APPLY, slot_t'(40 + which)
+      )) begin
+        @(negedge clk);
+      end
+      p.l3 = which == 1 ? L3_IPV6 : L3_IPV4;
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    wait_drained(20000);
+    repeat (50) @(negedge clk);
+    $display("templates checked: %0d tunnel IPv4, %0d tunnel IPv6, %0d transport, %0d UDP",
+             templates_checked[0], templates_checked[1], templates_checked[2],
+             templates_checked[3]);
+    for (int k = 0; k < 4; k++) begin
+      if (templates_checked[k] < 20)
+        fail($sformatf("only %0d templates of kind %0d", templates_checked[k], k));
+    end
+  endtask
+
   // Dispatch waits at the end of a lease and keeps the sequence gapless
   task automatic test_lease_wait();
     set_tenant(3, 1, 0, 0);
@@ -877,7 +1085,7 @@ module tb;
       void'(new_packet(p, 3, DIR_OUT, 200, ACTION_APPLY, 6));
       enqueue(p, LIST_QUEUE, 0);
     end
-    repeat (300) @(posedge clk);
+    repeat (300) @(negedge clk);
     if (handed != 4) fail($sformatf("%0d packets passed a lease of 4 numbers", handed));
     server_lease[6] = 100;
     wait_drained(5000);
@@ -888,9 +1096,9 @@ module tb;
     dir_e dirs[2] = '{DIR_OUT, DIR_IN};
     for (int t = 0; t < 8; t++) set_tenant(t, weights[t], 0, 0);
     backlog_run(weights, dirs, 3000, 1500);
-    rst_n <= 1'b0;
-    @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
     // Everything queued is gone with the reset
     for (int q = 0; q < QUEUES; q++) queue_order[q].delete();
     free_pages.delete();
@@ -937,10 +1145,11 @@ module tb;
       "pending_retry_order": test_pending_retry_order();
       "dispatch_drops": test_dispatch_drops();
       "lease_wait": test_lease_wait();
+      "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    repeat (20) @(posedge clk);
+    repeat (20) @(negedge clk);
     $display("%0d packets enqueued, %0d dispatched, %0d retried", enqueued, handed, retried);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

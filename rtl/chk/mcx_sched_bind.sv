@@ -19,28 +19,49 @@ bind mcx_drr mcx_drr_chk u_drr_chk (
 );
 
 bind mcx_sched mcx_sched_chk u_sched_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pop_valid      (pop_valid),
-    .pop_nonempty   (nonempty[candidate_list[pop_select]]),
-    .s3_valid       (u_dispatch.s3_valid),
-    .s3_apply       (u_dispatch.s3_apply),
-    .ctx_resp_valid (ctx.resp_valid),
-    .check_in_ready (u_dispatch.check_in_ready),
-    .key_in_ready   (u_dispatch.key_in_ready),
-    .r_valid        (u_dispatch.r_valid),
-    .r_apply        (u_dispatch.r_check.apply),
-    .seq_resp_valid (seq.resp_valid),
-    .life_resp_valid(life.resp_valid),
-    .retry_read     (u_retry.read_pending),
-    .retry_room     (u_retry.out_ready),
-    .take_valid     (seq.take_valid),
-    .write_valid    (life.write_valid),
-    .h_valid        (u_dispatch.h_valid),
-    .h_to_lane      (u_dispatch.h_hand.to_lane),
-    .h_lane_valid   (u_dispatch.h_lane_valid),
-    .tag_valid      (tag.valid),
-    .tag_ready      (tag.ready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pop_valid        (pop_valid),
+    .pop_nonempty     (nonempty[candidate_list[pop_select]]),
+    .s3_valid         (u_dispatch.s3_valid),
+    .s3_apply         (u_dispatch.s3_apply),
+    .ctx_resp_valid   (ctx.resp_valid),
+    .check_in_ready   (u_dispatch.check_in_ready),
+    .key_in_ready     (u_dispatch.key_in_ready),
+    .precheck_push    (u_dispatch.precheck_push),
+    .precheck_in_ready(u_dispatch.precheck_in_ready),
+    .precheck_issue   (u_dispatch.precheck_issue),
+    .result_in_ready  (u_dispatch.result_in_ready),
+    .r_valid          (u_dispatch.r_valid),
+    .r_apply          (u_dispatch.r_check.apply),
+    .seq_resp_valid   (seq.resp_valid),
+    .life_resp_valid  (life.resp_valid),
+    .retry_read       (u_retry.read_pending),
+    .retry_room       (u_retry.out_ready),
+    .take_valid       (seq.take_valid),
+    .write_valid      (life.write_valid),
+    .h_valid          (u_dispatch.h_valid),
+    .h_to_lane        (u_dispatch.h_hand.to_lane),
+    .h_lane_valid     (u_dispatch.h_lane_valid),
+    .tag_valid        (tag.valid),
+    .tag_ready        (tag.ready),
+    .template_push    (u_dispatch.template_push),
+    .template_in_ready(u_dispatch.template_in_ready),
+    .job_push         (u_dispatch.job_push),
+    .job_in_ready     (u_dispatch.job_in_ready),
+    .lane_fire        (u_dispatch.j_fire),
+    .template_page    (u_dispatch.template_head.head),
+    .job_page         (u_dispatch.job_head.head)
+);
+
+bind mcx_dispatch mcx_valid_ready_chk #(
+    .WIDTH($bits(mcx_sched_pkg::precheck_req_t))
+) u_precheck_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (precheck_valid),
+    .ready  (precheck_issue),
+    .payload(precheck_head)
 );
 
 bind mcx_dispatch mcx_valid_ready_chk #(

@@ -3,28 +3,39 @@ module mcx_sched_chk
   import mcx_pkg::*;
   import mcx_sched_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic pop_valid,
-    input logic pop_nonempty,
-    input logic s3_valid,
-    input logic s3_apply,
-    input logic ctx_resp_valid,
-    input logic check_in_ready,
-    input logic key_in_ready,
-    input logic r_valid,
-    input logic r_apply,
-    input logic seq_resp_valid,
-    input logic life_resp_valid,
-    input logic retry_read,
-    input logic retry_room,
-    input logic take_valid,
-    input logic write_valid,
-    input logic h_valid,
-    input logic h_to_lane,
-    input logic h_lane_valid,
-    input logic tag_valid,
-    input logic tag_ready
+    input logic  clk,
+    input logic  rst_n,
+    input logic  pop_valid,
+    input logic  pop_nonempty,
+    input logic  s3_valid,
+    input logic  s3_apply,
+    input logic  ctx_resp_valid,
+    input logic  check_in_ready,
+    input logic  key_in_ready,
+    input logic  precheck_push,
+    input logic  precheck_in_ready,
+    input logic  precheck_issue,
+    input logic  result_in_ready,
+    input logic  r_valid,
+    input logic  r_apply,
+    input logic  seq_resp_valid,
+    input logic  life_resp_valid,
+    input logic  retry_read,
+    input logic  retry_room,
+    input logic  take_valid,
+    input logic  write_valid,
+    input logic  h_valid,
+    input logic  h_to_lane,
+    input logic  h_lane_valid,
+    input logic  tag_valid,
+    input logic  tag_ready,
+    input logic  template_push,
+    input logic  template_in_ready,
+    input logic  job_push,
+    input logic  job_in_ready,
+    input logic  lane_fire,
+    input page_t template_page,
+    input page_t job_page
 );
 
   a_pop_nonempty :
@@ -40,9 +51,41 @@ module mcx_sched_chk
   else $error("check or key queue overflowed past its credits");
 
   a_reads_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_apply |-> seq_resp_valid && life_resp_valid)
-  else $error("sequence or lifetime read not answered in the decision stage");
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_apply |-> life_resp_valid)
+  else $error("lifetime read not answered in the decision stage");
+
+  a_precheck_room :
+  assert property (@(posedge clk) disable iff (!rst_n) precheck_push |-> precheck_in_ready)
+  else $error("pre-check queue overflowed past its credits");
+
+  // The window read answers exactly three cycles after it is taken, and only then
+  a_precheck_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) precheck_issue |-> ##3 seq_resp_valid)
+  else $error("pre-check not answered three cycles after it was taken");
+
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_resp_valid |-> $past(
+      precheck_issue, 3
+  ) && $past(
+      rst_n, 3
+  ))
+  else $error("pre-check answer without a request");
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_resp_valid |-> result_in_ready)
+  else $error("pre-check answer lost");
+
+  a_template_room :
+  assert property (@(posedge clk) disable iff (!rst_n) template_push |-> template_in_ready)
+  else $error("header template queue overflowed past the job backlog");
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready)
+  else $error("job queue overflowed past the job backlog");
+
+  a_template_matches_job :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_fire |-> template_page == job_page)
+  else $error("header template paired with the job of another packet");
 
   a_retry_room :
   assert property (@(posedge clk) disable iff (!rst_n) retry_read |-> retry_room)
@@ -56,6 +99,9 @@ module mcx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_valid && h_to_lane |-> h_lane_valid && h_valid)
   else $error("tag offered before a lane was chosen");
+
+  c_precheck_held :
+  cover property (@(posedge clk) disable iff (!rst_n) precheck_push ##1 !precheck_issue [* 2]);
 
   c_tag_stall :
   cover property (@(posedge clk) disable iff (!rst_n) tag_valid && !tag_ready);

@@ -7,8 +7,16 @@ module mcx_dispatch
     input logic rst_n,
 
     input  logic      pick_valid,
+    input  logic      pick_flush,
+    input  logic      pick_pending,
     output logic      pick_ready,
     input  pkt_desc_t read_desc,
+
+    // Flushed packets as they take their tags
+    output logic     flushed_valid,
+    output logic     flushed_pending,
+    output dir_e     flushed_dir,
+    output pkt_len_t flushed_length,
 
     mcx_ctx_rd_if.client       ctx,
     mcx_seq_dispatch_if.client seq,
@@ -17,10 +25,19 @@ module mcx_dispatch
     mcx_lane_job_if.source     lane[LANES]
 );
 
+  localparam int unsigned Ipv4HeaderBytes = 20;
+  localparam int unsigned Ipv6HeaderBytes = 40;
+
   // Context read
   logic s1_valid;
   logic s2_valid;
   logic s3_valid;
+  logic s1_flush;
+  logic s2_flush;
+  logic s3_flush;
+  logic s1_pending;
+  logic s2_pending;
+  logic s3_pending;
   pkt_desc_t s2_desc;
   pkt_desc_t s3_desc;
   logic s3_apply;
@@ -30,6 +47,8 @@ module mcx_dispatch
 
   // Check queue and credits
   logic [CREDIT_W-1:0] credits_used;
+  logic precheck_push;
+  precheck_req_t precheck_in;
   logic check_valid;
   logic check_ready;
   check_t check_head;
@@ -39,13 +58,31 @@ module mcx_dispatch
   logic key_in_ready;
   logic [CREDIT_W-1:0] check_count;
   logic [$clog2(KEY_DEPTH+1)-1:0] key_count;
+  logic precheck_in_ready;
+  logic [$clog2(PRECHECK_DEPTH+1)-1:0] precheck_count;
+  logic result_in_ready;
+  logic [$clog2(PRECHECK_DEPTH+1)-1:0] result_count;
+  logic template_in_ready;
+  logic [$clog2(JOB_DEPTH+1)-1:0] template_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Inbound pre-checks, issued ahead of the decision stage
+  logic precheck_valid;
+  logic precheck_issue;
+  precheck_req_t precheck_head;
+  logic outbound_read;
+  logic result_valid;
+  logic result_pop;
+  precheck_result_t result_in;
+  precheck_result_t result_head;
 
   // Decision
   logic r_valid;
   check_t r_check;
   logic r_fire;
   logic r_enter;
+  logic r_ready;
   // The read takes a few fields of the check entry
   // verilator lint_off UNUSEDSIGNAL
   check_t request_check;
@@ -68,6 +105,7 @@ module mcx_dispatch
   logic lease_wait;
   drop_reason_e reason;
   pkt_len_t r_length;
+  pkt_len_t esp_length;
   hand_t r_hand;
 
   // Tag and lane handoff
@@ -81,24 +119,39 @@ module mcx_dispatch
   lane_t least_lane;
   logic [LANES-1:0] lane_ready;
   logic [LANES-1:0][PKT_LEN_W-1:0] lane_queued;
-  logic [PKT_LEN_W-1:0] j_blocks;
+  logic [LANES-1:0][PKT_LEN_W-1:0] pending_blocks;
   logic [PKT_LEN_W-1:0] h_blocks;
   logic key_valid;
   logic key_ready;
   key_material_t key_head;
   logic key_pop;
+  logic [JOB_COUNT_W-1:0] job_backlog;
+  logic job_room;
 
-  // Lane job register
-  logic j_valid;
-  lane_t j_lane;
-  lane_job_t j_job;
+  // Header template, built while the tag is taken
+  crypto_ctx_t hdr_ctx;
+  logic template_push;
+  lane_job_t template_in;
+  logic template_valid;
+  lane_job_t template_head;
+
+  // Jobs in order, each waiting for its template, keys and lane
+  logic job_push;
+  logic job_in_ready;
+  job_entry_t job_in;
+  logic job_valid;
+  // The page of the head job is read only by its checker
+  // verilator lint_off UNUSEDSIGNAL
+  job_entry_t job_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic j_ready;
   logic j_fire;
   logic [KEY_SLOT_W-1:0] key_slot[LANES];
 
   // -----------------------------------------------------------------------------------------
   // Context read and the checks that need only the context
 
-  assign ctx.req_valid = s1_valid && read_desc.action == ACTION_APPLY;
+  assign ctx.req_valid = s1_valid && !s1_flush && read_desc.action == ACTION_APPLY;
   assign ctx.req_slot = read_desc.slot;
   assign ctx.req_version = read_desc.version;
 
@@ -115,40 +168,45 @@ module mcx_dispatch
   end
 
   always_ff @(posedge clk) begin
+    s1_flush   <= pick_flush;
+    s1_pending <= pick_pending;
     if (s1_valid) begin
       s2_desc <= read_desc;
+      s2_flush <= s1_flush;
+      s2_pending <= s1_pending;
     end
     if (s2_valid) begin
       s3_desc <= s2_desc;
+      s3_flush <= s2_flush;
+      s3_pending <= s2_pending;
     end
   end
 
-  assign s3_apply = s3_desc.action == ACTION_APPLY;
+  // A flushed packet reads no context and only takes a tag
+  assign s3_apply = s3_desc.action == ACTION_APPLY && !s3_flush;
 
-  // An IPv4 address sits in the low word of the packet field and the top word of the context
-  always_comb begin
-    if (s3_desc.l3 == L3_IPV4) begin
-      dst_match = ctx.resp_ctx.cfg.tunnel_dst == {s3_desc.dst_addr[31:0], 96'h0};
-    end else begin
-      dst_match = ctx.resp_ctx.cfg.tunnel_dst == s3_desc.dst_addr;
-    end
-  end
+  // Both fields hold an IPv4 address in bits 127:96
+  assign dst_match = ctx.resp_ctx.cfg.tunnel_dst == s3_desc.dst_addr;
 
   always_comb begin
     s3_check = '0;
     s3_check.desc = s3_desc;
     s3_check.apply = s3_apply;
+    s3_check.flushed = s3_flush;
+    s3_check.flush_pending = s3_flush && s3_pending;
+
+    // A packet from a queue passed lookup, so an apply packet holds a pin on its line
+    s3_check.flush_pinned = s3_flush && !s3_pending && s3_desc.action == ACTION_APPLY;
     if (s3_apply) begin
       s3_check.owner_fail = ctx.resp_ctx.cfg.valid && ctx.resp_ctx.cfg.tenant != s3_desc.pkt.tenant;
       s3_check.dst_fail = s3_desc.pkt.dir == DIR_IN && !dst_match;
       s3_check.invalid_fail = !ctx.resp_ctx.cfg.valid || ctx.resp_ctx.deleted ||
           ctx.resp_ctx.cfg.dir != s3_desc.pkt.dir;
-      s3_check.suite = ctx.resp_ctx.cfg.suite;
-      s3_check.mode = ctx.resp_ctx.cfg.mode;
-      s3_check.natt = ctx.resp_ctx.cfg.natt;
-      s3_check.esn = ctx.resp_ctx.cfg.esn;
-      s3_check.window = ctx.resp_ctx.cfg.window;
-      s3_check.salt = ctx.resp_ctx.cfg.salt;
+      s3_check.cfg = ctx.resp_ctx.cfg;
+
+      // Only an inbound packet that passes the context checks takes a window read
+      s3_check.precheck = s3_desc.pkt.dir == DIR_IN && !s3_check.owner_fail &&
+          !s3_check.dst_fail && !s3_check.invalid_fail;
 
       // Limits less this packet, so the decision is one compare
       s3_check.bytes_hard_on = ctx.resp_ctx.limits.bytes_hard != '0;
@@ -221,6 +279,49 @@ module mcx_dispatch
 
   assign key_ready = key_pop;
 
+  // Pre-check requests in packet order
+  assign precheck_push = s3_valid && s3_check.precheck;
+  assign precheck_in = '{
+          slot: s3_desc.slot,
+          esn: ctx.resp_ctx.cfg.esn,
+          window: ctx.resp_ctx.cfg.window,
+          seq_low: s3_desc.seq_low
+      };
+
+  mcx_fifo #(
+      .WIDTH($bits(precheck_req_t)),
+      .DEPTH(PRECHECK_DEPTH)
+  ) u_precheck_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (precheck_push),
+      .in_ready (precheck_in_ready),
+      .in_data  (precheck_in),
+      .out_valid(precheck_valid),
+      .out_ready(precheck_issue),
+      .out_data (precheck_head),
+      .count    (precheck_count)
+  );
+
+  // Answers return in request order, one per pre-checked packet
+  assign result_in  = '{check_seq: seq.resp_check_seq, replay: seq.resp_replay};
+  assign result_pop = r_fire && r_check.precheck;
+
+  mcx_fifo #(
+      .WIDTH($bits(precheck_result_t)),
+      .DEPTH(PRECHECK_DEPTH)
+  ) u_result_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seq.resp_valid),
+      .in_ready (result_in_ready),
+      .in_data  (result_in),
+      .out_valid(result_valid),
+      .out_ready(result_pop),
+      .out_data (result_head),
+      .count    (result_count)
+  );
+
   // -----------------------------------------------------------------------------------------
   // Sequence and lifetime reads, then every drop check before any state changes
 
@@ -230,13 +331,18 @@ module mcx_dispatch
   assign request_from_r = r_valid && !r_fire;
   assign request_check = request_from_r ? r_check : check_head;
 
-  assign seq.req_valid = (request_from_r || r_enter) && request_check.apply;
-  assign seq.req_dir = request_check.desc.pkt.dir;
-  assign seq.req_slot = request_check.desc.slot;
-  assign seq.req_esn = request_check.esn;
-  assign seq.req_window = request_check.window;
-  assign seq.req_seq_low = request_check.desc.seq_low;
-  assign life.req_valid = seq.req_valid;
+  // Outbound reads own the port, and a pre-check issues in any other cycle
+  assign outbound_read = (request_from_r || r_enter) && request_check.apply &&
+      request_check.desc.pkt.dir == DIR_OUT;
+  assign seq.req_valid = outbound_read || precheck_valid;
+  assign seq.req_dir = outbound_read ? DIR_OUT : DIR_IN;
+  assign seq.req_slot = outbound_read ? request_check.desc.slot : precheck_head.slot;
+  assign seq.req_esn = outbound_read ? request_check.cfg.esn : precheck_head.esn;
+  assign seq.req_window = outbound_read ? request_check.cfg.window : precheck_head.window;
+  assign seq.req_seq_low = outbound_read ? request_check.desc.seq_low : precheck_head.seq_low;
+  assign precheck_issue = precheck_valid && !outbound_read && seq.req_ready;
+
+  assign life.req_valid = (request_from_r || r_enter) && request_check.apply;
   assign life.req_slot = request_check.desc.slot;
 
   always_ff @(posedge clk) begin
@@ -276,8 +382,8 @@ module mcx_dispatch
   assign r_length = r_check.desc.pkt.length;
   assign outbound = r_check.desc.pkt.dir == DIR_OUT;
   assign expired = count_now.hard_expired;
-  assign replay = !outbound && seq.resp_replay;
-  assign overflow = outbound && (r_check.esn ? seq_now == '0 : seq_now[SEQ_W-1:32] != '0);
+  assign replay = r_check.precheck && result_head.replay;
+  assign overflow = outbound && (r_check.cfg.esn ? seq_now == '0 : seq_now[SEQ_W-1:32] != '0);
   assign hard_hit = outbound && ((r_check.bytes_hard_on && $signed(
       {1'b0, count_now.bytes}
   ) > r_check.bytes_hard_room) || (r_check.packets_hard_on && $signed(
@@ -292,7 +398,9 @@ module mcx_dispatch
   // Drop reasons in the order of the specification
   always_comb begin
     reason = DROP_NONE;
-    if (!r_check.apply) begin
+    if (r_check.flushed) begin
+      reason = DROP_FLUSHED;
+    end else if (!r_check.apply) begin
       reason = r_check.desc.action == ACTION_DROP ? r_check.desc.drop_reason : DROP_NONE;
     end else if (r_check.owner_fail) begin
       reason = DROP_OWNERSHIP;
@@ -313,12 +421,16 @@ module mcx_dispatch
 
   assign lease_wait = r_check.apply && outbound && reason == DROP_NONE &&
       seq_now == seq.resp_lease_end;
-  assign r_fire = r_valid && !lease_wait && (!h_valid || h_fire);
+  // A pre-checked packet waits for its answer, and a packet with keys for room in the backlog
+  assign r_ready = (!r_check.precheck || result_valid) && (!r_check.apply || job_room);
+  assign r_fire = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);
 
   // Outbound state written by this decision
   always_comb begin
     r_record = '0;
     r_record.slot = r_check.desc.slot;
+    r_record.tenant = r_check.desc.pkt.tenant;
+    r_record.sa = r_check.desc.pkt.sa;
     r_record.next_seq = seq_now + 1'b1;
     r_record.count = count_now;
     if (r_check.apply && outbound) begin
@@ -357,11 +469,37 @@ module mcx_dispatch
   assign life.write_soft_crossed = record_1.soft_crossed;
   assign life.write_hard_crossed = record_1.hard_crossed;
   assign life.write_seq_overflow = record_1.seq_overflow;
+  assign life.write_tenant = record_1.tenant;
+  assign life.write_sa = record_1.sa;
+
+  // ESP output length of an outbound packet: the outer header grows the frame, and the payload
+  // with its padding, pad length and next header fills whole words before the ICV
+  always_comb begin
+    pkt_len_t growth;
+    logic [1:0] payload_low;
+    logic [1:0] pad;
+    growth = pkt_len_t'(ESP_HDR_BYTES + IV_BYTES + ESP_TRAILER_BYTES + ICV_BYTES);
+    case (r_check.cfg.mode)
+      MODE_TUNNEL4: growth = growth + pkt_len_t'(Ipv4HeaderBytes);
+      MODE_TUNNEL6: growth = growth + pkt_len_t'(Ipv6HeaderBytes);
+      default: ;
+    endcase
+    if (r_check.cfg.natt) begin
+      growth = growth + pkt_len_t'(UDP_HDR_BYTES);
+    end
+    if (r_check.cfg.mode == MODE_TRANSPORT) begin
+      payload_low = r_length[1:0] - r_check.desc.insert_offset[1:0];
+    end else begin
+      payload_low = r_length[1:0] - r_check.desc.l3_offset[1:0];
+    end
+    pad = 2'd2 - payload_low;
+    esp_length = r_length + growth + pkt_len_t'(pad);
+  end
 
   // Tag and job fields of the decided packet
   always_comb begin
     r_hand = '0;
-    r_hand.chain_is_sa = r_check.apply;
+    r_hand.chain_is_sa = r_check.apply || r_check.flush_pinned;
     r_hand.slot = r_check.desc.slot;
     r_hand.tenant = r_check.desc.pkt.tenant;
     r_hand.dir = r_check.desc.pkt.dir;
@@ -376,15 +514,15 @@ module mcx_dispatch
     r_hand.tail = r_check.desc.pkt.tail;
     r_hand.pages = r_check.desc.pkt.pages;
     r_hand.length = r_length;
-    r_hand.window = r_check.window;
-    r_hand.mode = r_check.mode;
-    r_hand.gmac = r_check.suite == SUITE_GMAC128 || r_check.suite == SUITE_GMAC256;
-    r_hand.natt = r_check.natt;
-    r_hand.esn = r_check.esn;
-    r_hand.l3 = r_check.desc.l3;
-    r_hand.spi = r_check.desc.spi;
-    r_hand.payload_offset = r_check.desc.payload_offset;
-    r_hand.next_header_offset = r_check.desc.next_header_offset;
+    r_hand.window = r_check.cfg.window;
+    r_hand.flushed = r_check.flushed;
+    r_hand.flush_pending = r_check.flush_pending;
+
+    // Inbound lanes report their own output length at done
+    r_hand.out_length = r_length;
+    if (r_check.apply && outbound && reason == DROP_NONE) begin
+      r_hand.out_length = esp_length;
+    end
 
     if (reason != DROP_NONE) begin
       r_hand.dest = DEST_NONE;
@@ -394,35 +532,82 @@ module mcx_dispatch
       r_hand.dest = DEST_NET;
     end
 
-    // Outbound IVs are the sequence number, and IPv6 with UDP encapsulation never cuts through
+    // Outbound IPv6 with UDP encapsulation never cuts through
     if (outbound) begin
       r_hand.seq = r_check.apply ? seq_now : '0;
-      r_hand.nonce = {r_check.salt, seq_now};
-      r_hand.strip_offset = r_check.desc.insert_offset;
-      r_hand.cut_through_ok = !(r_check.natt && (r_check.mode == MODE_TUNNEL6 ||
-          (r_check.mode == MODE_TRANSPORT && r_check.desc.l3 == L3_IPV6)));
-      if (r_check.mode == MODE_TUNNEL4 || r_check.mode == MODE_TUNNEL6) begin
-        r_hand.next_header = r_check.desc.l3 == L3_IPV6 ? 8'd41 : 8'd4;
-      end
+      r_hand.cut_through_ok = !(r_check.cfg.natt && (r_check.cfg.mode == MODE_TUNNEL6 ||
+          (r_check.cfg.mode == MODE_TRANSPORT && r_check.desc.l3 == L3_IPV6)));
     end else begin
-      r_hand.seq = r_check.apply ? seq.resp_seq : '0;
-      r_hand.nonce = {r_check.salt, r_check.desc.iv};
-      r_hand.strip_offset = r_check.desc.esp_offset;
+      r_hand.seq = r_check.precheck ? result_head.check_seq : '0;
+    end
+  end
+
+  // Room for the keys and template of every decided packet until its lane takes the job
+  assign job_room = job_backlog < JOB_COUNT_W'(JOB_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_backlog <= '0;
+    end else begin
+      job_backlog <= job_backlog + JOB_COUNT_W'(r_fire && r_hand.keys_held) - JOB_COUNT_W'(key_pop);
     end
   end
 
   // -----------------------------------------------------------------------------------------
+  // Header template, three cycles after the decision
+
+  always_comb begin
+    hdr_ctx = '0;
+    hdr_ctx.cfg = r_check.cfg;
+  end
+
+  mcx_esp_hdr u_hdr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .advance  (1'b1),
+      .in_valid (r_fire && r_hand.to_lane),
+      .in_ctx   (hdr_ctx),
+      .in_desc  (r_check.desc),
+      .in_seq   (r_hand.seq),
+      .out_valid(template_push),
+      .out_job  (template_in)
+  );
+
+  mcx_fifo #(
+      .WIDTH($bits(lane_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_template_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (template_push),
+      .in_ready (template_in_ready),
+      .in_data  (template_in),
+      .out_valid(template_valid),
+      .out_ready(j_fire),
+      .out_data (template_head),
+      .count    (template_count)
+  );
+
+  // -----------------------------------------------------------------------------------------
   // Commit tag, then the least loaded lane under its limit
 
-  // Jobs held here for a lane count as queued there
-  assign j_blocks = PKT_LEN_W'(((PKT_LEN_W + 1)'(j_job.length) + (PKT_LEN_W + 1)'(15)) >> 4);
+  // Jobs given a lane but not yet taken count as queued there
   assign h_blocks = PKT_LEN_W'(((PKT_LEN_W + 1)'(h_hand.length) + (PKT_LEN_W + 1)'(15)) >> 4);
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_state
     assign lane_ready[l] = lane[l].ready;
-    assign lane_queued[l] = PKT_LEN_W'(lane[l].queued_blocks) +
-        (j_valid && j_lane == LANE_W'(l) ? j_blocks : '0) +
+    assign lane_queued[l] = PKT_LEN_W'(lane[l].queued_blocks) + pending_blocks[l] +
         (h_valid && h_hand.to_lane && h_lane_valid && h_lane == LANE_W'(l) ? h_blocks : '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_blocks[l] <= '0;
+      end else begin
+        pending_blocks[l] <= pending_blocks[l] +
+            (job_push && h_lane == LANE_W'(l) ? h_blocks : '0) -
+            (j_fire && job_head.lane == LANE_W'(l) ? job_head.blocks : '0);
+      end
+    end
   end
 
   always_comb begin
@@ -438,11 +623,12 @@ module mcx_dispatch
   end
 
   // Each condition below stays true once true while the packet waits, so valid is held
+  // A dropped packet frees its keys once every job ahead of it has left
   always_comb begin
     if (h_hand.to_lane) begin
-      h_go = h_lane_valid && (!j_valid || j_fire);
+      h_go = h_lane_valid && job_in_ready;
     end else if (h_hand.keys_held) begin
-      h_go = !j_valid && key_valid;
+      h_go = !job_valid && key_valid;
     end else begin
       h_go = 1'b1;
     end
@@ -496,65 +682,57 @@ module mcx_dispatch
   assign tag.tail = h_hand.tail;
   assign tag.pages = h_hand.pages;
   assign tag.length = h_hand.length;
-  assign tag.out_length = h_hand.length;
+  assign tag.out_length = h_hand.out_length;
   assign tag.seq = h_hand.seq;
   assign tag.window = h_hand.window;
 
-  // -----------------------------------------------------------------------------------------
-  // Lane job, with its keys at the head of the key queue
+  assign flushed_valid = h_fire && h_hand.flushed;
+  assign flushed_pending = h_hand.flush_pending;
+  assign flushed_dir = h_hand.dir;
+  assign flushed_length = h_hand.length;
 
-  assign j_fire = j_valid && key_valid && lane_ready[j_lane];
+  // -----------------------------------------------------------------------------------------
+  // Lane job, with its template and keys at the heads of their queues
+
+  assign job_push = h_fire && h_hand.to_lane;
+  assign job_in = '{tag: tag.free_tag, lane: h_lane, head: h_hand.head, blocks: h_blocks};
+
+  mcx_fifo #(
+      .WIDTH($bits(job_entry_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(job_valid),
+      .out_ready(j_fire),
+      .out_data (job_head),
+      .count    (job_count)
+  );
+
+  assign j_ready = job_valid && template_valid && key_valid;
+  assign j_fire  = j_ready && lane_ready[job_head.lane];
   assign key_pop = j_fire || (h_fire && h_hand.keys_held && !h_hand.to_lane);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      j_valid <= 1'b0;
-      j_lane  <= '0;
       for (int l = 0; l < LANES; l++) begin
         key_slot[l] <= '0;
       end
-    end else begin
-      if (h_fire && h_hand.to_lane) begin
-        j_valid <= 1'b1;
-        j_lane  <= h_lane;
-      end else if (j_fire) begin
-        j_valid <= 1'b0;
-      end
-      if (j_fire) begin
-        key_slot[j_lane] <= key_slot[j_lane] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (h_fire && h_hand.to_lane) begin
-      j_job <= '0;
-      j_job.tag <= tag.free_tag;
-      j_job.head <= h_hand.head;
-      j_job.pages <= h_hand.pages;
-      j_job.length <= h_hand.length;
-      j_job.dir <= h_hand.dir;
-      j_job.mode <= h_hand.mode;
-      j_job.gmac <= h_hand.gmac;
-      j_job.natt <= h_hand.natt;
-      j_job.esn <= h_hand.esn;
-      j_job.inner_l3 <= h_hand.l3;
-      j_job.key_load <= 1'b1;
-      j_job.nonce <= h_hand.nonce;
-      j_job.spi <= h_hand.spi;
-      j_job.seq <= h_hand.seq;
-      j_job.strip_offset <= h_hand.strip_offset;
-      j_job.payload_offset <= h_hand.payload_offset;
-      j_job.next_header_offset <= h_hand.next_header_offset;
-      j_job.next_header <= h_hand.next_header;
+    end else if (j_fire) begin
+      key_slot[job_head.lane] <= key_slot[job_head.lane] + 1'b1;
     end
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign lane[l].valid = j_valid && key_valid && j_lane == LANE_W'(l);
+    assign lane[l].valid = j_ready && job_head.lane == LANE_W'(l);
     assign lane[l].keys  = key_head;
     always_comb begin
-      lane[l].job = j_job;
+      lane[l].job = template_head;
+      lane[l].job.tag = job_head.tag;
+      lane[l].job.key_load = 1'b1;
       lane[l].job.key_slot = key_slot[l];
     end
   end

@@ -23,7 +23,12 @@ module mcx_drr
 
     input logic     return_valid,
     input dir_e     return_dir,
-    input pkt_len_t return_length
+    input pkt_len_t return_length,
+
+    // Flushed packets skip DRR, but commit returns their bytes too
+    input logic     flush_charge_valid,
+    input dir_e     flush_charge_dir,
+    input pkt_len_t flush_charge_length
 );
 
   logic [TENANTS-1:0][WEIGHT_W-1:0] weight;
@@ -93,13 +98,15 @@ module mcx_drr
 
     assign current_list[d] = queue_list(current[d], dir_e'(d));
 
-    // Count picked bytes until commit returns them
+    // Count picked and flushed bytes until commit returns them
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         inflight[d] <= '0;
       end else begin
         inflight[d] <= inflight[d] +
-            (grant[d] ? INFLIGHT_W'(pick_length) : '0) -
+            (grant[d] ? INFLIGHT_W'(pick_length) : '0) +
+            (flush_charge_valid && flush_charge_dir == dir_e'(d) ?
+                INFLIGHT_W'(flush_charge_length) : '0) -
             (return_valid && return_dir == dir_e'(d) ? INFLIGHT_W'(return_length) : '0);
       end
     end

@@ -23,7 +23,21 @@ module mcx_sched
 
     input logic     return_valid,
     input dir_e     return_dir,
-    input pkt_len_t return_length
+    input pkt_len_t return_length,
+
+    // Tenant flush from the command manager
+    input  logic    flush_valid,
+    input  tenant_t flush_tenant,
+    output logic    flush_drained,
+    output logic    flush_unlooked_valid,
+    output dir_e    flush_unlooked_dir,
+
+    // Commits, one per tag
+    input logic    commit_valid,
+    input tenant_t commit_tenant,
+
+    // One pulse per descriptor read
+    output logic desc_read
 );
 
   logic append_valid;
@@ -41,14 +55,21 @@ module mcx_sched
   logic pick_valid;
   logic pick_ready;
   dir_e pick_dir;
-  // verilator lint_off UNUSEDSIGNAL
   queue_t pick_queue;
-  // verilator lint_on UNUSEDSIGNAL
   logic retry_want;
   logic retry_grant;
   logic retry_turn;
   logic drr_allow;
   logic retry_ready_start;
+  logic flush_want;
+  logic flush_grant;
+  logic flush_from_pending;
+  logic [QUEUES-1:0] flush_mask;
+  logic dispatch_pick;
+  logic flushed_valid;
+  logic flushed_pending;
+  dir_e flushed_dir;
+  pkt_len_t flushed_length;
 
   // Enqueue from the cache, and list moves when no enqueue is offered
   assign enq.ready = 1'b1;
@@ -90,11 +111,24 @@ module mcx_sched
       .nonempty      (nonempty)
   );
 
-  // Retry and dispatch share the read ports, taking turns when both want them
-  assign drr_allow   = pick_ready && !(retry_want && retry_turn);
-  assign retry_grant = retry_want && !pick_valid;
-  assign pop_valid   = pick_valid || retry_grant;
-  assign pop_select  = pick_valid ? CAND_W'(pick_dir) : CAND_W'(RETRY_CANDIDATE);
+  // Retry and dispatch share the read ports, taking turns when both want them. A flush goes
+  // before DRR, because a busy engine would otherwise hold it off for as long as it stays busy.
+  assign flush_grant = flush_want && pick_ready && !(retry_want && retry_turn);
+  assign drr_allow = pick_ready && !(retry_want && retry_turn) && !flush_want;
+  assign retry_grant = retry_want && !pick_valid && !flush_grant;
+  assign pop_valid = pick_valid || retry_grant || flush_grant;
+  assign dispatch_pick = pick_valid || flush_grant;
+  assign desc_read = pop_valid;
+
+  always_comb begin
+    if (flush_grant) begin
+      pop_select = CAND_W'(FLUSH_CANDIDATE);
+    end else if (pick_valid) begin
+      pop_select = CAND_W'(pick_dir);
+    end else begin
+      pop_select = CAND_W'(RETRY_CANDIDATE);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,7 +145,7 @@ module mcx_sched
       .inflight_limit_out(inflight_out),
       .inflight_limit_in (inflight_in),
       .tenant_cfg        (tenant_cfg),
-      .queue_nonempty    (nonempty[QUEUES-1:0]),
+      .queue_nonempty    (nonempty[QUEUES-1:0] & ~flush_mask),
       .allow             (drr_allow),
       .pick_valid        (pick_valid),
       .pick_dir          (pick_dir),
@@ -120,7 +154,10 @@ module mcx_sched
       .pick_length       (pop_length),
       .return_valid      (return_valid),
       .return_dir        (return_dir),
-      .return_length     (return_length)
+      .return_length     (return_length),
+      .flush_charge_valid (flushed_valid),
+      .flush_charge_dir   (flushed_dir),
+      .flush_charge_length(flushed_length)
   );
 
   mcx_sched_retry u_retry (
@@ -139,12 +176,41 @@ module mcx_sched
       .retry           (retry)
   );
 
+  mcx_sched_flush u_flush (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush_valid  (flush_valid),
+      .flush_tenant (flush_tenant),
+      .flush_drained(flush_drained),
+      .nonempty     (nonempty),
+      .park_valid   (enq.valid && enq.list == LIST_MSHR),
+      .park_mshr    (enq.mshr),
+      .park_tenant  (enq.desc.pkt.tenant),
+      .take_valid   (dispatch_pick),
+      .take_tenant  (flush_grant ? flush_tenant : pick_queue[QUEUE_W-1:1]),
+      .commit_valid (commit_valid),
+      .commit_tenant(commit_tenant),
+      .want         (flush_want),
+      .list         (candidate_list[FLUSH_CANDIDATE]),
+      .from_pending (flush_from_pending),
+      .queue_mask   (flush_mask)
+  );
+
+  assign flush_unlooked_valid = flushed_valid && flushed_pending;
+  assign flush_unlooked_dir = flushed_dir;
+
   mcx_dispatch u_dispatch (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pick_valid(pick_valid),
-      .pick_ready(pick_ready),
-      .read_desc (read_desc),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pick_valid     (dispatch_pick),
+      .pick_flush     (flush_grant),
+      .pick_pending   (flush_from_pending),
+      .pick_ready     (pick_ready),
+      .read_desc      (read_desc),
+      .flushed_valid  (flushed_valid),
+      .flushed_pending(flushed_pending),
+      .flushed_dir    (flushed_dir),
+      .flushed_length (flushed_length),
       .ctx       (ctx),
       .seq       (seq),
       .life      (life),

@@ -9,10 +9,15 @@ package mcx_sched_pkg;
   localparam int unsigned LISTS = PENDING_BASE + TENANTS;
   localparam int unsigned LIST_W = $clog2(LISTS);
 
-  // Pop candidates: the current queue of each direction and the pending list in retry
-  localparam int unsigned CANDIDATES = DIRS + 1;
+  // Pop candidates: the current queue of each direction, the pending list in retry and the list
+  // being flushed
+  localparam int unsigned CANDIDATES = DIRS + 2;
   localparam int unsigned CAND_W = 2;
   localparam int unsigned RETRY_CANDIDATE = DIRS;
+  localparam int unsigned FLUSH_CANDIDATE = DIRS + 1;
+
+  // Packets of one tenant popped for dispatch and not yet committed
+  localparam int unsigned OUTSTANDING_W = TAG_W + 1;
 
   // Deficits carry a sign, and a debt is at most one packet
   localparam int unsigned SIGNED_DEFICIT_W = DEFICIT_W + 2;
@@ -24,10 +29,20 @@ package mcx_sched_pkg;
 
   localparam int unsigned INFLIGHT_W = 25;
 
-  // Packets picked but not yet past the check queue
-  localparam int unsigned CHECK_DEPTH = 4;
+  // Packets picked but not yet past the check queue, enough to cover the inbound pre-check
+  localparam int unsigned CHECK_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(CHECK_DEPTH + 1);
-  localparam int unsigned KEY_DEPTH = 8;
+
+  // Pre-checks waiting to issue or waiting in the decision stage, at most one per credit and the
+  // packet in the decision stage
+  localparam int unsigned PRECHECK_DEPTH = CHECK_DEPTH + 1;
+
+  // Decided packets holding keys, until their lane takes the job
+  localparam int unsigned JOB_DEPTH = 6;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+
+  // Keys of every packet under a credit, in the decision stage or in the job backlog
+  localparam int unsigned KEY_DEPTH = 16;
 
   typedef logic [LIST_W-1:0] list_t;
 
@@ -48,25 +63,24 @@ package mcx_sched_pkg;
 
   // Packet with its context checks, waiting for the sequence and lifetime reads
   typedef struct packed {
-    pkt_desc_t                desc;
-    logic                     apply;
-    logic                     owner_fail;
-    logic                     dst_fail;
-    logic                     invalid_fail;
-    suite_e                   suite;
-    mode_e                    mode;
-    logic                     natt;
-    logic                     esn;
-    logic [WINDOW_SIZE_W-1:0] window;
-    logic [31:0]              salt;
-    logic                     bytes_hard_on;
-    logic                     packets_hard_on;
-    logic                     bytes_soft_on;
-    logic                     packets_soft_on;
-    room_t                    bytes_hard_room;
-    room_t                    packets_hard_room;
-    room_t                    bytes_soft_room;
-    room_t                    packets_soft_room;
+    pkt_desc_t desc;
+    logic      apply;
+    logic      owner_fail;
+    logic      dst_fail;
+    logic      invalid_fail;
+    logic      precheck;
+    logic      flushed;
+    logic      flush_pinned;
+    logic      flush_pending;
+    sa_cfg_t   cfg;
+    logic      bytes_hard_on;
+    logic      packets_hard_on;
+    logic      bytes_soft_on;
+    logic      packets_soft_on;
+    room_t     bytes_hard_room;
+    room_t     packets_hard_room;
+    room_t     bytes_soft_room;
+    room_t     packets_soft_room;
   } check_t;
 
   // Outbound state written by one decision, kept two cycles for forwarding
@@ -74,6 +88,8 @@ package mcx_sched_pkg;
     logic        seq_valid;
     logic        life_valid;
     slot_t       slot;
+    tenant_t     tenant;
+    sa_t         sa;
     seq_t        next_seq;
     life_count_t count;
     logic        soft_crossed;
@@ -96,24 +112,37 @@ package mcx_sched_pkg;
     logic                     to_lane;
     logic                     keys_held;
     logic                     cut_through_ok;
+    logic                     flushed;
+    logic                     flush_pending;
     page_t                    head;
     page_t                    tail;
     logic [PAGE_COUNT_W-1:0]  pages;
     pkt_len_t                 length;
+    pkt_len_t                 out_length;
     seq_t                     seq;
     logic [WINDOW_SIZE_W-1:0] window;
-    mode_e                    mode;
-    logic                     gmac;
-    logic                     natt;
-    logic                     esn;
-    l3_e                      l3;
-    logic [95:0]              nonce;
-    spi_t                     spi;
-    offset_t                  strip_offset;
-    offset_t                  payload_offset;
-    offset_t                  next_header_offset;
-    logic [7:0]               next_header;
   } hand_t;
+
+  // Inbound pre-check request and its answer
+  typedef struct packed {
+    slot_t                    slot;
+    logic                     esn;
+    logic [WINDOW_SIZE_W-1:0] window;
+    logic [31:0]              seq_low;
+  } precheck_req_t;
+
+  typedef struct packed {
+    seq_t check_seq;
+    logic replay;
+  } precheck_result_t;
+
+  // Tag and lane of a job waiting for its header template
+  typedef struct packed {
+    tag_t                 tag;
+    lane_t                lane;
+    page_t                head;
+    logic [PKT_LEN_W-1:0] blocks;
+  } job_entry_t;
 
   function automatic list_t queue_list(input tenant_t tenant, input dir_e dir);
     return list_t'({tenant, dir});
