@@ -23,6 +23,7 @@ module tb;
     slot_t        slot;
     logic [31:0]  seq_low;
     l3_e          l3;
+    int unsigned  vlans;
     ip_addr_t     dst_addr;
   } packet_t;
 
@@ -62,25 +63,43 @@ module tb;
   logic return_valid;
   dir_e return_dir;
   pkt_len_t return_length;
+  logic flush_valid;
+  tenant_t flush_tenant;
+  logic flush_drained;
+  logic flush_unlooked_valid;
+  tenant_t flush_unlooked_tenant;
+  dir_e flush_unlooked_dir;
+  logic commit_valid;
+  tenant_t commit_tenant;
+  logic desc_read;
 
   mcx_sched dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .drr_quantum  (drr_quantum),
-      .inflight_out (inflight_out),
-      .inflight_in  (inflight_in),
-      .tenant_cfg   (tenant_cfg),
-      .enq          (enq),
-      .list_op      (list_op),
-      .retry        (retry),
-      .ctx          (ctx),
-      .seq          (seq),
-      .life         (life),
-      .tag          (tag),
-      .lane         (lane),
-      .return_valid (return_valid),
-      .return_dir   (return_dir),
-      .return_length(return_length)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .drr_quantum          (drr_quantum),
+      .inflight_out         (inflight_out),
+      .inflight_in          (inflight_in),
+      .tenant_cfg           (tenant_cfg),
+      .enq                  (enq),
+      .list_op              (list_op),
+      .retry                (retry),
+      .ctx                  (ctx),
+      .seq                  (seq),
+      .life                 (life),
+      .tag                  (tag),
+      .lane                 (lane),
+      .return_valid         (return_valid),
+      .return_dir           (return_dir),
+      .return_length        (return_length),
+      .flush_valid          (flush_valid),
+      .flush_tenant         (flush_tenant),
+      .flush_drained        (flush_drained),
+      .flush_unlooked_valid (flush_unlooked_valid),
+      .flush_unlooked_tenant(flush_unlooked_tenant),
+      .flush_unlooked_dir   (flush_unlooked_dir),
+      .commit_valid         (commit_valid),
+      .commit_tenant        (commit_tenant),
+      .desc_read            (desc_read)
   );
 
   // Test state
@@ -246,8 +265,34 @@ module tb;
     return 32'hc0000000 | 32'(slot);
   endfunction
 
-  function automatic int unsigned insert_offset_of(l3_e l3);
-    return L3_OFFSET + (l3 == L3_IPV4 ? 20 : 40);
+  function automatic int unsigned l3_offset_of(packet_t p);
+    return L3_OFFSET + 4 * p.vlans;
+  endfunction
+
+  function automatic int unsigned insert_offset_of(packet_t p);
+    return l3_offset_of(p) + (p.l3 == L3_IPV4 ? 20 : 40);
+  endfunction
+
+  function automatic sa_t sa_index_of(slot_t slot);
+    return sa_t'(3 * int'(slot) + 7);
+  endfunction
+
+  // Frame length at egress: the outer IP header, UDP, ESP header and IV go in front of the
+  // payload, and padding to a 4-byte boundary with pad length, next header and ICV after it
+  function automatic int unsigned expected_out_length(packet_t p, drop_reason_e reason);
+    sa_model_t   sa;
+    int unsigned start;
+    int unsigned payload;
+    int unsigned pad;
+    int unsigned outer;
+    if (p.action != ACTION_APPLY || p.dir != DIR_OUT || reason != DROP_NONE) return p.length;
+    sa = sa_table[p.slot];
+    start = sa.mode == MODE_TRANSPORT ? insert_offset_of(p) : l3_offset_of(p);
+    payload = p.length - start;
+    pad = (4 - (payload + 2) % 4) % 4;
+    outer = sa.mode == MODE_TUNNEL4 ? 20 : (sa.mode == MODE_TUNNEL6 ? 40 : 0);
+    return start + outer + (sa.natt ? UDP_HDR_BYTES : 0) + ESP_HDR_BYTES + IV_BYTES + payload +
+        pad + ESP_TRAILER_BYTES + ICV_BYTES;
   endfunction
 
   // Commit tags, taken in turn
@@ -280,6 +325,15 @@ module tb;
   // ---------------------------------------------------------------------------------------
   // Checks
 
+  int unsigned lengths_checked[4];
+  int unsigned flushed[2][DIRS];
+  int unsigned unlooked[DIRS];
+  int unsigned busy_tags[TENANTS];
+  int unsigned commits_tenant[$];
+  longint commits_due[$];
+  int unsigned commit_delay = 30;
+  int unsigned life_writes_checked = 0;
+  tenant_t slot_tenant[SLOTS];
   int unsigned tag_packet[TAGS];
   int unsigned lane_of_tag[TAGS];
   seq_t seq_of_tag[TAGS];
@@ -323,7 +377,7 @@ module tb;
     for (int i = 0; i < HDR_TEMPLATE_BYTES; i++) bytes[i] = job.hdr_template[8*i+:8];
 
     // ESP payload is the inner packet (tunnel) or what follows the IP header (transport)
-    payload = p.length - (sa.mode == MODE_TRANSPORT ? insert_offset_of(p.l3) : L3_OFFSET);
+    payload = p.length - (sa.mode == MODE_TRANSPORT ? insert_offset_of(p) : l3_offset_of(p));
     pad = (4 - (payload + 2) % 4) % 4;
     esp_total = ESP_HDR_BYTES + IV_BYTES + payload + pad + ESP_TRAILER_BYTES + ICV_BYTES;
     udp = sa.natt ? UDP_HDR_BYTES : 0;
@@ -356,8 +410,8 @@ module tb;
       default: begin
         outer = 0;
         if (job.next_header != 8'(protocol)) what = "transport protocol patch";
-        if (job.strip_offset != offset_t'(insert_offset_of(p.l3))) what = "transport insert offset";
-        if (job.ip_len_offset != offset_t'(L3_OFFSET + (p.l3 == L3_IPV6 ? 4 : 2))) begin
+        if (job.strip_offset != offset_t'(insert_offset_of(p))) what = "transport insert offset";
+        if (job.ip_len_offset != offset_t'(l3_offset_of(p) + (p.l3 == L3_IPV6 ? 4 : 2))) begin
           what = "IP length offset";
         end
       end
@@ -444,6 +498,8 @@ module tb;
   task automatic handoff();
     packet_t p;
     int unsigned queue;
+    logic from_pending;
+    logic pinned;
     drop_reason_e reason;
     seq_t number;
     if (!page_busy[tag.head]) begin
@@ -452,7 +508,12 @@ module tb;
     end
     p = packets[tag.head];
     queue = {p.tenant, p.dir};
-    if (queue_order[queue].size() == 0 || queue_order[queue][0] != p.id) begin
+    from_pending = 1'b0;
+    if (tag.drop_reason == DROP_FLUSHED && pending_order[p.tenant].size() != 0 &&
+        pending_order[p.tenant][0] == p.id) begin
+      from_pending = 1'b1;
+      void'(pending_order[p.tenant].pop_front());
+    end else if (queue_order[queue].size() == 0 || queue_order[queue][0] != p.id) begin
       fail($sformatf(
            "packet %0d of queue %0d dispatched out of order (expected %0d)",
            p.id,
@@ -462,7 +523,15 @@ module tb;
     end else begin
       void'(queue_order[queue].pop_front());
     end
-    reason = expected_reason(p, number);
+
+    // Every packet of a tenant being flushed is dropped, and only those
+    if (flush_valid && p.tenant == flush_tenant) begin
+      reason = DROP_FLUSHED;
+      number = '0;
+      flushed[from_pending][p.dir]++;
+    end else begin
+      reason = expected_reason(p, number);
+    end
     if (tag.drop_reason != reason) begin
       fail($sformatf(
            "packet %0d slot %0d: reason %0d, expected %0d", p.id, p.slot, tag.drop_reason, reason));
@@ -471,12 +540,28 @@ module tb;
       fail($sformatf(
            "packet %0d slot %0d: sequence %0d, expected %0d", p.id, p.slot, tag.seq, number));
     end
+    // A packet flushed from the pending list never passed lookup and holds no pin
+    pinned = p.action == ACTION_APPLY && !from_pending;
     if (tag.to_lane != (p.action == ACTION_APPLY && reason == DROP_NONE) ||
         tag.dest != expected_dest(
             p, reason
-        ) || tag.chain_is_sa != (p.action == ACTION_APPLY) || tag.tenant != p.tenant ||
-            tag.dir != p.dir || int'(tag.length) != p.length) begin
+        ) || tag.chain_is_sa != pinned || tag.tenant != p.tenant || tag.dir != p.dir ||
+            int'(tag.length) != p.length) begin
       fail($sformatf("packet %0d: tag fields differ", p.id));
+    end
+    if (int'(tag.out_length) != expected_out_length(p, reason)) begin
+      fail($sformatf(
+           "packet %0d slot %0d length %0d: output length %0d, expected %0d",
+           p.id,
+           p.slot,
+           p.length,
+           tag.out_length,
+           expected_out_length(
+               p, reason
+           )
+           ));
+    end else if (p.action == ACTION_APPLY && p.dir == DIR_OUT && reason == DROP_NONE) begin
+      lengths_checked[(int'(tag.out_length)-p.length)%4]++;
     end
     if (tag.to_lane && lane_blocks[tag.lane] >= LANE_QUEUE_LIMIT_BLOCKS) begin
       fail($sformatf("lane %0d given work at %0d blocks", tag.lane, lane_blocks[tag.lane]));
@@ -492,6 +577,9 @@ module tb;
     returns_dir.push_back(p.dir);
     returns_length.push_back(p.length);
     returns_due.push_back(cycle + return_delay);
+    commits_tenant.push_back(p.tenant);
+    commits_due.push_back(cycle + commit_delay + $urandom % 8);
+    busy_tags[p.tenant]++;
     page_busy[tag.head] = 1'b0;
     free_pages.push_back(tag.head);
   endtask
@@ -529,6 +617,39 @@ module tb;
         void'(returns_length.pop_front());
         void'(returns_due.pop_front());
       end
+    end
+  end
+
+  // Commit of every tag, in tag order, some cycles after it was taken
+  always @(posedge clk) begin
+    commit_valid <= 1'b0;
+    if (rst_n && commits_due.size() != 0 && commits_due[0] <= cycle) begin
+      commit_valid  <= 1'b1;
+      commit_tenant <= tenant_t'(commits_tenant[0]);
+      busy_tags[commits_tenant[0]]--;
+      void'(commits_tenant.pop_front());
+      void'(commits_due.pop_front());
+    end
+  end
+
+  // Lifetime writes name the tenant and SA index of the packet that made them
+  always @(posedge clk) begin
+    if (rst_n && life.write_valid) begin
+      if (life.write_sa != sa_index_of(
+              life.write_slot
+          ) || life.write_tenant != slot_tenant[life.write_slot]) begin
+        fail($sformatf(
+             "lifetime write of slot %0d names tenant %0d SA %0d",
+             life.write_slot,
+             life.write_tenant,
+             life.write_sa
+             ));
+      end
+      life_writes_checked++;
+    end
+    if (rst_n && flush_unlooked_valid) begin
+      unlooked[flush_unlooked_dir]++;
+      if (flush_unlooked_tenant != flush_tenant) fail("pending drop reported for another tenant");
     end
   end
 
@@ -588,6 +709,7 @@ module tb;
         slot: slot,
         seq_low: 32'(next_id),
         l3: L3_IPV6,
+        vlans: 0,
         dst_addr: sa_table[slot].tunnel_dst
     };
     next_id++;
@@ -609,9 +731,10 @@ module tb;
     desc.slot = p.slot;
     desc.seq_low = p.seq_low;
     desc.l3 = p.l3;
-    desc.l3_offset = offset_t'(L3_OFFSET);
-    desc.insert_offset = offset_t'(insert_offset_of(p.l3));
-    desc.payload_offset = offset_t'(insert_offset_of(p.l3));
+    desc.pkt.sa = sa_index_of(p.slot);
+    desc.l3_offset = offset_t'(l3_offset_of(p));
+    desc.insert_offset = offset_t'(insert_offset_of(p));
+    desc.payload_offset = offset_t'(insert_offset_of(p));
     desc.dst_addr = p.dst_addr;
     desc.spi = spi_of(p.slot);
     return desc;
@@ -619,6 +742,7 @@ module tb;
 
   task automatic enqueue(packet_t p, list_kind_e kind, int mshr);
     packets[p.page] = p;
+    if (p.action == ACTION_APPLY) slot_tenant[p.slot] = p.tenant;
     page_busy[p.page] = 1'b1;
     enq.valid = 1'b1;
     enq.list = kind;
@@ -941,6 +1065,16 @@ module tb;
     wait_drained(50000);
   endtask
 
+  // Retry every pending list of the first four tenants until it is empty
+  task automatic retry_pending_lists();
+    for (int t = 0; t < 4; t++) begin
+      while (pending_order[t].size() != 0) begin
+        list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
+        repeat (20) @(negedge clk);
+      end
+    end
+  endtask
+
   task automatic test_pending_retry_order();
     for (int t = 0; t < 4; t++) set_tenant(t, 1, 0, 0);
     for (int round = 0; round < 80; round++) begin
@@ -957,12 +1091,7 @@ module tb;
       end
       repeat ($urandom % 10) @(negedge clk);
     end
-    for (int t = 0; t < 4; t++) begin
-      while (pending_order[t].size() != 0) begin
-        list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
-        repeat (20) @(negedge clk);
-      end
-    end
+    retry_pending_lists();
     wait_drained(50000);
     $display("%0d packets retried, %0d dispatched", retried, handed);
   endtask
@@ -1091,6 +1220,186 @@ module tb;
     wait_drained(5000);
   endtask
 
+  // Output lengths of outbound jobs over every mode, UDP encapsulation, VLAN tags and padding
+  task automatic test_dispatch_out_length();
+    mode_e modes[4] = '{MODE_TUNNEL4, MODE_TUNNEL6, MODE_TRANSPORT, MODE_TRANSPORT};
+    set_tenant(6, 1, 0, 0);
+    for (int k = 0; k < 8; k++) begin
+      sa_table[70+k].tenant = 6;
+      sa_table[70+k].dir = DIR_OUT;
+      sa_table[70+k].mode = modes[k%4];
+      sa_table[70+k].natt = k >= 4;
+    end
+    for (int k = 0; k < 240; k++) begin
+      packet_t p;
+      slot_t   slot;
+      slot = slot_t'(70 + $urandom % 8);
+      while (!new_packet(
+          p, 6, DIR_OUT, 100 + $urandom % 2000, ACTION_APPLY, slot
+      )) begin
+        @(negedge clk);
+      end
+      p.vlans = $urandom % 3;
+      p.l3 = ($urandom % 2) ? L3_IPV6 : L3_IPV4;
+      if (k % 10 == 0) p.length = 9216;
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    wait_drained(40000);
+    $display("output lengths checked by residue: %0d %0d %0d %0d", lengths_checked[0],
+             lengths_checked[1], lengths_checked[2], lengths_checked[3]);
+    for (int r = 0; r < 4; r++) begin
+      if (lengths_checked[r] < 20)
+        fail($sformatf("only %0d lengths of residue %0d", lengths_checked[r], r));
+    end
+    if (life_writes_checked < 240) fail($sformatf("only %0d lifetime writes", life_writes_checked));
+  endtask
+
+  // Other tenants keep the scheduler busy while one tenant is flushed
+  localparam int unsigned FLUSH_TENANT = 5;
+  localparam int unsigned FLUSH_MSHR = 20;
+
+  task automatic background_step();
+    packet_t p;
+    int t;
+    int roll;
+    roll = $urandom % 16;
+    t = $urandom % 4;
+    if (roll < 5) begin
+      if (new_packet(p, t, dir_e'($urandom % 2), 64 + $urandom % 1500, ACTION_BYPASS, 0)) begin
+        enqueue(p, LIST_QUEUE, 0);
+      end
+    end else if (roll == 5) begin
+      if (new_packet(p, t, DIR_OUT, 64 + $urandom % 1500, ACTION_BYPASS, 0)) begin
+        enqueue(p, LIST_MSHR, t);
+      end
+    end else if (roll == 6 && mshr_order[t].size() != 0) begin
+      list_move(LIST_OP_SPLICE_MSHR, t, t, DIR_OUT);
+    end else if (roll == 7) begin
+      if (new_packet(p, t, dir_e'($urandom % 2), 64 + $urandom % 1500, ACTION_BYPASS, 0)) begin
+        enqueue(p, LIST_PENDING, 0);
+      end
+    end else if (roll == 8 && pending_order[t].size() != 0) begin
+      list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
+    end else begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Queued, pending or parked packet of the flushed tenant, some of them on an SA
+  task automatic flush_tenant_packet(int mshr);
+    packet_t p;
+    dir_e dir;
+    action_e action;
+    slot_t slot;
+    int roll;
+    dir = dir_e'($urandom % 2);
+    action = ($urandom % 2) ? ACTION_APPLY : ACTION_BYPASS;
+    slot = slot_t'(dir == DIR_OUT ? 90 : 91);
+    roll = $urandom % 4;
+    if (roll == 3) dir = DIR_OUT;
+    if (new_packet(p, FLUSH_TENANT, dir, 64 + $urandom % 1500, action, slot)) begin
+      enqueue(p, roll == 3 ? LIST_MSHR : (roll == 2 ? LIST_PENDING : LIST_QUEUE), mshr);
+    end
+  endtask
+
+  function automatic logic flush_tenant_busy();
+    logic busy;
+    busy = busy_tags[FLUSH_TENANT] != 0 || pending_order[FLUSH_TENANT].size() != 0;
+    for (int d = 0; d < DIRS; d++) begin
+      if (queue_order[{tenant_t'(FLUSH_TENANT), dir_e'(d)}].size() != 0) busy = 1'b1;
+    end
+    for (int m = FLUSH_MSHR; m < FLUSH_MSHR + 2; m++) begin
+      if (mshr_order[m].size() != 0) busy = 1'b1;
+    end
+    return busy;
+  endfunction
+
+  task automatic test_flush_tenant();
+    packet_t p;
+    longint  start;
+    for (int t = 0; t < 4; t++) set_tenant(t, 1 + t, 0, 0);
+
+    // One packet empties the bucket of the flushed tenant, so its queues wait from then on
+    set_tenant(FLUSH_TENANT, 1, 1, 0);
+    sa_table[90].tenant = FLUSH_TENANT;
+    sa_table[90].dir = DIR_OUT;
+    sa_table[91].tenant = FLUSH_TENANT;
+    sa_table[91].dir = DIR_IN;
+    void'(new_packet(p, FLUSH_TENANT, DIR_OUT, 1500, ACTION_BYPASS, 0));
+    enqueue(p, LIST_QUEUE, 0);
+    void'(new_packet(p, FLUSH_TENANT, DIR_IN, 1500, ACTION_BYPASS, 0));
+    enqueue(p, LIST_QUEUE, 0);
+    wait_drained(2000);
+
+    // Fill its queues, pending list and one MSHR list among the traffic of others
+    for (int k = 0; k < 300; k++) begin
+      if (k % 6 == 0) flush_tenant_packet(FLUSH_MSHR);
+      else background_step();
+    end
+    $display("cycle %0d: flush of tenant %0d starts", cycle, FLUSH_TENANT);
+    flush_valid  = 1'b1;
+    flush_tenant = tenant_t'(FLUSH_TENANT);
+
+    // Arrivals during the flush are dropped too, and a retry runs on the same pending list
+    for (int k = 0; k < 300; k++) begin
+      if (k % 6 == 0) flush_tenant_packet(FLUSH_MSHR + 1);
+      else if (k == 100) list_move(LIST_OP_PENDING_RETRY, 0, FLUSH_TENANT, DIR_OUT);
+      else background_step();
+    end
+
+    // Parked packets hold the flush until their fill splices them
+    repeat (300) begin
+      background_step();
+      if (flush_drained) begin
+        fail("flush drained while packets were parked");
+        break;
+      end
+    end
+    for (int m = FLUSH_MSHR; m < FLUSH_MSHR + 2; m++) begin
+      list_move(LIST_OP_SPLICE_MSHR, m, FLUSH_TENANT, DIR_OUT);
+    end
+
+    start = cycle;
+    while (!flush_drained && cycle - start < 20000) begin
+      if ($urandom % 2) background_step();
+      else @(negedge clk);
+    end
+    if (!flush_drained) fail("flush never drained");
+    else if (flush_tenant_busy()) fail("flush drained with packets of the tenant left");
+    $display("cycle %0d: drained, %0d queued and %0d pending packets flushed", cycle,
+             flushed[0][0] + flushed[0][1], flushed[1][0] + flushed[1][1]);
+    for (int d = 0; d < DIRS; d++) begin
+      if (unlooked[d] != flushed[1][d]) begin
+        fail($sformatf(
+             "%0d pending packets of direction %0d reported, %0d flushed",
+             unlooked[d],
+             d,
+             flushed[1][d]
+             ));
+      end
+    end
+    if (flushed[0][0] + flushed[0][1] < 20 || flushed[1][0] + flushed[1][1] < 5) begin
+      fail("too few packets flushed to tell");
+    end
+    flush_valid = 1'b0;
+
+    // Afterwards the tenant is served again
+    set_tenant(FLUSH_TENANT, 1, 0, 0);
+    @(negedge clk);
+    if (flush_drained) fail("drained held after the request ended");
+    for (int k = 0; k < 20; k++) begin
+      void'(new_packet(p, FLUSH_TENANT, dir_e'(k % 2), 64 + $urandom % 1500, ACTION_BYPASS, 0));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    for (int m = 0; m < 4; m++) list_move(LIST_OP_SPLICE_MSHR, m, m, DIR_OUT);
+    retry_pending_lists();
+    wait_drained(50000);
+  endtask
+
+  // Every pop reads one descriptor
+  int unsigned desc_reads = 0;
+  always @(posedge clk) if (rst_n && desc_read) desc_reads++;
+
   task automatic test_reset_mid_traffic();
     int weights[8] = '{1, 2, 3, 4, 5, 6, 7, 8};
     dir_e dirs[2] = '{DIR_OUT, DIR_IN};
@@ -1127,6 +1436,8 @@ module tb;
     return_valid = 1'b0;
     return_dir = DIR_OUT;
     return_length = '0;
+    flush_valid = 1'b0;
+    flush_tenant = '0;
     for (int l = 0; l < LANES; l++) lane_blocks[l] = 0;
     for (int p = 0; p < PAGES; p++) begin
       page_busy[p] = 1'b0;
@@ -1147,10 +1458,16 @@ module tb;
       "lease_wait": test_lease_wait();
       "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "dispatch_out_length": test_dispatch_out_length();
+      "flush_tenant": test_flush_tenant();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) @(negedge clk);
     $display("%0d packets enqueued, %0d dispatched, %0d retried", enqueued, handed, retried);
+    if (test_name != "reset_mid_traffic" && handed + retried == enqueued &&
+        desc_reads != enqueued) begin
+      fail($sformatf("%0d descriptor reads for %0d packets", desc_reads, handed + retried));
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -51,7 +51,14 @@ bind mcx_sched mcx_sched_chk u_sched_chk (
     .job_in_ready     (u_dispatch.job_in_ready),
     .lane_fire        (u_dispatch.j_fire),
     .template_page    (u_dispatch.template_head.head),
-    .job_page         (u_dispatch.job_head.head)
+    .job_page         (u_dispatch.job_head.head),
+    .flush_valid      (flush_valid),
+    .flush_drained    (flush_drained),
+    .flush_grant      (flush_grant),
+    .pick_valid       (pick_valid),
+    .h_flushed        (u_dispatch.h_hand.flushed),
+    .tag_flushed      (tag.drop_reason == mcx_pkg::DROP_FLUSHED),
+    .tag_to_lane      (tag.to_lane)
 );
 
 bind mcx_dispatch mcx_valid_ready_chk #(

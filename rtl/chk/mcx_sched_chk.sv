@@ -35,7 +35,14 @@ module mcx_sched_chk
     input logic  job_in_ready,
     input logic  lane_fire,
     input page_t template_page,
-    input page_t job_page
+    input page_t job_page,
+    input logic  flush_valid,
+    input logic  flush_drained,
+    input logic  flush_grant,
+    input logic  pick_valid,
+    input logic  h_flushed,
+    input logic  tag_flushed,
+    input logic  tag_to_lane
 );
 
   a_pop_nonempty :
@@ -99,6 +106,22 @@ module mcx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_valid && h_to_lane |-> h_lane_valid && h_valid)
   else $error("tag offered before a lane was chosen");
+
+  a_drained_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_drained |-> $past(flush_valid))
+  else $error("flush drained with no request");
+
+  a_flush_pop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_grant |-> !pick_valid)
+  else $error("flush and DRR popped in one cycle");
+
+  a_flushed_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_valid && h_flushed |-> tag_flushed && !tag_to_lane)
+  else $error("flushed packet not dropped under FLUSHED");
+
+  c_flush_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_grant ##1 flush_grant);
 
   c_precheck_held :
   cover property (@(posedge clk) disable iff (!rst_n) precheck_push ##1 !precheck_issue [* 2]);

@@ -183,7 +183,7 @@ module mcx_dispatch
   end
 
   // A flushed packet reads no context and only takes a tag
-  assign s3_apply = s3_desc.action == ACTION_APPLY && !s3_flush;
+  assign s3_apply  = s3_desc.action == ACTION_APPLY && !s3_flush;
 
   // Both fields hold an IPv4 address in bits 127:96
   assign dst_match = ctx.resp_ctx.cfg.tunnel_dst == s3_desc.dst_addr;

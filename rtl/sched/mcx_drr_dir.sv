@@ -2,13 +2,15 @@
 module mcx_drr_dir
   import mcx_pkg::*;
   import mcx_sched_pkg::*;
-(
+#(
+    parameter int unsigned TENANT_COUNT = TENANTS
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic [TENANTS-1:0]               eligible,
-    input logic                             open,
-    input logic [TENANTS-1:0][WEIGHT_W-1:0] weight,
+    input logic [TENANT_COUNT-1:0]               eligible,
+    input logic                                  open,
+    input logic [TENANT_COUNT-1:0][WEIGHT_W-1:0] weight,
     input logic [       15:0]               quantum,
 
     output logic     serve,
@@ -22,7 +24,7 @@ module mcx_drr_dir
   localparam logic signed [SIGNED_DEFICIT_W-1:0] NoDeficit = '0;
 
   logic signed [SIGNED_DEFICIT_W-1:0] deficit;
-  logic [DEBT_W-1:0] debt[TENANTS];
+  logic [DEBT_W-1:0] debt[TENANT_COUNT];
   logic [WEIGHT_W-1:0] next_weight;
   logic [DEBT_W-1:0] next_debt;
   logic [DEFICIT_W-1:0] scaled;
@@ -35,7 +37,7 @@ module mcx_drr_dir
   assign start = current + 1'b1;
 
   mcx_ffs_from #(
-      .N(TENANTS)
+      .N(TENANT_COUNT)
   ) u_next (
       .vector(eligible),
       .start (start),
@@ -55,7 +57,7 @@ module mcx_drr_dir
       next_weight <= '0;
       next_debt <= '0;
       scaled <= '0;
-      for (int t = 0; t < TENANTS; t++) begin
+      for (int t = 0; t < TENANT_COUNT; t++) begin
         debt[t] <= '0;
       end
     end else begin

@@ -30,6 +30,7 @@ module mcx_sched
     input  tenant_t flush_tenant,
     output logic    flush_drained,
     output logic    flush_unlooked_valid,
+    output tenant_t flush_unlooked_tenant,
     output dir_e    flush_unlooked_dir,
 
     // Commits, one per tag
@@ -139,22 +140,22 @@ module mcx_sched
   end
 
   mcx_drr u_drr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .quantum           (drr_quantum),
-      .inflight_limit_out(inflight_out),
-      .inflight_limit_in (inflight_in),
-      .tenant_cfg        (tenant_cfg),
-      .queue_nonempty    (nonempty[QUEUES-1:0] & ~flush_mask),
-      .allow             (drr_allow),
-      .pick_valid        (pick_valid),
-      .pick_dir          (pick_dir),
-      .pick_queue        (pick_queue),
-      .current_list      (candidate_list[DIRS-1:0]),
-      .pick_length       (pop_length),
-      .return_valid      (return_valid),
-      .return_dir        (return_dir),
-      .return_length     (return_length),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quantum            (drr_quantum),
+      .inflight_limit_out (inflight_out),
+      .inflight_limit_in  (inflight_in),
+      .tenant_cfg         (tenant_cfg),
+      .queue_nonempty     (nonempty[QUEUES-1:0] & ~flush_mask),
+      .allow              (drr_allow),
+      .pick_valid         (pick_valid),
+      .pick_dir           (pick_dir),
+      .pick_queue         (pick_queue),
+      .current_list       (candidate_list[DIRS-1:0]),
+      .pick_length        (pop_length),
+      .return_valid       (return_valid),
+      .return_dir         (return_dir),
+      .return_length      (return_length),
       .flush_charge_valid (flushed_valid),
       .flush_charge_dir   (flushed_dir),
       .flush_charge_length(flushed_length)
@@ -187,7 +188,7 @@ module mcx_sched
       .park_mshr    (enq.mshr),
       .park_tenant  (enq.desc.pkt.tenant),
       .take_valid   (dispatch_pick),
-      .take_tenant  (flush_grant ? flush_tenant : pick_queue[QUEUE_W-1:1]),
+      .take_tenant  (flush_grant ? flush_tenant : tenant_t'(pick_queue >> 1)),
       .commit_valid (commit_valid),
       .commit_tenant(commit_tenant),
       .want         (flush_want),
@@ -197,6 +198,7 @@ module mcx_sched
   );
 
   assign flush_unlooked_valid = flushed_valid && flushed_pending;
+  assign flush_unlooked_tenant = tag.tenant;
   assign flush_unlooked_dir = flushed_dir;
 
   mcx_dispatch u_dispatch (
@@ -211,11 +213,11 @@ module mcx_sched
       .flushed_pending(flushed_pending),
       .flushed_dir    (flushed_dir),
       .flushed_length (flushed_length),
-      .ctx       (ctx),
-      .seq       (seq),
-      .life      (life),
-      .tag       (tag),
-      .lane      (lane)
+      .ctx            (ctx),
+      .seq            (seq),
+      .life           (life),
+      .tag            (tag),
+      .lane           (lane)
   );
 
 endmodule

@@ -12,10 +12,10 @@ module mcx_sched_flush
     output logic    flush_drained,
 
     // List state and the MSHR lists as they are filled
-    input logic [LISTS-1:0] nonempty,
-    input logic             park_valid,
-    input mshr_t            park_mshr,
-    input tenant_t          park_tenant,
+    input logic    [LISTS-1:0] nonempty,
+    input logic                park_valid,
+    input mshr_t               park_mshr,
+    input tenant_t             park_tenant,
 
     // Pops for dispatch, and commits
     input logic    take_valid,
@@ -24,10 +24,10 @@ module mcx_sched_flush
     input tenant_t commit_tenant,
 
     // Flush pops
-    output logic                want,
-    output list_t               list,
-    output logic                from_pending,
-    output logic [QUEUES-1:0]   queue_mask
+    output logic               want,
+    output list_t              list,
+    output logic               from_pending,
+    output logic  [QUEUES-1:0] queue_mask
 );
 
   typedef logic [OUTSTANDING_W-1:0] count_t;
@@ -105,8 +105,8 @@ module mcx_sched_flush
   // Hide the tenant's queues from DRR, so none of its packets is sent while the flush runs
   always_comb begin
     queue_mask = '0;
-    queue_mask[out_list] = active;
-    queue_mask[in_list] = active;
+    queue_mask[queue_t'(out_list)] = active;
+    queue_mask[queue_t'(in_list)] = active;
   end
 
   // Parked packets are dropped once their fill splices them into a queue

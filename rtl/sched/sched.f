@@ -4,5 +4,6 @@ rtl/sched/mcx_token_bucket.sv
 rtl/sched/mcx_drr_dir.sv
 rtl/sched/mcx_drr.sv
 rtl/sched/mcx_sched_retry.sv
+rtl/sched/mcx_sched_flush.sv
 rtl/sched/mcx_dispatch.sv
 rtl/sched/mcx_sched.sv
