@@ -32,9 +32,17 @@ module tb_cmd_mgr;
   } tenant_call_t;
 
   typedef struct {
-    record_t     bytes;
-    cmd_status_e status;
+    record_t                bytes;
+    cmd_status_e            status;
+    logic [COUNTERS*64-1:0] counters;
   } command_t;
+
+  typedef struct {
+    logic    by_tenant;
+    slot_t   slot;
+    tenant_t tenant;
+    dir_e    dir;
+  } stats_call_t;
 
   // Predicted state, written from the specification
   typedef struct {
@@ -70,24 +78,38 @@ module tb_cmd_mgr;
   mcx_cache_cmd_if cache ();
   mcx_spi_cmd_if spi ();
   mcx_tenant_cfg_if tenant_cfg ();
+  mcx_stats_rd_if stats ();
+  logic flush_valid;
+  tenant_t flush_tenant;
+  logic flush_drained;
+  logic flush_unlooked_valid;
+  tenant_t flush_unlooked_tenant;
+  dir_e flush_unlooked_dir;
 
   mcx_cmd_mgr dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .engine_ready   (engine_ready),
-      .cmd_prod       (cmd_prod),
-      .cmd_cons       (cmd_cons),
-      .cpl_cons       (cpl_cons),
-      .cpl_prod       (cpl_prod),
-      .busy           (busy),
-      .cmd_rd         (cmd_rd),
-      .cpl_wr         (cmd_wr),
-      .cache          (cache),
-      .spi            (spi),
-      .tenant_cfg     (tenant_cfg),
-      .admitted_count (admitted_count),
-      .looked_up_count(looked_up_count)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .engine_ready         (engine_ready),
+      .cmd_prod             (cmd_prod),
+      .cmd_cons             (cmd_cons),
+      .cpl_cons             (cpl_cons),
+      .cpl_prod             (cpl_prod),
+      .busy                 (busy),
+      .cmd_rd               (cmd_rd),
+      .cpl_wr               (cmd_wr),
+      .cache                (cache),
+      .spi                  (spi),
+      .tenant_cfg           (tenant_cfg),
+      .stats                (stats),
+      .flush_valid          (flush_valid),
+      .flush_tenant         (flush_tenant),
+      .flush_drained        (flush_drained),
+      .flush_unlooked_valid (flush_unlooked_valid),
+      .flush_unlooked_tenant(flush_unlooked_tenant),
+      .flush_unlooked_dir   (flush_unlooked_dir),
+      .admitted_count       (admitted_count),
+      .looked_up_count      (looked_up_count)
   );
 
   // Memory port with the other clients idle
@@ -231,6 +253,10 @@ module tb_cmd_mgr;
   cache_call_t expected_cache[$];
   spi_call_t expected_spi[$];
   tenant_call_t expected_tenant[$];
+  stats_call_t expected_stats[$];
+  stats_call_t seen_stats[$];
+  logic [DIRS-1:0][15:0] unlooked[TENANTS];
+  int unsigned flushes_seen;
 
   // Observations
   cache_call_t seen_cache[$];
@@ -370,8 +396,71 @@ module tb_cmd_mgr;
     return sa >= tenants[tenant].base && sa < tenants[tenant].base + tenants[tenant].count;
   endfunction
 
-  function automatic void add_command(record_t bytes, cmd_status_e status);
-    commands.push_back('{bytes, status});
+  function automatic void add_command(record_t bytes, cmd_status_e status,
+                                      logic [COUNTERS*64-1:0] counters = '0);
+    commands.push_back('{bytes, status, counters});
+  endfunction
+
+  // Slot the cache model gives an SA, and the counters the statistics model holds
+  function automatic slot_t slot_of(int sa);
+    return slot_t'((sa * 37 + 5) % SLOTS);
+  endfunction
+
+  function automatic logic [COUNTERS*64-1:0] counters_of(stats_call_t call);
+    logic [COUNTERS*64-1:0] value;
+    for (int i = 0; i < COUNTERS; i++) begin
+      value[64*i+:64] = {
+        8'(i),
+        7'h0,
+        call.by_tenant,
+        16'(call.by_tenant ? {call.tenant, call.dir} : call.slot),
+        32'h9e3779b9 * 32'(i + 1)
+      };
+    end
+    return value;
+  endfunction
+
+  // STATS_READ by tenant and direction, or by SA under a lock of its line
+  function automatic void stats_read(int tenant, int sa, logic by_tenant, dir_e dir);
+    record_t bytes = header(OP_STATS_READ, tenant, sa);
+    cmd_status_e status = STATUS_OK;
+    stats_call_t call;
+    logic [COUNTERS*64-1:0] counters = '0;
+    bytes[CMD_OFF_FLAGS] = 8'({by_tenant, 2'b00, dir});
+    call = '{
+        by_tenant,
+        by_tenant ? slot_t'(0) : slot_of(sa),
+        tenant_t'(tenant),
+        by_tenant ? dir : DIR_OUT
+    };
+    if (by_tenant) begin
+      if (tenant >= TENANTS) status = STATUS_BAD_FIELD;
+    end else if (tenant >= TENANTS || sa >= SA_COUNT) begin
+      status = STATUS_BAD_FIELD;
+    end else if (!in_range(tenant, sa)) begin
+      status = STATUS_OWNERSHIP;
+    end else begin
+      expect_cache(CACHE_OP_LOCK, tenant, sa);
+      if (!sa_valid.exists(sa) || !sa_valid[sa]) status = STATUS_NO_SA;
+      else if (sa_ctx[sa].cfg.tenant != tenant) status = STATUS_OWNERSHIP;
+      expect_cache(CACHE_OP_UNLOCK, tenant, sa);
+    end
+    if (status == STATUS_OK) begin
+      call.dir = dir;
+      expected_stats.push_back(call);
+      counters = counters_of(call);
+    end
+    add_command(bytes, status, counters);
+  endfunction
+
+  function automatic void flush(int tenant, int sa);
+    record_t bytes = header(OP_FLUSH, tenant, sa);
+    if (tenant >= TENANTS) begin
+      add_command(bytes, STATUS_BAD_FIELD);
+    end else begin
+      expect_cache(CACHE_OP_FLUSH, tenant, sa);
+      add_command(bytes, STATUS_OK);
+    end
   endfunction
 
   // TENANT_SET and its predicted outcome
@@ -519,17 +608,12 @@ module tb_cmd_mgr;
         status = STATUS_OK;
       end
       1: begin
-        bytes = header(OP_STATS_READ, tenant, sa);
-        bytes[CMD_OFF_FLAGS] = 8'($urandom_range(1) << CMD_FLAG_BY_TENANT);
-        if (tenant >= TENANTS) status = STATUS_BAD_FIELD;
-        else if (bytes[CMD_OFF_FLAGS][CMD_FLAG_BY_TENANT]) status = STATUS_UNSUPPORTED;
-        else if (sa >= SA_COUNT) status = STATUS_BAD_FIELD;
-        else if (!in_range(tenant, sa)) status = STATUS_OWNERSHIP;
-        else status = STATUS_UNSUPPORTED;
+        stats_read(tenant, sa, $urandom_range(1), dir_e'($urandom_range(1)));
+        return;
       end
       2: begin
-        bytes  = header(OP_FLUSH, tenant, sa);
-        status = tenant >= TENANTS ? STATUS_BAD_FIELD : STATUS_UNSUPPORTED;
+        flush(tenant, sa);
+        return;
       end
       default: begin
         bytes = header(OP_NOP, tenant, sa);
@@ -599,6 +683,26 @@ module tb_cmd_mgr;
     sa_change(OP_SA_UPDATE, 2, 200);
   endfunction
 
+  // Counter reads and flushes among SA commands, with traffic moving the lookup counts
+  function automatic void stats_flush_commands();
+    for (int t = 0; t < 4; t++) begin
+      sa_add(t, t * 64 + 1, t % 2, 32'(300 + t));
+      sa_add(t, t * 64 + 2, 1'b0, 32'(400 + t));
+    end
+    for (int n = 0; n < 80; n++) begin
+      int tenant = $urandom_range(3);
+      int choice = $urandom_range(9);
+      int sa = tenant * 64 + $urandom_range(1, 3);
+      if (choice < 3) stats_read(tenant, sa, 1'b0, DIR_OUT);
+      else if (choice < 5) stats_read(tenant, sa, 1'b1, dir_e'($urandom_range(1)));
+      else if (choice < 7) flush(tenant, sa);
+      else if (choice == 7) sa_change(OP_SA_UPDATE, tenant, sa);
+      else if (choice == 8)
+        stats_read(tenant, $urandom_range(1) ? 16383 + $urandom_range(3) : 900, 1'b0, DIR_OUT);
+      else flush($urandom_range(1) ? 64 + $urandom_range(100) : tenant, sa);
+    end
+  endfunction
+
   // Command driver: fill the ring ahead of the consumer, ring the doorbell in bursts
   task automatic drive_commands();
     int unsigned slots = 1 << cfg.cmd_size_log2;
@@ -655,8 +759,14 @@ module tb_cmd_mgr;
           if (got[CPL_OFF_SA+i] != command.bytes[CMD_OFF_SA+i]) fail("completion SA not echoed");
         end
         for (int i = CPL_OFF_COUNTERS; i < CPL_RECORD_BYTES; i++) begin
-          if (got[i] != 8'd0) begin
-            fail($sformatf("completion %0d: counter byte %0d not zero", completions_checked, i));
+          if (got[i] != command.counters[8*(i-CPL_OFF_COUNTERS)+:8]) begin
+            fail($sformatf(
+                 "completion %0d: counter byte %0d is %h, expected %h",
+                 completions_checked,
+                 i,
+                 got[i],
+                 command.counters[8*(i-CPL_OFF_COUNTERS)+:8]
+                 ));
             break;
           end
         end
@@ -692,7 +802,8 @@ module tb_cmd_mgr;
             if (locked) fail("LOCK while a line is locked");
             locked = 1'b1;
             for (int d = 0; d < DIRS && deliver_waits; d++) begin
-              if (16'(looked_up_count[call.tenant][d] - deliver_admitted[d]) >= 16'h8000) begin
+              if (16'(looked_up_count[call.tenant][d] + unlooked[call.tenant][d] -
+                      deliver_admitted[d]) >= 16'h8000) begin
                 fail($sformatf(
                      "LOCK before lookups of tenant %0d direction %0d caught up", call.tenant, d));
               end
@@ -718,15 +829,67 @@ module tb_cmd_mgr;
             locked = 1'b0;
           end
           CACHE_OP_DRAIN: if (locked) fail("DRAIN before UNLOCK");
+          CACHE_OP_FLUSH: begin
+            if (locked) fail("FLUSH under a lock");
+            if (!flush_valid || !flush_drained || flush_tenant != call.tenant) begin
+              fail("cache FLUSH before the scheduler drained the tenant");
+            end
+            for (int d = 0; d < DIRS; d++) begin
+              if (16'(looked_up_count[call.tenant][d] + unlooked[call.tenant][d] -
+                      deliver_admitted[d]) >= 16'h8000) begin
+                fail($sformatf("FLUSH before lookups of tenant %0d caught up", call.tenant));
+              end
+            end
+            flushes_seen++;
+          end
           default: fail("unexpected cache operation");
         endcase
         repeat ($urandom_range(12)) @(posedge clk);
         cache.resp_valid <= rst_n;
         cache.resp_status <= status;
         cache.resp_ctx <= ctx;
-        cache.resp_slot <= '0;
+        cache.resp_slot <= slot_of(call.sa);
         cache.req_ready <= 1'b0;
       end
+    end
+  end
+
+  // Statistics port model: counters answer one to four cycles after the request
+  initial begin
+    stats.req_ready  = 1'b0;
+    stats.resp_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      stats.resp_valid <= 1'b0;
+      stats.req_ready  <= rst_n && $urandom_range(2) != 0;
+      if (rst_n && stats.req_valid && stats.req_ready) begin
+        automatic stats_call_t call;
+        call = '{
+            stats.req_by_tenant,
+            stats.req_by_tenant ? slot_t'(0) : stats.req_slot,
+            stats.req_tenant,
+            stats.req_dir
+        };
+        seen_stats.push_back(call);
+        if (!call.by_tenant && !locked) fail("SA counters read without a locked line");
+        stats.req_ready <= 1'b0;
+        repeat ($urandom_range(3)) @(posedge clk);
+        stats.resp_valid <= rst_n;
+        stats.resp_counters <= counters_of(call);
+      end
+    end
+  end
+
+  // Scheduler flush model: drained some time after the request, and only while it is held
+  int unsigned drain_wait;
+  always @(posedge clk) begin
+    if (!rst_n || !flush_valid) begin
+      flush_drained <= 1'b0;
+      drain_wait <= $urandom_range(300, 20);
+    end else if (drain_wait != 0) begin
+      drain_wait <= drain_wait - 1;
+    end else begin
+      flush_drained <= 1'b1;
     end
   end
 
@@ -769,18 +932,21 @@ module tb_cmd_mgr;
     if (rst_n && tenant_cfg.valid) seen_tenant.push_back('{tenant_cfg.tenant, tenant_cfg.cfg});
     if (rst_n && dut.cmd_valid && dut.cmd_ready) begin
       deliver_admitted <= admitted_count[dut.cmd_record[8*CMD_OFF_TENANT+:TENANT_W]];
-      deliver_waits <= dut.cmd_record[7:0] == OP_SA_UPDATE || dut.cmd_record[7:0] == OP_SA_DELETE;
+      deliver_waits <= dut.cmd_record[7:0] == OP_SA_UPDATE || dut.cmd_record[7:0] == OP_SA_DELETE ||
+          dut.cmd_record[7:0] == OP_FLUSH;
     end
   end
 
   // Packet traffic: admissions jump ahead, lookups follow one every few cycles
   logic traffic_on;
   always @(posedge clk) begin
+    flush_unlooked_valid <= 1'b0;
     if (!rst_n) begin
       for (int t = 0; t < TENANTS; t++) begin
         for (int d = 0; d < DIRS; d++) begin
           admitted_count[t][d]  <= 16'hfff0;
           looked_up_count[t][d] <= 16'hfff0;
+          unlooked[t][d] = '0;
         end
       end
     end else if (traffic_on) begin
@@ -790,8 +956,20 @@ module tb_cmd_mgr;
         admitted_count[t][d] <= admitted_count[t][d] + 16'($urandom_range(60));
       for (int u = 0; u < 8; u++) begin
         for (int e = 0; e < DIRS; e++) begin
-          if (looked_up_count[u][e] != admitted_count[u][e] && $urandom_range(3) == 0) begin
-            looked_up_count[u][e] <= looked_up_count[u][e] + 1'b1;
+          if (looked_up_count[u][e] + unlooked[u][e] != admitted_count[u][e] && $urandom_range(
+                  3
+              ) == 0) begin
+            // A flush drops some packets of its tenant from the pending list instead
+            if (flush_valid && flush_tenant == u && $urandom_range(
+                    2
+                ) == 0 && !flush_unlooked_valid) begin
+              flush_unlooked_valid <= 1'b1;
+              flush_unlooked_tenant <= tenant_t'(u);
+              flush_unlooked_dir <= dir_e'(e);
+              unlooked[u][e] = unlooked[u][e] + 1'b1;
+            end else begin
+              looked_up_count[u][e] <= looked_up_count[u][e] + 1'b1;
+            end
           end
         end
       end
@@ -836,6 +1014,12 @@ module tb_cmd_mgr;
         break;
       end
     end
+    if (seen_stats.size() != expected_stats.size()) begin
+      fail($sformatf("%0d counter reads, expected %0d", seen_stats.size(), expected_stats.size()));
+    end
+    for (int i = 0; i < seen_stats.size() && i < expected_stats.size(); i++) begin
+      if (seen_stats[i] != expected_stats[i]) fail($sformatf("counter read %0d differs", i));
+    end
     if (seen_tenant.size() != expected_tenant.size()) begin
       fail($sformatf(
            "%0d tenant broadcasts, expected %0d", seen_tenant.size(), expected_tenant.size()));
@@ -858,6 +1042,8 @@ module tb_cmd_mgr;
     seen_cache.delete();
     seen_spi.delete();
     seen_tenant.delete();
+    expected_stats.delete();
+    seen_stats.delete();
     completions_checked = 0;
     commands_written = 0;
   endfunction
@@ -884,6 +1070,7 @@ module tb_cmd_mgr;
     repeat (50) @(posedge clk);
     compare_calls();
     if (cmd_cons != cmd_prod || busy) fail("commands left after the last completion");
+    if (flush_valid) fail("flush request held after the last completion");
     $display("cycle %0d: %0d commands completed", cycle, completions_checked);
   endtask
 
@@ -936,7 +1123,7 @@ module tb_cmd_mgr;
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     engine_ready <= 1'b1;
-    traffic_on   <= test == "cmd_hitless";
+    traffic_on   <= test == "cmd_hitless" || test == "cmd_stats_flush";
 
     if (test == "cmd_reset") begin
       tenant_commands();
@@ -946,9 +1133,18 @@ module tb_cmd_mgr;
     $display("cycle %0d: %s", cycle, test);
     tenant_commands();
     if (test == "cmd_ownership") ownership_commands();
+    else if (test == "cmd_stats_flush") stats_flush_commands();
     else random_commands(test == "cmd_hitless" ? 60 : 150);
     run_all();
     foreach (status_counts[s]) $display("status %0d: %0d completions", s, status_counts[s]);
+    if (test == "cmd_stats_flush") begin
+      int unsigned dropped = 0;
+      for (int t = 0; t < 8; t++) dropped += unlooked[t][0] + unlooked[t][1];
+      $display("%0d counter reads, %0d flushes, %0d pending drops", seen_stats.size(),
+               flushes_seen, dropped);
+      if (seen_stats.size() < 10 || flushes_seen < 5 || dropped == 0)
+        fail("too few reads or flushes");
+    end
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d commands", test, completions_checked);
       $finish;

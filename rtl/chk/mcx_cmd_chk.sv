@@ -23,18 +23,28 @@ module mcx_cmd_chk
     input logic      [63:0] cpl_req_addr,
     input logic             cpl_data_valid,
     input logic             cpl_data_ready,
-    input logic             exec_idle
+    input logic             exec_idle,
+    input logic             stats_req_valid,
+    input logic             stats_req_ready,
+    input logic      [18:0] stats_req,
+    input logic             stats_resp_valid,
+    input logic             flush_valid,
+    input tenant_t          flush_tenant
 );
 
   logic cache_open;
   logic spi_open;
+  logic stats_open;
 
   // One request at a time on each unit port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cache_open <= 1'b0;
       spi_open   <= 1'b0;
+      stats_open <= 1'b0;
     end else begin
+      if (stats_req_valid && stats_req_ready) stats_open <= 1'b1;
+      else if (stats_resp_valid) stats_open <= 1'b0;
       if (cache_req_valid && cache_req_ready) cache_open <= 1'b1;
       else if (cache_resp_valid) cache_open <= 1'b0;
       if (spi_req_valid && spi_req_ready) spi_open <= 1'b1;
@@ -82,6 +92,37 @@ module mcx_cmd_chk
       .payload(cpl_req_addr)
   );
 
+  mcx_valid_ready_chk #(
+      .WIDTH(19)
+  ) u_stats_req_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(stats_req_valid),
+      .ready(stats_req_ready),
+      .payload(stats_req)
+  );
+
+  a_stats_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stats_open |-> !stats_req_valid)
+  else $error("counter read while another is open");
+
+  a_stats_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stats_resp_valid |-> stats_open)
+  else $error("counter response with no read open");
+
+  a_flush_tenant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flush_valid && $past(
+      flush_valid
+  ) |-> flush_tenant == $past(
+      flush_tenant
+  ))
+  else $error("flush tenant changed while the request was held");
+
+  a_cache_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && cache_req_valid && cache_req_op == CACHE_OP_FLUSH |-> flush_valid)
+  else $error("cache flush outside a held flush request");
+
   a_cpl_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && cpl_data_valid && !cpl_data_ready |=> cpl_data_valid)
@@ -109,7 +150,7 @@ module mcx_cmd_chk
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && exec_idle |-> !cache_req_valid && !spi_req_valid)
+      rst_n && exec_idle |-> !cache_req_valid && !spi_req_valid && !stats_req_valid && !flush_valid)
   else $error("unit request with no command in progress");
 
 endmodule
@@ -135,5 +176,11 @@ bind mcx_cmd_mgr mcx_cmd_chk u_cmd_chk (
     .cpl_req_addr(cpl_wr.req_addr),
     .cpl_data_valid(cpl_wr.data_valid),
     .cpl_data_ready(cpl_wr.data_ready),
-    .exec_idle(!exec_busy)
+    .exec_idle(!exec_busy),
+    .stats_req_valid(stats.req_valid),
+    .stats_req_ready(stats.req_ready),
+    .stats_req({stats.req_by_tenant, stats.req_slot, stats.req_tenant, stats.req_dir}),
+    .stats_resp_valid(stats.resp_valid),
+    .flush_valid(flush_valid),
+    .flush_tenant(flush_tenant)
 );

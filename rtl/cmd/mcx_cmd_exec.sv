@@ -30,6 +30,15 @@ module mcx_cmd_exec
     mcx_cache_cmd_if.client  cache,
     mcx_spi_cmd_if.client    spi,
     mcx_tenant_cfg_if.source tenant_cfg,
+    mcx_stats_rd_if.client   stats,
+
+    // Tenant flush in the scheduler
+    output logic    flush_valid,
+    output tenant_t flush_tenant,
+    input  logic    flush_drained,
+    input  logic    flush_unlooked_valid,
+    input  tenant_t flush_unlooked_tenant,
+    input  dir_e    flush_unlooked_dir,
 
     // Packets admitted and looked up, per tenant and direction
     input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] admitted_count,
@@ -42,8 +51,9 @@ module mcx_cmd_exec
   localparam int unsigned SpiMin = 256;
   localparam int unsigned MshrCapMax = MSHRS;
   localparam int unsigned TotalWidth = PAGE_COUNT_W + TENANT_W + 1;
+  localparam int unsigned CounterWidth = COUNTERS * 64;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     EXEC_IDLE,
     EXEC_DECODE,
     EXEC_TENANT_CHECK,
@@ -55,6 +65,11 @@ module mcx_cmd_exec
     EXEC_HPOW,
     EXEC_SPI_REQ,
     EXEC_SPI_WAIT,
+    EXEC_STATS_REQ,
+    EXEC_STATS_WAIT,
+    EXEC_FLUSH_STOP,
+    EXEC_FLUSH_LOOKUP,
+    EXEC_FLUSH_DRAIN,
     EXEC_COMPLETE
   } exec_state_e;
 
@@ -105,7 +120,13 @@ module mcx_cmd_exec
   logic [DIRS-1:0][CountWidth-1:0] snapshot;
   logic [DIRS-1:0][CountWidth-1:0] looked_up;
   logic [DIRS-1:0][CountWidth-1:0] behind;
+  logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] unlooked;
   logic lookups_done;
+
+  // Statistics snapshot
+  logic by_tenant;
+  slot_t stats_slot;
+  logic [CounterWidth-1:0] counters;
 
   // Key material
   logic expand_start;
@@ -162,6 +183,7 @@ module mcx_cmd_exec
   assign tenant = tenant_byte[TENANT_W-1:0];
   assign sa = sa_field[SA_W-1:0];
   assign cmd_dir = dir_e'(flags[CMD_FLAG_DIR_IN]);
+  assign by_tenant = flags[CMD_FLAG_BY_TENANT];
   assign key = {string128(cmd, CMD_OFF_KEY), string128(cmd, CMD_OFF_KEY + 16)};
 
   assign tenant_bad = tenant_byte >= 8'(TENANTS);
@@ -229,9 +251,22 @@ module mcx_cmd_exec
   end
 
   always_ff @(posedge clk) begin
-    looked_up <= looked_up_count[tenant];
-    if (state == EXEC_DECODE) begin
+    for (int d = 0; d < DIRS; d++) begin
+      looked_up[d] <= looked_up_count[tenant][d] + unlooked[tenant][d];
+    end
+    if (state == EXEC_DECODE || state == EXEC_FLUSH_STOP) begin
       snapshot <= admitted_count[tenant];
+    end
+  end
+
+  // A packet that a flush drops from the pending list was admitted but is never looked up. Count
+  // it for good, or every later drain of its tenant would wait for it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unlooked <= '0;
+    end else if (flush_unlooked_valid) begin
+      unlooked[flush_unlooked_tenant][flush_unlooked_dir] <=
+          unlooked[flush_unlooked_tenant][flush_unlooked_dir] + 1'b1;
     end
   end
 
@@ -274,6 +309,12 @@ module mcx_cmd_exec
   assign spi.req_tenant = tenant;
   assign spi.req_spi = ctx.cfg.spi;
   assign spi.req_sa = sa;
+  assign stats.req_valid = state == EXEC_STATS_REQ;
+  assign stats.req_by_tenant = by_tenant;
+  assign stats.req_slot = stats_slot;
+  assign stats.req_tenant = tenant;
+  assign stats.req_dir = cmd_dir;
+  assign flush_tenant = tenant;
   assign cpl_valid = state == EXEC_COMPLETE;
   assign busy = state != EXEC_IDLE;
 
@@ -285,6 +326,7 @@ module mcx_cmd_exec
       expand_start <= 1'b0;
       keys_ready <= 1'b0;
       tenant_cfg.valid <= 1'b0;
+      flush_valid <= 1'b0;
     end else begin
       expand_start <= 1'b0;
       tenant_cfg.valid <= 1'b0;
@@ -316,8 +358,19 @@ module mcx_cmd_exec
             end else begin
               state <= EXEC_TENANT_CHECK;
             end
-          end else if (opcode == OP_FLUSH || (opcode == OP_STATS_READ && !is_sa_command)) begin
-            status <= tenant_bad ? STATUS_BAD_FIELD : STATUS_UNSUPPORTED;
+          end else if (opcode == OP_FLUSH) begin
+            if (tenant_bad) begin
+              status <= STATUS_BAD_FIELD;
+            end else begin
+              flush_valid <= 1'b1;
+              state <= EXEC_FLUSH_STOP;
+            end
+          end else if (opcode == OP_STATS_READ && by_tenant) begin
+            if (tenant_bad) begin
+              status <= STATUS_BAD_FIELD;
+            end else begin
+              state <= EXEC_STATS_REQ;
+            end
           end else if (!is_sa_command) begin
             status <= STATUS_BAD_OPCODE;
           end else if (tenant_bad || sa_bad) begin
@@ -325,7 +378,7 @@ module mcx_cmd_exec
           end else if (!in_range) begin
             status <= STATUS_OWNERSHIP;
           end else if (opcode == OP_STATS_READ) begin
-            status <= STATUS_UNSUPPORTED;
+            state <= EXEC_CACHE_REQ;
           end else if (opcode == OP_SA_ADD) begin
             expand_start <= 1'b1;
             expand_aes256 <= suite_mode[SUITE_MODE_SUITE_LSB];
@@ -380,6 +433,8 @@ module mcx_cmd_exec
                   end
                 end else if (cache.resp_status != STATUS_OK) begin
                   status <= cache.resp_status;
+                end else if (opcode == OP_STATS_READ) begin
+                  state <= EXEC_STATS_REQ;
                 end else if (opcode == OP_SA_UPDATE) begin
                   expand_start <= 1'b1;
                   expand_aes256 <= cache.resp_ctx.cfg.suite[0];
@@ -391,7 +446,7 @@ module mcx_cmd_exec
                 end
               end
               CACHE_OP_UNLOCK: begin
-                if (status == STATUS_OK && opcode != OP_SA_ADD) begin
+                if (status == STATUS_OK && opcode != OP_SA_ADD && opcode != OP_STATS_READ) begin
                   cache_op <= CACHE_OP_DRAIN;
                   state <= EXEC_CACHE_REQ;
                 end else begin
@@ -399,6 +454,16 @@ module mcx_cmd_exec
                 end
               end
               CACHE_OP_DRAIN: state <= EXEC_COMPLETE;
+
+              // Lines written back and invalidated, so admission resumes
+              CACHE_OP_FLUSH: begin
+                if (cache.resp_status != STATUS_OK) begin
+                  status <= cache.resp_status;
+                end
+                flush_valid <= 1'b0;
+                state <= EXEC_COMPLETE;
+              end
+
               default: begin
                 if (cache.resp_status != STATUS_OK) begin
                   status <= cache.resp_status;
@@ -442,6 +507,36 @@ module mcx_cmd_exec
           end
         end
 
+        // Counters of a tenant, or of the SA whose line is locked
+        EXEC_STATS_REQ: begin
+          if (stats.req_ready) begin
+            state <= EXEC_STATS_WAIT;
+          end
+        end
+
+        EXEC_STATS_WAIT: begin
+          if (stats.resp_valid) begin
+            state <= by_tenant ? EXEC_COMPLETE : EXEC_CACHE_REQ;
+          end
+        end
+
+        // Snapshot again once admission has stopped for the tenant
+        EXEC_FLUSH_STOP: state <= EXEC_FLUSH_LOOKUP;
+
+        EXEC_FLUSH_LOOKUP: begin
+          if (lookups_done) begin
+            state <= EXEC_FLUSH_DRAIN;
+          end
+        end
+
+        // Queued and parked packets dropped, and every dispatched one committed
+        EXEC_FLUSH_DRAIN: begin
+          if (flush_drained) begin
+            cache_op <= CACHE_OP_FLUSH;
+            state <= EXEC_CACHE_REQ;
+          end
+        end
+
         EXEC_COMPLETE: begin
           if (cpl_ready) begin
             state <= EXEC_IDLE;
@@ -458,6 +553,13 @@ module mcx_cmd_exec
     if (state == EXEC_IDLE && cmd_valid && cmd_ready) begin
       cmd <= cmd_record;
       fetch_error <= cmd_error;
+      counters <= '0;
+    end
+    if (state == EXEC_CACHE_WAIT && cache.resp_valid && cache_op == CACHE_OP_LOCK) begin
+      stats_slot <= cache.resp_slot;
+    end
+    if (state == EXEC_STATS_WAIT && stats.resp_valid) begin
+      counters <= stats.resp_counters;
     end
     if (state == EXEC_DECODE) begin
       buf_others <= TotalWidth'(table_total) - TotalWidth'(table_min) + TotalWidth'(reserve_out) +
@@ -510,6 +612,7 @@ module mcx_cmd_exec
     cpl_record[8*CPL_OFF_VALID+:8] = 8'd1;
     cpl_record[8*CPL_OFF_COOKIE+:32] = field32(cmd, CMD_OFF_COOKIE);
     cpl_record[8*CPL_OFF_SA+:16] = sa_field;
+    cpl_record[8*CPL_OFF_COUNTERS+:CounterWidth] = counters;
   end
 
 endmodule

@@ -29,6 +29,15 @@ module mcx_cmd_mgr
     mcx_cache_cmd_if.client  cache,
     mcx_spi_cmd_if.client    spi,
     mcx_tenant_cfg_if.source tenant_cfg,
+    mcx_stats_rd_if.client   stats,
+
+    // Tenant flush in the scheduler
+    output logic    flush_valid,
+    output tenant_t flush_tenant,
+    input  logic    flush_drained,
+    input  logic    flush_unlooked_valid,
+    input  tenant_t flush_unlooked_tenant,
+    input  dir_e    flush_unlooked_dir,
 
     // Packets admitted and looked up, per tenant and direction
     input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] admitted_count,
@@ -73,25 +82,32 @@ module mcx_cmd_mgr
 
   // Execution, one command at a time
   mcx_cmd_exec u_exec (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_epoch      (cfg.ctx_epoch),
-      .reserve_out    (cfg.reserve_out),
-      .reserve_in     (cfg.reserve_in),
-      .cmd_valid      (cmd_valid),
-      .cmd_ready      (cmd_ready),
-      .cmd_record     (cmd_record),
-      .cmd_error      (cmd_error),
-      .cpl_room       (cpl_room),
-      .cpl_valid      (cpl_valid),
-      .cpl_ready      (cpl_ready),
-      .cpl_record     (cpl_record),
-      .cache          (cache),
-      .spi            (spi),
-      .tenant_cfg     (tenant_cfg),
-      .admitted_count (admitted_count),
-      .looked_up_count(looked_up_count),
-      .busy           (exec_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctx_epoch            (cfg.ctx_epoch),
+      .reserve_out          (cfg.reserve_out),
+      .reserve_in           (cfg.reserve_in),
+      .cmd_valid            (cmd_valid),
+      .cmd_ready            (cmd_ready),
+      .cmd_record           (cmd_record),
+      .cmd_error            (cmd_error),
+      .cpl_room             (cpl_room),
+      .cpl_valid            (cpl_valid),
+      .cpl_ready            (cpl_ready),
+      .cpl_record           (cpl_record),
+      .cache                (cache),
+      .spi                  (spi),
+      .tenant_cfg           (tenant_cfg),
+      .stats                (stats),
+      .flush_valid          (flush_valid),
+      .flush_tenant         (flush_tenant),
+      .flush_drained        (flush_drained),
+      .flush_unlooked_valid (flush_unlooked_valid),
+      .flush_unlooked_tenant(flush_unlooked_tenant),
+      .flush_unlooked_dir   (flush_unlooked_dir),
+      .admitted_count       (admitted_count),
+      .looked_up_count      (looked_up_count),
+      .busy                 (exec_busy)
   );
 
   // Completion ring
