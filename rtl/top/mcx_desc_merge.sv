@@ -6,6 +6,10 @@ module mcx_desc_merge
     input logic clk,
     input logic rst_n,
 
+    // Admission stop of a tenant being flushed
+    input logic    flush_valid,
+    input tenant_t flush_tenant,
+
     mcx_desc_if.sink   outbound,
     mcx_desc_if.sink   inbound,
     mcx_desc_if.source merged
@@ -19,6 +23,7 @@ module mcx_desc_merge
   logic slice_ready;
   logic slice_valid;
   pkt_desc_t picked;
+  pkt_desc_t marked;
 
   // Pick a direction
   // Each input carries one direction in admission order, so order per tenant and direction holds.
@@ -36,8 +41,17 @@ module mcx_desc_merge
   );
 
   assign picked = pick ? inbound.desc : outbound.desc;
+
+  // Drop a flushed tenant's packets here so none of them reaches a queue after the flush starts
+  always_comb begin
+    marked = picked;
+    if (flush_valid && picked.pkt.tenant == flush_tenant && picked.action != ACTION_DROP) begin
+      marked.action = ACTION_DROP;
+      marked.drop_reason = DROP_FLUSHED;
+    end
+  end
   assign outbound.ready = rst_n && grant[0] && slice_ready;
-  assign inbound.ready = rst_n && grant[1] && slice_ready;
+  assign inbound.ready  = rst_n && grant[1] && slice_ready;
 
   // Register toward the cache
   mcx_reg_slice #(
@@ -47,7 +61,7 @@ module mcx_desc_merge
       .rst_n    (rst_n),
       .in_valid (rst_n && |request),
       .in_ready (slice_ready),
-      .in_data  (picked),
+      .in_data  (marked),
       .out_valid(slice_valid),
       .out_ready(merged.ready),
       .out_data (merged.desc)

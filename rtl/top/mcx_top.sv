@@ -212,6 +212,15 @@ module mcx_top
   logic sa_stats_access;
   logic [XBAR_OUTPUTS-1:0] cell_read;
   logic [AccessStepWidth-1:0] cell_reads;
+  logic desc_read;
+
+  // Tenant flush between the command manager and the scheduler
+  logic flush_valid;
+  tenant_t flush_tenant;
+  logic flush_drained;
+  logic flush_unlooked_valid;
+  tenant_t flush_unlooked_tenant;
+  dir_e flush_unlooked_dir;
 
   // Flat outputs before the reset mask
   logic host_in_ready;
@@ -335,11 +344,13 @@ module mcx_top
   );
 
   mcx_desc_merge u_lookup_merge (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .outbound(classified[HostSide]),
-      .inbound (inbound_found),
-      .merged  (lookup_desc)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_valid (flush_valid),
+      .flush_tenant(flush_tenant),
+      .outbound    (classified[HostSide]),
+      .inbound     (inbound_found),
+      .merged      (lookup_desc)
   );
 
   mcx_admit_count #(
@@ -388,23 +399,32 @@ module mcx_top
   );
 
   mcx_sched u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .drr_quantum  (cfg.drr_quantum),
-      .inflight_out (cfg.inflight_out),
-      .inflight_in  (cfg.inflight_in),
-      .tenant_cfg   (tenant_cfg),
-      .enq          (enq),
-      .list_op      (list_op),
-      .retry        (retry_desc),
-      .ctx          (ctx_rd),
-      .seq          (seq_dispatch),
-      .life         (life),
-      .tag          (tag),
-      .lane         (lane_job),
-      .return_valid (return_valid),
-      .return_dir   (return_dir),
-      .return_length(return_length)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .drr_quantum          (cfg.drr_quantum),
+      .inflight_out         (cfg.inflight_out),
+      .inflight_in          (cfg.inflight_in),
+      .tenant_cfg           (tenant_cfg),
+      .enq                  (enq),
+      .list_op              (list_op),
+      .retry                (retry_desc),
+      .ctx                  (ctx_rd),
+      .seq                  (seq_dispatch),
+      .life                 (life),
+      .tag                  (tag),
+      .lane                 (lane_job),
+      .return_valid         (return_valid),
+      .return_dir           (return_dir),
+      .return_length        (return_length),
+      .flush_valid          (flush_valid),
+      .flush_tenant         (flush_tenant),
+      .flush_drained        (flush_drained),
+      .flush_unlooked_valid (flush_unlooked_valid),
+      .flush_unlooked_tenant(flush_unlooked_tenant),
+      .flush_unlooked_dir   (flush_unlooked_dir),
+      .commit_valid         (stat.valid),
+      .commit_tenant        (stat.update.tenant),
+      .desc_read            (desc_read)
   );
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -489,13 +509,6 @@ module mcx_top
   // ---------------------------------------------------------------------------------------------
   // Statistics and events
 
-  // Hold the snapshot port idle, since the command manager reads no counters
-  assign stats_rd.req_valid = 1'b0;
-  assign stats_rd.req_by_tenant = 1'b0;
-  assign stats_rd.req_slot = '0;
-  assign stats_rd.req_tenant = '0;
-  assign stats_rd.req_dir = DIR_OUT;
-
   mcx_stats u_stats (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -557,22 +570,29 @@ module mcx_top
   // Commands, memory and registers
 
   mcx_cmd_mgr u_cmd_mgr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .engine_ready   (engine_ready),
-      .cmd_prod       (cmd_prod),
-      .cmd_cons       (cmd_cons),
-      .cpl_cons       (cpl_cons),
-      .cpl_prod       (cpl_prod),
-      .busy           (cmd_busy),
-      .cmd_rd         (cmd_rd),
-      .cpl_wr         (cpl_wr),
-      .cache          (cache_cmd),
-      .spi            (spi_cmd),
-      .tenant_cfg     (tenant_cfg),
-      .admitted_count (admitted_count),
-      .looked_up_count(looked_up_count)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg                  (cfg),
+      .engine_ready         (engine_ready),
+      .cmd_prod             (cmd_prod),
+      .cmd_cons             (cmd_cons),
+      .cpl_cons             (cpl_cons),
+      .cpl_prod             (cpl_prod),
+      .busy                 (cmd_busy),
+      .cmd_rd               (cmd_rd),
+      .cpl_wr               (cpl_wr),
+      .cache                (cache_cmd),
+      .spi                  (spi_cmd),
+      .tenant_cfg           (tenant_cfg),
+      .stats                (stats_rd),
+      .flush_valid          (flush_valid),
+      .flush_tenant         (flush_tenant),
+      .flush_drained        (flush_drained),
+      .flush_unlooked_valid (flush_unlooked_valid),
+      .flush_unlooked_tenant(flush_unlooked_tenant),
+      .flush_unlooked_dir   (flush_unlooked_dir),
+      .admitted_count       (admitted_count),
+      .looked_up_count      (looked_up_count)
   );
 
   mcx_axi_master u_axi_master (
@@ -689,8 +709,6 @@ module mcx_top
   end
 
   // Assemble the access steps
-  // Descriptor reads are taken where the popped descriptor leaves the scheduler, as a dispatch or
-  // a pending retry, a few cycles after the RAM read itself.
   always_comb begin
     access_step = '0;
     access_step[ACCESS_CYCLES] = AccessStepWidth'(1);
@@ -700,8 +718,7 @@ module mcx_top
     access_step[ACCESS_WINDOW] = AccessStepWidth'(count_window);
     access_step[ACCESS_SEQ_READS] = AccessStepWidth'(count_seq_read);
     access_step[ACCESS_SEQ_WRITES] = AccessStepWidth'(count_seq_write);
-    access_step[ACCESS_DESC_READS] = AccessStepWidth'(tag.valid && tag.ready) +
-        AccessStepWidth'(retry_desc.valid && retry_desc.ready);
+    access_step[ACCESS_DESC_READS] = AccessStepWidth'(desc_read);
     access_step[ACCESS_DESC_WRITES] = AccessStepWidth'(enq.valid && enq.ready);
     access_step[ACCESS_LIFETIME] = AccessStepWidth'(life_access);
     access_step[ACCESS_SA_STATS] = AccessStepWidth'(sa_stats_access);
