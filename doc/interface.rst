@@ -247,9 +247,11 @@ upper-layer ports (outbound) must lie within the first 256 bytes of the frame.
 A frame whose headers run past that parse window is counted under ``WINDOW``.
 A frame shorter than its own headers, an IPv4 header with IHL below 5, or an IP
 length larger than the frame is counted under ``MALFORMED``. Bytes past the IP
-length (Ethernet padding) are ignored, are left out of the UDP checksum and are
-not sent on. The longest ingress frame is 9,216 bytes, and a longer frame is
-``MALFORMED``.
+length (Ethernet padding) are ignored and are left out of the UDP checksum. A
+packet that is protected or verified is cut at the end of its IP packet before
+a lane reads it, so the padding is neither encrypted nor taken as the ICV.
+Bypass and exception frames leave with their full length. The longest ingress
+frame is 9,216 bytes, and a longer frame is ``MALFORMED``.
 
 On UDP port 4500 a payload that starts with four zero bytes (the non-ESP marker)
 or is the single byte 0xff (a NAT keepalive) is not ESP and is delivered with
@@ -468,7 +470,8 @@ Lifetimes
 ~~~~~~~~~
 
 Every SA has soft and hard limits in bytes and in packets. A packet charges its
-frame length as received at the ingress port, and one packet.
+frame length as received at the ingress port, less any Ethernet padding after
+the IP packet, and one packet.
 
 Outbound packets are charged at dispatch, after every drop check has passed. A
 packet that would take a count past a hard limit is dropped under

@@ -66,10 +66,10 @@ def inner_packet(rng, version, size, extension):
     if version == 4:
         options = [IPOption_NOP()] * (4 * rng.randrange(0, 3))
         header = IP(src="10.%d.%d.%d" % tuple(rng.randrange(256) for _ in range(3)), dst="10.9.8.7",
-                    ttl=rng.randrange(1, 255), tos=rng.randrange(64) << 2, options=options)
+                    ttl=rng.randrange(1, 255), tos=rng.randrange(256), options=options)
     else:
         header = IPv6(src="fd00::%x" % rng.randrange(1, 65535), dst="fd00::1",
-                      hlim=rng.randrange(1, 255), tc=rng.randrange(64) << 2)
+                      hlim=rng.randrange(1, 255), tc=rng.randrange(256))
         if extension and rng.randrange(3) == 0:
             header = header / IPv6ExtHdrHopByHop()
     header = header / UDP(sport=rng.randrange(1024, 65535), dport=4791)
@@ -78,14 +78,16 @@ def inner_packet(rng, version, size, extension):
         IPv6(bytes(header / rng.randbytes(body)))
 
 
-def association(sa, outer):
+def association(sa, outer, ecn):
+    # DSCP comes from the SA and ECN from the inner header
     if sa["mode"] == "transport":
         tunnel = None
     elif outer == 4:
-        tunnel = IP(src=sa["src4"], dst=sa["dst4"], ttl=sa["ttl"], tos=sa["dscp"] << 2, id=0,
+        tunnel = IP(src=sa["src4"], dst=sa["dst4"], ttl=sa["ttl"], tos=sa["dscp"] << 2 | ecn, id=0,
                     flags="DF")
     else:
-        tunnel = IPv6(src=sa["src6"], dst=sa["dst6"], hlim=sa["ttl"], tc=sa["dscp"] << 2, fl=0)
+        tunnel = IPv6(src=sa["src6"], dst=sa["dst6"], hlim=sa["ttl"], tc=sa["dscp"] << 2 | ecn,
+                      fl=0)
     natt = UDP(sport=sa["sport"], dport=sa["dport"]) if sa["natt"] else None
     algorithm = "AES-NULL-GMAC" if sa["gmac"] else "AES-GCM"
     return SecurityAssociation(ESP, spi=sa["spi"], crypt_algo=algorithm,
@@ -106,11 +108,11 @@ def header_offsets(ip_bytes, version):
     return insert, next_header
 
 
-def seal(sa, plain_ip, iv, outer):
+def seal(sa, plain_ip, iv, outer, ecn):
     """ESP packet from scapy, with the IPv6 UDP checksum filled in by scapy."""
     low = sa["seq"] & 0xFFFFFFFF
-    sealed = association(sa, outer).encrypt(plain_ip, seq_num=low, iv=iv, esn_en=sa["esn"],
-                                             esn=sa["seq"] >> 32)
+    sealed = association(sa, outer, ecn).encrypt(plain_ip, seq_num=low, iv=iv,
+                                                 esn_en=sa["esn"], esn=sa["seq"] >> 32)
     sealed = IP(bytes(sealed)) if outer == 4 else IPv6(bytes(sealed))
     if sa["natt"] and outer == 6:
         del sealed[UDP].chksum
@@ -134,12 +136,13 @@ def check_icv(sa, esp, clear_payload, trailer):
     return protect(sa, iv, esp_aad(sa, esp), clear_payload + trailer)[-ICV:] == esp[-ICV:]
 
 
-def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header, iv):
+def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header, ecn, iv):
+    # An IPv4 address fills the top 32 bits of the 128-bit field, byte 0 first
     if sa["mode"] == "transport":
         tunnel_src = tunnel_dst = "0" * 32
     elif outer == 4:
-        tunnel_src = bytes(12).hex() + ipaddress.IPv4Address(sa["src4"]).packed.hex()
-        tunnel_dst = bytes(12).hex() + ipaddress.IPv4Address(sa["dst4"]).packed.hex()
+        tunnel_src = ipaddress.IPv4Address(sa["src4"]).packed.hex() + bytes(12).hex()
+        tunnel_dst = ipaddress.IPv4Address(sa["dst4"]).packed.hex() + bytes(12).hex()
     else:
         tunnel_src = ipaddress.IPv6Address(sa["src6"]).packed.hex()
         tunnel_dst = ipaddress.IPv6Address(sa["dst6"]).packed.hex()
@@ -147,7 +150,7 @@ def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header,
               str(int(sa["esn"])), str(int(sa["natt"])), "%08x" % sa["spi"], sa["salt"].hex(),
               "%016x" % sa["seq"], str(sa["ttl"]), str(sa["dscp"]), str(sa["sport"]),
               str(sa["dport"]), tunnel_src, tunnel_dst, str(L3[l3]), str(l3_offset), str(insert),
-              str(payload), str(next_header), iv.hex()]
+              str(payload), str(next_header), str(ecn), iv.hex()]
     return " ".join(fields)
 
 
@@ -169,12 +172,13 @@ def make_case(rng, features, size, inbound, fault):
     # scapy leaves a hop-by-hop header naming ESP in front of a UDP encapsulation header
     plain_ip = inner_packet(rng, inner, size, not (sa["natt"] and sa["mode"] == "transport"))
     plain = bytes(plain_ip)
+    ecn = (plain_ip.tos if inner == 4 else plain_ip.tc) & 0x3
     plain_frame = header + ethertype[inner] + plain
     l3_offset = len(header) + 2
 
     # Outbound IVs are the sequence number, a peer may pick any IV
     iv = sa["seq"].to_bytes(8, "big") if not inbound else rng.randbytes(IV)
-    sealed = seal(sa, plain_ip, iv, outer)
+    sealed = seal(sa, plain_ip, iv, outer, ecn)
     sealed_frame = header + ethertype[outer] + sealed
     esp_start = header_offsets(sealed, outer)[0] + (UDP_HEADER if sa["natt"] else 0)
     esp = sealed[esp_start:]
@@ -217,14 +221,14 @@ def make_case(rng, features, size, inbound, fault):
     if inbound:
         insert, next_offset = header_offsets(sealed, outer)
         fields = sa_fields(sa, 1, outer, outer, l3_offset, l3_offset + insert,
-                           l3_offset + esp_start + ESP_HEADER + IV, l3_offset + next_offset,
+                           l3_offset + esp_start + ESP_HEADER + IV, l3_offset + next_offset, ecn,
                            sealed_frame[l3_offset + esp_start + ESP_HEADER:
                                         l3_offset + esp_start + ESP_HEADER + IV])
         frame, expected = sealed_frame, plain_frame
     else:
         insert, next_offset = header_offsets(plain, inner)
         fields = sa_fields(sa, 0, outer, inner, l3_offset, l3_offset + insert, l3_offset,
-                           l3_offset + next_offset, bytes(IV))
+                           l3_offset + next_offset, ecn, bytes(IV))
         frame, expected = plain_frame, sealed_frame
     return [fields, key_fields(sa),
             "I %d %s" % (len(frame), " ".join(words(frame))),

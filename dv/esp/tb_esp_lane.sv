@@ -325,8 +325,17 @@ module tb_esp_lane;
         );
         source = read_word(fd);
         destination = read_word(fd);
-        code = $fscanf(fd, "%d %d %d %d %d %h", value[9], value[10], value[11], value[12],
-                       value[13], iv);
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %h",
+            value[9],
+            value[10],
+            value[11],
+            value[12],
+            value[13],
+            value[14],
+            iv
+        );
         packet.ctx.cfg.valid = 1'b1;
         packet.ctx.cfg.dir = dir_e'(value[0]);
         packet.ctx.cfg.mode = mode_e'(value[1]);
@@ -347,6 +356,7 @@ module tb_esp_lane;
         packet.desc.insert_offset = offset_t'(value[11]);
         packet.desc.payload_offset = offset_t'(value[12]);
         packet.desc.next_header_offset = offset_t'(value[13]);
+        packet.desc.ecn = 2'(value[14]);
         packet.desc.iv = iv;
       end else if (kind == "K") begin
         int flag;

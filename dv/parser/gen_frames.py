@@ -42,7 +42,8 @@ def expected_fields(raw, direction):
     frame = Ether(raw)
     fields = dict(vlan=0, l3=L3_NONE, l3_off=14, l4_off=0, esp_off=0, payload_off=0,
                   insert_off=0, nh_off=0, l4_proto=0, udp_encap=0, ike=0, esp=0, src=0, dst=0,
-                  sport=0, dport=0, spi=0, seq=0, iv=0, dscp=0, ttl=0)
+                  sport=0, dport=0, spi=0, seq=0, iv=0, dscp=0, ecn=0, ttl=0,
+                  ip_end=len(raw))
     layer = frame.payload
     while isinstance(layer, (Dot1Q, Dot1AD)) and fields["vlan"] < 2:
         fields["vlan"] += 1
@@ -55,7 +56,8 @@ def expected_fields(raw, direction):
         fields.update(l3=L3_IPV4,
                       src=int.from_bytes(bytes(map(int, layer.src.split("."))) + bytes(12), "big"),
                       dst=int.from_bytes(bytes(map(int, layer.dst.split("."))) + bytes(12), "big"),
-                      dscp=layer.tos >> 2, ttl=layer.ttl)
+                      dscp=layer.tos >> 2, ecn=layer.tos & 3, ttl=layer.ttl,
+                      ip_end=fields["l3_off"] + layer.len)
         l4_off = fields["l3_off"] + 4 * layer.ihl
         proto = layer.proto
         fragment = bool(layer.flags.MF) or layer.frag != 0
@@ -65,7 +67,8 @@ def expected_fields(raw, direction):
     elif isinstance(layer, IPv6):
         fields.update(l3=L3_IPV6, src=int.from_bytes(bytes(layer)[8:24], "big"),
                       dst=int.from_bytes(bytes(layer)[24:40], "big"), dscp=layer.tc >> 2,
-                      ttl=layer.hlim)
+                      ecn=layer.tc & 3, ttl=layer.hlim,
+                      ip_end=fields["l3_off"] + 40 + layer.plen)
         l4_off = fields["l3_off"] + 40
         proto = layer.nh
         chain_nh_off = insert_nh_off = fields["l3_off"] + 6
@@ -338,7 +341,7 @@ def main():
                       f"{f['payload_off']} {f['insert_off']} {f['nh_off']} {f['l4_proto']} "
                       f"{f['udp_encap']} {f['ike']} {f['esp']} {f['src']:032x} {f['dst']:032x} "
                       f"{f['sport']} {f['dport']} {f['spi']:08x} {f['seq']:08x} {f['iv']:016x} "
-                      f"{f['dscp']} {f['ttl']}\n")
+                      f"{f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']}\n")
     print(f"gen_frames: {args.count} frames of scenario {args.scenario} to {args.out}: " +
           ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))
     return 0

@@ -5,6 +5,7 @@ module tb_classify;
   import mcx_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned PaddedIpEnd = 14 + 20 + 8 + 4;
 
   typedef struct packed {
     default_e      default_action;
@@ -40,6 +41,8 @@ module tb_classify;
   int unsigned   events_seen;
   int unsigned   events_lost;
   int unsigned   events_predicted;
+  int unsigned   descs_sent;
+  int unsigned   descs_trimmed;
   int unsigned   action_count     [      4];
   int unsigned   desc_stall;
   int unsigned   event_stall;
@@ -87,6 +90,7 @@ module tb_classify;
     desc.iv = result.iv;
     desc.dst_addr = result.dst_addr;
     desc.dscp = result.dscp;
+    desc.ecn = result.ecn;
     desc.ttl = result.ttl;
     desc.action = ACTION_APPLY;
     desc.drop_reason = DROP_NONE;
@@ -142,6 +146,11 @@ module tb_classify;
         end
       endcase
     end
+
+    // Only packets for a lane lose their Ethernet padding
+    if (desc.action == ACTION_APPLY && result.ip_end < pkt.length) begin
+      desc.pkt.length = result.ip_end;
+    end
     return desc;
   endfunction
 
@@ -182,12 +191,30 @@ module tb_classify;
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
-  task automatic send_packet();
-    stored_pkt_t pkt;
-    parse_result_t result;
-    tenant_model_t tenant;
+  task automatic send(stored_pkt_t pkt, parse_result_t result);
     bit event_raised;
     pkt_desc_t expected;
+
+    s_stored.valid <= 1'b1;
+    s_stored.pkt <= pkt;
+    s_stored.result <= result;
+    do @(posedge clk); while (!s_stored.ready);
+    s_stored.valid <= 1'b0;
+
+    expected = model(pkt, result, event_raised);
+    desc_queue.push_back(expected);
+    descs_sent++;
+    if (expected.pkt.length != pkt.length) descs_trimmed++;
+    if (event_raised) begin
+      events_predicted++;
+      event_expected.push_back(event_of(pkt, result));
+    end
+  endtask
+
+  task automatic send_packet();
+    stored_pkt_t   pkt;
+    parse_result_t result;
+    tenant_model_t tenant;
 
     pkt = stored_pkt_t'({$urandom(), $urandom(), $urandom()});
     pkt.tenant = TENANT_W'($urandom_range(0, 7));
@@ -204,19 +231,79 @@ module tb_classify;
     result = parse_result_t'({random_wide(), random_wide(), random_wide(), random_wide()});
     result.reason = $urandom_range(9) == 0 ? ingress_reason_e'($urandom_range(1, 6)) : INGRESS_OK;
     result.l3 = l3_e'($urandom_range(2));
+    send(pkt, result);
+  endtask
 
-    s_stored.valid <= 1'b1;
-    s_stored.pkt <= pkt;
-    s_stored.result <= result;
-    do @(posedge clk); while (!s_stored.ready);
-    s_stored.valid <= 1'b0;
+  // A minimum frame (IPv4, UDP and 4 payload bytes) padded to 60 bytes, under every action
+  task automatic send_padded();
+    stored_pkt_t   pkt;
+    parse_result_t result;
+    tenant_cfg_t   cfg;
 
-    expected = model(pkt, result, event_raised);
-    desc_queue.push_back(expected);
-    if (event_raised) begin
-      events_predicted++;
-      event_expected.push_back(event_of(pkt, result));
-    end
+    cfg = '0;
+    cfg.default_action = DEFAULT_EXCEPTION;
+    cfg.sa_base = SA_W'(16);
+    cfg.sa_count = (SA_W + 1)'(16);
+    s_cfg.valid <= 1'b1;
+    s_cfg.tenant <= TENANT_W'(3);
+    s_cfg.cfg <= cfg;
+    @(posedge clk);
+    s_cfg.valid <= 1'b0;
+    tenants[3] = '{
+        default_action: cfg.default_action,
+        sa_base: cfg.sa_base,
+        sa_count: cfg.sa_count
+    };
+
+    pkt = '0;
+    pkt.tenant = TENANT_W'(3);
+    pkt.length = pkt_len_t'(MIN_FRAME_BYTES);
+    pkt.pages = PAGE_COUNT_W'(1);
+    result = '0;
+    result.reason = INGRESS_OK;
+    result.l3 = L3_IPV4;
+    result.l3_offset = offset_t'(14);
+    result.l4_offset = offset_t'(34);
+    result.insert_offset = offset_t'(34);
+    result.next_header_offset = offset_t'(23);
+    result.l4_proto = 8'd17;
+    result.src_addr = {32'h0a00_0001, 96'h0};
+    result.dst_addr = {32'h0a00_0002, 96'h0};
+    result.src_port = 16'd1234;
+    result.dst_port = 16'd53;
+    result.dscp = 6'd46;
+    result.ecn = 2'd1;
+    result.ttl = 8'd64;
+    result.ip_end = pkt_len_t'(PaddedIpEnd);
+
+    // Trim an outbound packet that has its SA
+    pkt.dir = DIR_OUT;
+    pkt.policy = POLICY_APPLY;
+    pkt.sa_valid = 1'b1;
+    pkt.sa = SA_W'(20);
+    send(pkt, result);
+
+    // Keep bypass, null SA and foreign SA frames whole
+    pkt.policy = POLICY_BYPASS;
+    send(pkt, result);
+    pkt.policy   = POLICY_APPLY;
+    pkt.sa_valid = 1'b0;
+    send(pkt, result);
+    pkt.sa_valid = 1'b1;
+    pkt.sa = SA_W'(40);
+    send(pkt, result);
+
+    // Send inbound non-ESP to the exception path whole
+    pkt.dir = DIR_IN;
+    pkt.sa_valid = 1'b0;
+    send(pkt, result);
+
+    // Leave an unpadded frame of the same size alone
+    pkt.dir = DIR_OUT;
+    pkt.sa_valid = 1'b1;
+    pkt.sa = SA_W'(16);
+    result.ip_end = pkt_len_t'(MIN_FRAME_BYTES);
+    send(pkt, result);
   endtask
 
   // Output side
@@ -270,6 +357,8 @@ module tb_classify;
     errors = 0;
     cycle = 0;
     events_predicted = 0;
+    descs_sent = 0;
+    descs_trimmed = 0;
     rst_n = 1'b0;
     s_stored.valid = 1'b0;
     s_cfg.valid = 1'b0;
@@ -279,6 +368,11 @@ module tb_classify;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("padded")) begin
+      send_padded();
+      $display("cycle %0d: padded minimum frames sent", cycle);
+    end
 
     // Reset values first, then random settings between bursts
     for (int unsigned index = 0; index < packets; index++) begin
@@ -303,11 +397,12 @@ module tb_classify;
     end
     if (events_predicted == 0) fail("no null SA packets were sent");
 
-    $display("descriptors %0d, events %0d, events lost %0d", descs_seen, events_seen, events_lost);
+    $display("descriptors %0d (%0d trimmed), events %0d, events lost %0d", descs_seen,
+             descs_trimmed, events_seen, events_lost);
     $display("  apply %0d, bypass %0d, exception %0d, drop %0d", action_count[ACTION_APPLY],
              action_count[ACTION_BYPASS], action_count[ACTION_EXCEPTION],
              action_count[ACTION_DROP]);
-    if (errors == 0 && descs_seen == packets) begin
+    if (errors == 0 && descs_seen == descs_sent) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

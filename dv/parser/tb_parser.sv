@@ -97,6 +97,28 @@ module tb_parser;
     int unsigned beat_count;
     int unsigned reason;
     int unsigned l3;
+    int unsigned vlan_count;
+    int unsigned l3_offset;
+    int unsigned l4_offset;
+    int unsigned esp_offset;
+    int unsigned payload_offset;
+    int unsigned insert_offset;
+    int unsigned next_header_offset;
+    int unsigned l4_proto;
+    int unsigned udp_encap;
+    int unsigned ike;
+    int unsigned esp;
+    ip_addr_t src_addr;
+    ip_addr_t dst_addr;
+    int unsigned src_port;
+    int unsigned dst_port;
+    logic [31:0] spi;
+    logic [31:0] seq_low;
+    logic [63:0] iv;
+    int unsigned dscp;
+    int unsigned ttl;
+    int unsigned ecn;
+    int unsigned ip_end;
     frame_t frame;
     logic [DATA_W-1:0] beat;
 
@@ -143,39 +165,64 @@ module tb_parser;
         void'($fscanf(fd, "%h\n", beat));
         frame.beats.push_back(beat);
       end
-      frame.expected = '0;
+      // Read into plain variables, because Verilator cannot scan into packed struct members
       if ($fscanf(
               fd,
-              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d\n",
+              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d %d %d\n",
               reason,
-              frame.expected.vlan_count,
+              vlan_count,
               l3,
-              frame.expected.l3_offset,
-              frame.expected.l4_offset,
-              frame.expected.esp_offset,
-              frame.expected.payload_offset,
-              frame.expected.insert_offset,
-              frame.expected.next_header_offset,
-              frame.expected.l4_proto,
-              frame.expected.udp_encap,
-              frame.expected.ike,
-              frame.expected.esp,
-              frame.expected.src_addr,
-              frame.expected.dst_addr,
-              frame.expected.src_port,
-              frame.expected.dst_port,
-              frame.expected.spi,
-              frame.expected.seq_low,
-              frame.expected.iv,
-              frame.expected.dscp,
-              frame.expected.ttl
-          ) != 22) begin
+              l3_offset,
+              l4_offset,
+              esp_offset,
+              payload_offset,
+              insert_offset,
+              next_header_offset,
+              l4_proto,
+              udp_encap,
+              ike,
+              esp,
+              src_addr,
+              dst_addr,
+              src_port,
+              dst_port,
+              spi,
+              seq_low,
+              iv,
+              dscp,
+              ttl,
+              ecn,
+              ip_end
+          ) != 24) begin
         $display("ERROR malformed expectation for frame %0d", frame.number);
         $display("TEST FAILED");
         $finish;
       end
+      frame.expected = '0;
       frame.expected.reason = ingress_reason_e'(reason);
+      frame.expected.vlan_count = 2'(vlan_count);
       frame.expected.l3 = l3_e'(l3);
+      frame.expected.l3_offset = offset_t'(l3_offset);
+      frame.expected.l4_offset = offset_t'(l4_offset);
+      frame.expected.esp_offset = offset_t'(esp_offset);
+      frame.expected.payload_offset = offset_t'(payload_offset);
+      frame.expected.insert_offset = offset_t'(insert_offset);
+      frame.expected.next_header_offset = offset_t'(next_header_offset);
+      frame.expected.l4_proto = 8'(l4_proto);
+      frame.expected.udp_encap = udp_encap[0];
+      frame.expected.ike = ike[0];
+      frame.expected.esp = esp[0];
+      frame.expected.src_addr = src_addr;
+      frame.expected.dst_addr = dst_addr;
+      frame.expected.src_port = 16'(src_port);
+      frame.expected.dst_port = 16'(dst_port);
+      frame.expected.spi = spi;
+      frame.expected.seq_low = seq_low;
+      frame.expected.iv = iv;
+      frame.expected.dscp = 6'(dscp);
+      frame.expected.ttl = 8'(ttl);
+      frame.expected.ecn = 2'(ecn);
+      frame.expected.ip_end = pkt_len_t'(ip_end);
       frames.push_back(frame);
     end
     $fclose(fd);

@@ -52,6 +52,7 @@ module mcx_esp_hdr
     pkt_len_t                esp_length;
     logic [7:0]              ttl;
     logic [5:0]              dscp;
+    logic [1:0]              ecn;
     logic [15:0]             udp_src_port;
     logic [15:0]             udp_dst_port;
     ip_addr_t                tunnel_src;
@@ -124,6 +125,7 @@ module mcx_esp_hdr
     first.next_header_offset = in_desc.next_header_offset;
     first.ttl = in_ctx.cfg.ttl;
     first.dscp = in_ctx.cfg.dscp;
+    first.ecn = in_desc.ecn;
     first.udp_src_port = in_ctx.cfg.udp_src_port;
     first.udp_dst_port = in_ctx.cfg.udp_dst_port;
     first.tunnel_src = in_ctx.cfg.tunnel_src;
@@ -142,11 +144,11 @@ module mcx_esp_hdr
     if (advance) begin
       v4_partial <= sum_words(
           {
-            in_ctx.cfg.tunnel_src[31:16],
-            in_ctx.cfg.tunnel_src[15:0],
-            in_ctx.cfg.tunnel_dst[31:16],
-            in_ctx.cfg.tunnel_dst[15:0],
-            {8'h45, in_ctx.cfg.dscp, 2'b00},
+            in_ctx.cfg.tunnel_src[127:112],
+            in_ctx.cfg.tunnel_src[111:96],
+            in_ctx.cfg.tunnel_dst[127:112],
+            in_ctx.cfg.tunnel_dst[111:96],
+            {8'h45, in_ctx.cfg.dscp, in_desc.ecn},
             16'h4000,
             {in_ctx.cfg.ttl, 8'(in_ctx.cfg.natt ? PROTO_UDP : PROTO_ESP)},
             16'h0000
@@ -229,7 +231,7 @@ module mcx_esp_hdr
     esp_total = 16'(s.esp_length);
     udp_length = esp_total + 16'(UDP_HDR_BYTES);
     protocol = 8'(s.natt ? PROTO_UDP : PROTO_ESP);
-    traffic_class = {s.dscp, 2'b00};
+    traffic_class = {s.dscp, s.ecn};
     outer = '0;
     outer_bytes = 0;
 
@@ -237,8 +239,8 @@ module mcx_esp_hdr
     if (s.mode == MODE_TUNNEL4) begin
       outer[15:0] = swap16(ETHERTYPE_IPV4);
       outer[16+:IPV4_HDR_BYTES*8] = {
-        swap32(s.tunnel_dst[31:0]),
-        swap32(s.tunnel_src[31:0]),
+        swap32(s.tunnel_dst[127:96]),
+        swap32(s.tunnel_src[127:96]),
         swap16(checksum),
         protocol,
         s.ttl,

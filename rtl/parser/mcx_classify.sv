@@ -157,10 +157,18 @@ module mcx_classify
 
   // Descriptor
   pkt_desc_t desc;
+  logic      padded;
+
+  assign padded = held_result.ip_end < held_pkt.length;
 
   always_comb begin
     desc = '0;
     desc.pkt = held_pkt;
+    // Cut Ethernet padding off packets bound for a lane, which would otherwise encrypt it or read
+    // it as the ICV. Bypass and exception frames leave with every byte they came with.
+    if (verdict.action == ACTION_APPLY && padded) begin
+      desc.pkt.length = held_result.ip_end;
+    end
     desc.action = verdict.action;
     desc.drop_reason = verdict.drop_reason;
     desc.host_status = verdict.host_status;
@@ -177,6 +185,7 @@ module mcx_classify
     desc.iv = held_result.iv;
     desc.dst_addr = held_result.dst_addr;
     desc.dscp = held_result.dscp;
+    desc.ecn = held_result.ecn;
     desc.ttl = held_result.ttl;
   end
 

@@ -129,6 +129,7 @@ module mcx_parse_l3
   logic              ipv4_fragment;
   logic       [15:0] ipv6_payload_len;
   logic       [ 5:0] ipv6_dscp;
+  logic       [ 1:0] ipv6_ecn;
   hdr_state_t        state;
 
   assign version = net_hdr[0][7:4];
@@ -138,6 +139,7 @@ module mcx_parse_l3
   assign ipv4_fragment = net_hdr[6][5] || {net_hdr[6][4:0], net_hdr[7]} != '0;
   assign ipv6_payload_len = {net_hdr[4], net_hdr[5]};
   assign ipv6_dscp = {net_hdr[0][3:0], net_hdr[1][7:6]};
+  assign ipv6_ecn = net_hdr[1][5:4];
 
   always_comb begin
     state = '0;
@@ -161,6 +163,7 @@ module mcx_parse_l3
         state.src_addr = {net_hdr[12], net_hdr[13], net_hdr[14], net_hdr[15], 96'h0};
         state.dst_addr = {net_hdr[16], net_hdr[17], net_hdr[18], net_hdr[19], 96'h0};
         state.dscp = net_hdr[1][7:2];
+        state.ecn = net_hdr[1][1:0];
         state.ttl = net_hdr[8];
       end
       L3_IPV6: begin
@@ -174,6 +177,7 @@ module mcx_parse_l3
         state.src_addr = network_order(net_hdr[23:8]);
         state.dst_addr = network_order(net_hdr[39:24]);
         state.dscp = ipv6_dscp;
+        state.ecn = ipv6_ecn;
         state.ttl = net_hdr[7];
       end
       default: begin

@@ -149,6 +149,7 @@ module mcx_parse_l4
       fields.src_addr = l4_state.src_addr;
       fields.dst_addr = l4_state.dst_addr;
       fields.dscp = l4_state.dscp;
+      fields.ecn = l4_state.ecn;
       fields.ttl = l4_state.ttl;
     end
     if (has_ports) begin

@@ -73,6 +73,7 @@ package mcx_parse_pkg;
     ip_addr_t   src_addr;
     ip_addr_t   dst_addr;
     logic [5:0] dscp;
+    logic [1:0] ecn;
     logic [7:0] ttl;
   } hdr_state_t;
 

@@ -394,24 +394,25 @@ module mcx_parser
   assign pair_ready = end_valid && (!end_head.launched || hdr_head_valid);
 
   // Length checks and checksum total
-  logic               check_valid;
+  logic                 check_valid;
   // verilator lint_off UNUSEDSIGNAL
   // The launch flag is spent when the pair is taken
-  frame_end_t         check_end;
+  frame_end_t           check_end;
   // verilator lint_on UNUSEDSIGNAL
-  hdr_result_t        check_hdr;
-  logic               length_bad;
-  logic               final_valid;
-  logic               final_mac_error;
-  logic               final_malformed;
-  logic               final_window;
-  logic               final_ipv4_bad;
-  logic               final_udp_check;
-  logic               final_udp_zero;
-  logic        [31:0] final_udp_total;
-  parse_out_t         final_out;
-  parse_out_t         parse_out;
-  logic               udp_bad;
+  hdr_result_t          check_hdr;
+  logic                 length_bad;
+  parse_result_t        check_fields;
+  logic                 final_valid;
+  logic                 final_mac_error;
+  logic                 final_malformed;
+  logic                 final_window;
+  logic                 final_ipv4_bad;
+  logic                 final_udp_check;
+  logic                 final_udp_zero;
+  logic          [31:0] final_udp_total;
+  parse_out_t           final_out;
+  parse_out_t           parse_out;
+  logic                 udp_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -433,6 +434,13 @@ module mcx_parser
       IP_END_W'(check_end.frame_len) < check_hdr.ip_end ||
       IP_END_W'(check_hdr.hdr_end) > check_hdr.ip_end;
 
+  // Report where the IP packet ends, or the frame end for other frames
+  always_comb begin
+    check_fields = check_hdr.fields;
+    check_fields.ip_end = check_hdr.fields.l3 == L3_NONE ? pkt_len_t'(check_end.frame_len) :
+        pkt_len_t'(check_hdr.ip_end);
+  end
+
   always_ff @(posedge clk) begin
     final_mac_error <= check_end.mac_error;
     final_malformed <= check_end.aborted || check_end.keep_bad || check_hdr.malformed ||
@@ -442,7 +450,7 @@ module mcx_parser
     final_udp_check <= check_hdr.udp_check;
     final_udp_zero <= check_hdr.udp_zero;
     final_udp_total <= 32'(check_hdr.window_sum) + 32'(check_hdr.pseudo_sum) + check_end.tail_sum;
-    final_out.result <= check_hdr.fields;
+    final_out.result <= check_fields;
     final_out.user <= check_end.user;
   end
 

@@ -274,7 +274,9 @@ package mcx_pkg;
     logic [31:0]     seq_low;
     logic [63:0]     iv;
     logic [5:0]      dscp;
+    logic [1:0]      ecn;
     logic [7:0]      ttl;
+    pkt_len_t        ip_end;
   } parse_result_t;
 
   // Packet as stored, produced by the ingress writer at tlast
@@ -311,6 +313,7 @@ package mcx_pkg;
     logic [63:0]  iv;
     ip_addr_t     dst_addr;
     logic [5:0]   dscp;
+    logic [1:0]   ecn;
     logic [7:0]   ttl;
   } pkt_desc_t;
 
