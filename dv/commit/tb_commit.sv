@@ -206,8 +206,9 @@ module tb;
 
   function automatic longint stat_key(input tenant_t tenant, input dir_e dir, input logic known,
                                       input slot_t slot, input logic sent,
-                                      input drop_reason_e reason, input pkt_len_t length);
-    return {tenant, dir, known, known ? slot : slot_t'(0), sent, reason, length};
+                                      input drop_reason_e reason, input pkt_len_t length,
+                                      input pkt_len_t out_length);
+    return {tenant, dir, known, known ? slot : slot_t'(0), sent, reason, length, out_length};
   endfunction
 
   // Work out what must happen to a packet, in dispatch order
@@ -238,7 +239,8 @@ module tb;
     if (sent) begin
       expected_sent[p.chain*2+(p.dest==DEST_HOST)].push_back(id);
     end
-    stat_expect[stat_key(p.tenant, p.dir, p.is_sa, p.slot, sent, reason, pkt_len_t'(p.length))]++;
+    stat_expect[stat_key(p.tenant, p.dir, p.is_sa, p.slot, sent, reason, pkt_len_t'(p.length),
+                         pkt_len_t'(p.out_length))]++;
     if (p.is_sa) begin
       unpin_expect[{p.slot, p.version}]++;
     end
@@ -862,7 +864,8 @@ module tb;
           stat.update.slot,
           stat.update.sent,
           stat.update.drop_reason,
-          stat.update.length
+          stat.update.length,
+          stat.update.out_length
         );
         if (!stat_expect.exists(key) || stat_expect[key] == 0) begin
           fail($sformatf(

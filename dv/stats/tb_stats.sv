@@ -439,7 +439,7 @@ module tb;
   // Inbound: commits charge only packets that passed
 
   task automatic send_update(tenant_t tenant, dir_e dir, logic sa_known, slot_t slot, logic sent,
-                             drop_reason_e reason, pkt_len_t length);
+                             drop_reason_e reason, pkt_len_t length, pkt_len_t out_length);
     stat.valid = 1'b1;
     stat.update = '{
         tenant: tenant,
@@ -448,7 +448,8 @@ module tb;
         slot: slot,
         sent: sent,
         drop_reason: sent ? DROP_NONE : reason,
-        length: length
+        length: length,
+        out_length: out_length
     };
   endtask
 
@@ -459,6 +460,7 @@ module tb;
     counters_t stats;
     counters_t expected_stats;
     pkt_len_t length;
+    pkt_len_t out_length;
     logic passed;
     drop_reason_e reason;
     int expired_seen_at;
@@ -484,12 +486,13 @@ module tb;
         length = pkt_len_t'($urandom_range(64, 1500));
         passed = $urandom_range(99) < 35;
         reason = $urandom_range(1) ? DROP_ICV : DROP_REPLAY;
-        send_update(tenant_t'(3), DIR_IN, 1'b1, slot_t'(5), passed, reason, length);
+        out_length = length - pkt_len_t'($urandom_range(40, 60));
+        send_update(tenant_t'(3), DIR_IN, 1'b1, slot_t'(5), passed, reason, length, out_length);
         if (passed) begin
           model.bytes += 64'(length);
           model.packets += 1;
           expected_stats[COUNTER_PACKETS] += 1;
-          expected_stats[COUNTER_BYTES] += 64'(length);
+          expected_stats[COUNTER_BYTES] += 64'(out_length);
           if (!model.soft_raised && model.bytes >= limits.bytes_soft) begin
             model.soft_raised = 1'b1;
             expected_life.push_back('{EVT_SOFT_LIFE, tenant_t'(3), sa_t'(555), 0, DROP_NONE});
@@ -545,6 +548,7 @@ module tb;
     slot_t slot;
     logic known;
     pkt_len_t length;
+    pkt_len_t out_length;
 
     foreach (tenant_model[i]) tenant_model[i] = '0;
     foreach (sa_model[i]) begin
@@ -565,11 +569,12 @@ module tb;
         sent = $urandom_range(99) < 50;
         reason = drop_reason_e'($urandom_range(1, 12));
         length = pkt_len_t'($urandom_range(60, 9216));
+        out_length = pkt_len_t'($urandom_range(60, 9300));
         // Inbound sent packets would charge lifetimes, which this test leaves to others
-        send_update(tenant, dir, known, slot, sent, reason, length);
+        send_update(tenant, dir, known, slot, sent, reason, length, out_length);
         if (sent) begin
           tenant_model[{tenant, dir}][COUNTER_PACKETS] += 1;
-          tenant_model[{tenant, dir}][COUNTER_BYTES] += 64'(length);
+          tenant_model[{tenant, dir}][COUNTER_BYTES] += 64'(out_length);
         end else begin
           tenant_model[{tenant, dir}][COUNTER_DROP_FIRST+reason-1] += 1;
         end
@@ -578,7 +583,7 @@ module tb;
         begin
           if (sent) begin
             sa_model[slot-16][COUNTER_PACKETS] += 1;
-            sa_model[slot-16][COUNTER_BYTES] += 64'(length);
+            sa_model[slot-16][COUNTER_BYTES] += 64'(out_length);
           end else sa_model[slot-16][COUNTER_DROP_FIRST+reason-1] += 1;
         end
       end
@@ -604,7 +609,7 @@ module tb;
         fill_slot(slot_t'(i + 16), sa_t'(i), '0, '0);
       end
       // Access in the first cycle after reset
-      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100));
+      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100), pkt_len_t'(100));
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_PACKETS] += 1;
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_BYTES] += 100;
       sa_model[1][COUNTER_PACKETS] += 1;
@@ -650,7 +655,7 @@ module tb;
       if ((n < 400 || n > 700) && $urandom_range(99) < 30) begin
         tenant = $urandom_range(3);
         reason = drop_reason_e'($urandom_range(1, 12));
-        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64));
+        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64), pkt_len_t'(64));
         drops[tenant].push_back(reason);
         total++;
       end

@@ -145,6 +145,7 @@ module mcx_commit_finish
       stat.update.sent        <= !to_drop;
       stat.update.drop_reason <= to_drop ? reason : DROP_NONE;
       stat.update.length      <= head.packet.length;
+      stat.update.out_length  <= head.packet.out_length;
       unpin.slot              <= head.slot;
       unpin.version           <= head.version;
       drop_dir                <= head.packet.dir;

@@ -450,6 +450,7 @@ package mcx_pkg;
     logic         sent;
     drop_reason_e drop_reason;
     pkt_len_t     length;
+    pkt_len_t     out_length;
   } stat_update_t;
 
   // Commands
