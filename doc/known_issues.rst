@@ -12,8 +12,6 @@ Top-level tests that do not pass yet
    :header: Test, Reason
    :widths: 35, 65
 
-   ``top_smoke_outbound``, The units are not yet wired into ``mcx_top``.
-   ``top_smoke_inbound``, The units are not yet wired into ``mcx_top``.
    ``top_mixed``, The units are not yet wired into ``mcx_top``.
    ``top_lengths``, The units are not yet wired into ``mcx_top``.
    ``top_icv_fail_after_later``, The units are not yet wired into ``mcx_top``.
