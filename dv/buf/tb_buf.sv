@@ -575,6 +575,7 @@ module tb_buf;
           @(negedge clk);
           #4;
         end
+        if (stale(frame)) break;
         page = walk[r].rd_next;
         if (p == frame.pages - 1 && page != frame.chain[p]) begin
           fail($sformatf("frame %0d chain ends at %0d, tail is %0d", frame.id, page, frame.chain[p]
@@ -585,16 +586,16 @@ module tb_buf;
       @(negedge clk);
       walk[r].rd_valid = 1'b0;
       if (stale(frame)) return;
-      foreach (frame.chain[p]) begin
-        if (page_owner[frame.chain[p]] != null) begin
+      for (int link = 0; link < frame.chain.size(); link++) begin
+        if (page_owner[frame.chain[link]] != null) begin
           fail($sformatf(
                "page %0d of frame %0d also belongs to frame %0d",
-               frame.chain[p],
+               frame.chain[link],
                frame.id,
-               page_owner[frame.chain[p]].id
+               page_owner[frame.chain[link]].id
                ));
         end
-        page_owner[frame.chain[p]] = frame;
+        page_owner[frame.chain[link]] = frame;
       end
     endtask
 
@@ -606,7 +607,9 @@ module tb_buf;
       logic [CELL_W-1:0] slot_data[RD_SLOTS];
       int unsigned next_request;
       int unsigned next_use;
-      foreach (frame.known[c]) if (frame.known[c]) order.push_back(c);
+      for (int position = 0; position < frame.known.size(); position++) begin
+        if (frame.known[position]) order.push_back(position);
+      end
       next_request = 0;
       next_use = 0;
       foreach (slot_busy[s]) begin
@@ -839,6 +842,13 @@ module tb_buf;
     tenant_cfg.valid = 1'b0;
   endtask
 
+  // Tenants of the traffic tests get the whole buffer and no minimum
+  localparam int unsigned TRAFFIC_TENANTS = 8;
+
+  task automatic configure_tenants();
+    for (int t = 0; t < TRAFFIC_TENANTS; t++) set_tenant(t, 0, PAGES);
+  endtask
+
   task automatic reset_model();
     foreach (expect_kept[d]) expect_kept[d].delete();
     foreach (expect_dropped[d]) expect_dropped[d].delete();
@@ -851,7 +861,7 @@ module tb_buf;
     foreach (model_occupancy[t, d]) model_occupancy[t][d] = 0;
     foreach (cfg_min[t]) begin
       cfg_min[t] = 0;
-      cfg_quota[t] = PAGES;
+      cfg_quota[t] = 0;
       model_used[t] = 0;
     end
     foreach (model_lent[d]) model_lent[d] = 0;
@@ -928,8 +938,10 @@ module tb_buf;
   endtask
 
   for (genvar d = 0; d < DIRS; d++) begin : g_traffic
+    // A reset ends the run, since its tenants are unconfigured afterwards
     task automatic run(int unsigned count, int unsigned tenants);
-      for (int i = 0; i < count && !flush; i++) begin
+      int unsigned start_epoch = epoch;
+      for (int i = 0; i < count && !flush && epoch == start_epoch; i++) begin
         frame_c frame;
         int unsigned length;
         int unsigned truncate;
@@ -974,6 +986,7 @@ module tb_buf;
 
   // Scenarios
   task automatic test_random();
+    configure_tenants();
     $display("[%0d] random traffic, %0d frames a writer", cycle, frames_per_writer);
     measuring = 1;
     run_traffic(frames_per_writer, 8);
@@ -987,6 +1000,7 @@ module tb_buf;
   endtask
 
   task automatic test_reset();
+    configure_tenants();
     $display("[%0d] traffic, then reset in mid-traffic", cycle);
     fork
       run_traffic(frames_per_writer, 8);
@@ -997,8 +1011,8 @@ module tb_buf;
       end
     join_any
     wait fork;
-    // First cycle after reset takes a frame
-    $display("[%0d] traffic after reset", cycle);
+    $display("[%0d] tenants configured again, traffic after reset", cycle);
+    configure_tenants();
     run_traffic(frames_per_writer / 2, 8);
     drain(200000);
     check_accounting("after reset and traffic");
@@ -1010,6 +1024,7 @@ module tb_buf;
     bad_percent = 0;
     truncate_percent = 0;
     exact_model = 1;
+    configure_tenants();
     set_tenant(5, 4, 10);
     set_tenant(6, 8, 40);
 
@@ -1039,6 +1054,51 @@ module tb_buf;
     check_accounting("quota scenarios done");
   endtask
 
+  // Quota and minimum are zero until TENANT_SET, so every frame is refused
+  task automatic test_unconfigured();
+    int unsigned lengths[4] = '{60, 256, 1500, MAX_FRAME_BYTES};
+    int unsigned drops_expected = 0;
+    stored_ready_percent = 100;
+    bad_percent = 0;
+    truncate_percent = 0;
+    exact_model = 1;
+
+    $display("[%0d] frames of tenants never configured", cycle);
+    foreach (lengths[i]) begin
+      send_exact(DIR_OUT, lengths[i], 9);
+      send_exact(DIR_IN, lengths[i], 12);
+      drops_expected += 2;
+      if (free_pages != PAGE_COUNT_W'(PAGES)) begin
+        fail($sformatf("%0d pages free after refused frames", free_pages));
+      end
+    end
+    if (bufull_drops != drops_expected) begin
+      fail($sformatf("%0d frames dropped as BUF_FULL, expected %0d", bufull_drops, drops_expected));
+    end
+    check_accounting("unconfigured tenants");
+
+    $display("[%0d] tenant 9 configured, then its frames are kept", cycle);
+    set_tenant(9, 0, 64);
+    send_exact(DIR_OUT, 1500, 9);
+    send_exact(DIR_IN, 3000, 9);
+    drain(100000);
+    check_accounting("tenant 9 configured");
+
+    $display("[%0d] reset, then a frame of tenant 9 in the first cycle", cycle);
+    apply_reset(2);
+    send_exact(DIR_OUT, 1500, 9);
+    drops_expected++;
+    if (bufull_drops != drops_expected) fail("tenant 9 kept a frame after reset");
+    check_accounting("after reset");
+
+    $display("[%0d] TENANT_SET after reset admits tenant 9 again", cycle);
+    set_tenant(9, 0, 64);
+    send_exact(DIR_OUT, 1500, 9);
+    drain(100000);
+    if (bufull_drops != drops_expected) fail("tenant 9 refused after its TENANT_SET");
+    check_accounting("tenant 9 configured again");
+  endtask
+
   task automatic test_first_cell_spread();
     int unsigned total = 0;
     small_frames = 1;
@@ -1046,6 +1106,7 @@ module tb_buf;
     truncate_percent = 0;
     stored_ready_percent = 100;
     require_line_rate = 1;
+    configure_tenants();
     $display("[%0d] 64-byte frames from both writers", cycle);
     run_traffic(frames_per_writer, 8);
     drain(100000);
@@ -1066,6 +1127,7 @@ module tb_buf;
     line_pacing = 0;
     bad_percent = 0;
     truncate_percent = 0;
+    configure_tenants();
     $display("[%0d] saturated traffic", cycle);
     measuring = 1;
     run_traffic(frames_per_writer, 8);
@@ -1165,6 +1227,7 @@ module tb_buf;
       "random": test_random();
       "reset": test_reset();
       "quota": test_quota();
+      "unconfigured": test_unconfigured();
       "first_cell_spread": test_first_cell_spread();
       "saturate": test_saturate();
       "xbar_double_grant": test_xbar_double_grant();

@@ -3,11 +3,13 @@
 module mcx_admission
   import mcx_pkg::*;
 #(
-    parameter int unsigned REQUESTERS = 2
+    parameter int unsigned REQUESTERS   = 2,
+    parameter int unsigned TENANT_COUNT = TENANTS,
+    parameter int unsigned PAGE_TOTAL   = PAGES
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
-           mcx_alloc_if.allocator                    alloc         [REQUESTERS],
+           mcx_alloc_if.allocator                    alloc         [  REQUESTERS],
            mcx_tenant_cfg_if.sink                    tenant_cfg,
     input  logic                  [PAGE_COUNT_W-1:0] reserve_out,
     input  logic                  [PAGE_COUNT_W-1:0] reserve_in,
@@ -21,11 +23,11 @@ module mcx_admission
     input  dir_e                                     release_dir,
     input  logic                  [PAGE_COUNT_W-1:0] release_pages,
     // Charged pages per tenant and direction
-    output logic                  [PAGE_COUNT_W-1:0] occupancy     [   TENANTS][DIRS]
+    output logic                  [PAGE_COUNT_W-1:0] occupancy     [TENANT_COUNT][DIRS]
 );
 
   localparam int unsigned WIDE_W = PAGE_COUNT_W + 2;
-  localparam logic [WIDE_W-1:0] AllPages = WIDE_W'(PAGES);
+  localparam logic [WIDE_W-1:0] AllPages = WIDE_W'(PAGE_TOTAL);
 
   typedef enum logic [1:0] {
     SOURCE_MIN,
@@ -33,10 +35,10 @@ module mcx_admission
     SOURCE_RESERVE
   } source_e;
 
-  logic [PAGE_COUNT_W-1:0] used_total[TENANTS];
-  logic [PAGE_COUNT_W-1:0] used_dir[TENANTS][DIRS];
-  logic [PAGE_COUNT_W-1:0] min_pages[TENANTS];
-  logic [PAGE_COUNT_W-1:0] quota_pages[TENANTS];
+  logic [PAGE_COUNT_W-1:0] used_total[TENANT_COUNT];
+  logic [PAGE_COUNT_W-1:0] used_dir[TENANT_COUNT][DIRS];
+  logic [PAGE_COUNT_W-1:0] min_pages[TENANT_COUNT];
+  logic [PAGE_COUNT_W-1:0] quota_pages[TENANT_COUNT];
   logic [WIDE_W-1:0] min_sum;
   logic [PAGE_COUNT_W-1:0] above_min;
   logic [PAGE_COUNT_W-1:0] reserve_used[DIRS];
@@ -145,14 +147,14 @@ module mcx_admission
   // Charge and uncharge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < TENANTS; t++) begin
+      for (int t = 0; t < TENANT_COUNT; t++) begin
         used_total[t] <= '0;
         for (int d = 0; d < DIRS; d++) begin
           used_dir[t][d] <= '0;
         end
       end
     end else begin
-      for (int t = 0; t < TENANTS; t++) begin
+      for (int t = 0; t < TENANT_COUNT; t++) begin
         for (int d = 0; d < DIRS; d++) begin
           used_dir[t][d] <= used_dir[t][d]
               + PAGE_COUNT_W'(grant && grant_tenant == tenant_t'(t) && grant_dir == dir_e'(d))
@@ -239,9 +241,9 @@ module mcx_admission
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       min_sum <= '0;
-      for (int t = 0; t < TENANTS; t++) begin
+      for (int t = 0; t < TENANT_COUNT; t++) begin
         min_pages[t]   <= '0;
-        quota_pages[t] <= PAGE_COUNT_W'(PAGES);
+        quota_pages[t] <= '0;
       end
     end else if (tenant_cfg.valid) begin
       min_sum <= min_sum - WIDE_W'(min_pages[tenant_cfg.tenant])

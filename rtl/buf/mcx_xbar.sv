@@ -47,6 +47,7 @@ module mcx_xbar
   issue_t                    issue_q       [        PAIR];
   issue_t                    data_q        [        PAIR];
   logic   [XBAR_OUTPUTS-1:0] resp_valid_q;
+  logic   [   SlotWidth-1:0] resp_slot_q   [XBAR_OUTPUTS];
 
   // Banks in read phase next cycle
   assign read_parity = !cycle_odd;
@@ -196,10 +197,9 @@ module mcx_xbar
 
   // Route bank data to its output
   for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_resp
-    logic                 hit_low;
-    logic                 hit_high;
-    logic [SlotWidth-1:0] resp_slot_q;
-    logic [   CELL_W-1:0] resp_data_q;
+    logic              hit_low;
+    logic              hit_high;
+    logic [CELL_W-1:0] resp_data_q;
 
     assign hit_low  = data_q[0].valid && data_q[0].out == OutputWidth'(o);
     assign hit_high = data_q[1].valid && data_q[1].out == OutputWidth'(o);
@@ -214,13 +214,13 @@ module mcx_xbar
 
     always_ff @(posedge clk) begin
       if (hit_low || hit_high) begin
-        resp_slot_q <= hit_high ? data_q[1].slot : data_q[0].slot;
+        resp_slot_q[o] <= hit_high ? data_q[1].slot : data_q[0].slot;
         resp_data_q <= hit_high ? bank_rd_data[data_q[1].bank] : bank_rd_data[data_q[0].bank];
       end
     end
 
     assign rd[o].resp_valid = resp_valid_q[o];
-    assign rd[o].resp_slot  = resp_slot_q;
+    assign rd[o].resp_slot  = resp_slot_q[o];
     assign rd[o].resp_data  = resp_data_q;
   end
 

@@ -62,6 +62,7 @@ bind mcx_xbar mcx_xbar_chk #(
     .requested(requested),
     .ack(ack_q),
     .resp_valid(resp_valid_q),
+    .resp_slot(resp_slot_q),
     .bank_rd_en(bank_rd_en)
 );
 

@@ -3,22 +3,26 @@
 module mcx_xbar_chk
   import mcx_pkg::*;
 #(
-    parameter int unsigned WINDOW = 8
+    parameter  int unsigned WINDOW    = 8,
+    localparam int unsigned SlotWidth = $clog2(WINDOW)
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic [      WINDOW-1:0] requested [XBAR_OUTPUTS],
     input logic [      WINDOW-1:0] ack       [XBAR_OUTPUTS],
     input logic [XBAR_OUTPUTS-1:0] resp_valid,
+    input logic [   SlotWidth-1:0] resp_slot [XBAR_OUTPUTS],
     input logic [       BANKS-1:0] bank_rd_en
 );
 
   for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_out
     logic [WINDOW-1:0] out_ack;
     logic [WINDOW-1:0] out_requested;
+    logic [SlotWidth-1:0] out_slot;
 
     assign out_ack = ack[o];
     assign out_requested = requested[o];
+    assign out_slot = resp_slot[o];
 
     a_ack_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_ack))
@@ -35,8 +39,10 @@ module mcx_xbar_chk
     else $error("output %0d slot acknowledged twice", o);
 
     a_resp_after_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> $past(out_ack, 2) != '0)
-    else $error("output %0d response without an ack two cycles earlier", o);
+    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> $past(
+        out_ack, 2
+    ) == WINDOW'(1) << out_slot)
+    else $error("output %0d response for slot %0d without its ack two cycles earlier", o, out_slot);
 
     a_resp_follows_ack :
     assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ##2 resp_valid[o])
