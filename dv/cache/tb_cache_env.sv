@@ -686,6 +686,95 @@ module tb_cache_env
     wait_quiet(50000);
   endtask
 
+  // Outcome of a record by the drop rules: unusable first, then another tenant's
+  function automatic drop_reason_e record_drop(input int sa, input int tenant);
+    record_t r;
+    r = host[sa];
+    if (r[8*0+:8] == 8'd0 || r[8*4+:32] != Epoch || r[8*2+3]) return DROP_SA_INVALID;
+    if (int'(r[8*1+:8]) != tenant) return DROP_OWNERSHIP;
+    return DROP_NONE;
+  endfunction
+
+  task automatic test_unusable_record();
+    int bad_sa[4] = '{40, 41, 42, 43};
+    int count [int];
+    set_tenant(2, 4, 100);
+    set_tenant(3, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(40, 2, Epoch, 1'b0);
+    put_record(41, 2, Epoch + 1);
+    put_record(42, 3, Epoch);
+    expect_valid[42] = 1'b0;
+    put_record(43, 2, Epoch);
+    host[43][8*2+3]  = 1'b1;
+    expect_valid[43] = 1'b0;
+    foreach (bad_sa[i]) put_record(bad_sa[i] + 128, 2);
+
+    $display("fill lines from an invalid, an old-epoch, a foreign and a deleted record");
+    foreach (bad_sa[i]) send(2, bad_sa[i]);
+    wait_quiet(20000);
+    foreach (bad_sa[i]) begin
+      if (last_slot[bad_sa[i]] >= CACHE_LINES) fail($sformatf("SA %0d not in a way", bad_sa[i]));
+    end
+
+    $display("hits on those lines, held in the queue");
+    hold_tenant[2] = 1'b1;
+    foreach (bad_sa[i]) for (int k = 0; k < 3; k++) send(2, bad_sa[i]);
+    repeat (2000) @(posedge clk);
+    foreach (queue[2][j]) begin
+      int sa;
+      drop_reason_e want;
+      sa = int'(queue[2][j].pkt.sa);
+      want = record_drop(sa, 2);
+      count[sa] = count.exists(sa) ? count[sa] + 1 : 1;
+      if (queue[2][j].action != ACTION_DROP || queue[2][j].drop_reason != want) begin
+        fail($sformatf(
+             "SA %0d hit gives action %s reason %s, expected drop under %s",
+             sa,
+             queue[2][j].action.name(),
+             queue[2][j].drop_reason.name(),
+             want.name()
+             ));
+      end
+    end
+    foreach (bad_sa[i]) begin
+      if (!count.exists(bad_sa[i]) || count[bad_sa[i]] != 3)
+        fail($sformatf("SA %0d hits not all queued", bad_sa[i]));
+      if (read_count[bad_sa[i]] != 1) fail($sformatf("SA %0d filled again", bad_sa[i]));
+    end
+
+    // At a set limit of one the tenant's next miss in each set must replace its unusable line
+    $display("misses in the same sets while the drops are still queued");
+    foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
+    repeat (8000) @(posedge clk);
+    foreach (bad_sa[i]) begin
+      int found;
+      found = 0;
+      foreach (queue[2][j]) begin
+        if (int'(queue[2][j].pkt.sa) == bad_sa[i] + 128) begin
+          found = 1;
+          if (int'(queue[2][j].slot) != last_slot[bad_sa[i]]) begin
+            fail($sformatf(
+                 "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
+                 bad_sa[i] + 128,
+                 queue[2][j].slot,
+                 last_slot[bad_sa[i]],
+                 bad_sa[i]
+                 ));
+          end
+        end
+      end
+      if (!found) fail($sformatf("SA %0d miss not filled", bad_sa[i] + 128));
+    end
+
+    hold_tenant[2] = 1'b0;
+    wait_quiet(50000);
+    foreach (bad_sa[i]) begin
+      if (write_count.exists(bad_sa[i]))
+        fail($sformatf("line of unusable SA %0d was written back", bad_sa[i]));
+    end
+  endtask
+
   task automatic test_pinned_set_add();
     cmd_status_e status;
     slot_t slot;
@@ -1036,6 +1125,7 @@ module tb_cache_env
       "cache_merge_and_order": test_merge_and_order();
       "cache_writeback": test_writeback();
       "cache_wrong_epoch": test_wrong_epoch();
+      "cache_unusable_record": test_unusable_record();
       "cache_pinned_set_add": test_pinned_set_add();
       "cache_update_drain": test_update_drain();
       "cache_occupancy_cap": test_occupancy_cap();

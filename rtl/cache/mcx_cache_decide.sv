@@ -329,16 +329,19 @@ module mcx_cache_decide
           out_item.mshr = s_mshr_index;
           out_item.desc.slot = entry_slot[s_mshr_index];
           out_item.desc.version = slot_tag.version;
-        end else if (hit && hit_tag.deleted) begin
+        end else if (hit && (hit_tag.deleted || !hit_tag.rec_valid)) begin
           looked_up = 1'b1;
           out_item.desc.action = ACTION_DROP;
           out_item.desc.drop_reason = DROP_SA_INVALID;
+        end else if (hit && (!hit_tag.rec_owner || hit_tag.tenant != d_item.tenant)) begin
+          looked_up = 1'b1;
+          out_item.desc.action = ACTION_DROP;
+          out_item.desc.drop_reason = DROP_OWNERSHIP;
         end else if (hit) begin
           looked_up = 1'b1;
           touch = 1'b1;
           pin_add = 1'b1;
-          // A line filled from an unusable record is never written back over it
-          tag_write = !hit_tag.dirty && hit_tag.rec_valid && hit_tag.rec_owner;
+          tag_write = !hit_tag.dirty;
           tag_slot = hit_slot;
           tag_data = hit_tag;
           tag_data.dirty = 1'b1;
