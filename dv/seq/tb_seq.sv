@@ -254,6 +254,14 @@ module tb;
   int commits_done = 0;
   int commit_dups = 0;
 
+  // Access counts, from the unit and from the model
+  longint window_counted = 0;
+  longint seq_read_counted = 0;
+  longint seq_write_counted = 0;
+  longint window_expected = 0;
+  longint seq_read_expected = 0;
+  longint seq_write_expected = 0;
+
   int out_rate = 40;
   int in_rate = 30;
   int commit_rate = 50;
@@ -422,6 +430,8 @@ module tb;
         commit_req.replay = replay_of(ins[commit_req.index], commit_req.seq);
         if (!commit_req.replay && commit_req.update)
           accept_into(ins[commit_req.index], commit_req.seq);
+        // A commit reads the window, and writes it when it is accepted
+        window_expected += commit_req.replay || !commit_req.update ? 1 : 2;
         commit_exp.push_back(commit_req);
         com.req_valid <= 1'b0;
       end
@@ -432,6 +442,66 @@ module tb;
       take_prev.valid = 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Access counters against the accesses the model expects
+
+  // Every fill writes both arrays and every write-back reads both. Commits are counted where the
+  // model takes them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_counted = 0;
+      seq_read_counted = 0;
+      seq_write_counted = 0;
+      window_expected = 0;
+      seq_read_expected = 0;
+      seq_write_expected = 0;
+    end else begin
+      window_counted += longint'(count_window);
+      seq_read_counted += longint'(count_seq_read);
+      seq_write_counted += longint'(count_seq_write);
+      if (disp.req_valid && disp.req_ready) begin
+        if (disp.req_dir == DIR_IN) window_expected++;
+        else seq_read_expected++;
+      end
+      if (disp.take_valid) seq_write_expected++;
+      if (fil.seq_valid && fil.seq_ready) begin
+        window_expected++;
+        seq_write_expected++;
+      end
+      if (wbi.seq_req_valid && wbi.seq_req_ready) begin
+        window_expected++;
+        seq_read_expected++;
+      end
+    end
+  end
+
+  // Longest pre-check wait on the window port
+  int check_wait = 0;
+  int check_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(disp.req_valid && disp.req_dir == DIR_IN)) begin
+      check_wait = 0;
+    end else if (disp.req_ready) begin
+      check_wait = 0;
+    end else begin
+      check_wait++;
+      if (check_wait > check_wait_max) check_wait_max = check_wait;
+    end
+  end
+
+  task automatic check_counts(input string phase);
+    $display("%0d: %s: window %0d/%0d, sequence reads %0d/%0d, writes %0d/%0d (counted/model)",
+             cycle, phase, window_counted, window_expected, seq_read_counted, seq_read_expected,
+             seq_write_counted, seq_write_expected);
+    if (window_counted != window_expected)
+      fail($sformatf("%s: window access count differs", phase));
+    if (seq_read_counted != seq_read_expected)
+      fail($sformatf("%s: sequence read count differs", phase));
+    if (seq_write_counted != seq_write_expected)
+      fail($sformatf("%s: sequence write count differs", phase));
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // Set-up and tests
@@ -513,6 +583,39 @@ module tb;
     progress("random traffic");
     check_all_wb();
     if (commits_done < 1000 || checks_done < checks_wanted) fail("too little traffic");
+  endtask
+
+  task automatic test_access_counts();
+    fill_all(64'd1, 1'b1, 64'h0000_0003_0000_0100, 1'b1, 1024);
+    repeat (50) @(posedge clk);
+    check_counts("after fills");
+    repeat (200) @(posedge clk);
+    check_counts("idle");
+    run_traffic(4000);
+    check_counts("random traffic");
+    check_all_wb();
+    repeat (CHECK_DRAIN) @(posedge clk);
+    check_counts("write-backs");
+    if (window_expected < 2000 || seq_write_expected < 500) fail("too little traffic");
+  endtask
+
+  // The design bound: four cycles of waiting, then at most three commit writes already in flight
+  localparam int PRECHECK_WAIT_BOUND = 7;
+
+  task automatic test_precheck_wait();
+    fill_all(64'd1, 1'b1, 64'h0000_0003_0000_0100, 1'b1, 1024);
+    repeat (50) @(posedge clk);
+    out_rate = 0;
+    in_rate = 100;
+    commit_rate = 100;
+    run_traffic(6000);
+    progress("commit flood");
+    check_all_wb();
+    $display("%0d pre-checks and %0d commits, longest pre-check wait %0d cycles, bound %0d",
+             checks_done, commits_done, check_wait_max, PRECHECK_WAIT_BOUND);
+    if (check_wait_max > PRECHECK_WAIT_BOUND) fail("a pre-check waited past the bound");
+    if (check_wait_max == 0) fail("no pre-check ever waited, the flood did not load the port");
+    if (commits_done < 2000 || checks_done < 500) fail("too little traffic");
   endtask
 
   task automatic test_esn_wrap();
@@ -643,6 +746,8 @@ module tb;
       "seq_overflow_non_esn": test_overflow();
       "seq_lease_before_issue": test_lease();
       "seq_reset_mid_traffic": test_reset_mid_traffic();
+      "seq_access_counts": test_access_counts();
+      "seq_precheck_wait": test_precheck_wait();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");

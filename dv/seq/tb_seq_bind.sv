@@ -17,5 +17,6 @@ bind mcx_seq_replay mcx_seq_chk u_seq_chk (
     .wb_answer(wb.seq_resp_valid),
     .wb_slot_pending(u_out.pending[wb_slot]),
     .window_write(u_window.update_write),
-    .window_read_granted(u_window.update_read && u_window.update_grant)
+    .window_read_granted(u_window.update_read && u_window.update_grant),
+    .check_waiting(check_valid && !check_ready)
 );

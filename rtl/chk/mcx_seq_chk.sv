@@ -19,7 +19,8 @@ module mcx_seq_chk
     input logic wb_answer,
     input logic wb_slot_pending,
     input logic window_write,
-    input logic window_read_granted
+    input logic window_read_granted,
+    input logic check_waiting
 );
 
   int unsigned commits_open;
@@ -71,5 +72,10 @@ module mcx_seq_chk
   a_window_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(window_write && window_read_granted))
   else $error("window array written and read in one cycle");
+
+  // An aged pre-check waits only for the commit writes already in flight
+  a_check_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) not (check_waiting [* mcx_seq_pkg::PRECHECK_AGE + 4]))
+  else $error("pre-check waited past its bound");
 
 endmodule

@@ -4,6 +4,9 @@ package mcx_seq_pkg;
 
   import mcx_pkg::*;
 
+  // Cycles a pre-check waits before it goes ahead of commit reads
+  localparam int unsigned PRECHECK_AGE = 4;
+
   // Lease writes in flight at once
   localparam int unsigned LEASE_DEPTH = 16;
   localparam int unsigned LEASE_COUNT_W = $clog2(LEASE_DEPTH + 1);

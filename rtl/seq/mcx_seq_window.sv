@@ -2,6 +2,7 @@
 
 module mcx_seq_window
   import mcx_pkg::*;
+  import mcx_seq_pkg::*;
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -42,18 +43,39 @@ module mcx_seq_window
   logic check_go;
   logic wb_go;
 
+  // Pre-check wait, in cycles
+  localparam int unsigned AgeW = $clog2(PRECHECK_AGE + 1);
+  logic [AgeW-1:0] check_age;
+  logic check_aged;
+  logic check_first;
+
   logic ram_en;
   logic ram_we;
   slot_t ram_addr;
   replay_window_t ram_wdata;
   replay_window_t ram_rdata;
 
-  // Port order: commit write, commit read, fill, pre-check, write-back
-  assign update_grant = !update_write;
-  assign fill_ready = rst_n && !update_write && !update_read;
+  // Port order: commit write, commit read, fill, pre-check, write-back. A pre-check that has
+  // waited PRECHECK_AGE cycles moves ahead of the commit read and the fill, so a commit flood
+  // cannot starve it. It still never passes a commit write, which keeps the ordering rule.
+  assign check_aged = check_age == AgeW'(PRECHECK_AGE);
+  assign check_first = check_valid && check_aged;
+  assign update_grant = !update_write && !check_first;
+  assign fill_ready = rst_n && !update_write && !update_read && !check_first;
   assign fill_go = fill_valid && fill_ready;
-  assign check_ready = rst_n && !update_write && !update_read && !fill_go;
+  assign check_ready = rst_n && !update_write && (check_aged || (!update_read && !fill_go));
   assign check_go = check_valid && check_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_age <= '0;
+    end else if (!check_valid || check_go) begin
+      check_age <= '0;
+    end else if (!check_aged) begin
+      check_age <= check_age + 1'b1;
+    end
+  end
+
   assign wb_ready = rst_n && !update_write && !update_read && !fill_valid && !check_valid &&
       !wb_busy_slot;
   assign wb_go = wb_valid && wb_ready;
@@ -66,6 +88,8 @@ module mcx_seq_window
     if (update_write) begin
       ram_we   = 1'b1;
       ram_addr = update_write_slot;
+    end else if (check_first) begin
+      ram_addr = check_slot;
     end else if (update_read) begin
       ram_addr = update_read_slot;
     end else if (fill_go) begin
