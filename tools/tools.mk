@@ -28,3 +28,33 @@ tool-versions:
 	@gatesyn --version
 	@verilator --version
 	@slang --version
+
+SYNTH := tools/synth.sh
+SYNTH_SDC ?= syn/mcx.sdc
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_TOPS ?=
+SYNTH_KEEP ?= mcx_gcm_lane,mcx_sa_cache
+SYNTH_MOCK_LARGE_MEMORIES ?= 0
+SYNTH_OPTIONS = --sdc $(SYNTH_SDC) --macros rtl/macros.f --threads $(SYNTH_THREADS) \
+  --memory-bits $(SYNTH_MEMORY_MAX_BITS) $(if $(filter 1,$(SYNTH_MOCK_LARGE_MEMORIES)),--mock-memories)
+
+# Synthesize and time the full design at the slow corner
+.PHONY: synth
+synth:
+	@test -f rtl/mcx_top.f || { echo "synth: rtl/mcx_top.f is missing"; exit 1; }
+	$(SYNTH) --top mcx_top $(SYNTH_OPTIONS) --keep $(SYNTH_KEEP) --out $(BUILD)/synth/mcx_top rtl/mcx_top.f
+
+# Synthesize every unit top on its own, or those of SYNTH_TOPS
+.PHONY: synth-units
+synth-units:
+	@builds=$$(scripts/builds.sh | grep -v '^mcx_top '); \
+	test -n "$$builds" || { echo "synth-units: no builds found"; exit 1; }; \
+	failed=0; count=0; \
+	while read -r top lists; do \
+	  case " $(SYNTH_TOPS) " in "  "|*" $$top "*) ;; *) continue ;; esac; \
+	  count=$$((count + 1)); \
+	  $(SYNTH) --top $$top $(SYNTH_OPTIONS) --out $(BUILD)/synth/$$top $$lists || failed=$$((failed + 1)); \
+	done <<< "$$builds"; \
+	echo "synth-units: $$count tops, $$failed failures"; \
+	test $$failed = 0

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Synthesize one top with gatesyn
+set -uo pipefail
+
+usage() {
+  echo "usage: tools/synth.sh --top TOP --sdc FILE.sdc --macros MACROS.f --out DIR [--threads N] [--memory-bits N] [--keep MODULE,..] [--mock-memories] LIST.f .." >&2
+  exit 2
+}
+
+top=""
+sdc=""
+macros=""
+out=""
+threads=$(nproc)
+memory_bits=4096
+keep="-"
+mock=0
+lists=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --top) top="$2"; shift 2 ;;
+    --sdc) sdc="$2"; shift 2 ;;
+    --macros) macros="$2"; shift 2 ;;
+    --out) out="$2"; shift 2 ;;
+    --threads) threads="$2"; shift 2 ;;
+    --memory-bits) memory_bits="$2"; shift 2 ;;
+    --keep) keep="$2"; shift 2 ;;
+    --mock-memories) mock=1; shift ;;
+    -*) usage ;;
+    *) lists+=("$1"); shift ;;
+  esac
+done
+[ -n "$top" ] && [ -n "$sdc" ] && [ -n "$macros" ] && [ -n "$out" ] && [ ${#lists[@]} -gt 0 ] || usage
+command -v gatesyn >/dev/null || { echo "tools/synth.sh: gatesyn not found" >&2; exit 127; }
+[ -n "${FLOW_HOME:-}" ] || { echo "tools/synth.sh: FLOW_HOME is not set" >&2; exit 127; }
+
+# Run in a clean folder
+rm -rf "$out"
+mkdir -p "$out"
+log="$out/synth.log"
+echo "synth $top: started, log in $log"
+start=$(date +%s)
+gatesyn "$(dirname "$0")/synth.tcl" top "$top" out "$out" sdc "$sdc" threads "$threads" \
+  memory_bits "$memory_bits" mock "$mock" keep "$keep" macros "$macros" lists "${lists[*]}" > "$log" 2>&1
+status=$?
+seconds=$(( $(date +%s) - start ))
+if [ $status != 0 ] || [ ! -s "$out/$top.v" ]; then
+  echo "synth $top: FAIL after ${seconds}s"
+  grep -E "ERROR|Error" "$log" | head -20
+  exit 1
+fi
+
+# Summarize the estimate of the layout
+result=$(grep -m1 "FLOW-040" "$log" | sed 's/^.*FLOW-040\] //')
+worst=$(grep -m1 "FLOW-046" "$log" \
+  | sed -n 's/^.*latest path runs from \(.*\) to \(.*\); report_estimate.*$/\1 -> \2/p' \
+  | sed 's/\$_[A-Z0-9_]*_//g')
+registers=$(awk '$1 == "registers" {print $2; exit}' "$log")
+echo "synth $top: done in ${seconds}s, $registers registers"
+echo "synth $top: $result"
+echo "synth $top: worst path $worst"
+{
+  echo "top $top"
+  echo "seconds $seconds"
+  awk '$1 == "cells" || $1 == "registers" || $1 == "area" {print $1, $2} \
+       $1 == "worst" && $2 == "slack" {print "ideal_slack", $3}' "$log"
+  echo "estimate $result"
+  echo "worst_path $worst"
+} > "$out/summary.txt"
+
+# A missed clock fails the run
+if grep -q "FLOW-042" "$log" || ! grep -q "is met" <<< "$result"; then
+  echo "synth $top: FAIL, the clock is missed"
+  grep -m1 "FLOW-042" "$log"
+  exit 1
+fi
