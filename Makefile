@@ -25,6 +25,8 @@ help:
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
 	@echo "make model         run the Murphi models"
+	@echo "make synth         synthesize and time the full design (outside CI)"
+	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
 	@echo "make ci            lint, elab, test and mutants-ci, as CI runs them"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 

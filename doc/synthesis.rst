@@ -1,0 +1,136 @@
+Synthesis
+=========
+
+The engine is synthesized at the slow ASAP7 corner (SS) for its single 425 MHz
+clock, a period of 2,353 ps. Only RVT standard cells are used, and the cells
+that the layout flow does not place (the smallest drive strengths, scan
+flip-flops and clock gates) are excluded. The RAM macros (``fakeram7_*`` and
+``fakeregfile_*``) are taken as black boxes from their Liberty files, so their
+behavioral models in ``rtl/macros.f`` are never built. Every register keeps the
+polarity of the RTL, so that the netlist can later be proved equal to it.
+
+The tool and its script are described in ``tools/README.rst``. The constraints
+are in ``syn/mcx.sdc`` and are shared by synthesis and layout.
+
+Running it
+----------
+
+You synthesize the full design with ``make synth`` and every unit top listed in
+``rtl/*/tops`` with ``make synth-units``. Each top gets a folder of its own,
+``build/synth/<top>``, which holds the netlist, the log with its timing
+reports, and ``summary.txt`` with the figures of the table below. A run fails
+when a source does not build or when the clock is missed.
+
+The following make variables change a run:
+
+.. csv-table::
+   :header: Variable, Default, Meaning
+   :widths: 25, 25, 50
+
+   ``SYNTH_TOPS``, all, "Unit tops that ``make synth-units`` builds, separated by spaces."
+   ``SYNTH_THREADS``, ``nproc``, Threads of one run.
+   ``SYNTH_MEMORY_MAX_BITS``, "4,096", Largest array that is built from registers. A larger array stops the run.
+   ``SYNTH_KEEP``, "``mcx_gcm_lane``, ``mcx_sa_cache``", "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
+
+The limit of 4,096 bits is the one of the layout flow, because arrays above
+it belong behind the RAM wrappers of ``rtl/common``. To time a unit that still
+holds a larger register array, raise the limit on the command line, for
+example ``make synth-units SYNTH_MEMORY_MAX_BITS=32768``.
+
+Constraints
+-----------
+
+Every data port has a maximum and a minimum delay, so that setup and hold can
+both be checked at the ports. A block without a ``clk`` port is timed against a
+virtual clock of the same period.
+
+.. csv-table::
+   :header: Constraint, Value
+   :widths: 50, 50
+
+   Clock period, "2,353 ps"
+   Clock uncertainty, 50 ps
+   Input delay (maximum / minimum), 20 % / 2 % of the period
+   Output delay (maximum / minimum), 20 % / 0 of the period
+   Input drive, ``BUFx2_ASAP7_75t_R``
+   Output load, 2 fF
+
+The port budgets fit a unit whose neighbours launch and capture in registers.
+A path from an input straight to an output (a ``ready`` that follows a
+``valid``, for example) therefore has 60 % of the period for its logic.
+
+Slack
+-----
+
+The worst slack in the table is the synthesis estimate of the layout. It
+counts wires, the clock tree and the buffers that the layout adds to nets of
+large fan-out. The plain timing report in each log takes ideal clocks and
+unbuffered nets, so it shows large negative slack where a single gate drives
+the address pins of many macro tiles. Such a net is buffered during placement,
+and the estimate is the figure to compare.
+
+Results of the units
+--------------------
+
+The unit figures were measured with ``make synth-units
+SYNTH_MEMORY_MAX_BITS=32768`` and the full design with ``make synth
+SYNTH_MEMORY_MAX_BITS=32768``. Area is in square micrometres and includes the
+macros. The worst path is given by the names of its start and end in the
+netlist, where ``/`` separates a module that is built once.
+
+.. csv-table::
+   :header: Top, Cells, Registers, Area, Worst slack (ps), Worst path start, Worst path end, Target
+   :widths: 12, 8, 8, 8, 8, 22, 22, 12
+
+   ``mcx_parser``, 2848, 1158, 427, 1254, ``enable``, ``s_beat.tready``, ``make synth-units``
+   ``mcx_classify``, 15687, 4581, 2335, 310, ``held_pkt[17]``, ``u_desc_slice.skid_data[343]``, ``make synth-units``
+   ``mcx_spi_lookup``, 19134, 3781, 43052, 55, ``u_table.g_table[0].u_ram.g_macro.g_row[0].g_col[4].u_tile.g_2048x39.u_macro/rd_out[18]``, ``u_insert.group_bucket[0][35]``, ``make synth-units``
+   ``mcx_sa_cache``, 435047, 98623, 250918, 0, ``s_mshr_index[0]``, ``lookup.ready``, ``make synth-units``
+   ``mcx_cmd_mgr``, 89754, 14407, 11983, 18, ``cpl_cons[0]``, ``u_exec.status[6]``, ``make synth-units``
+   ``mcx_buf``, 60932, 15101, 102088, 13, ``lane_wr[0].page[1]``, ``lane_wr[3].ready``, ``make synth-units``
+   ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
+   ``mcx_esp_frame``, 146971, 26140, 20003, 78, ``run_pointer[0]``, ``u_writer.block_sum_q[17]``, ``make synth-units``
+   ``mcx_seq_replay``, 43450, 7160, 84526, 40, ``fill.seq[0]``, ``u_out.write_1_word[42]``, ``make synth-units``
+   ``mcx_commit``, 83899, 18572, 17236, 16, ``net_release.started_tag[0]``, ``succ[165][1]``, ``make synth-units``
+   ``mcx_egress``, 9874, 2911, 3408, 15, ``u_packets.read_pointer[0]``, ``u_rd.used[3]``, ``make synth-units``
+   ``mcx_stats``, 56569, 10742, 71096, 13, ``u_sa.u_rmw.u_ram.g_macro.read_row_q[2]``, ``u_sa.u_rmw.s2_next[127]``, ``make synth-units``
+   ``mcx_event_wr``, 9812, 2342, 1390, 4, ``evt_cons[0]``, ``pending_lost[31]``, ``make synth-units``
+   ``mcx_regs``, 3483, 739, 491, 603, ``rst_n``, ``s_axil_arready``, ``make synth-units``
+   ``mcx_axi_master``, 6933, 1843, 1041, 328, ``u_order.read_pointer[0]``, ``event_wr.data_ready``, ``make synth-units``
+   ``mcx_ram_sp``, 4, 1, 344, 1535, ``g_macro.g_row[0].g_col[0].u_tile.g_256x32.u_macro/rd_out[0]``, ``rdata[0]``, ``make synth-units``
+   ``mcx_ram_1r1w``, 45, 1, 555, 1287, ``g_macro.read_row_q``, ``rdata[0]``, ``make synth-units``
+   ``mcx_fifo``, 156, 39, 21, 1320, ``read_pointer[1]``, ``out_data[2]``, ``make synth-units``
+   ``mcx_fifo_ram``, 1181, 244, 2368, 880, ``in_valid``, ``stored[10]``, ``make synth-units``
+   ``mcx_reg_slice``, 59, 18, 8, 1517, ``out_ready``, ``skid_data[4]``, ``make synth-units``
+   ``mcx_arb_rr``, 21, 2, 2, 913, ``req[0]``, ``grant[1]``, ``make synth-units``
+   ``mcx_arb_prio``, 6, 0, 0, 1169, ``req[0]``, ``grant[3]``, ``make synth-units``
+   ``mcx_ffs_from``, 714, 0, 63, 356, ``start[3]``, ``index[1]``, ``make synth-units``
+   ``mcx_crc32``, 268, 0, 42, 3, ``data[0]``, ``crc[7]``, ``make synth-units``
+   ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth``
+
+Findings
+--------
+
+At the default limit of 4,096 bits, ``mcx_sa_cache`` and ``mcx_top`` stop
+because of the register arrays below. Each should move behind a RAM wrapper, or
+be split so that only the part that is searched in parallel stays in registers.
+
+.. csv-table::
+   :header: Array, Source, Size (bits)
+   :widths: 40, 40, 20
+
+   ``u_tags.tags``, ``rtl/cache/mcx_cache_tags.sv`` line 48, "29,568"
+   ``u_tags.pins``, ``rtl/cache/mcx_cache_tags.sv`` line 49, "10,560"
+   ``u_array.old_ctx``, ``rtl/cache/mcx_ctx_array.sv`` line 47, "12,448"
+   ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 249, "8,888"
+
+The full design misses the clock, so ``make synth`` fails. The paths that miss
+it are listed below with the register stage that removes them.
+
+.. csv-table::
+   :header: Path, Start, End, Fix
+   :widths: 20, 25, 25, 30
+
+   Cache LRU update (540 ps), "MSHR index register read at ``rtl/cache/mcx_cache_decide.sv`` line 256", "``ages`` write at ``rtl/cache/mcx_cache_tags.sv`` line 151", "Register ``touch`` and ``touch_slot`` at ``rtl/cache/mcx_sa_cache.sv`` line 244, so that the age update runs one cycle after the decision."
+   Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` at ``rtl/stats/mcx_stats_rmw.sv`` line 107, which fans out to 63 macro pins", "Put a ``mcx_reg_slice`` on the load port of ``u_rmw`` at ``rtl/stats/mcx_stats_life_in.sv`` line 104."
+   Dispatch key slot to lane, "``key_slot`` register at ``rtl/sched/mcx_dispatch.sv`` line 725, put on the job at line 736", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Register the key slot at the lane input before it selects the round keys. The miss is 46 ps at the lane border."
