@@ -24,6 +24,7 @@ help:
 	@echo "make test          every test of dv/*/tests.list for every seed (TESTS=a,b for a subset)"
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
+	@echo "make coverage      line and branch coverage of the RTL in Verilator (TESTS=a,b for a subset)"
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
@@ -51,6 +52,10 @@ mutants:
 .PHONY: mutants-ci
 mutants-ci:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --units-file dv/mutants.units
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage $(if $(TESTS),--tests $(TESTS))
 
 .PHONY: model
 model:

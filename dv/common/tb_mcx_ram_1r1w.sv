@@ -60,33 +60,29 @@ module tb_mcx_ram_1r1w #(
     end
 
     // Fill every word, read all back, then random accesses
-    case (u_common.phase)
-      u_common.PhaseFill: begin
-        ren   <= 1'b0;
-        wen   <= 1'b1;
-        waddr <= AddrWidth'(step);
-        wdata <= u_common.random_word();
-      end
-      u_common.PhaseReadBack: begin
-        ren   <= 1'b1;
-        wen   <= 1'b0;
-        raddr <= AddrWidth'(DEPTH - 1 - step);
-      end
-      default: begin
-        ren <= u_common.chance(70);
-        wen <= u_common.chance(70);
-        next_write = u_common.random_addr(raddr);
-        case ($urandom_range(
-            2
-        ))
-          0: raddr <= next_write;
-          1: raddr <= waddr;
-          default: raddr <= u_common.random_addr(raddr);
-        endcase
-        waddr <= next_write;
-        wdata <= u_common.random_word();
-      end
-    endcase
+    if (u_common.filling()) begin
+      ren   <= 1'b0;
+      wen   <= 1'b1;
+      waddr <= AddrWidth'(step);
+      wdata <= u_common.random_word();
+    end else if (u_common.reading_back()) begin
+      ren   <= 1'b1;
+      wen   <= 1'b0;
+      raddr <= AddrWidth'(DEPTH - 1 - step);
+    end else begin
+      ren <= u_common.chance(70);
+      wen <= u_common.chance(70);
+      next_write = u_common.random_addr(raddr);
+      case ($urandom_range(
+          2
+      ))
+        0: raddr <= next_write;
+        1: raddr <= waddr;
+        default: raddr <= u_common.random_addr(raddr);
+      endcase
+      waddr <= next_write;
+      wdata <= u_common.random_word();
+    end
     step = u_common.advance(step);
   end
 

@@ -56,25 +56,21 @@ module tb_mcx_ram_sp #(
     end
 
     // Fill every word, read all back, then random accesses
-    case (u_common.phase)
-      u_common.PhaseFill: begin
-        en <= 1'b1;
-        we <= 1'b1;
-        addr <= AddrWidth'(step);
-        wdata <= u_common.random_word();
-      end
-      u_common.PhaseReadBack: begin
-        en   <= 1'b1;
-        we   <= 1'b0;
-        addr <= AddrWidth'(DEPTH - 1 - step);
-      end
-      default: begin
-        en <= u_common.chance(80);
-        we <= u_common.chance(50);
-        addr <= u_common.random_addr(addr);
-        wdata <= u_common.random_word();
-      end
-    endcase
+    if (u_common.filling()) begin
+      en <= 1'b1;
+      we <= 1'b1;
+      addr <= AddrWidth'(step);
+      wdata <= u_common.random_word();
+    end else if (u_common.reading_back()) begin
+      en   <= 1'b1;
+      we   <= 1'b0;
+      addr <= AddrWidth'(DEPTH - 1 - step);
+    end else begin
+      en <= u_common.chance(80);
+      we <= u_common.chance(50);
+      addr <= u_common.random_addr(addr);
+      wdata <= u_common.random_word();
+    end
     step = u_common.advance(step);
   end
 

@@ -70,6 +70,15 @@ module tb_ram_common #(
     if (rdata !== expected) fail($sformatf("rdata %h, expected %h", rdata, expected));
   endtask
 
+  // Report the phase as a bit, because Verilator faults on the enum named through the instance
+  function automatic bit filling();
+    return phase == PhaseFill;
+  endfunction
+
+  function automatic bit reading_back();
+    return phase == PhaseReadBack;
+  endfunction
+
   // Step through the phases, report and stop
   function automatic int unsigned advance(int unsigned step);
     cycle++;
