@@ -175,14 +175,27 @@ module tb_esp_lane;
   int first_accept;
   int last_done;
   int total_blocks;
+  int outstanding_blocks;
+
+  function automatic int job_blocks(int index);
+    return (int'(jobs[index].length) + 15) / 16;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       done_if.done_ready <= 1'b0;
+      outstanding_blocks = 0;
     end else begin
+      // The lane reports the blocks of accepted jobs it has not finished, saturated at 255
+      if (int'(job_if.queued_blocks) > (outstanding_blocks > 255 ? 255 : outstanding_blocks))
+        fail($sformatf("lane reports %0d queued blocks, at most %0d are outstanding",
+                       job_if.queued_blocks, outstanding_blocks));
       if (done_if.done_valid && done_if.done_ready) begin
         last_done = cycle;
+        outstanding_blocks -= job_blocks(done_count);
         check_done(done_if.done);
       end
+      if (job_if.valid && job_if.ready) outstanding_blocks += (int'(job_if.job.length) + 15) / 16;
       if (job_if.valid && job_if.ready && first_accept < 0) first_accept = cycle;
       done_if.done_ready <= $urandom_range(99) >= stall_percent;
     end
@@ -511,6 +524,8 @@ module tb_esp_lane;
     end
     repeat (20) @(posedge clk);
     if (done_if.done_valid) fail("result after the last packet");
+    if (job_if.queued_blocks != '0)
+      fail($sformatf("lane reports %0d queued blocks after the last result", job_if.queued_blocks));
     check_rate();
     $display("tb: %0d of %0d packets checked, %0d errors", checked, packets.size(), errors);
     if (errors == 0 && checked == packets.size() && packets.size() != 0) $display("TEST PASSED");

@@ -232,7 +232,7 @@ module mcx_esp_frame
       if (run_done) run_pointer <= run_pointer + 1'b1;
       if (write_done) write_pointer <= write_pointer + 1'b1;
       queued <= queued + (job_fire ? 16'(job.length + pkt_len_t'(15)) >> 4 : '0) -
-          (write_done ? 16'(run_entry.job.length + pkt_len_t'(15)) >> 4 : '0);
+          (write_done ? 16'(write_entry.job.length + pkt_len_t'(15)) >> 4 : '0);
     end
   end
 
