@@ -770,7 +770,10 @@ module tb;
     if (host) begin
       host_out_user_t host_user;
       host_user = user;
-      if (host_user.tenant != p.tenant || host_user.sa_valid != p.is_sa ||
+      // The SA is named only for decrypted packets
+      if (host_user.tenant != p.tenant ||
+          host_user.sa_valid != (p.is_sa && p.host_status == HOST_STATUS_DECRYPTED) ||
+          (p.host_status != HOST_STATUS_DECRYPTED && host_user.sa != '0) ||
           host_user.status != host_status_e'(p.host_status)) begin
         fail($sformatf("packet %0d host sideband wrong", id));
       end

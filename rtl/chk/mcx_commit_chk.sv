@@ -184,6 +184,17 @@ module mcx_commit_chk
     end
   end
 
+  // Tags retired since their dispatch
+  logic [TAGS-1:0] retired_model;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retired_model <= '0;
+    end else begin
+      retired_model <= (retired_model | retire_once) & ~(TAGS'(link_valid) << link_tag);
+    end
+  end
+
   // One expression per source, so the same property serves the formal proof
   for (genvar source = 0; source < RETIRE_SOURCES; source++) begin : g_order
     a_commit_order :
@@ -191,6 +202,11 @@ module mcx_commit_chk
         !retire_valid[source] ||
         ticket[retire_tag[source]] == retired_count[chain_of[retire_tag[source]]])
     else $error("tag %0d retired out of chain order", retire_tag[source]);
+
+    a_retire_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !retire_valid[source] || !retired_model[retire_tag[source]])
+    else $error("tag %0d retired twice", retire_tag[source]);
   end
 
 endmodule

@@ -4,7 +4,9 @@ module mcx_commit
   import mcx_pkg::*;
   import mcx_commit_pkg::*;
 #(
-    parameter int unsigned FINISH_DEPTH = 8
+    parameter int unsigned FINISH_DEPTH = 8,
+    parameter int unsigned TAG_COUNT = TAGS,
+    parameter int unsigned CHAIN_COUNT = CHAIN_KEYS
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -26,26 +28,26 @@ module mcx_commit
   localparam int unsigned RETIRE_STARTED = 2;
 
   // Tag state
-  logic [TAGS-1:0] live;
-  logic [TAGS-1:0] pred_done;
-  logic [TAGS-1:0] has_succ;
-  logic [TAGS-1:0] retired;
-  logic [TAGS-1:0] lane_done_seen;
-  logic [TAGS-1:0] written_first;
-  logic [TAGS-1:0] released;
-  logic [TAGS-1:0] dest_net;
-  logic [TAGS-1:0] cut_through;
-  tag_t succ[TAGS];
-  tag_gen_t gen[TAGS];
-  chain_key_t key[TAGS];
+  logic [TAG_COUNT-1:0] live;
+  logic [TAG_COUNT-1:0] pred_done;
+  logic [TAG_COUNT-1:0] has_succ;
+  logic [TAG_COUNT-1:0] retired;
+  logic [TAG_COUNT-1:0] lane_done_seen;
+  logic [TAG_COUNT-1:0] written_first;
+  logic [TAG_COUNT-1:0] released;
+  logic [TAG_COUNT-1:0] dest_net;
+  logic [TAG_COUNT-1:0] cut_through;
+  tag_t succ[TAG_COUNT];
+  tag_gen_t gen[TAG_COUNT];
+  chain_key_t key[TAG_COUNT];
 
   logic running;
 
   // Retire events: a tag becomes done for its successor
   logic [RETIRE_SOURCES-1:0] retire_valid;
   tag_t retire_tag[RETIRE_SOURCES];
-  logic [TAGS-1:0] retire_set;
-  logic [TAGS-1:0] succ_done_set;
+  logic [TAG_COUNT-1:0] retire_set;
+  logic [TAG_COUNT-1:0] succ_done_set;
 
   // Leave reset one cycle before any port accepts
   always_ff @(posedge clk) begin
@@ -68,7 +70,9 @@ module mcx_commit
   logic [TAG_W:0] pool_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  mcx_commit_pool u_pool (
+  mcx_commit_pool #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
       .free_valid(pool_valid),
@@ -96,7 +100,7 @@ module mcx_commit
   commit_info_t link_info;
   commit_info_t link_record;
   chain_tail_t tail_read;
-  logic [CHAIN_KEYS-1:0] tail_written;
+  logic [CHAIN_COUNT-1:0] tail_written;
   logic tail_known;
   chain_tail_t tail;
   tag_gen_t link_gen;
@@ -150,7 +154,7 @@ module mcx_commit
 
   // Last dispatched tag of every chain
   mcx_ram_1r1w #(
-      .DEPTH(CHAIN_KEYS),
+      .DEPTH(CHAIN_COUNT),
       .WIDTH($bits(chain_tail_t))
   ) u_tails (
       .clk  (clk),
@@ -199,7 +203,7 @@ module mcx_commit
   lane_result_t result_data;
 
   mcx_ram_1r1w #(
-      .DEPTH(TAGS),
+      .DEPTH(TAG_COUNT),
       .WIDTH($bits(release_info_t))
   ) u_release_info (
       .clk  (clk),
@@ -212,7 +216,7 @@ module mcx_commit
   );
 
   mcx_ram_1r1w #(
-      .DEPTH(TAGS),
+      .DEPTH(TAG_COUNT),
       .WIDTH($bits(commit_info_t))
   ) u_commit_info (
       .clk  (clk),
@@ -255,7 +259,7 @@ module mcx_commit
   logic [LANES-1:0] progress_valid;
   tag_t [LANES-1:0] progress_tag;
   logic [LANES-1:0][PAGE_COUNT_W:0] progress_cells;
-  logic [TAGS-1:0] written_set;
+  logic [TAG_COUNT-1:0] written_set;
 
   mcx_commit_lanes u_lanes (
       .clk(clk),
@@ -270,7 +274,7 @@ module mcx_commit
   );
 
   mcx_ram_1r1w #(
-      .DEPTH(TAGS),
+      .DEPTH(TAG_COUNT),
       .WIDTH($bits(lane_result_t))
   ) u_results (
       .clk  (clk),
@@ -305,16 +309,19 @@ module mcx_commit
   // ---------------------------------------------------------------------------------------------
   // Release to network egress
 
-  logic [TAGS-1:0] release_ready;
+  logic [TAG_COUNT-1:0] release_ready;
   logic release_out_valid;
   tag_t release_out_tag;
   logic release_handshake;
 
-  assign release_ready = live & dest_net & pred_done & ~released & written_first &
+  // A first cell reported this cycle counts at once, so a cut-through release skips the flag
+  assign release_ready = live & dest_net & pred_done & ~released & (written_first | written_set) &
       (cut_through | lane_done_seen);
   assign release_handshake = release_out_valid && net_release.ready;
 
-  mcx_commit_pick u_release_pick (
+  mcx_commit_pick #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_release_pick (
       .clk(clk),
       .rst_n(rst_n),
       .candidates(release_ready),
@@ -344,7 +351,7 @@ module mcx_commit
   // ---------------------------------------------------------------------------------------------
   // Commit
 
-  logic [TAGS-1:0] commit_ready;
+  logic [TAG_COUNT-1:0] commit_ready;
   logic decide_valid;
   tag_t decide_tag;
   logic decide_done;
@@ -356,7 +363,9 @@ module mcx_commit
   // Network packets commit once released and written, all others in chain order
   assign commit_ready = live & lane_done_seen & ((dest_net & released) | (~dest_net & pred_done));
 
-  mcx_commit_pick u_commit_pick (
+  mcx_commit_pick #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_commit_pick (
       .clk(clk),
       .rst_n(rst_n),
       .candidates(commit_ready),
@@ -501,11 +510,11 @@ module mcx_commit
     end
   end
 
-  logic [TAGS-1:0] link_onehot;
-  logic [TAGS-1:0] tail_onehot;
-  logic [TAGS-1:0] result_onehot;
-  logic [TAGS-1:0] released_onehot;
-  logic [TAGS-1:0] free_onehot;
+  logic [TAG_COUNT-1:0] link_onehot;
+  logic [TAG_COUNT-1:0] tail_onehot;
+  logic [TAG_COUNT-1:0] result_onehot;
+  logic [TAG_COUNT-1:0] released_onehot;
+  logic [TAG_COUNT-1:0] free_onehot;
 
   always_comb begin
     link_onehot = '0;
@@ -534,23 +543,23 @@ module mcx_commit
       cut_through <= '0;
     end else begin
       live <= (live & ~free_onehot) | link_onehot;
-      pred_done <= (pred_done & ~link_onehot) | (link_onehot & {TAGS{!link_made}}) | succ_done_set;
+      pred_done <= (pred_done & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_made}}) | succ_done_set;
       has_succ <= (has_succ & ~link_onehot) | tail_onehot;
       retired <= (retired & ~link_onehot) | retire_set;
-      lane_done_seen <= (lane_done_seen & ~link_onehot) | (link_onehot & {TAGS{!link_to_lane}}) |
+      lane_done_seen <= (lane_done_seen & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_to_lane}}) |
           result_onehot;
-      written_first <= (written_first & ~link_onehot) | (link_onehot & {TAGS{!link_to_lane}}) |
+      written_first <= (written_first & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_to_lane}}) |
           written_set | result_onehot;
       released <= (released & ~link_onehot) | released_onehot;
-      dest_net <= (dest_net & ~link_onehot) | (link_onehot & {TAGS{link_dest_net}});
-      cut_through <= (cut_through & ~link_onehot) | (link_onehot & {TAGS{link_cut_through}});
+      dest_net <= (dest_net & ~link_onehot) | (link_onehot & {TAG_COUNT{link_dest_net}});
+      cut_through <= (cut_through & ~link_onehot) | (link_onehot & {TAG_COUNT{link_cut_through}});
     end
   end
 
   // Generations and chain keys are written only at dispatch; a generation need not start at zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < TAGS; t++) begin
+      for (int t = 0; t < TAG_COUNT; t++) begin
         gen[t] <= '0;
       end
     end else if (link_valid) begin

@@ -2,18 +2,20 @@
 
 module mcx_commit_pick
   import mcx_pkg::*;
-(
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic [TAGS-1:0] candidates,
-    input  logic            out_taken,
-    output logic            read,
-    output tag_t            read_tag,
-    output logic            out_valid,
-    output tag_t            out_tag
+#(
+    parameter int unsigned TAG_COUNT = TAGS
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [TAG_COUNT-1:0] candidates,
+    input  logic                 out_taken,
+    output logic                 read,
+    output tag_t                 read_tag,
+    output logic                 out_valid,
+    output tag_t                 out_tag
 );
 
-  logic [TAGS-1:0] busy;
+  logic [TAG_COUNT-1:0] busy;
   logic found;
   tag_t pick;
   tag_t start;
@@ -35,7 +37,7 @@ module mcx_commit_pick
 
   // Round robin over the ready tags
   mcx_ffs_from #(
-      .N(TAGS)
+      .N(TAG_COUNT)
   ) u_pick (
       .vector(candidates & ~busy),
       .start (start),

@@ -2,7 +2,9 @@
 
 module mcx_commit_pool
   import mcx_pkg::*;
-(
+#(
+    parameter int unsigned TAG_COUNT = TAGS
+) (
     input  logic           clk,
     input  logic           rst_n,
     output logic           free_valid,
@@ -13,20 +15,23 @@ module mcx_commit_pool
     output logic [TAG_W:0] free_count
 );
 
-  logic [TAG_W:0] fresh;
+  localparam int unsigned FreshWidth = $clog2(TAG_COUNT) + 1;
+  localparam int unsigned RecycledWidth = $clog2(TAG_COUNT + 1);
+
+  logic [FreshWidth-1:0] fresh;
   logic fresh_left;
   logic recycled_valid;
   tag_t recycled_tag;
-  logic [TAG_W:0] recycled_count;
+  logic [RecycledWidth-1:0] recycled_count;
   // verilator lint_off UNUSEDSIGNAL
   logic give_ready;
   // verilator lint_on UNUSEDSIGNAL
 
   // Hand out never-used tags first, so reset needs no fill of the pool
-  assign fresh_left = !fresh[TAG_W];
+  assign fresh_left = !fresh[FreshWidth-1];
   assign free_valid = fresh_left || recycled_valid;
-  assign free_tag   = fresh_left ? fresh[TAG_W-1:0] : recycled_tag;
-  assign free_count = (TAG_W + 1)'(TAGS) - fresh + recycled_count;
+  assign free_tag   = fresh_left ? tag_t'(fresh[FreshWidth-2:0]) : recycled_tag;
+  assign free_count = (TAG_W + 1)'(TAG_COUNT) - (TAG_W + 1)'(fresh) + (TAG_W + 1)'(recycled_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -36,10 +41,10 @@ module mcx_commit_pool
     end
   end
 
-  // Freed tags, never more than TAGS
+  // Freed tags, never more than TAG_COUNT
   mcx_fifo #(
       .WIDTH(TAG_W),
-      .DEPTH(TAGS)
+      .DEPTH(TAG_COUNT)
   ) u_recycled (
       .clk(clk),
       .rst_n(rst_n),

@@ -331,8 +331,8 @@ module mcx_egress
       if (beat_go) begin
         user.sof <= beat_index == '0;
         user.tenant <= out.packet.tenant;
-        user.sa <= out.packet.sa;
-        user.sa_valid <= out.packet.sa_valid;
+        user.sa <= out.packet.host_status == HOST_STATUS_DECRYPTED ? out.packet.sa : '0;
+        user.sa_valid <= out.packet.host_status == HOST_STATUS_DECRYPTED && out.packet.sa_valid;
         user.status <= out.packet.host_status;
       end
     end

@@ -30,9 +30,12 @@ module mcx_egress_queue
   logic [IndexWidth-1:0] pick_index;
   logic push;
   egress_entry_t incoming;
+  logic pass;
 
+  // An empty queue hands the arriving release straight to the pick
   assign in_ready = running && count != CountWidth'(DEPTH);
-  assign push = in_valid && in_ready;
+  assign pass = count == '0 && pick_take;
+  assign push = in_valid && in_ready && !pass;
 
   // Oldest fully written packet first, else the oldest packet cut-through
   for (genvar i = 0; i < DEPTH; i++) begin : g_written
@@ -49,8 +52,14 @@ module mcx_egress_queue
   );
 
   assign pick_index = written_found ? written_index : '0;
-  assign pick_valid = count != '0;
-  assign pick_entry = entries[pick_index];
+  assign pick_valid = count != '0 || (running && in_valid);
+  // A written notice in the cycle of the pick must reach the picked entry, or it is lost
+  always_comb begin
+    pick_entry = count == '0 ? incoming : entries[pick_index];
+    if (written_valid && written_tag == pick_entry.tag) begin
+      pick_entry.fully_written = 1'b1;
+    end
+  end
 
   // A lane may finish while its release is on the way in
   always_comb begin
@@ -68,7 +77,7 @@ module mcx_egress_queue
       if (written_valid && written_tag == entry.tag) begin
         entry.fully_written = 1'b1;
       end
-      if (push && CountWidth'(i) == count - CountWidth'(pick_take)) begin
+      if (push && CountWidth'(i) == count - CountWidth'(pick_take && !pass)) begin
         entry = incoming;
       end
       entries[i] <= entry;
@@ -79,7 +88,7 @@ module mcx_egress_queue
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count <= count + CountWidth'(push) - CountWidth'(pick_take);
+      count <= count + CountWidth'(push) - CountWidth'(pick_take && !pass);
     end
   end
 

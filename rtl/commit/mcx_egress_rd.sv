@@ -30,12 +30,20 @@ module mcx_egress_rd
   logic [CountWidth-1:0] used;
   logic push;
   logic read;
+  logic pass;
+  logic passed;
   logic [CELL_W-1:0] read_data;
+  logic [CELL_W-1:0] held_data;
+  logic [CELL_W-1:0] pass_data;
 
   // Slots are handed out in ring order and drained in the same order
   assign req_ready = used != CountWidth'(READ_SLOTS);
   assign push = req_valid && req_ready;
   assign read = full[head] && (!cell_valid || cell_ready);
+
+  // A response for the head slot goes straight to the output when the output is free
+  assign pass = cell_rd.resp_valid && cell_rd.resp_slot == head && !full[head] &&
+      (!cell_valid || cell_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -52,7 +60,7 @@ module mcx_egress_rd
         end else if (cell_rd.req_ack[s]) begin
           asking[s] <= 1'b0;
         end
-        if (cell_rd.resp_valid && cell_rd.resp_slot == SlotWidth'(s)) begin
+        if (cell_rd.resp_valid && cell_rd.resp_slot == SlotWidth'(s) && !pass) begin
           full[s] <= 1'b1;
         end else if (read && head == SlotWidth'(s)) begin
           full[s] <= 1'b0;
@@ -61,11 +69,25 @@ module mcx_egress_rd
       if (push) begin
         alloc <= alloc + 1'b1;
       end
-      if (read) begin
+      if (read || pass) begin
         head <= head + 1'b1;
       end
-      used <= used + CountWidth'(push) - CountWidth'(read);
-      cell_valid <= read || (cell_valid && !cell_ready);
+      used <= used + CountWidth'(push) - CountWidth'(read || pass);
+      cell_valid <= read || pass || (cell_valid && !cell_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed <= 1'b0;
+    end else if (read || pass) begin
+      passed <= pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass) begin
+      pass_data <= cell_rd.resp_data;
     end
   end
 
@@ -90,7 +112,7 @@ module mcx_egress_rd
       .ren  (read),
       .raddr(head),
       .rdata(read_data),
-      .wen  (cell_rd.resp_valid),
+      .wen  (cell_rd.resp_valid && !pass),
       .waddr(cell_rd.resp_slot),
       .wdata(cell_rd.resp_data)
   );
@@ -102,8 +124,10 @@ module mcx_egress_rd
       .rst_n(rst_n),
       .read (read),
       .rdata(read_data),
-      .data (cell_data)
+      .data (held_data)
   );
+
+  assign cell_data   = passed ? pass_data : held_data;
 
   assign cells_ready = CountWidth'($countones(full)) + CountWidth'(cell_valid);
 
