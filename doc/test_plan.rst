@@ -26,9 +26,11 @@ with behavioral models written as plain SystemVerilog classes:
 
 For each test and seed, ``dv/top/gen_traffic.py`` writes the tenants, SAs,
 input frames and crypto results into ``dv/tests/cases/top/``. It seals
-outbound results and inbound frames with scapy's ESP ``SecurityAssociation``,
-and seals frames with a bad trailer with the ``cryptography`` package's
-``AESGCM``. Every frame also carries the header facts that scapy reads back
+outbound results and inbound frames with scapy's ESP ``SecurityAssociation``.
+Frames with a bad trailer are real ESP sealed with the ``cryptography``
+package's ``AESGCM``, so their ICV is good and only their pad bytes are wrong.
+A frame with a bad ICV has one ICV bit flipped, and an IPv6 UDP checksum is
+computed again after the flip, so only the ICV is wrong. Every frame also carries the header facts that scapy reads back
 from it (addresses, protocol, ports, SPI, sequence number, fragment bits).
 
 The reference model (``ref_model_c``) decides, from the specification, what
@@ -68,6 +70,9 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_reset_mid_traffic``, "Reset at a random point with both directions loaded. In the first cycle after reset, a host ingress beat, an AXI4-Lite read and write of ``CTX_EPOCH``, and ready egress and memory ports. A new epoch, SAs added again with fresh keys except one, and more traffic.", "Nothing sent before the reset is sent twice or wrong, the write is served first, ingress stays closed until ``ENABLE``, the SA left out is ``SA_INVALID`` and its old SPI is ``UNKNOWN_SPI``"
    ``top_latency_1500``, "A warm-up packet, then one 1,500-byte outbound packet on the idle engine (tunnel over IPv6, GCM-256), host at one beat per cycle, no egress backpressure", "First output beat within 96 cycles of the first input beat being offered"
    ``top_throughput_1500``, "240 frames of 1,500 bytes each way at 100 Gb/s on four tenants, after one warm-up packet per SA", "Achieved rate of each direction, counted in input frames plus 24 bytes, at least 99 Gb/s"
+   ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
+   ``top_delete_inflight``, "The same load, then SA_DELETE of both SAs while another outbound SA of the tenant keeps sending. Packets of the deleted SAs after the completions.", "Packets admitted before the doorbell are sent, later ones are ``SA_INVALID`` (outbound) and ``UNKNOWN_SPI`` (inbound), the other SA is untouched, and the STATS_READ check holds"
+   ``top_esn_wrap``, "Two inbound ESN SAs (windows of 64 and 1,024) climb to 2^32 - 1 with two holes, cross into the next high half, then fill the holes, repeat numbers on both sides, and send a packet behind the window and one sealed with a high half that cannot be inferred", "Late numbers below the wrap are delivered, repeats are ``REPLAY``, wrongly inferred high halves are ``ICV``, per the specification's ESN inference"
 
 Invariants
 ----------
@@ -103,8 +108,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Ownership error changes nothing", ``top_mixed``, ``cmd_ownership``
    "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``"
    "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
-   "Rekey or delete while three lanes hold the SA", planned (``top_rekey_three_lanes``), "``cmd_hitless``, ``cache_update_drain``"
-   "ESN low half wrapping with the window across the wrap", planned, ``seq_esn_wrap_window_straddle``
+   "Rekey or delete while three lanes hold the SA", "``top_rekey_three_lanes``, ``top_delete_inflight``", "``cmd_hitless``, ``cache_update_drain``"
+   "ESN low half wrapping with the window across the wrap", ``top_esn_wrap``, ``seq_esn_wrap_window_straddle``
    "Sequence overflow on a non-ESN SA forces hard expiry", "none, because SA_ADD starts at 1 and 2^32 packets cannot be sent", ``seq_overflow_non_esn``
    "Payloads 0 to 15 bytes past a block boundary, 9,216-byte jumbos", ``top_lengths``, "``lane_gcm_lengths``, ``lane_jumbo``, ``esp_out_lengths``, ``esp_in_jumbo``, ``parser_jumbo``"
    "ICV failure after a later packet verified", ``top_icv_fail_after_later``, ``commit_icv_fail_after_later_verified``
@@ -158,14 +163,46 @@ reading.
   and ``SA_INVALID`` checks of dispatch. No test depends on it yet.
 * Latency is counted from the edge at which the first input beat is first
   offered, and the figure from its acceptance is printed beside it.
+* A hitless command is taken as starting at its doorbell. An outbound packet
+  admitted between the doorbell and the observed completion may carry either
+  key, and no packet of a deleted SA is sent in that interval, because its
+  outcome would be free. The testbench cannot see the moment of the swap.
+* The sent counters are charged at commit, so a STATS_READ after a hitless
+  command must count every packet admitted before its doorbell. This is the
+  only view of "the completion follows the last old-version commit" at the
+  ports.
+* SA_UPDATE writes zero into the fields it keeps (flags, suite and mode,
+  window and SPI), which are reserved for that opcode.
+* Every ESN case waits for the first commit of its SA, because the high half
+  is inferred at dispatch and a packet near 2^32 dispatched against a window
+  top of 0 is a replay.
 
 State
 -----
 
-All top-level tests are marked ``known-fail`` until ``mcx_top`` is integrated.
-They have been compiled and run only against a port-compatible stand-in,
-which exercises the models, the scoreboard and the command path but does no
-ESP processing, so no top-level test has passed against the design. On the
-first seed of every unit test list, 103 runs passed and three event-writer runs
-(``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``) failed on a FIFO
-checker assertion.
+The table gives the latest run of every line of
+``dv/top/tests.list``. The seed is the test seed. The testbench draws the
+generator seed from it, and that seed names the case file (seed 1 gives case
+777313, seed 2 gives 365454, seed 3 gives 709537).
+
+.. csv-table::
+   :header: Test, Seeds, State, Failure
+   :widths: 24, 10, 12, 54
+
+   ``top_smoke_outbound``, "1, 2", passing,
+   ``top_smoke_inbound``, "1, 2", passing,
+   ``top_mixed``, "1, 2, 3", failing, "Exception frames on host egress carry ``sa_valid`` and an SA index with status ``EXC_OUTBOUND``. A bad-padding frame with pad length 4 is counted under ``ICV`` instead of ``PADDING``. Seed 3 case 709537 frame 312 leaves with a wrong IPv6 UDP checksum. Seed 1 once stopped sending outbound frames for good from frame 64 on."
+   ``top_lengths``, 1, passing,
+   ``top_icv_fail_after_later``, "1, 2", passing,
+   ``top_reset_mid_traffic``, "1, 2, 3", passing,
+   ``top_latency_1500``, 1, passing,
+   ``top_throughput_1500``, 1, failing, "Outbound reaches 97.9 Gb/s of the 99 Gb/s required. Inbound reaches 99.7 Gb/s."
+   ``top_rekey_three_lanes``, "1, 2", passing,
+   ``top_delete_inflight``, "1, 2", passing,
+   ``top_esn_wrap``, "1, 2", failing, "On both SAs and both seeds, where the packet numbered 2^32 + 1 is due on host egress another packet arrives (on seed 1, the plaintext of 2^32 again), and the SA ends with one ``REPLAY`` more and one ``ICV`` fewer than expected."
+
+The tests have run only in the simulator, not in Verilator, so no line or
+branch coverage has been measured. No cover point is collected. The
+throughput targets for 128 to 9,216 bytes, IMIX and 64-byte frames, weighted
+fairness, thrashing-tenant isolation and the lifetime events have no
+top-level test yet.

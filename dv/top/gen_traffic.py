@@ -21,6 +21,8 @@ DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION = 0, 1, 2
 L3_NONE, L3_IPV4, L3_IPV6 = 0, 1, 2
 NATT_PORT = 4500
 MAX_FRAME = 9216
+UPDATE_PHASE = -1
+HOLD_DRAIN, HOLD_COMMANDS = 1, 2
 MAC = dict(dst="02:00:00:00:00:02", src="02:00:00:00:00:01")
 
 
@@ -60,6 +62,15 @@ class Sa:
             self.tunnel_dst = "10.%d.%d.%d" % (tenant + 100, rng.randrange(256), rng.randrange(1, 255))
         self.life = [0, 0, 0, 0]
         self.next_seq = 1
+
+    def rekeyed(self, rng):
+        """The record an SA_UPDATE installs: fresh key and salt, every other field kept."""
+        update = Sa.__new__(Sa)
+        update.__dict__.update(self.__dict__)
+        update.key = rng.randbytes(len(self.key))
+        update.salt = rng.randbytes(4)
+        update.phase = UPDATE_PHASE
+        return update
 
     def algorithm(self):
         return "AES-NULL-GMAC" if self.suite in (GMAC128, GMAC256) else "AES-GCM"
@@ -152,6 +163,7 @@ class Frame:
         self.dst = bytes(16)
         self.gen_seq = 0
         self.expected = b""
+        self.expected_alt = b""
         self.phase = 0
         self.hold = 0
 
@@ -219,7 +231,7 @@ class Scenario:
         return sa
 
     # Outbound frames
-    def outbound(self, sa, length=None, v6=None, vlans=(), phase=0):
+    def outbound(self, sa, length=None, v6=None, vlans=(), phase=0, update=None):
         rng = self.rng
         length = length or rng.randrange(64, 1400)
         if v6 is None:
@@ -237,6 +249,14 @@ class Scenario:
                                              esn=frame.gen_seq >> 32)
         protected = fix_udp6_checksum(protected)
         frame.expected = bytes(l2_header(vlans) / protected)
+
+        # Seal the same packet under the updated key as well
+        if update is not None:
+            protected = update.scapy_sa(ecn).encrypt(inner, seq_num=frame.gen_seq & 0xFFFFFFFF,
+                                                     iv=frame.gen_seq.to_bytes(8, "big"),
+                                                     esn=frame.gen_seq >> 32)
+            protected = fix_udp6_checksum(protected)
+            frame.expected_alt = bytes(l2_header(vlans) / protected)
         self.frames.append(frame)
         return frame
 
@@ -261,40 +281,55 @@ class Scenario:
     # Inbound frames, sealed by the peer with random IVs
     def peer_packet(self, sa, seq, inner, ecn, bad_pad=False):
         iv = self.rng.randbytes(8)
-        peer = sa.scapy_sa(ecn)
+        good = sa.scapy_sa(ecn).encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv, esn=seq >> 32)
+        good = fix_udp6_checksum(good)
         if not bad_pad:
-            return fix_udp6_checksum(peer.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv,
-                                                  esn=seq >> 32))
-        # Seal a trailer with wrong pad bytes by hand, with a valid ICV over it
-        good = peer.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv, esn=seq >> 32)
-        esp = good[ESP]
-        header_len = len(good) - len(esp)
-        plain = peer.decrypt(good)
-        body = bytes(plain if sa.mode != TRANSPORT else plain.payload)
-        next_header = 4 if isinstance(inner, IP) else 41
+            return good
+        return self.bad_pad_packet(sa, seq, inner, iv, bytes(good))
+
+    def bad_pad_packet(self, sa, seq, inner, iv, good):
+        """The good packet's outer headers over an ESP body whose decrypted pad bytes are wrong."""
+        inner_bytes = bytes(inner)
         if sa.mode == TRANSPORT:
+            inner_header = (inner_bytes[0] & 0xF) * 4 if isinstance(inner, IP) else 40
+            payload = inner_bytes[inner_header:]
             next_header = inner.proto if isinstance(inner, IP) else inner.nh
-        pad = bytes([1, 2, 7])
-        trailer = body + pad + bytes([len(pad), next_header])
-        aad = sa.spi.to_bytes(4, "big") + ((seq >> 32).to_bytes(4, "big") if sa.esn else b"") + \
+            header_len = inner_header + (8 if sa.natt else 0)
+        else:
+            payload = inner_bytes
+            next_header = 4 if isinstance(inner, IP) else 41
+            header_len = (40 if sa.outer_v6 else 20) + (8 if sa.natt else 0)
+
+        # Keep 4-byte alignment with at least one pad byte, and spoil the last one
+        pad_len = -(len(payload) + 2) % 4 or 4
+        pad = bytearray(range(1, pad_len + 1))
+        pad[-1] ^= 0x80
+        trailer = payload + bytes(pad) + bytes([pad_len, next_header])
+
+        # Seal with AESGCM, over the AAD of the specification's ESP table
+        aad = sa.spi.to_bytes(4, "big") + \
+            ((seq >> 32).to_bytes(4, "big") if sa.esn else b"") + \
             (seq & 0xFFFFFFFF).to_bytes(4, "big")
         cipher = AESGCM(sa.key)
+        nonce = sa.salt + iv
         if sa.suite in (GMAC128, GMAC256):
-            sealed = trailer + cipher.encrypt(sa.salt + iv, b"", aad + iv + trailer)
+            sealed = trailer + cipher.encrypt(nonce, b"", aad + iv + trailer)
         else:
-            sealed = cipher.encrypt(sa.salt + iv, trailer, aad)
-        esp_bytes = sa.spi.to_bytes(4, "big") + (seq & 0xFFFFFFFF).to_bytes(4, "big") + iv + sealed
-        outer = bytes(good)[:header_len]
-        packet = good.__class__(outer + esp_bytes)
-        if packet.haslayer(IP):
-            packet[IP].len = None
-            packet[IP].chksum = None
-        if packet.haslayer(IPv6):
-            packet[IPv6].plen = None
-        if packet.haslayer(UDP):
+            sealed = cipher.encrypt(nonce, trailer, aad)
+        esp = sa.spi.to_bytes(4, "big") + (seq & 0xFFFFFFFF).to_bytes(4, "big") + iv + sealed
+
+        # Refill the lengths and checksums of the outer headers
+        layer = IPv6 if sa.outer_v6 else IP
+        packet = layer(good[:header_len] + esp)
+        if layer is IP:
+            packet.len = None
+            packet.chksum = None
+        else:
+            packet.plen = None
+        if sa.natt:
             packet[UDP].len = None
-        packet = packet.__class__(bytes(packet))
-        return fix_udp6_checksum(packet)
+            packet[UDP].chksum = None if sa.outer_v6 else 0
+        return layer(bytes(packet))
 
     def inbound(self, sa, length=None, seq=None, v6=None, vlans=(), icv_bad=False, bad_pad=False,
                 wrong_dst=False, phase=0):
@@ -317,20 +352,25 @@ class Scenario:
         protected = self.peer_packet(sa, seq, inner, ecn, bad_pad)
         if wrong_dst:
             protected = self.redirect(protected)
-        data = bytearray(bytes(l2_header(vlans) / protected))
         if icv_bad:
-            data[-1 - rng.randrange(16)] ^= 1 << rng.randrange(8)
-        frame = Frame(PORT_NET_IN, sa.tenant, data)
+            protected = self.spoil_icv(protected)
+        frame = Frame(PORT_NET_IN, sa.tenant, bytes(l2_header(vlans) / protected))
         frame.phase = phase
         frame.describe()
         frame.icv_bad = int(icv_bad)
         frame.pad_bad = int(bad_pad)
         frame.gen_seq = seq
         if not icv_bad and not bad_pad:
-            plain = sa.scapy_sa(ecn).decrypt(protected)
+            plain = sa.scapy_sa(ecn).decrypt(protected, esn=seq >> 32)
             frame.expected = bytes(l2_header(vlans) / plain)
         self.frames.append(frame)
         return frame
+
+    def spoil_icv(self, packet):
+        """Flip one ICV bit, then recompute an IPv6 UDP checksum so only the ICV is wrong."""
+        wire = bytearray(bytes(packet))
+        wire[-1 - self.rng.randrange(16)] ^= 1 << self.rng.randrange(8)
+        return fix_udp6_checksum(packet.__class__(bytes(wire)))
 
     def redirect(self, packet):
         if packet.haslayer(IP):
@@ -407,6 +447,8 @@ class Scenario:
                 handle.write(frame.line(number) + "\n")
                 if frame.expected:
                     handle.write("EXPECT %d %s\n" % (number, frame.expected.hex()))
+                if frame.expected_alt:
+                    handle.write("ALTEXPECT %d %s\n" % (number, frame.expected_alt.hex()))
             handle.write("END\n")
 
 
@@ -565,7 +607,7 @@ def latency_1500(scenario):
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
     sa = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL6, 0, 0)
     scenario.outbound(sa, length=200, v6=False)
-    scenario.outbound(sa, length=1500 - 14, v6=False).hold = 1
+    scenario.outbound(sa, length=1500 - 14, v6=False).hold = HOLD_DRAIN
 
 
 def throughput_1500(scenario):
@@ -582,10 +624,101 @@ def throughput_1500(scenario):
         scenario.inbound(sa, length=1500 - 14 - 20 - 36, v6=False)
     count = int(os.environ.get("TOP_FRAMES", "240"))
     for index in range(count):
-        scenario.outbound(outbound[index % 4], length=1500 - 14, v6=False).hold = int(index == 0)
-        scenario.inbound(inbound[index % 4], length=1500 - 14 - 20 - 36, v6=False).hold = \
-            int(index == 0)
+        hold = HOLD_DRAIN if index == 0 else 0
+        scenario.outbound(outbound[index % 4], length=1500 - 14, v6=False).hold = hold
+        scenario.inbound(inbound[index % 4], length=1500 - 14 - 20 - 36, v6=False).hold = hold
     del rng
+
+
+def rekey_three_lanes(scenario):
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    outbound = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    inbound = scenario.add_sa(2, 1, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    outbound_new = outbound.rekeyed(rng)
+    inbound_new = inbound.rekeyed(rng)
+    scenario.sas += [outbound_new, inbound_new]
+
+    # Fill the lanes and the queue with long packets of both SAs
+    for index in range(10):
+        scenario.outbound(outbound, length=rng.randrange(3000, 6000), v6=False, update=outbound_new)
+        if index % 2:
+            scenario.inbound(inbound, length=rng.randrange(2000, 4000))
+    last_old = len(scenario.frames) - 1
+    scenario.commands.append(("SA_UPDATE", 0, 1, outbound.index, last_old))
+    scenario.commands.append(("SA_UPDATE", 0, 1, inbound.index, last_old))
+
+    # Outbound packets admitted while the update runs may take either key
+    for _ in range(6):
+        scenario.outbound(outbound, update=outbound_new)
+
+    # Both SAs after the completions, under the new keys only
+    for index in range(8):
+        frame = scenario.outbound(outbound, length=rng.randrange(64, 4000), update=outbound_new)
+        frame.hold = HOLD_COMMANDS if index == 0 else 0
+        scenario.inbound(inbound_new, length=rng.randrange(64, 4000))
+
+
+def delete_inflight(scenario):
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    outbound = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL6, 1, 0)
+    inbound = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    survivor = scenario.add_sa(3, 1, DIR_OUT, GCM128, TUNNEL4, 0, 0)
+
+    # Fill the lanes and the queue with long packets of the SAs to delete
+    for index in range(10):
+        scenario.outbound(outbound, length=rng.randrange(3000, 6000))
+        if index % 2:
+            scenario.inbound(inbound, length=rng.randrange(2000, 4000))
+    last_old = len(scenario.frames) - 1
+    scenario.commands.append(("SA_DELETE", 0, 1, outbound.index, last_old))
+    scenario.commands.append(("SA_DELETE", 0, 1, inbound.index, last_old))
+
+    # Another SA of the tenant runs on through the deletes
+    for _ in range(6):
+        scenario.outbound(survivor)
+
+    # Packets of the deleted SAs after the completions are dropped
+    for index in range(4):
+        frame = scenario.outbound(outbound, length=rng.randrange(64, 2000))
+        frame.expected = b""
+        frame.hold = HOLD_COMMANDS if index == 0 else 0
+        scenario.inbound(inbound, length=rng.randrange(64, 2000)).expected = b""
+        scenario.outbound(survivor)
+
+
+def esn_wrap(scenario):
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    narrow = scenario.add_sa(1, 1, DIR_IN, GCM256, TUNNEL4, 0, 1)
+    wide = scenario.add_sa(2, 1, DIR_IN, GMAC128, TUNNEL6, 1, 1)
+    narrow.window = 64
+    wide.window = 1024
+    wrap = 1 << 32
+    for sa in (narrow, wide):
+        first = wrap - 4096
+
+        # Climb to the top of the low half, leaving two holes. The climb waits for the first
+        # commit, because against a window top of 0 the high half would infer as -1.
+        scenario.inbound(sa, seq=first, length=200)
+        for seq in range(wrap - 16, wrap):
+            if seq not in (wrap - 11, wrap - 6):
+                scenario.inbound(sa, seq=seq).hold = HOLD_DRAIN if seq == wrap - 16 else 0
+
+        # Cross the wrap, then fill the holes below it and repeat numbers on both sides
+        for seq in range(wrap, wrap + 4):
+            scenario.inbound(sa, seq=seq)
+        scenario.inbound(sa, seq=wrap - 11)
+        scenario.inbound(sa, seq=wrap - 6)
+        scenario.replay(scenario.frames[-3])
+        scenario.inbound(sa, seq=wrap - 8)
+        scenario.inbound(sa, seq=wrap + 1)
+
+        # Behind the window, and a high half the receiver cannot infer
+        scenario.inbound(sa, seq=wrap - sa.window - 40).hold = HOLD_DRAIN
+        scenario.inbound(sa, seq=2 * wrap + 5)
+        for seq in range(wrap + 4, wrap + 8):
+            scenario.inbound(sa, seq=seq)
 
 
 SCENARIOS = {
@@ -597,6 +730,9 @@ SCENARIOS = {
     "reset_mid_traffic": reset_mid_traffic,
     "latency_1500": latency_1500,
     "throughput_1500": throughput_1500,
+    "rekey_three_lanes": rekey_three_lanes,
+    "delete_inflight": delete_inflight,
+    "esn_wrap": esn_wrap,
 }
 
 

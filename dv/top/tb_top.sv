@@ -115,6 +115,7 @@ module tb_top;
   bit traffic_started;
   int epoch;
   int reset_after;
+  int commands_running;
 
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
@@ -220,6 +221,7 @@ module tb_top;
   task automatic run_command(command_c command);
     int status;
     int expected;
+    longint unsigned sent_before[2];
     if (command.kind == "OWNERSHIP_ADD") begin
       foreach (scenario.sas[i]) begin
         if (scenario.sas[i].index == command.sa && scenario.sas[i].phase == command.phase) begin
@@ -229,14 +231,53 @@ module tb_top;
           break;
         end
       end
-    end else begin
+    end else if (command.kind == "OWNERSHIP_DELETE") begin
       driver.sa_delete(command.sa, command.tenant, status);
       expected = model.sa_delete(command.sa, command.tenant);
+    end else begin
+      // Issue the command only once every frame up to its own is in, on both ports
+      for (int i = 0; i <= command.after_frame; i++)
+        while (!scenario.frames[i].accepted) cycles(1);
+      for (int dir = 0; dir < 2; dir++) sent_before[dir] = model.tenant_sent(command.tenant, dir);
+      $display("[%0d] %s on SA %0d with %0d outbound and %0d inbound packets sent or pending",
+               tb_top_pkg::cycle, command.kind, command.sa, sent_before[0], sent_before[1]);
+      if (command.kind == "SA_UPDATE") begin
+        sa_c update;
+        foreach (scenario.sas[i])
+          if (scenario.sas[i].index == command.sa && scenario.sas[i].phase == UPDATE_PHASE)
+            update = scenario.sas[i];
+        model.update_state[command.sa] = 1;
+        driver.sa_update(update, command.tenant, status);
+        expected = model.sa_update(update, command.tenant);
+        model.update_state[command.sa] = 2;
+      end else begin
+        driver.sa_delete(command.sa, command.tenant, status);
+        expected = model.sa_delete(command.sa, command.tenant);
+      end
+      check_drained_before(command, sent_before);
     end
     $display("[%0d] %s by tenant %0d on SA %0d: status %0d", tb_top_pkg::cycle, command.kind,
              command.tenant, command.sa, status);
     if (status != expected)
       fail($sformatf("%s: status %0d, expected %0d", command.kind, status, expected));
+    commands_running--;
+  endtask
+
+  // Every packet admitted before a hitless command commits, with its statistics, before the
+  // completion, so a STATS_READ issued after it counts at least those packets.
+  task automatic check_drained_before(command_c command, longint unsigned sent_before[2]);
+    int status;
+    longint unsigned counters[14];
+    for (int dir = 0; dir < 2; dir++) begin
+      driver.stats_read(1, command.tenant, 0, dir, status, counters);
+      $display("[%0d] after %s: tenant %0d dir %0d counts %0d sent, at least %0d expected",
+               tb_top_pkg::cycle, command.kind, command.tenant, dir, counters[0], sent_before[dir]);
+      if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", command.tenant,
+                                              status));
+      else if (counters[0] < sent_before[dir])
+        fail($sformatf("%s on SA %0d completed with %0d of %0d earlier packets of dir %0d committed",
+                       command.kind, command.sa, counters[0], sent_before[dir], dir));
+    end
   endtask
 
   function automatic bit drained();
@@ -274,18 +315,25 @@ module tb_top;
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.phase != phase || frame.pushed) continue;
-      if (frame.hold) begin
+      if (frame.hold == HOLD_DRAIN) begin
         wait_drained(200000);
         cycles(200);
       end
+      if (frame.hold == HOLD_COMMANDS) begin
+        while (commands_running > 0) cycles(8);
+        $display("[%0d] commands done, frame %0d follows", tb_top_pkg::cycle, frame.number);
+      end
       push(frame);
       sent++;
-      foreach (scenario.commands[c])
-        if (scenario.commands[c].after_frame == frame.number && scenario.commands[c].phase == phase)
+      foreach (scenario.commands[c]) begin
+        if (scenario.commands[c].after_frame == frame.number && scenario.commands[c].phase == phase) begin
+          commands_running++;
           fork
             automatic command_c command = scenario.commands[c];
             run_command(command);
           join_none
+        end
+      end
       if (with_reset && sent == reset_after) begin
         wait (host_dma.frames_done + mac_rx.frames_done >= reset_after / 2);
         cycles($urandom_range(40, 1));
@@ -361,7 +409,7 @@ module tb_top;
         registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * reason, value);
         if (value != model.ingress[dir][reason])
           fail($sformatf("ingress counter dir %0d %s: %0d, expected %0d", dir,
-                         ingress_reason_e'(reason), value, model.ingress[dir][reason]));
+                         ingress_name(reason), value, model.ingress[dir][reason]));
       end
     end
 

@@ -18,6 +18,18 @@ package tb_top_pkg;
     $display("ERROR [%0d] %s", cycle, message);
   endfunction
 
+  function automatic string ingress_name(int reason);
+    ingress_reason_e value;
+    value = ingress_reason_e'(reason);
+    return value.name();
+  endfunction
+
+  function automatic string drop_name(int reason);
+    drop_reason_e value;
+    value = drop_reason_e'(reason);
+    return value.name();
+  endfunction
+
   function automatic longint unsigned spi_key(int tenant, longint unsigned spi);
     return (longint'(tenant) << 32) | (spi & 'hffff_ffff);
   endfunction
@@ -124,6 +136,8 @@ package tb_top_pkg;
     byte unsigned dst[16];
     byte_q_t data;
     byte_q_t expected;
+    byte_q_t expected_alt;
+    bit accepted;
     longint first_offer;
     longint first_accept;
     longint last_accept;
@@ -211,6 +225,10 @@ package tb_top_pkg;
     int sa_count;
   endclass
 
+  localparam int UPDATE_PHASE = -1;
+  localparam int HOLD_DRAIN = 1;
+  localparam int HOLD_COMMANDS = 2;
+
   class command_c;
     string kind;
     int phase;
@@ -230,6 +248,12 @@ package tb_top_pkg;
     int status;
     longint unsigned seq;
     byte_q_t data;
+    byte_q_t alt;
+
+    function bit fits(const ref byte_q_t seen);
+      if (bytes_diff(seen, data) == "equal") return 1;
+      return alt.size() > 0 && bytes_diff(seen, alt) == "equal";
+    endfunction
   endclass
 
   // Scenario file from the generator
@@ -358,6 +382,10 @@ package tb_top_pkg;
           int number;
           void'($fscanf(fd, "%d %s", number, text));
           hex_to_bytes(text, frames[number].expected);
+        end else if (tag == "ALTEXPECT") begin
+          int number;
+          void'($fscanf(fd, "%d %s", number, text));
+          hex_to_bytes(text, frames[number].expected_alt);
         end else begin
           fail($sformatf("unknown record %s in %s", tag, path));
           break;
@@ -430,9 +458,9 @@ package tb_top_pkg;
         return;
       end
       head = queues[key][0];
-      if (bytes_diff(data, head.data) != "equal") begin
+      if (!head.fits(data)) begin
         for (int i = 1; i < queues[key].size(); i++) begin
-          if (bytes_diff(data, queues[key][i].data) == "equal") begin
+          if (queues[key][i].fits(data)) begin
             fail($sformatf("%s: frame %0d left before frame %0d of the same flow", key,
                            queues[key][i].number, head.number));
             queues[key].delete(i);
@@ -489,6 +517,7 @@ package tb_top_pkg;
     event_c events[$];
     longint unsigned accepted[2];
     int outcome_counts[string];
+    int update_state[int];
 
     function new(scoreboard_c board);
       this.board = board;
@@ -553,6 +582,25 @@ package tb_top_pkg;
       return STATUS_OK;
     endfunction
 
+    // Replace the key and limits, keep the numbers and window, clear the lifetime state
+    function int sa_update(sa_c update, int tenant);
+      sa_c sa;
+      if (!in_range(tenant, update.index)) return STATUS_OWNERSHIP;
+      if (!sas.exists(update.index) || !sas[update.index].installed) return STATUS_NO_SA;
+      sa = sas[update.index];
+      if (sa.tenant != tenant) return STATUS_OWNERSHIP;
+      sa.life = update.life;
+      sa.life_bytes = 0;
+      sa.life_packets = 0;
+      sa.soft_raised = 0;
+      sa.expired = 0;
+      return STATUS_OK;
+    endfunction
+
+    function longint unsigned tenant_sent(int tenant, int dir);
+      return sent_packets.exists(tenant) ? sent_packets[tenant][dir] : 0;
+    endfunction
+
     // Egress and drop outcomes
     function void count(string what);
       if (!outcome_counts.exists(what)) outcome_counts[what] = 0;
@@ -567,7 +615,7 @@ package tb_top_pkg;
                            DROP_ICV, DROP_PADDING, DROP_FLUSHED})
           sa.drops[reason]++;
       end
-      count($sformatf("drop %s", drop_reason_e'(reason)));
+      count($sformatf("drop %s", drop_name(reason)));
     endfunction
 
     function void send(frame_c frame, int dir, int port, string key, const ref byte_q_t data,
@@ -720,8 +768,19 @@ package tb_top_pkg;
         fail($sformatf("frame %0d: generator sealed sequence %0d, model assigns %0d",
                        frame.number, frame.gen_seq, sa.next_seq));
       void'(charge(sa, frame.data.size(), 0));
-      send(frame, DIR_OUT, PORT_NET_OUT, $sformatf("sa%0d", sa.index), frame.expected, 0, sa,
-           sa.next_seq);
+
+      // Pick the key by where the frame fell against a running SA_UPDATE
+      if (frame.expected_alt.size() > 0 && update_state.exists(sa.index) &&
+          update_state[sa.index] == 2) begin
+        send(frame, DIR_OUT, PORT_NET_OUT, $sformatf("sa%0d", sa.index), frame.expected_alt, 0, sa,
+             sa.next_seq);
+      end else begin
+        send(frame, DIR_OUT, PORT_NET_OUT, $sformatf("sa%0d", sa.index), frame.expected, 0, sa,
+             sa.next_seq);
+        if (frame.expected_alt.size() > 0 && update_state.exists(sa.index) &&
+            update_state[sa.index] == 1)
+          board.queues[$sformatf("sa%0d", sa.index)][$].alt = frame.expected_alt;
+      end
       sa.next_seq++;
     endfunction
 
@@ -822,7 +881,7 @@ package tb_top_pkg;
       reason = ingress_reason(frame);
       ingress[dir][reason]++;
       if (reason != INGRESS_OK) begin
-        count($sformatf("ingress %s", ingress_reason_e'(reason)));
+        count($sformatf("ingress %s", ingress_name(reason)));
         return;
       end
       accepted[dir]++;
@@ -959,6 +1018,7 @@ package tb_top_pkg;
       bus.tlast <= 0;
       frames_done++;
       bytes_done += frame.data.size();
+      frame.accepted = 1;
       model.accept(frame);
     endtask
   endclass
@@ -1398,10 +1458,12 @@ package tb_top_pkg;
     int cookie;
     int timeout_cycles = 200000;
     event_c events[$];
+    semaphore ring_lock;
 
     function new(host_memory_c memory, lite_master_c lite);
       this.memory = memory;
       this.lite = lite;
+      ring_lock = new(1);
     endfunction
 
     task setup(int epoch, bit msi);
@@ -1437,7 +1499,15 @@ package tb_top_pkg;
       for (int i = 0; i < size; i++) record[offset+i] = byte'(value >> (8 * i));
     endfunction
 
+    // Take one command at a time through the rings, because callers can overlap and would
+    // otherwise share the cookie and both ring indices.
     task submit(ref byte unsigned record[128], output byte unsigned completion[128]);
+      ring_lock.get();
+      submit_locked(record, completion);
+      ring_lock.put();
+    endtask
+
+    task submit_locked(ref byte unsigned record[128], output byte unsigned completion[128]);
       int slot;
       int waited;
       logic [31:0] produced;
@@ -1531,6 +1601,20 @@ package tb_top_pkg;
       byte unsigned record[128];
       byte unsigned completion[128];
       sa_record(sa, tenant, record);
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    // Send the fields SA_UPDATE replaces and leave the ones it keeps as zero
+    task sa_update(sa_c sa, int tenant, output int status);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      sa_record(sa, tenant, record);
+      record[CMD_OFF_OPCODE] = OP_SA_UPDATE;
+      record[CMD_OFF_FLAGS] = 0;
+      record[CMD_OFF_SUITE_MODE] = 0;
+      put_bytes(record, CMD_OFF_WINDOW, 0, 2);
+      put_bytes(record, CMD_OFF_SPI, 0, 4);
       submit(record, completion);
       status = completion[CPL_OFF_STATUS];
     endtask
