@@ -1,9 +1,9 @@
 Known issues
 ============
 
-Every unit has RTL and its own testbench. The units have not yet run together
-as ``mcx_top``, so every top-level test below is marked known-fail and no
-top-level target has been measured. Each line gives the reason.
+Every unit has RTL and its own testbench, and the units run together as
+``mcx_top``. The top-level tests below are marked known-fail. Each line gives
+the reason.
 
 Top-level tests that do not pass yet
 ------------------------------------
@@ -12,12 +12,9 @@ Top-level tests that do not pass yet
    :header: Test, Reason
    :widths: 35, 65
 
-   ``top_mixed``, The units are not yet wired into ``mcx_top``.
-   ``top_lengths``, The units are not yet wired into ``mcx_top``.
-   ``top_icv_fail_after_later``, The units are not yet wired into ``mcx_top``.
-   ``top_reset_mid_traffic``, The units are not yet wired into ``mcx_top``.
-   ``top_latency_1500``, The units are not yet wired into ``mcx_top``.
-   ``top_throughput_1500``, The units are not yet wired into ``mcx_top``.
+   ``top_mixed``, "Inbound frames with a good ICV and 4 wrong pad bytes are counted under ``ICV`` instead of ``PADDING``, and one outbound IPv6 UDP-encapsulated frame on seed 3 leaves with a wrong UDP checksum."
+   ``top_throughput_1500``, "Outbound measured 97.9 Gb/s against the 99 Gb/s that the test requires, inbound 99.7 Gb/s. The measurement window includes an idle gap of the testbench's own warm-up drain."
+   ``top_esn_wrap``, "When the ESN low half wraps while the window straddles the wrap, a packet is delivered where sequence 2^32 + 1 is due, and the replay and ICV counts differ from the model by one."
 
 Features not complete
 ---------------------
