@@ -25,6 +25,7 @@ help:
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
 	@echo "make coverage      line and branch coverage of the RTL in Verilator (TESTS=a,b for a subset)"
+	@echo "make formal        SymbiYosys proofs of commit order, DRR progress and buffer pages"
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
@@ -56,6 +57,10 @@ mutants-ci:
 .PHONY: coverage
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage $(if $(TESTS),--tests $(TESTS))
+
+.PHONY: formal
+formal:
+	scripts/formal.sh $(BUILD)/formal
 
 .PHONY: model
 model:

@@ -2,7 +2,9 @@
 
 module mcx_free_list
   import mcx_pkg::*;
-(
+#(
+    parameter int unsigned PAGE_TOTAL = PAGES
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     // Chain splice
@@ -26,7 +28,7 @@ module mcx_free_list
 
   localparam int unsigned PREFETCH = 4;
   localparam int unsigned PrefetchCountWidth = $clog2(PREFETCH + 1);
-  localparam logic [PAGE_COUNT_W-1:0] AllPages = PAGE_COUNT_W'(PAGES);
+  localparam logic [PAGE_COUNT_W-1:0] AllPages = PAGE_COUNT_W'(PAGE_TOTAL);
 
   logic [PAGE_COUNT_W-1:0] fresh_next;
   logic [PAGE_COUNT_W-1:0] list_count;

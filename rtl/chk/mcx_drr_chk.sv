@@ -69,4 +69,25 @@ module mcx_drr_chk
     else $error("queue %0d waited past the DRR progress bound", q);
   end
 
+  // Count only the slots offered to the queue's direction, as the formal proof does. This count
+  // never passes waited, so the same bound applies.
+  logic [WaitWidth-1:0] offered[QUEUES];
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUEUES; q++) begin
+      if (!rst_n || !queue_nonempty[q] || !conforming[q] ||
+          (pick_valid && pick_queue == queue_t'(q))) begin
+        offered[q] <= '0;
+      end else if (open[q%2] && allow && !grant[1-q%2] && offered[q] <= WaitWidth'(PROGRESS_BOUND)) begin
+        offered[q] <= offered[q] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_offered
+    a_progress_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) offered[q] <= WaitWidth'(PROGRESS_BOUND))
+    else $error("queue %0d waited past the DRR progress bound in offered slots", q);
+  end
+
 endmodule

@@ -11,7 +11,7 @@ module mcx_drr_dir
     input logic [TENANT_COUNT-1:0]               eligible,
     input logic                                  open,
     input logic [TENANT_COUNT-1:0][WEIGHT_W-1:0] weight,
-    input logic [       15:0]               quantum,
+    input logic [            15:0]               quantum,
 
     output logic     serve,
     output tenant_t  current,
