@@ -29,7 +29,7 @@ help:
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
-	@echo "make ci            lint, elab, test and mutants-ci, as CI runs them"
+	@echo "make ci            lint, elab, test, mutants-ci and formal, as CI runs them"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 
 .PHONY: venv
@@ -79,5 +79,7 @@ ci:
 	set -o pipefail; $(MAKE) --no-print-directory test | tee $(BUILD)/test.log
 	@echo "== mutants"
 	$(MAKE) --no-print-directory mutants-ci
+	@echo "== formal"
+	$(MAKE) --no-print-directory formal
 	@echo "== done"
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test.log | tail -1

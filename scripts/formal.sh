@@ -10,13 +10,25 @@ export TMPDIR=/tmp
 
 jobs="buf:prove buf:cover drr:prove drr:cover commit:bmc commit:cover"
 failed=0
+count=0
 
+# Start every run at once, each on one core
 for entry in $jobs; do
   job=${entry%%:*}
   task=${entry##*:}
   directory="$out/${job}_$task"
-  echo "formal: $job $task"
-  sby -f "formal/mcx_$job.sby" -d "$directory" "$task" > "$directory.log" 2>&1
+  rm -rf "$directory"
+  echo "formal: start $job $task"
+  sby -f "formal/mcx_$job.sby" -d "$directory" "$task" > "$directory.log" 2>&1 &
+done
+wait
+
+# Judge each run by its own log
+for entry in $jobs; do
+  job=${entry%%:*}
+  task=${entry##*:}
+  directory="$out/${job}_$task"
+  count=$((count + 1))
   status=$(grep -o 'DONE ([A-Z]*' "$directory.log" | tail -1 | cut -d'(' -f2)
   elapsed=$(grep -o 'Elapsed clock time \[H:MM:SS (secs)\]: [0-9:]* ([0-9]*)' "$directory.log" | tail -1 |
     sed 's/.*(\([0-9]*\))$/\1/')
@@ -28,7 +40,7 @@ for entry in $jobs; do
 done
 
 if [ "$failed" -ne 0 ]; then
-  echo "formal: $failed of 6 runs failed"
+  echo "formal: $failed of $count runs failed"
   exit 1
 fi
-echo "formal: all 6 runs passed"
+echo "formal: all $count runs passed"
