@@ -262,6 +262,7 @@ module tb;
   longint seq_read_expected = 0;
   longint seq_write_expected = 0;
 
+  logic directed = 1'b0;
   int out_rate = 40;
   int in_rate = 30;
   int commit_rate = 50;
@@ -271,7 +272,9 @@ module tb;
 
   // Drive the next cycle's requests at the falling edge
   always @(negedge clk) begin
-    if (!rst_n || !traffic) begin
+    if (directed) begin
+      // Requests come from the directed stream
+    end else if (!rst_n || !traffic) begin
       disp.req_valid = 1'b0;
       com.req_valid = 1'b0;
       out_pick = -1;
@@ -637,6 +640,203 @@ module tb;
     check_all_wb();
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Directed inbound stream on slot 0: pre-check at dispatch, lanes of random latency, commit in
+  // order. A lane fails the ICV when the inferred number differs from the one the peer sealed.
+
+  typedef struct {
+    seq_t   sent;
+    seq_t   used;
+    logic   replay;
+    longint due;
+  } lane_job_t;
+
+  seq_t stream_sent[$];
+  lane_job_t lane_jobs[$];
+  seq_t stream_committing[$];
+  seq_t stream_delivered[$];
+  int stream_replays = 0;
+  int stream_icv = 0;
+  int stream_finished = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && directed) begin
+      if (disp.resp_valid) begin
+        automatic lane_job_t job;
+        job.sent = stream_sent.pop_front();
+        job.used = disp.resp_check_seq;
+        job.replay = disp.resp_replay;
+        job.due = cycle + longint'($urandom_range(30, 4));
+        if (lane_jobs.size() != 0 && lane_jobs[$].due > job.due) job.due = lane_jobs[$].due;
+        lane_jobs.push_back(job);
+      end
+      if (com.resp_valid) begin
+        automatic seq_t committed = stream_committing.pop_front();
+        if (com.resp_replay) stream_replays++;
+        else stream_delivered.push_back(committed);
+        stream_finished++;
+      end
+    end
+  end
+
+  // Build the stream of the top-level wrap test: climb to 2^32 - 1 with two holes, cross the
+  // wrap, fill the holes, repeat numbers, then go behind the window and past the next wrap
+  function automatic void wrap_stream(input int window, input logic repeat_first_above,
+                                      output seq_t packets[$], output bit holds[$]);
+    seq_t wrap = 64'h1_0000_0000;
+    packets.delete();
+    holds.delete();
+    packets.push_back(wrap - 4096);
+    holds.push_back(1'b0);
+    for (seq_t n = wrap - 16; n < wrap; n++) begin
+      if (n != wrap - 11 && n != wrap - 6) begin
+        packets.push_back(n);
+        holds.push_back(n == wrap - 16);
+      end
+    end
+    for (seq_t n = wrap; n < wrap + 4; n++) begin
+      // Optionally send 2^32 + 1 where 2^32 was due, as the peer would after a slip
+      packets.push_back(repeat_first_above && n == wrap ? wrap + 1 : n);
+      holds.push_back(1'b0);
+    end
+    packets.push_back(wrap - 11);
+    packets.push_back(wrap - 6);
+    packets.push_back(packets[packets.size()-3]);
+    packets.push_back(wrap - 8);
+    packets.push_back(wrap + 1);
+    repeat (5) holds.push_back(1'b0);
+    packets.push_back(wrap - seq_t'(window) - 40);
+    holds.push_back(1'b1);
+    packets.push_back(2 * wrap + 5);
+    holds.push_back(1'b0);
+    for (seq_t n = wrap + 4; n < wrap + 8; n++) begin
+      packets.push_back(n);
+      holds.push_back(1'b0);
+    end
+  endfunction
+
+  // Take the stream one packet at a time against the window of every earlier packet
+  function automatic void stream_model(input seq_t packets[$], input int window, output int replays,
+                                       output int icv, output seq_t delivered[$]);
+    in_slot_t state;
+    state.esn = 1'b1;
+    state.window = window;
+    state.top = '0;
+    replays = 0;
+    icv = 0;
+    delivered.delete();
+    foreach (packets[n]) begin
+      bit   negative;
+      seq_t s;
+      s = infer(state, packets[n][31:0], negative);
+      if (negative || replay_of(state, s)) begin
+        replays++;
+      end else if (s != packets[n]) begin
+        icv++;
+      end else begin
+        accept_into(state, s);
+        delivered.push_back(s);
+      end
+    end
+  endfunction
+
+  task automatic dispatch_stream(input seq_t packets[$], input bit holds[$]);
+    foreach (packets[n]) begin
+      // Wait for every earlier packet to finish before a held one
+      if (holds[n]) begin
+        while (stream_finished != n) @(negedge clk);
+      end
+      @(negedge clk);
+      disp.req_valid = 1'b1;
+      disp.req_dir = DIR_IN;
+      disp.req_slot = ins[0].slot;
+      disp.req_esn = 1'b1;
+      disp.req_window = WINDOW_SIZE_W'(ins[0].window);
+      disp.req_seq_low = packets[n][31:0];
+      out_pick = -1;
+      stream_sent.push_back(packets[n]);
+      do @(posedge clk); while (!disp.req_ready);
+      repeat ($urandom_range(2)) @(posedge clk);
+    end
+  endtask
+
+  task automatic commit_stream(input int count);
+    int taken = 0;
+    while (taken < count) begin
+      @(negedge clk);
+      if (lane_jobs.size() != 0 && lane_jobs[0].due <= cycle) begin
+        automatic lane_job_t job = lane_jobs.pop_front();
+        taken++;
+        if (job.replay) begin
+          stream_replays++;
+          stream_finished++;
+        end else if (job.used != job.sent) begin
+          stream_icv++;
+          stream_finished++;
+        end else begin
+          com.req_valid = 1'b1;
+          com.req_slot = ins[0].slot;
+          com.req_seq = job.used;
+          com.req_window = WINDOW_SIZE_W'(ins[0].window);
+          com.req_update = 1'b1;
+          commit_req = '{0, job.used, 1'b1, 1'b0};
+          stream_committing.push_back(job.used);
+          do @(posedge clk); while (!com.req_ready);
+        end
+      end
+    end
+  endtask
+
+  task automatic run_wrap_stream(input int window, input logic repeat_first_above);
+    seq_t packets[$];
+    bit holds[$];
+    int replays_expected;
+    int icv_expected;
+    seq_t delivered_expected[$];
+    string label;
+    label = $sformatf("window %0d%s", window, repeat_first_above ? ", 2^32 + 1 sent twice" : "");
+
+    // Start from SA_ADD: top 0 and an empty bitmap
+    reset_engine();
+    fill_all(64'd1, 1'b1, 64'd0, 1'b1, window);
+    repeat (50) @(posedge clk);
+    wrap_stream(window, repeat_first_above, packets, holds);
+    stream_model(packets, window, replays_expected, icv_expected, delivered_expected);
+    stream_replays = 0;
+    stream_icv = 0;
+    stream_finished = 0;
+    stream_delivered.delete();
+
+    // Send the stream and wait for the last commit answer
+    directed = 1'b1;
+    fork
+      dispatch_stream(packets, holds);
+      commit_stream(packets.size());
+    join
+    while (stream_finished != packets.size()) @(posedge clk);
+    repeat (CHECK_DRAIN) @(posedge clk);
+    directed = 1'b0;
+
+    $display(
+        "%0d: %s: %0d packets, %0d delivered (model %0d), %0d replays (model %0d), %0d ICV (model %0d)",
+        cycle, label, packets.size(), stream_delivered.size(), delivered_expected.size(),
+        stream_replays, replays_expected, stream_icv, icv_expected);
+    if (stream_replays != replays_expected) fail($sformatf("%s: replay count differs", label));
+    if (stream_icv != icv_expected) fail($sformatf("%s: ICV count differs", label));
+    if (stream_delivered != delivered_expected)
+      fail($sformatf("%s: delivered numbers differ from the model", label));
+    if (ins[0].top != 64'h1_0000_0007)
+      fail($sformatf("%s: model top %0h, not 2^32 + 7", label, ins[0].top));
+    check_all_wb();
+  endtask
+
+  task automatic test_esn_wrap_sequence();
+    run_wrap_stream(64, 1'b0);
+    run_wrap_stream(1024, 1'b0);
+    run_wrap_stream(64, 1'b1);
+    run_wrap_stream(1024, 1'b1);
+  endtask
+
   task automatic test_overflow();
     fill_all(64'h0000_0000_ffff_ffe0, 1'b0, 64'd100, 1'b0, 64);
     repeat (200) @(posedge clk);
@@ -743,6 +943,7 @@ module tb;
         test_replay_never_dup(1'b1, 100);
       end
       "seq_esn_wrap_window_straddle": test_esn_wrap();
+      "seq_esn_wrap_sequence": test_esn_wrap_sequence();
       "seq_overflow_non_esn": test_overflow();
       "seq_lease_before_issue": test_lease();
       "seq_reset_mid_traffic": test_reset_mid_traffic();
