@@ -372,6 +372,40 @@ module tb_cache_env
     end
   end
 
+  // Outcome of a record by the drop rules: unusable first, then another tenant's
+  function automatic drop_reason_e record_drop(input int sa, input int tenant);
+    record_t r;
+    r = host.exists(sa) ? host[sa] : '0;
+    if (r[8*0+:8] == 8'd0 || r[8*4+:32] != ctx_epoch || r[8*2+3]) return DROP_SA_INVALID;
+    if (int'(r[8*1+:8]) != tenant) return DROP_OWNERSHIP;
+    return DROP_NONE;
+  endfunction
+
+  // Packets parked on a fill of an unusable record move as drops, under the record's reason
+  // A list parked on a command's lock moves with the line as the command left it
+  int dropped_splices;
+  logic commanded[int];
+  function automatic void check_splice(input pkt_desc_t first, input logic drop,
+                                       input drop_reason_e reason);
+    drop_reason_e want;
+    int sa;
+    sa = int'(first.pkt.sa);
+    want = record_drop(sa, int'(first.pkt.tenant));
+    if (want == DROP_NONE && drop) begin
+      fail($sformatf("splice of usable SA %0d marked as drops under %s", sa, reason.name()));
+    end else if (want != DROP_NONE && (drop || !commanded.exists(sa)) &&
+                 (!drop || reason != want)) begin
+      fail($sformatf(
+           "splice of SA %0d: drop %0b reason %s, expected drop under %s",
+           sa,
+           drop,
+           reason.name(),
+           want.name()
+           ));
+    end
+    if (drop) dropped_splices++;
+  endfunction
+
   // Scheduler model: lists, splices and retries
   always @(posedge clk) begin
     enq.ready <= rst_n && ($urandom_range(4, 0) != 0);
@@ -412,9 +446,19 @@ module tb_cache_env
               list_op.mshr
           );
         if (list_op.op == LIST_OP_SPLICE_MSHR) begin
-          if (mshr_list[list_op.mshr].size() == 0) fail("splice of an empty MSHR list");
+          if (mshr_list[list_op.mshr].size() == 0) begin
+            fail("splice of an empty MSHR list");
+          end else begin
+            check_splice(mshr_list[list_op.mshr][0], list_op.drop, list_op.drop_reason);
+          end
           while (mshr_list[list_op.mshr].size() != 0) begin
-            queue[list_op.tenant].push_back(mshr_list[list_op.mshr].pop_front());
+            pkt_desc_t moved;
+            moved = mshr_list[list_op.mshr].pop_front();
+            if (list_op.drop) begin
+              moved.action = ACTION_DROP;
+              moved.drop_reason = list_op.drop_reason;
+            end
+            queue[list_op.tenant].push_back(moved);
           end
         end else if (pending[list_op.tenant].size() != 0) begin
           retry_out.push_back(pending[list_op.tenant].pop_front());
@@ -572,6 +616,7 @@ module tb_cache_env
 
   task automatic command(input cache_op_e op, input int tenant, input int sa,
                          input crypto_ctx_t ctx, output cmd_status_e status, output slot_t slot);
+    commanded[sa] = 1'b1;
     @(posedge clk);
     cmd.req_valid <= 1'b1;
     cmd.req_op <= op;
@@ -686,15 +731,6 @@ module tb_cache_env
     wait_quiet(50000);
   endtask
 
-  // Outcome of a record by the drop rules: unusable first, then another tenant's
-  function automatic drop_reason_e record_drop(input int sa, input int tenant);
-    record_t r;
-    r = host[sa];
-    if (r[8*0+:8] == 8'd0 || r[8*4+:32] != Epoch || r[8*2+3]) return DROP_SA_INVALID;
-    if (int'(r[8*1+:8]) != tenant) return DROP_OWNERSHIP;
-    return DROP_NONE;
-  endfunction
-
   task automatic test_unusable_record();
     int bad_sa[4] = '{40, 41, 42, 43};
     int count [int];
@@ -765,6 +801,95 @@ module tb_cache_env
         end
       end
       if (!found) fail($sformatf("SA %0d miss not filled", bad_sa[i] + 128));
+    end
+
+    hold_tenant[2] = 1'b0;
+    wait_quiet(50000);
+    foreach (bad_sa[i]) begin
+      if (write_count.exists(bad_sa[i]))
+        fail($sformatf("line of unusable SA %0d was written back", bad_sa[i]));
+    end
+  endtask
+
+  // Packets parked on an unusable fill are dropped without pins, so their lines can go at once
+  task automatic test_unusable_parked();
+    int bad_sa[4] = '{40, 41, 42, 43};
+    int slot_of[int];
+    set_tenant(2, 4, 100);
+    set_tenant(3, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(40, 2, Epoch, 1'b0);
+    put_record(41, 2, Epoch + 1);
+    put_record(42, 3, Epoch);
+    expect_valid[42] = 1'b0;
+    put_record(43, 2, Epoch);
+    host[43][8*2+3]  = 1'b1;
+    expect_valid[43] = 1'b0;
+    foreach (bad_sa[i]) begin
+      put_record(bad_sa[i] + 128, 2);
+      put_record(bad_sa[i] + 256, 2, Epoch, 1'b0);
+    end
+
+    $display("park three packets on each fill of an unusable record, held in the queue");
+    hold_tenant[2] = 1'b1;
+    foreach (bad_sa[i]) for (int k = 0; k < 3; k++) send(2, bad_sa[i]);
+    repeat (8000) @(posedge clk);
+    foreach (queue[2][j]) begin
+      int sa;
+      drop_reason_e want;
+      sa = int'(queue[2][j].pkt.sa);
+      want = record_drop(sa, 2);
+      slot_of[sa] = int'(queue[2][j].slot);
+      if (queue[2][j].action != ACTION_DROP || queue[2][j].drop_reason != want) begin
+        fail($sformatf(
+             "parked packet of SA %0d moved as %s under %s, expected a drop under %s",
+             sa,
+             queue[2][j].action.name(),
+             queue[2][j].drop_reason.name(),
+             want.name()
+             ));
+      end
+    end
+    if (queue[2].size() != 12) fail($sformatf("%0d of 12 parked packets queued", queue[2].size()));
+    if (dropped_splices != 4) fail($sformatf("%0d of 4 splices marked as drops", dropped_splices));
+
+    // At a set limit of one the tenant's next miss in each set must replace the unpinned line
+    $display("misses in the same sets while the drops are still queued");
+    foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
+    repeat (8000) @(posedge clk);
+    foreach (queue[2][j]) begin
+      int sa;
+      sa = int'(queue[2][j].pkt.sa);
+      if (sa >= 128 && slot_of.exists(sa - 128) && int'(queue[2][j].slot) != slot_of[sa-128]) begin
+        fail($sformatf(
+             "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
+             sa,
+             queue[2][j].slot,
+             slot_of[sa-128],
+             sa - 128
+             ));
+      end
+    end
+
+    // The held valid lines leave the next misses only overflow lines, which must come back
+    $display("unusable fills of overflow lines, each SA twice");
+    foreach (bad_sa[i]) send(2, bad_sa[i] + 256);
+    repeat (8000) @(posedge clk);
+    foreach (bad_sa[i]) send(2, bad_sa[i] + 256);
+    repeat (8000) @(posedge clk);
+    foreach (queue[2][j]) begin
+      if (int'(queue[2][j].pkt.sa) >= 256 && queue[2][j].slot < SLOT_W'(CACHE_LINES)) begin
+        fail($sformatf("SA %0d not in an overflow line", queue[2][j].pkt.sa));
+      end
+    end
+    foreach (bad_sa[i]) begin
+      if (read_count[bad_sa[i]+256] != 2) begin
+        fail($sformatf(
+             "SA %0d filled %0d times, so its overflow line was kept",
+             bad_sa[i] + 256,
+             read_count[bad_sa[i]+256]
+             ));
+      end
     end
 
     hold_tenant[2] = 1'b0;
@@ -1107,6 +1232,7 @@ module tb_cache_env
     sent_total = 0;
     seen_total = 0;
     unpinned_total = 0;
+    dropped_splices = 0;
     tenant_cfg.valid = 1'b0;
     cmd.req_valid = 1'b0;
     if ($test$plusargs("short_latency")) begin
@@ -1126,6 +1252,7 @@ module tb_cache_env
       "cache_writeback": test_writeback();
       "cache_wrong_epoch": test_wrong_epoch();
       "cache_unusable_record": test_unusable_record();
+      "cache_unusable_parked": test_unusable_parked();
       "cache_pinned_set_add": test_pinned_set_add();
       "cache_update_drain": test_update_drain();
       "cache_occupancy_cap": test_occupancy_cap();

@@ -677,6 +677,8 @@ module tb;
   task automatic idle_inputs();
     enq.valid = 1'b0;
     list_op.valid = 1'b0;
+    list_op.drop = 1'b0;
+    list_op.drop_reason = DROP_NONE;
     tenant_cfg.valid = 1'b0;
   endtask
 
@@ -759,17 +761,31 @@ module tb;
     enq.valid = 1'b0;
   endtask
 
-  task automatic list_move(list_op_e op, int mshr, int tenant, dir_e dir);
+  // A splice marked as a drop turns every packet it moves into a drop under its reason
+  int unsigned marked_drops = 0;
+  task automatic list_move(list_op_e op, int mshr, int tenant, dir_e dir, logic drop = 1'b0,
+                           drop_reason_e reason = DROP_NONE);
     list_op.valid = 1'b1;
     list_op.op = op;
     list_op.mshr = mshr_t'(mshr);
     list_op.tenant = tenant_t'(tenant);
     list_op.dir = dir;
+    list_op.drop = drop;
+    list_op.drop_reason = reason;
     @(negedge clk);
     while (!list_op_taken) @(negedge clk);
     list_op.valid = 1'b0;
     if (op == LIST_OP_SPLICE_MSHR) begin
       while (mshr_order[mshr].size() != 0) begin
+        if (drop) begin
+          for (int pg = 0; pg < PAGES; pg++) begin
+            if (page_busy[pg] && packets[pg].id == mshr_order[mshr][0]) begin
+              packets[pg].action = ACTION_DROP;
+              packets[pg].drop_reason = reason;
+              marked_drops++;
+            end
+          end
+        end
         queue_order[{tenant_t'(tenant), dir}].push_back(mshr_order[mshr].pop_front());
       end
     end
@@ -1063,6 +1079,42 @@ module tb;
       list_move(LIST_OP_SPLICE_MSHR, m, m % 4, dir_e'(m / 4 % 2));
     end
     wait_drained(50000);
+  endtask
+
+  // Parked packets of valid SAs move from MSHR lists into busy queues, and some splices carry
+  // the drop of an unusable fill, so those packets leave as drops without a pin
+  task automatic test_mshr_splice_drop();
+    for (int t = 0; t < 4; t++) set_tenant(t, 1 + t, 0, 0);
+    for (int round = 0; round < 120; round++) begin
+      int   mshr;
+      int   t;
+      dir_e dir;
+      mshr = $urandom % MSHRS;
+      t = mshr % 4;
+      dir = DIR_OUT;
+      for (int k = 0; k < 1 + $urandom % 6; k++) begin
+        packet_t p;
+        if (new_packet(p, t, dir, 64 + $urandom % 1500, ACTION_APPLY, slot_t'(2 * t))) begin
+          enqueue(p, ($urandom % 3) ? LIST_MSHR : LIST_QUEUE, mshr);
+        end
+      end
+      if ($urandom % 3 == 0 && mshr_order[mshr].size() != 0) begin
+        case ($urandom % 3)
+          0: list_move(LIST_OP_SPLICE_MSHR, mshr, t, dir, 1'b1, DROP_SA_INVALID);
+          1: list_move(LIST_OP_SPLICE_MSHR, mshr, t, dir, 1'b1, DROP_OWNERSHIP);
+          default: list_move(LIST_OP_SPLICE_MSHR, mshr, t, dir);
+        endcase
+      end
+      repeat ($urandom % 20) @(negedge clk);
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr_order[m].size() != 0) begin
+        list_move(LIST_OP_SPLICE_MSHR, m, m % 4, DIR_OUT, m % 2 == 0, DROP_OWNERSHIP);
+      end
+    end
+    wait_drained(100000);
+    $display("%0d parked packets left as drops", marked_drops);
+    if (marked_drops == 0) fail("no parked packet was marked as a drop");
   endtask
 
   // Retry every pending list of the first four tenants until it is empty
@@ -1453,6 +1505,7 @@ module tb;
       "token_bucket_rate": test_token_bucket_rate();
       "inflight_limit": test_inflight_limit();
       "mshr_splice_order": test_mshr_splice_order();
+      "mshr_splice_drop": test_mshr_splice_drop();
       "pending_retry_order": test_pending_retry_order();
       "dispatch_drops": test_dispatch_drops();
       "lease_wait": test_lease_wait();

@@ -243,6 +243,8 @@ module mcx_cache_decide
   logic slot_free;
   logic miss;
   logic splice;
+  logic splice_drop;
+  drop_reason_e splice_reason;
   mshr_t splice_mshr;
   logic [LIST_COUNT_W-1:0] splice_count;
   logic evict;
@@ -306,6 +308,8 @@ module mcx_cache_decide
     occ_drop_tenant = victim_tag.tenant;
     miss = 1'b0;
     splice = 1'b0;
+    splice_drop = 1'b0;
+    splice_reason = DROP_SA_INVALID;
     splice_mshr = d_item.mshr;
     evict = 1'b0;
     evict_slot = d_item.desc.slot;
@@ -384,6 +388,8 @@ module mcx_cache_decide
 
       STAGE_FILL: begin
         splice = 1'b1;
+        splice_drop = !fill_rec_valid || !fill_rec_owner;
+        splice_reason = fill_rec_valid ? DROP_OWNERSHIP : DROP_SA_INVALID;
         tag_write = 1'b1;
         tag_data = '0;
         tag_data.valid = 1'b1;
@@ -404,6 +410,11 @@ module mcx_cache_decide
           grant_from_fill = 1'b1;
         end else begin
           release_entry = 1'b1;
+        end
+
+        // Packets of an unusable record pin nothing, so free an overflow line at once
+        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr]) begin
+          release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
       end
 
@@ -470,14 +481,17 @@ module mcx_cache_decide
       end
     endcase
 
-    // Move a parked list into the tenant queue and pin the line once for each packet on it
+    // Move a parked list into the tenant queue and pin the line once for each packet on it,
+    // or mark the list dropped when the record cannot be used
     if (splice) begin
       need_out = splice_count != '0;
       out_item.is_list_op = 1'b1;
+      out_item.drop = splice_drop;
+      out_item.drop_reason = splice_reason;
       out_item.mshr = splice_mshr;
       out_item.tenant = entry_tenant[splice_mshr];
       out_item.dir = entry_dir[splice_mshr];
-      pin_add = need_out;
+      pin_add = need_out && !splice_drop;
       pin_add_slot = d_item.desc.slot;
       pin_add_count = PIN_W'(splice_count);
     end

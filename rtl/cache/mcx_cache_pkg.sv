@@ -63,12 +63,14 @@ package mcx_cache_pkg;
 
   // Output toward the scheduler, kept in one queue so list moves stay ordered with enqueues
   typedef struct packed {
-    logic       is_list_op;
-    list_kind_e list;
-    mshr_t      mshr;
-    tenant_t    tenant;
-    dir_e       dir;
-    pkt_desc_t  desc;
+    logic         is_list_op;
+    logic         drop;
+    drop_reason_e drop_reason;
+    list_kind_e   list;
+    mshr_t        mshr;
+    tenant_t      tenant;
+    dir_e         dir;
+    pkt_desc_t    desc;
   } sched_item_t;
 
   // Fields that live in the sequencing and statistics units

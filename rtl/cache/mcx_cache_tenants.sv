@@ -156,6 +156,8 @@ module mcx_cache_tenants
   assign list_op.mshr = out_head.mshr;
   assign list_op.tenant = out_valid ? out_head.tenant : retry_tenant;
   assign list_op.dir = out_valid ? out_head.dir : DIR_OUT;
+  assign list_op.drop = out_valid && out_head.drop;
+  assign list_op.drop_reason = out_head.drop_reason;
 
   assign out_pop = out_valid && (out_head.is_list_op ? list_op.ready : enq.ready);
   assign retry_sent = !out_valid && retry_held && list_op.ready;

@@ -45,6 +45,11 @@ module mcx_sa_cache
   line_tag_t tag_data;
   logic touch;
   slot_t touch_slot;
+  logic touch_q;
+  slot_t touch_slot_q;
+  logic touch_pending;
+  logic [CACHE_WAYS-1:0][LRU_W-1:0] read_ages;
+  logic [CACHE_WAYS-1:0] read_cold;
   logic pin_add;
   slot_t pin_add_slot;
   logic [PIN_W-1:0] pin_add_count;
@@ -241,8 +246,8 @@ module mcx_sa_cache
       .tag_write(tag_write && d_done),
       .tag_slot(tag_slot),
       .tag_data(tag_data),
-      .touch(touch && d_done),
-      .touch_slot(touch_slot),
+      .touch(touch_q),
+      .touch_slot(touch_slot_q),
       .pin_add(pin_add && d_done),
       .pin_add_slot(pin_add_slot),
       .pin_add_count(pin_add_count),
@@ -607,6 +612,29 @@ module mcx_sa_cache
     end
   end
 
+  // Age update, one cycle after the decision
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_q <= 1'b0;
+    end else begin
+      touch_q <= touch && d_done;
+    end
+    touch_slot_q <= touch_slot;
+  end
+
+  // Fold the pending age update into the set read, so the snapshot sees it
+  assign touch_pending = touch_q && touch_slot_q < SLOT_W'(CACHE_LINES) &&
+      touch_slot_q[SLOT_W-2:CACHE_WAY_W] == read_set;
+
+  always_comb begin
+    read_ages = set_ages;
+    read_cold = set_cold;
+    if (touch_pending) begin
+      read_ages = lru_touch(set_ages, touch_slot_q[CACHE_WAY_W-1:0]);
+      read_cold[touch_slot_q[CACHE_WAY_W-1:0]] = 1'b0;
+    end
+  end
+
   // Snapshot for the decision stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -625,8 +653,8 @@ module mcx_sa_cache
       d_item <= r_item;
       s_tags <= set_tags;
       s_pins_q <= set_pins;
-      s_ages_q <= set_ages;
-      s_cold_q <= set_cold;
+      s_ages_q <= read_ages;
+      s_cold_q <= read_cold;
       s_overflow_hit <= overflow_hit;
       s_overflow_index <= overflow_index;
       s_mshr_hit <= mshr_hit;

@@ -44,6 +44,7 @@ module mcx_sched
   logic append_valid;
   list_t append_list;
   logic splice_valid;
+  mark_t splice_mark;
   logic retry_start;
   list_t [CANDIDATES-1:0] candidate_list;
   page_t [CANDIDATES-1:0] candidate_head;
@@ -84,7 +85,9 @@ module mcx_sched
   end
 
   assign splice_valid = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid;
-  assign retry_start  = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
+  assign retry_start = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
+  assign splice_mark.drop = list_op.drop;
+  assign splice_mark.reason = list_op.drop_reason;
   always_comb begin
     if (list_op.op == LIST_OP_SPLICE_MSHR) begin
       list_op.ready = !enq.valid;
@@ -101,6 +104,7 @@ module mcx_sched
       .append_desc   (enq.desc),
       .splice_valid  (splice_valid),
       .splice_mshr   (list_op.mshr),
+      .splice_mark   (splice_mark),
       .splice_queue  (queue_t'(queue_list(list_op.tenant, list_op.dir))),
       .candidate_list(candidate_list),
       .candidate_head(candidate_head),

@@ -12,6 +12,7 @@ module mcx_sched_lists
 
     input logic   splice_valid,
     input mshr_t  splice_mshr,
+    input mark_t  splice_mark,
     input queue_t splice_queue,
 
     input  list_t [CANDIDATES-1:0] candidate_list,
@@ -26,8 +27,10 @@ module mcx_sched_lists
 );
 
   page_t head[LISTS];
+  mark_t head_mark[LISTS];
   page_t tail[LISTS];
   pkt_len_t [CANDIDATES-1:0] candidate_length;
+  mark_t [CANDIDATES-1:0] candidate_mark;
   page_t pop_page;
   list_t splice_target;
   pkt_len_t head_length[LISTS];
@@ -36,6 +39,7 @@ module mcx_sched_lists
   logic fix_valid;
   list_t fix_list;
   link_t link_read;
+  mark_t fix_mark;
 
   logic link_write;
   page_t link_write_addr;
@@ -43,8 +47,14 @@ module mcx_sched_lists
 
   list_t pop_list;
   logic pop_last;
+  mark_t pop_mark;
+  mark_t read_mark;
+  pkt_desc_t stored_desc;
   list_t splice_source;
   logic splice_take;
+
+  // Mark of the entry after the one popped last
+  assign fix_mark = link_read.carry ? read_mark : link_read.mark;
 
   // Effective heads of the candidates
   for (genvar c = 0; c < CANDIDATES; c++) begin : g_candidate
@@ -52,6 +62,7 @@ module mcx_sched_lists
     assign fixing = fix_valid && fix_list == candidate_list[c];
     assign candidate_head[c] = fixing ? link_read.next : head[candidate_list[c]];
     assign candidate_length[c] = fixing ? link_read.length : head_length[candidate_list[c]];
+    assign candidate_mark[c] = fixing ? fix_mark : head_mark[candidate_list[c]];
     assign candidate_tail[c] = tail[candidate_list[c]];
   end
 
@@ -59,6 +70,7 @@ module mcx_sched_lists
   assign pop_list = candidate_list[pop_select];
   assign pop_page = candidate_head[pop_select];
   assign pop_length = candidate_length[pop_select];
+  assign pop_mark = candidate_mark[pop_select];
   assign pop_last = pop_page == tail[pop_list];
 
   // Splice takes the whole MSHR list
@@ -70,13 +82,23 @@ module mcx_sched_lists
   always_comb begin
     link_write = 1'b0;
     link_write_addr = tail[append_list];
-    link_write_data = '{next: append_desc.pkt.head, length: append_desc.pkt.length};
+    link_write_data = '{
+        next: append_desc.pkt.head,
+        length: append_desc.pkt.length,
+        carry: append_list >= list_t'(MSHR_BASE) && append_list < list_t'(PENDING_BASE),
+        mark: '0
+    };
     if (append_valid) begin
       link_write = nonempty[append_list];
     end else if (splice_take) begin
       link_write = nonempty[splice_target];
       link_write_addr = tail[splice_target];
-      link_write_data = '{next: head[splice_source], length: head_length[splice_source]};
+      link_write_data = '{
+          next: head[splice_source],
+          length: head_length[splice_source],
+          carry: 1'b0,
+          mark: splice_mark
+      };
     end
   end
 
@@ -94,6 +116,7 @@ module mcx_sched_lists
       if (fix_valid) begin
         head[fix_list] <= link_read.next;
         head_length[fix_list] <= link_read.length;
+        head_mark[fix_list] <= fix_mark;
       end
 
       // Pop the last entry
@@ -108,6 +131,7 @@ module mcx_sched_lists
         if (!nonempty[append_list] || (pop_valid && pop_last && pop_list == append_list)) begin
           head[append_list] <= append_desc.pkt.head;
           head_length[append_list] <= append_desc.pkt.length;
+          head_mark[append_list] <= '0;
         end
       end else if (splice_take) begin
         tail[splice_target] <= tail[splice_source];
@@ -116,6 +140,7 @@ module mcx_sched_lists
         if (!nonempty[splice_target] || (pop_valid && pop_last && pop_list == splice_target)) begin
           head[splice_target] <= head[splice_source];
           head_length[splice_target] <= head_length[splice_source];
+          head_mark[splice_target] <= splice_mark;
         end
       end
     end
@@ -129,11 +154,28 @@ module mcx_sched_lists
       .clk  (clk),
       .ren  (pop_valid),
       .raddr(pop_page),
-      .rdata(read_desc),
+      .rdata(stored_desc),
       .wen  (append_valid),
       .waddr(append_desc.pkt.head),
       .wdata(append_desc)
   );
+
+  // Mark of the descriptor being read, which turns a parked packet of an unusable fill into a drop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_mark <= '0;
+    end else if (pop_valid) begin
+      read_mark <= pop_mark;
+    end
+  end
+
+  always_comb begin
+    read_desc = stored_desc;
+    if (read_mark.drop) begin
+      read_desc.action = ACTION_DROP;
+      read_desc.drop_reason = read_mark.reason;
+    end
+  end
 
   // Next page and its length
   mcx_ram_1r1w #(

@@ -46,9 +46,18 @@ package mcx_sched_pkg;
 
   typedef logic [LIST_W-1:0] list_t;
 
+  // Drop applied to descriptors as they are read, set by the splice of an unusable fill
+  typedef struct packed {
+    logic         drop;
+    drop_reason_e reason;
+  } mark_t;
+
+  // A link inside an MSHR list carries the mark of its list on, any other link starts a new one
   typedef struct packed {
     page_t    next;
     pkt_len_t length;
+    logic     carry;
+    mark_t    mark;
   } link_t;
 
   typedef enum logic [1:0] {
