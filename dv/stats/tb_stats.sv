@@ -777,6 +777,77 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
+  // Refill: a write-back read in the cycle after a fill sees the new record, not the inbound
+  // count charged under the slot's previous SA
+
+  // Present the write-back read in the cycle right after the fill handshake
+  task automatic refill_and_read(input slot_t slot, input sa_t sa, input counters_t loaded_stats,
+                                 input life_count_t loaded, output life_count_t count,
+                                 output counters_t stats);
+    @(negedge clk);
+    fill.stats_valid = 1'b1;
+    fill.slot = slot;
+    fill.sa = sa;
+    fill.life_only = 1'b0;
+    fill.life = loaded;
+    fill.stats = loaded_stats;
+    fill.limits = '0;
+    while (!fill.stats_ready) @(negedge clk);
+    @(negedge clk);
+    fill.stats_valid = 1'b0;
+    wb.stats_req_valid = 1'b1;
+    wb.req_slot = slot;
+    while (!wb.stats_req_ready) @(negedge clk);
+    @(negedge clk);
+    wb.stats_req_valid = 1'b0;
+    if (!wb.stats_resp_valid) error("write-back read without response");
+    count = wb.life;
+    stats = wb.stats;
+  endtask
+
+  task automatic life_refill_read();
+    life_count_t count;
+    life_count_t loaded;
+    counters_t stats;
+    counters_t loaded_stats;
+    slot_t slot;
+    int rounds;
+
+    rounds = 40;
+    $display("life_refill_read: %0d rounds of charge, write-back, refill and read", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      slot = slot_t'($urandom_range(SLOTS - 1));
+
+      // Charge the old SA inbound, so its word holds a charged count
+      fill_slot(slot, sa_t'(r), '0, '0);
+      for (int n = 0; n < 1 + $urandom_range(3); n++) begin
+        @(negedge clk);
+        send_update(tenant_t'(1), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE,
+                    pkt_len_t'($urandom_range(64, 1500)), pkt_len_t'(100));
+      end
+      @(negedge clk);
+      stat.valid = 1'b0;
+      repeat ($urandom_range(4, 8)) @(posedge clk);
+      read_back(slot, count, stats);
+      if (count.packets == 0) error($sformatf("slot %0d: inbound charge not seen", slot));
+
+      // Refill with a new record and read it straight back
+      loaded = '0;
+      loaded.bytes = 64'($urandom());
+      loaded.packets = 64'($urandom_range(1, 1000));
+      loaded_stats = '0;
+      loaded_stats[COUNTER_PACKETS] = 64'($urandom());
+      refill_and_read(slot, sa_t'(r + 1000), loaded_stats, loaded, count, stats);
+      if (count != loaded) begin
+        error($sformatf("slot %0d: read after refill gave %0d bytes %0d packets, loaded %0d %0d",
+                        slot, count.bytes, count.packets, loaded.bytes, loaded.packets));
+      end
+      if (stats != loaded_stats) error($sformatf("slot %0d: counters after refill differ", slot));
+    end
+    $display("life_refill_read: done");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Run
 
   initial begin
@@ -787,6 +858,7 @@ module tb;
     case (test_name)
       "life_hard_exact": life_hard_exact();
       "life_inbound_forged": life_inbound_forged();
+      "life_refill_read": life_refill_read();
       "stats_counters": counters_random(3000, 1'b0);
       "stats_reset_mid_traffic": counters_random(2000, 1'b1);
       "drop_summary": drop_summary();

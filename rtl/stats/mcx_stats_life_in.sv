@@ -62,6 +62,14 @@ module mcx_stats_life_in
   logic    soft_reached;
   logic    hard_reached;
 
+  // Registered load, so the fill's address and word reach the macro pins from flops
+  logic    load_q_valid;
+  logic    load_q_ready;
+  slot_t   load_q_addr;
+  word_t   load_q_word;
+  logic    side_valid;
+  logic    side_ready;
+
   assign charge = '{tenant: charge_tenant, length: charge_length};
 
   // Charge one packet and its length
@@ -94,6 +102,24 @@ module mcx_stats_life_in
 
   // Loads start uncharged
   assign load_word = '{sa: load_sa, charged: 1'b0, limits: load_limits, count: load_count};
+
+  mcx_reg_slice #(
+      .WIDTH($bits(slot_t) + $bits(word_t))
+  ) u_load_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_valid),
+      .in_ready (load_ready),
+      .in_data  ({load_addr, load_word}),
+      .out_valid(load_q_valid),
+      .out_ready(load_q_ready),
+      .out_data ({load_q_addr, load_q_word})
+  );
+
+  // Hold write-back reads while a load waits in the slice, so a read never misses a fill
+  assign side_valid = side_read_valid && !load_q_valid;
+  assign side_read_ready = side_ready && !load_q_valid;
+
   assign side_resp_charged = side_word.charged;
   assign side_resp_count = side_word.count;
 
@@ -115,15 +141,15 @@ module mcx_stats_life_in
       .s2_next        (s2_next),
       .s2_payload     (s2_charge),
       .s2_final       (s2_final),
-      .side_read_valid(side_read_valid),
-      .side_read_ready(side_read_ready),
+      .side_read_valid(side_valid),
+      .side_read_ready(side_ready),
       .side_read_addr (side_read_addr),
       .side_resp_valid(side_resp_valid),
       .side_resp_data (side_word),
-      .load_valid     (load_valid),
-      .load_ready     (load_ready),
-      .load_addr      (load_addr),
-      .load_data      (load_word),
+      .load_valid     (load_q_valid),
+      .load_ready     (load_q_ready),
+      .load_addr      (load_q_addr),
+      .load_data      (load_q_word),
       .cleared        (cleared)
   );
 
