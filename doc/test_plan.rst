@@ -16,8 +16,8 @@ with behavioral models written as plain SystemVerilog classes:
    :header: Model, Port, Behavior
    :widths: 22, 18, 60
 
-   Host DMA, host ingress, "Bursts at one beat per cycle, optional idle beats (``+ingress_gaps``), or paced to 100 Gb/s"
-   MAC client, network ingress, "Frames at 100 Gb/s line rate, counting 24 bytes of preamble, FCS and gap per frame"
+   Host DMA, host ingress, "Bursts at one beat per cycle, optional idle beats (``+ingress_gaps``), or paced to a set rate (``+offered_gbps``)"
+   MAC client, network ingress, "Frames at 100 Gb/s line rate or at ``+offered_gbps``, counting 24 bytes of preamble, FCS and gap per frame"
    MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
    Host DMA, host egress, "Random backpressure (``+host_stall``)"
    Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset"
@@ -69,10 +69,44 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_icv_fail_after_later``, "A 8,800-byte packet with a bad ICV, then a short good packet of the same SA, then good copies of both numbers", "The long packet is dropped under ``ICV``, the short one is delivered, the first number is still accepted, the second is a replay"
    ``top_reset_mid_traffic``, "Reset at a random point with both directions loaded. In the first cycle after reset, a host ingress beat, an AXI4-Lite read and write of ``CTX_EPOCH``, and ready egress and memory ports. A new epoch, SAs added again with fresh keys except one, and more traffic.", "Nothing sent before the reset is sent twice or wrong, the write is served first, ingress stays closed until ``ENABLE``, the SA left out is ``SA_INVALID`` and its old SPI is ``UNKNOWN_SPI``"
    ``top_latency_1500``, "A warm-up packet, then one 1,500-byte outbound packet on the idle engine (tunnel over IPv6, GCM-256), host at one beat per cycle, no egress backpressure", "First output beat within 96 cycles of the first input beat being offered"
-   ``top_throughput_1500``, "240 frames of 1,500 bytes each way at 100 Gb/s on four tenants, after one warm-up packet per SA", "Achieved rate of each direction, counted in input frames plus 24 bytes, at least 99 Gb/s"
+   ``top_throughput_1500``, "240 frames of 1,500 bytes each way", "Rate of each direction at least 100 Gb/s"
+   ``top_throughput_128``, "2,000 frames of 128 bytes each way", As above
+   ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
+   ``top_throughput_imix``, "1,200 packets each way in the simple IMIX (frames of 64, 594 and 1,518 bytes in the ratio 7:4:1, shuffled in blocks of 12). Inbound frames carry the same inner packets sealed by the peer.", As above
+   ``top_throughput_64_out``, "3,000 outbound frames of 64 bytes, offered at 100 Gb/s, with no inbound traffic", "Outbound rate at least 90 Gb/s"
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
    ``top_delete_inflight``, "The same load, then SA_DELETE of both SAs while another outbound SA of the tenant keeps sending. Packets of the deleted SAs after the completions.", "Packets admitted before the doorbell are sent, later ones are ``SA_INVALID`` (outbound) and ``UNKNOWN_SPI`` (inbound), the other SA is untouched, and the STATS_READ check holds"
    ``top_esn_wrap``, "Two inbound ESN SAs (windows of 64 and 1,024) climb to 2^32 - 1 with two holes, cross into the next high half, then fill the holes, repeat numbers on both sides, and send a packet behind the window and one sealed with a high half that cannot be inferred", "Late numbers below the wrap are delivered, repeats are ``REPLAY``, wrongly inferred high halves are ``ICV``, per the specification's ESN inference"
+
+Throughput tests
+----------------
+
+Every throughput test uses four tenants, each with one AES-256-GCM SA per
+direction in tunnel mode over IPv4. One 200-byte packet per SA warms the
+context cache, so every SA is cached before the measurement. The testbench
+waits until the warm-up has left and ``STATUS.IDLE`` is set, then sends the
+measured frames on both ports at once, in turn across the four SAs.
+
+Frame sizes include the FCS, which the streams do not carry, so a 64-byte frame
+is 60 bytes on the stream. Inbound sizes are those of the ESP frames on the
+wire, rounded down to what the padding allows (a 128-byte inbound frame is 126
+bytes). Every frame is counted as its stream length plus 24 bytes of FCS,
+preamble and gap, the same unit in which the offered rate is set.
+
+The rate of a direction is measured on its egress port. The window runs from
+the ``tlast`` of the first measured frame to the ``tlast`` of the last, and
+holds the input bytes of every measured frame after the first. Frames that
+leave the engine are matched to their input frames by the scoreboard, so mixed
+sizes are counted exactly. The log also prints the rate at which the ingress
+port accepted the same frames.
+
+Both ports offer 105 Gb/s in the 100 Gb/s tests. At an offered rate of exactly
+100 Gb/s the measured rate cannot exceed the target, and the spread of
+latency across the window leaves it up to 0.1 % short of it, so the test could
+not pass without a tolerance. With 5 % more offered, a test passes only when
+the engine carries at least 100 Gb/s in each direction at once, and a slower
+engine shows its own rate. The 64-byte test offers line rate against its target
+of 90 Gb/s.
 
 Invariants
 ----------
@@ -117,8 +151,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", planned, "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "every top-level test (events and MSI checked at the end)", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
-   "100 Gb/s each way at 1,500 bytes", ``top_throughput_1500``, none
-   "100 Gb/s for 128 to 9,216 bytes and IMIX, 90 % at 64 bytes outbound", planned, none
+   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
+   "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", planned, "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
    "Thrashing tenant isolation", planned, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
@@ -196,13 +230,26 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_icv_fail_after_later``, "1, 2", passing,
    ``top_reset_mid_traffic``, "1, 2, 3", passing,
    ``top_latency_1500``, 1, passing,
-   ``top_throughput_1500``, 1, failing, "Outbound reaches 97.9 Gb/s of the 99 Gb/s required. Inbound reaches 99.7 Gb/s."
+   ``top_throughput_1500``, 1, passing,
+   ``top_throughput_128``, 1, passing,
+   ``top_throughput_9216``, 1, passing,
+   ``top_throughput_imix``, 1, passing,
+   ``top_throughput_64_out``, 1, passing,
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
    ``top_esn_wrap``, "1, 2", failing, "On both SAs and both seeds, where the packet numbered 2^32 + 1 is due on host egress another packet arrives (on seed 1, the plaintext of 2^32 again), and the SA ends with one ``REPLAY`` more and one ``ICV`` fewer than expected."
 
 The tests have run only in the simulator, not in Verilator, so no line or
-branch coverage has been measured. No cover point is collected. The
-throughput targets for 128 to 9,216 bytes, IMIX and 64-byte frames, weighted
+branch coverage has been measured. No cover point is collected. Weighted
 fairness, thrashing-tenant isolation and the lifetime events have no
-top-level test yet.
+top-level test yet. Each throughput test has run on seed 1 only.
+
+.. csv-table:: Measured throughput (seed 1)
+   :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)
+   :widths: 28, 16, 18, 18, 20
+
+   ``top_throughput_128``, 105, 104.89, 104.72, 100
+   ``top_throughput_1500``, 105, 104.97, 104.96, 100
+   ``top_throughput_9216``, 105, 104.79, 104.82, 100
+   ``top_throughput_imix``, 105, 104.64, 104.91, 100
+   ``top_throughput_64_out``, 100, 99.86, "no traffic", 90

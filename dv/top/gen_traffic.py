@@ -84,7 +84,9 @@ class Sa:
             tunnel = IPv6(src=self.tunnel_src, dst=self.tunnel_dst, tc=(self.dscp << 2) | inner_ecn,
                           fl=0, hlim=self.ttl)
         nat = UDP(sport=self.udp_src, dport=self.udp_dst) if self.natt else None
-        return SecurityAssociation(ESP, spi=self.spi, crypt_algo=self.algorithm(),
+        # Every encrypt call names its sequence number. A default of zero keeps a low half of zero,
+        # which scapy would otherwise replace with the SA's own starting number.
+        return SecurityAssociation(ESP, spi=self.spi, seq_num=0, crypt_algo=self.algorithm(),
                                    crypt_key=self.key + self.salt, auth_algo="NULL",
                                    tunnel_header=tunnel, nat_t_header=nat, esn_en=bool(self.esn))
 
@@ -125,12 +127,17 @@ def inner_packet(rng, length, v6, tenant, proto=None):
         ip = IP(src="192.168.%d.%d" % (tenant, rng.randrange(1, 255)),
                 dst="172.16.%d.%d" % (tenant, rng.randrange(1, 255)),
                 tos=(rng.randrange(64) << 2) | ecn, ttl=64, id=rng.randrange(65536))
-    l4 = UDP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024)) if proto == "udp" else \
-        TCP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024), flags="A")
-    overhead = len(ip / l4)
-    payload = max(0, length - overhead)
-    packet = ip / l4 / Raw(rng.randbytes(payload))
-    return packet.__class__(bytes(packet)), ecn
+    # scapy's ESP code dissects the packet again, so redraw ports whose dissector would not
+    # rebuild the same bytes (TCP 135 as DCE/RPC)
+    while True:
+        l4 = UDP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024)) if proto == "udp" else \
+            TCP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024), flags="A")
+        overhead = len(ip / l4)
+        payload = max(0, length - overhead)
+        wire = bytes(ip / l4 / Raw(rng.randbytes(payload)))
+        packet = ip.__class__(wire)
+        if bytes(packet) == wire:
+            return packet, ecn
 
 
 class Frame:
@@ -320,7 +327,15 @@ class Scenario:
 
         # Refill the lengths and checksums of the outer headers
         layer = IPv6 if sa.outer_v6 else IP
-        packet = layer(good[:header_len] + esp)
+        wire = bytearray(good[:header_len] + esp)
+        if layer is IP:
+            wire[2:4] = len(wire).to_bytes(2, "big")
+        else:
+            wire[4:6] = (len(wire) - 40).to_bytes(2, "big")
+        if sa.natt:
+            udp = header_len - 8
+            wire[udp + 4:udp + 6] = (len(wire) - udp).to_bytes(2, "big")
+        packet = layer(bytes(wire))
         if layer is IP:
             packet.len = None
             packet.chksum = None
@@ -610,24 +625,70 @@ def latency_1500(scenario):
     scenario.outbound(sa, length=1500 - 14, v6=False).hold = HOLD_DRAIN
 
 
-def throughput_1500(scenario):
-    rng = scenario.rng
+def esp_frame_inner(frame):
+    """Longest inner packet whose tunnel-mode IPv4 ESP frame fits in frame bytes."""
+    fixed = 14 + 20 + 8 + 8 + 16
+    return (frame - fixed) // 4 * 4 - 2
+
+
+def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False):
+    """Four tenants with one GCM-256 tunnel SA each way, a warm-up packet per SA, then count
+    frames each way. Sizes are Ethernet frames with FCS, so the stream carries four bytes less.
+    Inbound sizes are those of the ESP frames, or of the plaintext frames with inbound_plain."""
     for tenant in range(1, 5):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
     outbound = [scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
                 for tenant in range(1, 5)]
     inbound = [scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)
-               for tenant in range(1, 5)]
+               for tenant in range(1, 5)] if inbound_frames else []
+
+    # Warm up every SA so that all contexts are cached
     for sa in outbound:
-        scenario.outbound(sa, length=1500 - 14, v6=False)
+        scenario.outbound(sa, length=200, v6=False)
     for sa in inbound:
-        scenario.inbound(sa, length=1500 - 14 - 20 - 36, v6=False)
-    count = int(os.environ.get("TOP_FRAMES", "240"))
+        scenario.inbound(sa, length=200, v6=False)
+
+    # Measured frames, the first one held until the warm-up has drained
+    count = int(os.environ.get("TOP_FRAMES", count))
     for index in range(count):
-        hold = HOLD_DRAIN if index == 0 else 0
-        scenario.outbound(outbound[index % 4], length=1500 - 14, v6=False).hold = hold
-        scenario.inbound(inbound[index % 4], length=1500 - 14 - 20 - 36, v6=False).hold = hold
-    del rng
+        size = outbound_frames[index % len(outbound_frames)] - 4
+        frame = scenario.outbound(outbound[index % 4], length=size - 14, v6=False)
+        frame.hold = HOLD_DRAIN if index == 0 else 0
+        if inbound:
+            size = inbound_frames[index % len(inbound_frames)] - 4
+            inner = size - 14 if inbound_plain else esp_frame_inner(size)
+            scenario.inbound(inbound[index % 4], length=inner, v6=False)
+
+
+def imix_sizes(rng, blocks):
+    """Simple IMIX: 64, 594 and 1,518-byte frames in the ratio 7:4:1, shuffled per block of 12."""
+    sizes = []
+    for _ in range(blocks):
+        block = [64] * 7 + [594] * 4 + [1518]
+        rng.shuffle(block)
+        sizes += block
+    return sizes
+
+
+def throughput_64_out(scenario):
+    throughput(scenario, [64], [], 3000)
+
+
+def throughput_128(scenario):
+    throughput(scenario, [128], [128], 2000)
+
+
+def throughput_1500(scenario):
+    throughput(scenario, [1500], [1500], 240)
+
+
+def throughput_9216(scenario):
+    throughput(scenario, [9216 + 4], [9216 + 4], 60)
+
+
+def throughput_imix(scenario):
+    rng = scenario.rng
+    throughput(scenario, imix_sizes(rng, 100), imix_sizes(rng, 100), 1200, inbound_plain=True)
 
 
 def rekey_three_lanes(scenario):
@@ -729,7 +790,11 @@ SCENARIOS = {
     "icv_fail_after_later": icv_fail_after_later,
     "reset_mid_traffic": reset_mid_traffic,
     "latency_1500": latency_1500,
+    "throughput_64_out": throughput_64_out,
+    "throughput_128": throughput_128,
     "throughput_1500": throughput_1500,
+    "throughput_9216": throughput_9216,
+    "throughput_imix": throughput_imix,
     "rekey_three_lanes": rekey_three_lanes,
     "delete_inflight": delete_inflight,
     "esn_wrap": esn_wrap,

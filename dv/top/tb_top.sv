@@ -7,6 +7,10 @@ module tb_top;
   import tb_top_pkg::*;
 
   localparam int HALF_PERIOD = 1176;
+  localparam real CLOCK_GHZ = 0.425;
+
+  // FCS, preamble and inter-frame gap of a stream frame on the wire
+  localparam int WIRE_OVERHEAD = 24;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -116,6 +120,10 @@ module tb_top;
   int epoch;
   int reset_after;
   int commands_running;
+  bit throughput_test;
+  real offered_gbps;
+  real target_gbps;
+  int measure_start = -1;
 
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
@@ -506,24 +514,69 @@ module tb_top;
     if (latency > 96) fail($sformatf("first-beat latency %0d cycles exceeds 96", latency));
   endtask
 
-  // Line-rate throughput each way over the measured frames
+  // Rate of each direction over its measured frames
   task automatic report_throughput();
-    real gbps[2];
     egress_monitor_c monitors[2];
+    ingress_driver_c drivers[2];
     monitors[0] = mac_tx;
     monitors[1] = host_rx;
     for (int dir = 0; dir < 2; dir++) begin
       egress_monitor_c monitor = monitors[dir];
+      string name;
+      real gbps;
+      real offered;
+      name = dir ? "inbound" : "outbound";
+      if (monitor.wire_bytes.size() == 0) continue;
       if (monitor.measured_frames < 10 || monitor.measure_last <= monitor.measure_first) begin
-        fail($sformatf("dir %0d: too few frames measured", dir));
+        fail($sformatf("%s: %0d frames measured, too few", name, monitor.measured_frames));
         continue;
       end
-      gbps[dir] = real'(monitor.measured_bytes) * 8.0 * 0.425 /
+      gbps = real'(monitor.measured_bytes) * 8.0 * CLOCK_GHZ /
           real'(monitor.measure_last - monitor.measure_first);
-      $display("throughput %s: %0.1f Gb/s over %0d frames (input frame plus 24 bytes of wire overhead)",
-               dir ? "inbound" : "outbound", gbps[dir], monitor.measured_frames);
-      if (gbps[dir] < 99.0) fail($sformatf("%s throughput %0.1f Gb/s below 100 Gb/s",
-                                           dir ? "inbound" : "outbound", gbps[dir]));
+      offered = offered_rate(dir ? PORT_NET_IN : PORT_HOST_IN);
+      $display("throughput %s: %0.2f Gb/s over %0d frames and %0d cycles (offered %0.2f Gb/s, target %0.1f Gb/s)",
+               name, gbps, monitor.measured_frames, monitor.measure_last - monitor.measure_first,
+               offered, target_gbps);
+      if (gbps < target_gbps)
+        fail($sformatf("%s throughput %0.2f Gb/s is below the target of %0.1f Gb/s", name, gbps,
+                       target_gbps));
+    end
+  endtask
+
+  // Rate at which a port accepted the measured frames, from the first to the last tlast
+  function automatic real offered_rate(int port);
+    longint bytes;
+    longint first;
+    longint last;
+    bytes = 0;
+    first = -1;
+    last = -1;
+    for (int i = measure_start; i < scenario.frames.size(); i++) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.port != port) continue;
+      if (first < 0) first = frame.last_accept;
+      else bytes += frame.data.size() + WIRE_OVERHEAD;
+      last = frame.last_accept;
+    end
+    return last > first ? real'(bytes) * 8.0 * CLOCK_GHZ / real'(last - first) : 0.0;
+  endfunction
+
+  // Warm up every SA, drain, then send the measured frames at the offered rate
+  task automatic drive_throughput();
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN) begin
+        wait_drained(400000);
+        $display("[%0d] warm-up drained, measuring from frame %0d", tb_top_pkg::cycle, i);
+        mac_tx.start_measure();
+        host_rx.start_measure();
+        measure_start = i;
+      end
+      if (measure_start >= 0) begin
+        if (frame.port == PORT_HOST_IN) mac_tx.wire_bytes[i] = frame.data.size() + WIRE_OVERHEAD;
+        else host_rx.wire_bytes[i] = frame.data.size() + WIRE_OVERHEAD;
+      end
+      push(frame);
     end
   endtask
 
@@ -571,9 +624,12 @@ module tb_top;
     if (!$value$plusargs("egress_stall=%d", mac_tx.stall_percent)) mac_tx.stall_percent = 0;
     if (!$value$plusargs("host_stall=%d", host_rx.stall_percent)) host_rx.stall_percent = 0;
     if (!$value$plusargs("ingress_gaps=%d", host_dma.gap_percent)) host_dma.gap_percent = 0;
-    if (test_name == "throughput_1500") begin
-      host_dma.bytes_per_cycle = 100.0e9 / 8.0 / 425.0e6;
-      mac_rx.bytes_per_cycle = 100.0e9 / 8.0 / 425.0e6;
+    throughput_test = test_name.substr(0, 9) == "throughput";
+    if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
+    if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
+    if (throughput_test) begin
+      host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
+      mac_rx.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
     end else begin
       mac_rx.bytes_per_cycle = test_name == "latency_1500" ? 0.0 : 100.0e9 / 8.0 / 425.0e6;
     end
@@ -604,17 +660,8 @@ module tb_top;
       bring_up(1);
       drive_phase(1, 0);
       $display("[%0d] %0d frames lost at reset", tb_top_pkg::cycle, board.lost_at_reset);
-    end else if (test_name == "throughput_1500") begin
-      foreach (scenario.frames[i]) begin
-        if (scenario.frames[i].hold) begin
-          wait_drained(400000);
-          mac_tx.measure_from = tb_top_pkg::cycle;
-          host_rx.measure_from = tb_top_pkg::cycle;
-          mac_tx.measure_frame_bytes = scenario.frames[i].data.size();
-          host_rx.measure_frame_bytes = scenario.frames[i + 1].data.size();
-        end
-        push(scenario.frames[i]);
-      end
+    end else if (throughput_test) begin
+      drive_throughput();
     end else begin
       drive_phase(0, 0);
     end
@@ -623,7 +670,7 @@ module tb_top;
     $display("[%0d] traffic done: %0d frames matched", tb_top_pkg::cycle, board.matched);
     model.summary();
     if (test_name == "latency_1500") report_latency();
-    if (test_name == "throughput_1500") report_throughput();
+    if (throughput_test) report_throughput();
     final_checks();
     finish();
   end

@@ -401,6 +401,7 @@ package tb_top_pkg;
     expect_c queues[string][$];
     int pending;
     int matched;
+    int last_matched;
     int lost_at_reset;
     longint unsigned last_out_seq[longint unsigned];
     bit delivered_seq[string];
@@ -430,6 +431,7 @@ package tb_top_pkg;
       bit is_esp;
       expect_c head;
       is_esp = 0;
+      last_matched = -1;
       if (port == PORT_NET_OUT) begin
         is_esp = esp_fields(data, spi, seq);
         if (is_esp && out_sa_by_spi.exists(spi)) key = $sformatf("sa%0d", out_sa_by_spi[spi]);
@@ -476,6 +478,7 @@ package tb_top_pkg;
       void'(queues[key].pop_front());
       pending--;
       matched++;
+      last_matched = head.number;
       if (port == PORT_HOST_OUT) begin
         string replay_key;
         if (tenant != head.tenant || status != head.status || sa_valid != head.sa_valid ||
@@ -977,9 +980,11 @@ package tb_top_pkg;
       if (frame.truncate_beats > 0) beats = frame.truncate_beats;
 
       // Pace frame starts to the offered line rate
+      // Keep the fractional schedule while a start is late only by rounding to a cycle, so the
+      // offered rate is exact. Restart it after a real stall so the lost time is not made up in a burst.
       if (bytes_per_cycle > 0) begin
         while (real'(cycle) < next_start && !abort) @(posedge bus.clk);
-        next_start = (next_start > real'(cycle) ? next_start : real'(cycle)) +
+        next_start = (real'(cycle) - next_start < 1.0 ? next_start : real'(cycle)) +
             (frame.data.size() + 24) / bytes_per_cycle;
       end
       beat = 0;
@@ -1038,8 +1043,7 @@ package tb_top_pkg;
     longint start_cycle;
     longint end_cycle;
     longint first_beat_cycles[$];
-    longint measure_from;
-    int measure_frame_bytes;
+    int wire_bytes[int];
     longint measured_bytes;
     int measured_frames;
     longint measure_first;
@@ -1051,7 +1055,15 @@ package tb_top_pkg;
       this.port = port;
       start_cycle = -1;
       measure_first = -1;
-      measure_from = 0;
+    endfunction
+
+    // Clear the measurement before its frames are named in wire_bytes
+    function void start_measure();
+      wire_bytes.delete();
+      measured_bytes = 0;
+      measured_frames = 0;
+      measure_first = -1;
+      measure_last = -1;
     endfunction
 
     function string name();
@@ -1105,17 +1117,19 @@ package tb_top_pkg;
         bytes += data.size();
         if (start_cycle < 0) start_cycle = first_cycle;
         end_cycle = cycle;
-        if (cycle >= measure_from && measure_from > 0) begin
-          if (measure_first < 0) measure_first = cycle;
-          else measured_bytes += measure_frame_bytes + 24;
-          measure_last = cycle;
-          measured_frames++;
-        end
         if (port == PORT_NET_OUT)
           board.observe(port, data, frame_user[5:0], 0, 0, 0, first_cycle);
         else
           board.observe(port, data, frame_user[24:19], frame_user[18:5], frame_user[4],
                         frame_user[3:0], first_cycle);
+
+        // The window opens at the first measured tlast, so that frame's bytes are not counted
+        if (wire_bytes.exists(board.last_matched)) begin
+          if (measure_first < 0) measure_first = cycle;
+          else measured_bytes += wire_bytes[board.last_matched];
+          measure_last = cycle;
+          measured_frames++;
+        end
       end
     endfunction
   endclass
