@@ -2,56 +2,47 @@ Known issues
 ============
 
 Every unit has RTL and its own testbench, and the units run together as
-``mcx_top``. The top-level tests below are marked known-fail. Each line gives
-the reason.
+``mcx_top``. Every test in ``dv/*/tests.list`` passes. The points below are
+targets not yet measured, weaknesses found in the design, and checks that have
+not run. Each line gives the reason.
 
-Top-level tests that do not pass yet
-------------------------------------
-
-.. csv-table::
-   :header: Test, Reason
-   :widths: 35, 65
-
-   ``top_mixed``, "Inbound frames with a good ICV and 4 wrong pad bytes are counted under ``ICV`` instead of ``PADDING``, and one outbound IPv6 UDP-encapsulated frame on seed 3 leaves with a wrong UDP checksum."
-   ``top_throughput_1500``, "Outbound measured 97.9 Gb/s against the 99 Gb/s that the test requires, inbound 99.7 Gb/s. The measurement window includes an idle gap of the testbench's own warm-up drain."
-   ``top_esn_wrap``, "When the ESN low half wraps while the window straddles the wrap, a packet is delivered where sequence 2^32 + 1 is due, and the replay and ICV counts differ from the model by one."
-
-Features not complete
----------------------
+Targets not measured at the top level
+-------------------------------------
 
 .. csv-table::
-   :header: Feature, Reason
+   :header: Target, Reason
    :widths: 35, 65
 
-   FLUSH, The scheduler has no port yet to drop a tenant's queued and parked packets. The command manager answers FLUSH with ``UNSUPPORTED``.
-   STATS_READ, The command manager answers with ``UNSUPPORTED`` until the statistics read port is wired.
-   SPI insert depth, The breadth-first path search covers 64 buckets and so finds paths of at most 3 moves. The table refused inserts only above 93 % load in ``spi_move_visibility``.
-   IPv6 extension headers, At most five are walked. A sixth makes the frame ``MALFORMED``.
+   "Weighted fairness, 8 tenants at 150 % load", "Measured only at the scheduler (``drr_weights_eight``, dispatched bytes per 65,536-cycle window). No top-level test measures committed bytes yet."
+   Isolation from a tenant that misses on every packet, No top-level test yet. The cache's own tests cover the victim rules that bound it (``cache_pinned_set_add``, ``cache_occupancy_cap``).
+   Lifetimes and events at the top level, Covered by the statistics unit tests only (``life_hard_exact``, ``life_inbound_forged``).
 
-Weaknesses found in the units
------------------------------
+Weaknesses found in the design
+------------------------------
 
 .. csv-table::
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Lane, "A GCM job of n blocks streams at n/(n+1) blocks per cycle, so back-to-back 64-byte packets leave one idle cycle each.", E_K(J0) takes one slot of the single AES pipeline per job. GMAC and long packets have no bubble.
-   Cache, One fill and one write-back are processed at a time and the decision stage reads and writes tags in one cycle., Not yet synthesized. Misses to different SAs wait for each other.
+   Lane, "A GCM job of n blocks streams at n/(n+1) blocks per cycle, so back-to-back short GCM packets leave one idle cycle each.", "E_K(J0) takes one slot of the single AES pipeline per job. GMAC and long packets have no bubble, and the throughput targets are met."
+   Cache, One fill and one write-back are processed at a time., Misses to different SAs wait for each other's memory latency.
    Cache, A lookup is taken only while at least three MSHRs have a free overflow line., Keeps room for a command and a fill in progress.
+   Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The lock path does not use the drop splice of an unusable fill.
+   Cache and dispatch, "Register arrays over 4,096 bits remain in flops: cache tags (29,568 bits), pin counts (10,560), old-context table (12,448) and the dispatch check queue (8,888).", "The tags are read across a whole set in one cycle. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."
    Scheduler, A lease-end stall holds all dispatch until the lease write has its response., The stall is per pipeline rather than per SA.
-   Scheduler, The scheduler testbench fails three tests when built with Verilator., Not yet diagnosed. The same tests pass in the simulator.
-   Sequencing, A long run of commits can hold off pre-checks on the window port., Commits take the single port first.
-   Sequencing, An error response to a lease write is ignored and the slot is released., No policy is specified.
-   Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset.
+   Sequencing, An error response to a lease write is ignored and the slot is released., No policy is specified. The AXI master still sets ``STATUS.MEM_ERROR``.
+   Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
 
-Checks not run yet
-------------------
+Checks not run or not complete
+------------------------------
 
 .. csv-table::
    :header: Check, Reason
    :widths: 35, 65
 
-   ``make coverage``, Waits until every unit runs at the top level.
-   ``make formal``, Waits until every unit runs at the top level.
-   ``make synth`` and ``make pnr``, Not run. Only the lane core and ``mcx_ffs_from`` have been through synthesis.
-   "Mutants M009, M014, M023 and M024", Survive their tests. Each needs a new test or a proof of equivalence.
+   ``make coverage`` in CI, "Not in CI. The top-level testbench did not finish compiling in Verilator within an hour, and several unit testbenches fail only under Verilator because Verilator 5.052 applies two non-blocking writes to one interface member in one time step in the wrong order. Coverage of the passing unit runs was 93.9 % of lines and 94.0 % of branches, which is not a sign-off figure."
+   Test plan cover points, Written in ``doc/test_plan.rst`` but not collected.
+   ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
+   ``make synth``, "The full design missed 2,353 ps by 540 ps on the cache LRU update. The RTL has since been changed and the unit meets timing alone, but the full design was not synthesized again."
+   ``make pnr``, Not run. The full design is 3.8 million cells and must be laid out unit by unit.
+   Equivalence and gate-level simulation, Not run.
