@@ -33,7 +33,8 @@ host memory records.
 
 ## Features
 
-These work in the RTL and are exercised by the tests named in `doc/test_plan.rst`:
+These work in the RTL and are exercised by the tests named in `doc/test_plan.rst`, at the top level and in
+the units:
 
 - Parsing of Ethernet with two VLAN tags, IPv4 with options and header checksum, IPv6 with
   extension headers, UDP port 4500 with the non-ESP marker, and ESP, one beat per cycle.
@@ -54,13 +55,36 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
-| Result | Figure | Target | Measured by |
-|---|---|---|---|
-| Outbound 1,500-byte first-beat latency, idle engine | see `doc/known_issues.rst` | 96 cycles | `make test TESTS=top_latency_1500` |
+Figures from the simulator at the top level, seed 1, with every SA cached and AES-256-GCM tunnel mode.
+Throughput counts each frame with 24 bytes of wire overhead, over the steady window, while both directions
+are offered 105 Gb/s at once.
+
+| Result | Outbound | Inbound | Target | Measured by |
+|---|---|---|---|---|
+| 128-byte frames | 104.89 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
+| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
+| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.64 Gb/s | 104.91 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
+| 64-byte frames, outbound only | 99.86 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
+| First output beat of a 1,500-byte outbound packet, idle engine | 94 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
+
+At the scheduler alone, eight backlogged tenants with weights 1:1:2:2:4:4:8:8 at 150 % offered load stay
+within 6,382 bytes of their weighted share in every 65,536-cycle window, against a bound of one quantum
+plus 9,216 bytes (`make test TESTS=drr_weights_eight`). The fairness and isolation targets have not yet
+been measured at the top level.
+
+| Check | Result | Measured by |
+|---|---|---|
+| Tests | 280 runs of 138 tests pass | `make test` |
+| Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
+| Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
+| Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
+| Synthesis, unit by unit | every unit top met 2,353 ps at the slow corner when last synthesized (`doc/synthesis.rst`); the full design missed it, see `doc/known_issues.rst` | `make synth-units`, `make synth` |
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, elaboration, every test and the mutants. CI runs it
+The test command is `make ci`, which runs lint, elaboration, every test, the mutants and the formal
+proofs. CI runs it
 through `.ci/run`, which first installs the Python packages the test generators need (scapy and
 cryptography, in a venv under `build/`).
 
@@ -71,7 +95,10 @@ cryptography, in a venv under `build/`).
 | `make test` | every test of `dv/*/tests.list` on its seeds, from a random start state, with assertions |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each against the test that must catch it |
 | `make model` | the Murphi models of the context protocol and the commit pipeline (outside CI) |
-| `make ci` | lint, elab, test and mutants, as CI runs them |
+| `make formal` | SymbiYosys proofs of commit order, DRR progress and buffer page conservation |
+| `make coverage` | line and branch coverage of the RTL in Verilator (not in CI, see `doc/known_issues.rst`) |
+| `make synth`, `make synth-units` | synthesis and timing of the full design or of each unit (outside CI) |
+| `make ci` | lint, elab, test, mutants and formal, as CI runs them |
 
 The RTL file lists are `rtl/mcx_top.f` for the whole engine and `rtl/<unit>/<unit>.f` for each unit
 (with `rtl/base.f` first). The simulator, synthesis and layout tools and their versions are described in
