@@ -14,8 +14,8 @@ Targets not measured at the top level
    :widths: 35, 65
 
    "Weighted fairness, 8 tenants at 150 % load", "Measured only at the scheduler (``drr_weights_eight``, dispatched bytes per 65,536-cycle window). No top-level test measures committed bytes yet."
-   Isolation from a tenant that misses on every packet, No top-level test yet. The cache's own tests cover the victim rules that bound it (``cache_pinned_set_add``, ``cache_occupancy_cap``).
-   Lifetimes and events at the top level, Covered by the statistics unit tests only (``life_hard_exact``, ``life_inbound_forged``).
+   Isolation from a tenant that misses on every packet, "No top-level test yet. The cache's own tests cover the victim rules that bound it (``cache_pinned_set_add``, ``cache_occupancy_cap``)."
+   Lifetimes and events at the top level, "Covered by the statistics unit tests only (``life_hard_exact``, ``life_inbound_forged``)."
 
 Weaknesses found in the design
 ------------------------------

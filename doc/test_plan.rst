@@ -225,7 +225,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
 
    ``top_smoke_outbound``, "1, 2", passing,
    ``top_smoke_inbound``, "1, 2", passing,
-   ``top_mixed``, "1, 2, 3", failing, "Exception frames on host egress carry ``sa_valid`` and an SA index with status ``EXC_OUTBOUND``. A bad-padding frame with pad length 4 is counted under ``ICV`` instead of ``PADDING``. Seed 3 case 709537 frame 312 leaves with a wrong IPv6 UDP checksum. Seed 1 once stopped sending outbound frames for good from frame 64 on."
+   ``top_mixed``, "1, 2, 3", passing,
    ``top_lengths``, 1, passing,
    ``top_icv_fail_after_later``, "1, 2", passing,
    ``top_reset_mid_traffic``, "1, 2, 3", passing,
@@ -237,10 +237,10 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_64_out``, 1, passing,
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
-   ``top_esn_wrap``, "1, 2", failing, "On both SAs and both seeds, where the packet numbered 2^32 + 1 is due on host egress another packet arrives (on seed 1, the plaintext of 2^32 again), and the SA ends with one ``REPLAY`` more and one ``ICV`` fewer than expected."
+   ``top_esn_wrap``, "1, 2", passing,
 
-The tests have run only in the simulator, not in Verilator, so no line or
-branch coverage has been measured. No cover point is collected. Weighted
+The top-level tests have run only in the simulator, not in Verilator, so
+their line and branch coverage has not been measured. No cover point is collected. Weighted
 fairness, thrashing-tenant isolation and the lifetime events have no
 top-level test yet. Each throughput test has run on seed 1 only.
 
