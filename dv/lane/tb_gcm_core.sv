@@ -433,15 +433,15 @@ module tb_gcm_core;
     end
   endtask
 
-  // Throughput: GMAC and long texts take one block every cycle, and GCM needs one extra AES slot
-  // per job for E(K, J0)
-  task automatic check_span(string name, int first, int last, bit one_per_cycle);
+  // Throughput: every text block is taken in the cycle after the one before, across job and key
+  // changes
+  task automatic check_span(string name, int first, int last);
     int blocks = 0;
     int span;
     for (int j = first; j < last; j++) blocks += block_count(jobs[j].text_bytes);
     span = jobs[last-1].last_accept - jobs[first].first_accept + 1;
     $display("tb: %s: %0d jobs, %0d blocks in %0d cycles", name, last - first, blocks, span);
-    if (one_per_cycle ? span != blocks : span > blocks + (last - first)) begin
+    if (span != blocks) begin
       fail($sformatf("%s: %0d blocks took %0d cycles", name, blocks, span));
     end
   endtask
@@ -449,13 +449,14 @@ module tb_gcm_core;
   task automatic check_throughput();
     if (gap_percent != 0 || ready_percent != 100) return;
     if (scenario == "burst") begin
-      check_span("GCM 1 to 64 bytes", 0, 200, 1'b0);
-      check_span("GMAC 1 to 64 bytes", 200, 400, 1'b1);
-      check_span("GCM 16 to 64 bytes", 400, 500, 1'b0);
+      check_span("GCM 1 to 64 bytes", 0, 200);
+      check_span("GMAC 1 to 64 bytes", 200, 400);
+      check_span("GCM 16 to 64 bytes", 400, 500);
+      check_span("whole burst", 0, 500);
     end
     foreach (jobs[j]) begin
       if (jobs[j].text_bytes >= JUMBO_BYTES) begin
-        check_span($sformatf("job %0d of %0d bytes", j, jobs[j].text_bytes), j, j + 1, 1'b1);
+        check_span($sformatf("job %0d of %0d bytes", j, jobs[j].text_bytes), j, j + 1);
       end
     end
   endtask

@@ -44,11 +44,14 @@ module mcx_gcm_core_chk #(
 
     input logic                 data_last,
     input logic [          4:0] data_bytes,
+    input logic                 issue_tag_mask,
+    input logic                 issue_keystream,
+    input logic                 generate_started,
+    input logic                 generate_done,
     input logic                 keystream_push,
     input logic                 keystream_space,
     input logic [ CREDIT_W-1:0] keystream_credit,
-    input logic                 aes_out_valid,
-    input logic                 aes_out_tag_mask,
+    input logic                 mask_valid,
     input logic [    JOB_W-1:0] aes_out_job,
     input logic                 hash_valid,
     input logic [    JOB_W-1:0] hash_job,
@@ -145,10 +148,15 @@ module mcx_gcm_core_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(keystream_credit) <= KEYSTREAM_DEPTH)
   else $error("keystream credit %0d above depth", keystream_credit);
 
+  // E(K, J0) no later than the first counter block
+  a_mask_leads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_keystream || generate_done |-> generate_started || issue_tag_mask)
+  else $error("keystream issued before the tag mask of its job");
+
   // Tag table entries are written once each
   a_mask_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aes_out_valid && aes_out_tag_mask |-> !mask_done[aes_out_job])
+  assert property (@(posedge clk) disable iff (!rst_n) mask_valid |-> !mask_done[aes_out_job])
   else $error("tag mask of job %0d written twice", aes_out_job);
 
   a_hash_once :
@@ -195,11 +203,14 @@ bind mcx_gcm_core mcx_gcm_core_chk #(
     .tag_value       (tag_value),
     .data_last       (data_last),
     .data_bytes      (data_bytes),
+    .issue_tag_mask  (issue_tag_mask),
+    .issue_keystream (issue_keystream),
+    .generate_started(generate_started),
+    .generate_done   (generate_done),
     .keystream_push  (keystream_push),
     .keystream_space (keystream_space),
     .keystream_credit(keystream_credit),
-    .aes_out_valid   (aes_out_valid),
-    .aes_out_tag_mask(aes_out_tag_mask),
+    .mask_valid      (mask_valid),
     .aes_out_job     (aes_out_job),
     .hash_valid      (hash_valid),
     .hash_job        (hash_job),

@@ -65,7 +65,9 @@ module mcx_gcm_core #(
   localparam int unsigned AUTH_BYTES_W = TEXT_BYTES_W + 1;
   localparam int unsigned SLOT_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned CREDIT_W = $clog2(KEYSTREAM_DEPTH + 1);
-  localparam int unsigned SIDE_W = JOB_W + 1;
+  localparam int unsigned AES_WAYS = 2;
+  localparam int unsigned KEYSTREAM_WAY = 0;
+  localparam int unsigned MASK_WAY = 1;
   localparam int unsigned OUT_W = BLOCK_W + BYTES_W + 1;
 
   typedef struct packed {
@@ -117,16 +119,16 @@ module mcx_gcm_core #(
   logic issue_keystream;
   logic generate_done;
   logic [CREDIT_W-1:0] keystream_credit;
-  logic aes_in_valid;
-  logic [BLOCK_W-1:0] aes_in_block;
+  logic [AES_WAYS-1:0] aes_in_valid;
+  logic [NONCE_W-1:0] aes_in_nonce;
+  logic [COUNTER_W-1:0] aes_in_counter;
+  logic [AES_WAYS-1:0][BLOCK_W-1:0] aes_in_block;
   logic [SLOT_W-1:0] aes_in_slot;
-  logic aes_in_aes256;
-  logic [SIDE_W-1:0] aes_in_side;
-  logic aes_out_valid;
-  logic [BLOCK_W-1:0] aes_out_block;
-  logic [SIDE_W-1:0] aes_out_side;
-  logic aes_out_tag_mask;
+  logic [JOB_W-1:0] aes_in_job;
+  logic [AES_WAYS-1:0] aes_out_valid;
+  logic [AES_WAYS-1:0][BLOCK_W-1:0] aes_out_block;
   logic [JOB_W-1:0] aes_out_job;
+  logic mask_valid;
 
   // Keystream FIFO, never full at a push because of the credits
   logic keystream_valid;
@@ -269,31 +271,28 @@ module mcx_gcm_core #(
 
   // Keystream generator
 
-  // Encrypt J0 first for the tag mask, then counters 2 to n+1 as keystream credit allows
+  // E(K, J0) takes the mask way of the pipeline beside the job's first counter block, so a job
+  // costs the keystream no cycle. Both ways always carry the same job and share its key slot.
   assign generate_job = generate_table[generate_ptr[JOB_W-1:0]];
   assign generate_pending = generate_ptr != write_ptr;
   assign generate_blocks = generate_job.gmac ? '0 : generate_job.blocks;
   assign issue_tag_mask = generate_pending && !generate_started;
-  assign issue_keystream = generate_pending && generate_started && keystream_credit != '0;
-  assign generate_done = (issue_tag_mask && generate_blocks == '0) ||
-      (issue_keystream && generate_count + 1'b1 == generate_blocks);
+  assign issue_keystream = generate_pending && generate_blocks != '0 && keystream_credit != '0;
+  assign generate_done = generate_blocks == '0 ? issue_tag_mask :
+      issue_keystream && generate_count + 1'b1 == generate_blocks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       generate_ptr <= '0;
       generate_started <= 1'b0;
       generate_count <= '0;
+    end else if (generate_done) begin
+      generate_ptr <= generate_ptr + 1'b1;
+      generate_started <= 1'b0;
+      generate_count <= '0;
     end else begin
-      if (issue_tag_mask) begin
-        generate_started <= generate_blocks != '0;
-        generate_count   <= '0;
-      end else if (issue_keystream) begin
-        generate_started <= !generate_done;
-        generate_count   <= generate_count + 1'b1;
-      end
-      if (generate_done) begin
-        generate_ptr <= generate_ptr + 1'b1;
-      end
+      generate_started <= generate_started || issue_tag_mask;
+      generate_count   <= generate_count + BLOCK_COUNT_W'(issue_keystream);
     end
   end
 
@@ -308,28 +307,30 @@ module mcx_gcm_core #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aes_in_valid <= 1'b0;
+      aes_in_valid <= '0;
     end else begin
-      aes_in_valid <= issue_tag_mask || issue_keystream;
+      aes_in_valid[KEYSTREAM_WAY] <= issue_keystream;
+      aes_in_valid[MASK_WAY] <= issue_tag_mask;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_tag_mask || issue_keystream) begin
-      aes_in_block <= {
-        generate_job.nonce,
-        issue_tag_mask ? COUNTER_W'(1) : COUNTER_W'(generate_count) + COUNTER_W'(2)
-      };
+      aes_in_nonce <= generate_job.nonce;
+      aes_in_counter <= COUNTER_W'(generate_count) + COUNTER_W'(2);
       aes_in_slot <= generate_job.slot;
-      aes_in_aes256 <= slot_aes256[generate_job.slot];
-      aes_in_side <= {issue_tag_mask, generate_ptr[JOB_W-1:0]};
+      aes_in_job <= generate_ptr[JOB_W-1:0];
     end
   end
+
+  assign aes_in_block[KEYSTREAM_WAY] = {aes_in_nonce, aes_in_counter};
+  assign aes_in_block[MASK_WAY] = {aes_in_nonce, COUNTER_W'(1)};
 
   mcx_aes_pipe #(
       .KEY_SLOTS (KEY_SLOTS),
       .SLOT_W    (SLOT_W),
-      .SIDE_W    (SIDE_W),
+      .BLOCKS    (AES_WAYS),
+      .SIDE_W    (JOB_W),
       .ROUND_KEYS(ROUND_KEYS)
   ) u_aes_pipe (
       .clk            (clk),
@@ -337,16 +338,16 @@ module mcx_gcm_core #(
       .in_valid       (aes_in_valid),
       .in_block       (aes_in_block),
       .in_slot        (aes_in_slot),
-      .in_aes256      (aes_in_aes256),
-      .in_side        (aes_in_side),
+      .in_side        (aes_in_job),
+      .slot_aes256    (slot_aes256),
       .slot_round_keys(slot_round_keys),
       .out_valid      (aes_out_valid),
       .out_block      (aes_out_block),
-      .out_side       (aes_out_side)
+      .out_side       (aes_out_job)
   );
 
-  assign {aes_out_tag_mask, aes_out_job} = aes_out_side;
-  assign keystream_push = aes_out_valid && !aes_out_tag_mask;
+  assign keystream_push = aes_out_valid[KEYSTREAM_WAY];
+  assign mask_valid = aes_out_valid[MASK_WAY];
 
   mcx_fifo #(
       .WIDTH(BLOCK_W),
@@ -356,7 +357,7 @@ module mcx_gcm_core #(
       .rst_n    (rst_n),
       .in_valid (keystream_push),
       .in_ready (keystream_space),
-      .in_data  (aes_out_block),
+      .in_data  (aes_out_block[KEYSTREAM_WAY]),
       .out_valid(keystream_valid),
       .out_ready(keystream_pop),
       .out_data (keystream),
@@ -474,13 +475,13 @@ module mcx_gcm_core #(
     logic mask_write;
     logic hash_write;
 
-    assign mask_write = aes_out_valid && aes_out_tag_mask && aes_out_job == JOB_W'(e);
+    assign mask_write = mask_valid && aes_out_job == JOB_W'(e);
     assign hash_write = hash_valid && hash_job == JOB_W'(e);
 
     always_ff @(posedge clk) begin
       if (mask_write || hash_write) begin
         tag_table[e] <= ((mask_done[e] || hash_done[e]) ? tag_table[e] : '0) ^
-            (mask_write ? aes_out_block : '0) ^ (hash_write ? hash_value : '0);
+            (mask_write ? aes_out_block[MASK_WAY] : '0) ^ (hash_write ? hash_value : '0);
       end
     end
 

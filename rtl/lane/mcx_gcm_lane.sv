@@ -15,11 +15,14 @@ module mcx_gcm_lane
 
   localparam int unsigned COUNT_W = 5;
 
+  lane_job_t held_job;
+  key_material_t held_keys;
+  logic held_valid;
+  logic held_issue;
   logic [KEY_SLOTS-1:0] slot_busy;
   logic key_conflict;
   logic frame_job_valid;
   logic frame_job_ready;
-  logic job_fire;
 
   logic core_job_valid;
   logic core_job_ready;
@@ -44,18 +47,39 @@ module mcx_gcm_lane
   logic core_tag_ready;
   logic [AES_BLOCK_W-1:0] core_tag;
 
+  // Job input register
+
+  // Register every job with its keys here, so the key slot selects the busy bit and the slot to
+  // load from a lane flop and ready depends on lane state alone. No path from dispatch then runs
+  // on into the framer or the core.
+  assign lane_job.ready = rst_n && (!held_valid || held_issue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (lane_job.ready) begin
+      held_valid <= lane_job.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_job.ready) begin
+      held_job  <= lane_job.job;
+      held_keys <= lane_job.keys;
+    end
+  end
+
   // Hold a job that would reload a key slot still in use
-  assign key_conflict = lane_job.job.key_load && slot_busy[lane_job.job.key_slot];
-  assign frame_job_valid = lane_job.valid && !key_conflict;
-  assign lane_job.ready = frame_job_ready && !key_conflict;
-  assign job_fire = lane_job.valid && lane_job.ready;
+  assign key_conflict = held_job.key_load && slot_busy[held_job.key_slot];
+  assign frame_job_valid = held_valid && !key_conflict;
+  assign held_issue = frame_job_valid && frame_job_ready;
 
   mcx_esp_frame u_frame (
       .clk                (clk),
       .rst_n              (rst_n),
       .job_valid          (frame_job_valid),
       .job_ready          (frame_job_ready),
-      .job                (lane_job.job),
+      .job                (held_job),
       .queued_blocks      (lane_job.queued_blocks),
       .core_job_valid     (core_job_valid),
       .core_job_ready     (core_job_ready),
@@ -85,7 +109,7 @@ module mcx_gcm_lane
       .lane_done          (lane_done)
   );
 
-  // The key slot loads in the cycle the job is accepted, ahead of its first keystream block
+  // The key slot loads in the cycle the job enters the core, ahead of its first keystream block
   mcx_gcm_core #(
       .KEY_SLOTS   (KEY_SLOTS),
       .ROUND_KEYS  (AES_ROUND_KEYS),
@@ -94,11 +118,11 @@ module mcx_gcm_lane
   ) u_core (
       .clk                (clk),
       .rst_n              (rst_n),
-      .key_load_valid     (job_fire && lane_job.job.key_load),
-      .key_load_slot      (lane_job.job.key_slot),
-      .key_load_aes256    (lane_job.keys.aes256),
-      .key_load_round_keys(lane_job.keys.round_keys),
-      .key_load_h_powers  (lane_job.keys.h_powers),
+      .key_load_valid     (held_issue && held_job.key_load),
+      .key_load_slot      (held_job.key_slot),
+      .key_load_aes256    (held_keys.aes256),
+      .key_load_round_keys(held_keys.round_keys),
+      .key_load_h_powers  (held_keys.h_powers),
       .slot_busy          (slot_busy),
       .job_valid          (core_job_valid),
       .job_ready          (core_job_ready),
