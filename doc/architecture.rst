@@ -328,9 +328,11 @@ number, inbound from the parser). GHASH aggregates four blocks over H^4 with
 four interleaved accumulators and a two-stage multiplier. A tail then folds in
 the job's last block *E* and the length block *L* as (*Q* xor *E*) x H^2 xor
 *L* x H, where *Q* is the sum of the four accumulators, so no extra pass is
-needed. E_K(J0) takes one AES slot per job, so a GCM job of *n* blocks streams
-at *n*/(*n* + 1) blocks per cycle. GMAC jobs and long texts lose no cycle to
-it.
+needed. E_K(J0) runs on a second way of the AES pipeline that shares the
+round-key select with the keystream way, and enters in the same cycle as the
+job's first counter block, so jobs of any length follow each other with no idle
+cycle. Each lane registers its job input, so the key-slot check starts from a
+lane flop.
 
 The framer works as a splice: the input prefix with byte patches, the header
 template from dispatch, the transformed payload, then the trailer and ICV. For

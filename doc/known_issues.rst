@@ -24,7 +24,6 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Lane, "A GCM job of n blocks streams at n/(n+1) blocks per cycle, so back-to-back short GCM packets leave one idle cycle each.", "E_K(J0) takes one slot of the single AES pipeline per job. GMAC and long packets have no bubble, and the throughput targets are met."
    Cache, One fill and one write-back are processed at a time., Misses to different SAs wait for each other's memory latency.
    Cache, A lookup is taken only while at least three MSHRs have a free overflow line., Keeps room for a command and a fill in progress.
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The lock path does not use the drop splice of an unusable fill.
@@ -43,6 +42,6 @@ Checks not run or not complete
    ``make coverage`` in CI, "Not in CI. The top-level testbench did not finish compiling in Verilator within an hour, and several unit testbenches fail only under Verilator because Verilator 5.052 applies two non-blocking writes to one interface member in one time step in the wrong order. Coverage of the passing unit runs was 93.9 % of lines and 94.0 % of branches, which is not a sign-off figure."
    Test plan cover points, Written in ``doc/test_plan.rst`` but not collected.
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design missed 2,353 ps by 540 ps on the cache LRU update. The RTL has since been changed and the unit meets timing alone, but the full design was not synthesized again."
+   ``make synth``, "The full design misses 2,353 ps by 418 ps (best of two attempts; the first missed by 540 ps on the cache LRU update, which was then registered). The worst path runs from the cache's MSHR index register to the per-tenant occupancy counters. ``make synth`` also needs ``SYNTH_MEMORY_MAX_BITS=32768`` until the register arrays above move behind RAM wrappers."
    ``make pnr``, Not run. The full design is 3.8 million cells and must be laid out unit by unit.
    Equivalence and gate-level simulation, Not run.

@@ -106,7 +106,8 @@ netlist, where ``/`` separates a module that is built once.
    ``mcx_arb_prio``, 6, 0, 0, 1169, ``req[0]``, ``grant[3]``, ``make synth-units``
    ``mcx_ffs_from``, 714, 0, 63, 356, ``start[3]``, ``index[1]``, ``make synth-units``
    ``mcx_crc32``, 268, 0, 42, 3, ``data[0]``, ``crc[7]``, ``make synth-units``
-   ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth``
+   ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth`` (first run)
+   ``mcx_top``, 3849161, 678377, 1018700, -418, ``u_cache/s_mshr_index[2]``, ``u_cache/u_tenants.occupancy[42][10]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (second run)
 
 Findings
 --------
@@ -124,13 +125,16 @@ be split so that only the part that is searched in parallel stays in registers.
    ``u_array.old_ctx``, ``rtl/cache/mcx_ctx_array.sv`` line 47, "12,448"
    ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 249, "8,888"
 
-The full design misses the clock, so ``make synth`` fails. The paths that miss
-it are listed below with the register stage that removes them.
+The full design misses the clock, so ``make synth`` fails. The first run found
+the paths below, and each has since been given the register stage listed. The
+second run, after these changes but before the lane's second AES way, misses by
+418 ps on the path from the cache's MSHR index register to the per-tenant
+occupancy counters, which has no fix yet.
 
 .. csv-table::
    :header: Path, Start, End, Fix
    :widths: 20, 25, 25, 30
 
-   Cache LRU update (540 ps), "MSHR index register read at ``rtl/cache/mcx_cache_decide.sv`` line 256", "``ages`` write at ``rtl/cache/mcx_cache_tags.sv`` line 151", "Register ``touch`` and ``touch_slot`` at ``rtl/cache/mcx_sa_cache.sv`` line 244, so that the age update runs one cycle after the decision."
-   Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` at ``rtl/stats/mcx_stats_rmw.sv`` line 107, which fans out to 63 macro pins", "Put a ``mcx_reg_slice`` on the load port of ``u_rmw`` at ``rtl/stats/mcx_stats_life_in.sv`` line 104."
-   Dispatch key slot to lane, "``key_slot`` register at ``rtl/sched/mcx_dispatch.sv`` line 725, put on the job at line 736", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Register the key slot at the lane input before it selects the round keys. The miss is 46 ps at the lane border."
+   Cache LRU update (540 ps), "MSHR index register read at ``rtl/cache/mcx_cache_decide.sv`` line 256", "``ages`` write at ``rtl/cache/mcx_cache_tags.sv`` line 151", "Done: ``touch`` and ``touch_slot`` are registered, so the age update runs one cycle after the decision."
+   Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` at ``rtl/stats/mcx_stats_rmw.sv`` line 107, which fans out to 63 macro pins", "Done: a ``mcx_reg_slice`` sits on the load port of ``u_rmw`` in ``rtl/stats/mcx_stats_life_in.sv``."
+   Dispatch key slot to lane, "``key_slot`` register at ``rtl/sched/mcx_dispatch.sv`` line 725, put on the job at line 736", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Done: the lane registers its whole job input, so the slot check and the framer's queued-block count start from lane flops. The miss was 46 ps at the lane border."
