@@ -2,9 +2,20 @@ Known issues
 ============
 
 Every unit has RTL and its own testbench, and the units run together as
-``mcx_top``. Every test in ``dv/*/tests.list`` passes. The points below are
-targets not yet measured, weaknesses found in the design, and checks that have
-not run. Each line gives the reason.
+``mcx_top``. Every test in ``dv/*/tests.list`` passes except the two
+fairness tests below. The other points are targets not yet measured,
+weaknesses found in the design, and checks that have not run. Each line gives
+the reason.
+
+Top-level tests that do not pass yet
+------------------------------------
+
+.. csv-table::
+   :header: Test, Reason
+   :widths: 35, 65
+
+   ``top_fairness_weights``, "Misses by 20,196 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered, so no queue backs up and the test measures the offered mix rather than the scheduler."
+   ``top_fairness_weights_paced``, "With network egress drained at 100 Gb/s, the first 65,536-cycle window misses by 17,770 bytes against 17,408 (tenant 7 below its share) and the second passes (largest 6,562). Not yet known whether tenant 7 stayed backlogged through the first window."
 
 Targets not measured at the top level
 -------------------------------------
@@ -13,7 +24,6 @@ Targets not measured at the top level
    :header: Target, Reason
    :widths: 35, 65
 
-   "Weighted fairness, 8 tenants at 150 % load", "Measured only at the scheduler (``drr_weights_eight``, dispatched bytes per 65,536-cycle window). No top-level test measures committed bytes yet."
    Isolation from a tenant that misses on every packet, "No top-level test yet. The cache's own tests cover the victim rules that bound it (``cache_pinned_set_add``, ``cache_occupancy_cap``)."
    Lifetimes and events at the top level, "Covered by the statistics unit tests only (``life_hard_exact``, ``life_inbound_forged``)."
 

@@ -74,6 +74,8 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
    ``top_throughput_imix``, "1,200 packets each way in the simple IMIX (frames of 64, 594 and 1,518 bytes in the ratio 7:4:1, shuffled in blocks of 12). Inbound frames carry the same inner packets sealed by the peer.", As above
    ``top_throughput_64_out``, "3,000 outbound frames of 64 bytes, offered at 100 Gb/s, with no inbound traffic", "Outbound rate at least 90 Gb/s"
+   ``top_fairness_weights``, "Eight tenants with weights 1, 1, 2, 2, 4, 4, 8 and 8 and one cached AES-256-GCM tunnel SA each, ``DRR_QUANTUM`` of 1,024, no rate limit. Outbound frames offered at 150 Gb/s in total, in proportion to the weights, with no egress backpressure.", "In each of two 65,536-cycle windows, every tenant's bytes on network egress are within its weight x ``DRR_QUANTUM`` + 9,216 bytes of its weighted share of the bytes that left"
+   ``top_fairness_weights_paced``, "The same, with network egress drained at 100 Gb/s as a MAC would", As above
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
    ``top_delete_inflight``, "The same load, then SA_DELETE of both SAs while another outbound SA of the tenant keeps sending. Packets of the deleted SAs after the completions.", "Packets admitted before the doorbell are sent, later ones are ``SA_INVALID`` (outbound) and ``UNKNOWN_SPI`` (inbound), the other SA is untouched, and the STATS_READ check holds"
    ``top_esn_wrap``, "Two inbound ESN SAs (windows of 64 and 1,024) climb to 2^32 - 1 with two holes, cross into the next high half, then fill the holes, repeat numbers on both sides, and send a packet behind the window and one sealed with a high half that cannot be inferred", "Late numbers below the wrap are delivered, repeats are ``REPLAY``, wrongly inferred high halves are ``ICV``, per the specification's ESN inference"
@@ -153,7 +155,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Event ring, coalescing and MSI", "every top-level test (events and MSI checked at the end)", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", planned, "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
    "Thrashing tenant isolation", planned, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
@@ -238,11 +240,13 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
    ``top_esn_wrap``, "1, 2", passing,
+   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged. The largest deviation is 20,196 bytes (tenant 7, bound 17,408)."
+   ``top_fairness_weights_paced``, 1, known-fail, "Tenant 7 is 17,770 bytes below its share in the first window (bound 17,408). The second window passes with 6,562 bytes at most."
 
 The top-level tests have run only in the simulator, not in Verilator, so
-their line and branch coverage has not been measured. No cover point is collected. Weighted
-fairness, thrashing-tenant isolation and the lifetime events have no
-top-level test yet. Each throughput test has run on seed 1 only.
+their line and branch coverage has not been measured. No cover point is collected.
+Thrashing-tenant isolation and the lifetime events have no top-level test
+yet. Each throughput test has run on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)
    :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)
@@ -253,3 +257,38 @@ top-level test yet. Each throughput test has run on seed 1 only.
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
    ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
+
+Fairness tests
+--------------
+
+Each tenant keeps one frame size (1,518, 594, 594, 9,216, 1,518, 9,216, 594
+and 1,518 bytes for tenants 1 to 8), so the scheduler has to count bytes, not
+packets. A warm-up packet per SA caches every context. Once it has left, the
+remaining frames are offered in the order that keeps each tenant's offered
+bytes closest to its weighted part, and the first window opens 32,768 cycles
+later, when the buffer has filled.
+
+The offered load exceeds the shared buffer, so frames are dropped under
+``BUF_FULL`` and the sequence numbers no longer match precomputed ciphertext.
+The measured frames are therefore checked by SPI, length and gapless sequence
+number instead of byte for byte. Every accepted frame must leave, and the
+tenant counters must agree with what left.
+
+The bytes of every egress beat are charged to the window of its cycle and to
+the tenant in ``tuser``. The log prints, per window and tenant, the bytes, the
+share, the deviation, the bound and the fewest frames inside the engine, which
+shows whether the queue stayed backlogged. Note that the frame count includes
+frames dropped under ``BUF_FULL``, so it can be high when drops occur.
+
+Without egress backpressure the outbound direction alone runs faster than
+150 Gb/s, so the queues never fill and the deviations reflect the offered mix
+and the ESP overhead of each frame size. ``top_fairness_weights_paced`` drains
+network egress at 100 Gb/s, with 24 bytes of wire overhead per frame, so all
+eight queues are backlogged.
+
+.. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
+   :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
+   :widths: 28, 14, 20, 20, 18
+
+   ``top_fairness_weights``, "153.96, 154.88", "20,196 (tenant 7)", "19,173 (tenant 7)", "17,408"
+   ``top_fairness_weights_paced``, "97.97, 97.95", "17,770 (tenant 7)", "6,562 (tenant 3)", "17,408"

@@ -691,6 +691,34 @@ def throughput_imix(scenario):
     throughput(scenario, imix_sizes(rng, 100), imix_sizes(rng, 100), 1200, inbound_plain=True)
 
 
+def fairness_weights(scenario):
+    """Eight tenants with weights 1:1:2:2:4:4:8:8 and one GCM-256 tunnel SA each, a warm-up packet
+    per SA, then frames offered in proportion to the weights until the offered wire bytes reach
+    TOP_FAIR_BYTES. Each tenant keeps one frame size so that its egress length is fixed."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    sizes = [1518, 594, 594, 9216, 1518, 9216, 594, 1518]
+    sas = []
+    for tenant, weight in enumerate(weights, start=1):
+        scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16, weight=weight)
+        sas.append(scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0))
+
+    # Warm up every SA so that all contexts are cached
+    for sa in sas:
+        scenario.outbound(sa, length=200, v6=False)
+
+    # Pick the tenant furthest behind its weighted part of the offered bytes
+    limit = int(os.environ.get("TOP_FAIR_BYTES", 8_000_000))
+    offered = [0] * len(weights)
+    first = True
+    while sum(offered) < limit:
+        index = min(range(len(weights)), key=lambda i: (offered[i] / weights[i], i))
+        size = sizes[index] - 4
+        frame = scenario.outbound(sas[index], length=size - 14, v6=False)
+        frame.hold = HOLD_DRAIN if first else 0
+        first = False
+        offered[index] += size + 24
+
+
 def rekey_three_lanes(scenario):
     rng = scenario.rng
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
@@ -795,6 +823,7 @@ SCENARIOS = {
     "throughput_1500": throughput_1500,
     "throughput_9216": throughput_9216,
     "throughput_imix": throughput_imix,
+    "fairness_weights": fairness_weights,
     "rekey_three_lanes": rekey_three_lanes,
     "delete_inflight": delete_inflight,
     "esn_wrap": esn_wrap,

@@ -124,6 +124,10 @@ module tb_top;
   real offered_gbps;
   real target_gbps;
   int measure_start = -1;
+  bit fairness_test;
+  fairness_meter_c meter;
+  int quantum;
+  int lead_cycles;
 
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
@@ -580,6 +584,83 @@ module tb_top;
     end
   endtask
 
+  // Warm up every SA, then offer the weighted backlog and meter network egress
+  task automatic drive_fairness();
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN) begin
+        wait_drained(400000);
+        measure_start = i;
+        host_dma.unmodelled = 1;
+        mac_tx.meter = meter;
+        meter.window_start = tb_top_pkg::cycle + lead_cycles;
+        $display("[%0d] warm-up drained, %0d frames offered from frame %0d, windows from cycle %0d",
+                 tb_top_pkg::cycle, scenario.frames.size() - i, i, meter.window_start);
+      end
+      if (measure_start >= 0) begin
+        sa_c sa = model.sas[frame.sa];
+        meter.tenant_of_spi[sa.spi] = frame.tenant;
+        meter.length_of_spi[sa.spi] = frame.expected.size();
+        meter.last_seq[sa.spi] = 1;
+      end
+      push(frame);
+    end
+
+    // Sample the frames inside the engine while the windows run
+    fork
+      while (tb_top_pkg::cycle < meter.window_start + meter.windows * meter.WINDOW_CYCLES) begin
+        meter.sample(tb_top_pkg::cycle, host_dma.accepted_by_tenant);
+        cycles(16);
+      end
+    join_none
+
+    // Report each window as it closes
+    for (int window = 1; window <= meter.windows; window++) begin
+      while (tb_top_pkg::cycle < meter.window_start + window * meter.WINDOW_CYCLES) cycles(256);
+      $display("[%0d] fairness window %0d closed, %0d of %0d frames offered", tb_top_pkg::cycle,
+               window - 1, host_dma.frames_done, scenario.frames.size());
+    end
+    if (host_dma.queue.size() == 0)
+      fail("the offered frames ran out before the last window closed");
+  endtask
+
+  // Ingress, egress and tenant counts agree once the engine is idle
+  task automatic fairness_checks();
+    int status;
+    longint unsigned counters[14];
+    longint unsigned value;
+    longint unsigned frames_in;
+    longint unsigned accepted;
+    longint unsigned sent;
+    frames_in = 0;
+    for (int reason = 0; reason < INGRESS_REASONS; reason++) begin
+      registers.read64(REG_INGRESS_COUNT_OUT + 8 * reason, value);
+      frames_in += value;
+      if (reason == 0) accepted = value;
+      if (value != 0) $display("ingress %s: %0d frames", ingress_name(reason), value);
+      if (value != 0 && reason != 0 && reason != INGRESS_BUF_FULL)
+        fail($sformatf("ingress counter %s: %0d, expected 0", ingress_name(reason), value));
+    end
+    if (frames_in != scenario.frames.size())
+      fail($sformatf("ingress counters hold %0d frames, %0d were sent", frames_in,
+                     scenario.frames.size()));
+    sent = 0;
+    foreach (meter.weights[tenant]) begin
+      longint unsigned seen;
+      seen = 1 + (meter.frames_seen.exists(tenant) ? meter.frames_seen[tenant] : 0);
+      driver.stats_read(1, tenant, 0, DIR_OUT, status, counters);
+      if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
+      if (counters[0] != seen)
+        fail($sformatf("tenant %0d counts %0d sent, %0d left on net_out", tenant, counters[0], seen));
+      for (int i = 2; i < 14; i++)
+        if (counters[i] != 0)
+          fail($sformatf("tenant %0d drop counter %0d: %0d, expected 0", tenant, i, counters[i]));
+      sent += counters[0];
+    end
+    $display("accounting: %0d frames in, %0d accepted, %0d sent", frames_in, accepted, sent);
+    if (sent != accepted) fail($sformatf("%0d frames accepted but %0d sent", accepted, sent));
+  endtask
+
   // Test sequence
   initial begin
     string python;
@@ -625,9 +706,22 @@ module tb_top;
     if (!$value$plusargs("host_stall=%d", host_rx.stall_percent)) host_rx.stall_percent = 0;
     if (!$value$plusargs("ingress_gaps=%d", host_dma.gap_percent)) host_dma.gap_percent = 0;
     throughput_test = test_name.substr(0, 9) == "throughput";
+    fairness_test = test_name == "fairness_weights";
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
-    if (throughput_test) begin
+    if (fairness_test) begin
+      int windows;
+      real egress_gbps;
+      if (!$value$plusargs("quantum=%d", quantum)) quantum = 1024;
+      if (!$value$plusargs("windows=%d", windows)) windows = 2;
+      if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 32768;
+      meter = new(windows);
+      if ($value$plusargs("egress_gbps=%f", egress_gbps))
+        mac_tx.bytes_per_cycle = egress_gbps / 8.0 / CLOCK_GHZ;
+      foreach (scenario.tenants[i])
+        meter.weights[scenario.tenants[i].number] = scenario.tenants[i].weight;
+      host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
+    end else if (throughput_test) begin
       host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
       mac_rx.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
     end else begin
@@ -650,6 +744,14 @@ module tb_top;
     rst_n <= 1;
     @(posedge clk);
     reset_engine(16);
+    if (fairness_test) begin
+      logic [31:0] readback;
+      wait_ready();
+      registers.write_ok(REG_DRR_QUANTUM, quantum);
+      registers.read_ok(REG_DRR_QUANTUM, readback);
+      if (readback != quantum) fail($sformatf("DRR_QUANTUM reads %0d, %0d written", readback, quantum));
+      $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
+    end
     bring_up(0);
 
     if (test_name == "reset_mid_traffic") begin
@@ -660,6 +762,8 @@ module tb_top;
       bring_up(1);
       drive_phase(1, 0);
       $display("[%0d] %0d frames lost at reset", tb_top_pkg::cycle, board.lost_at_reset);
+    end else if (fairness_test) begin
+      drive_fairness();
     end else if (throughput_test) begin
       drive_throughput();
     end else begin
@@ -671,7 +775,12 @@ module tb_top;
     model.summary();
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
-    final_checks();
+    if (fairness_test) begin
+      meter.report(quantum);
+      fairness_checks();
+    end else begin
+      final_checks();
+    end
     finish();
   end
 endmodule

@@ -932,6 +932,8 @@ package tb_top_pkg;
     bit abort;
     int frames_done;
     longint bytes_done;
+    bit unmodelled;
+    int accepted_by_tenant[int];
     longint first_cycle;
     longint last_cycle;
 
@@ -1024,8 +1026,117 @@ package tb_top_pkg;
       frames_done++;
       bytes_done += frame.data.size();
       frame.accepted = 1;
-      model.accept(frame);
+      if (!accepted_by_tenant.exists(frame.tenant)) accepted_by_tenant[frame.tenant] = 0;
+      accepted_by_tenant[frame.tenant]++;
+      if (!unmodelled) model.accept(frame);
     endtask
+  endclass
+
+  // Weighted fairness meter on network egress
+  class fairness_meter_c;
+    localparam int WINDOW_CYCLES = 65536;
+    localparam int FRAME_SLACK = 9216;
+
+    int weights[int];
+    int tenant_of_spi[longint unsigned];
+    int length_of_spi[longint unsigned];
+    longint unsigned last_seq[longint unsigned];
+    longint window_start;
+    int windows;
+    longint bytes[][int];
+    int frames_seen[int];
+    int fewest_inside[][int];
+    longint largest;
+
+    function new(int windows);
+      this.windows = windows;
+      bytes = new[windows];
+      fewest_inside = new[windows];
+      window_start = -1;
+    endfunction
+
+    // Track the fewest frames of each tenant inside the engine
+    function void sample(longint at, int accepted[int]);
+      longint window;
+      if (window_start < 0 || at < window_start) return;
+      window = (at - window_start) / WINDOW_CYCLES;
+      if (window >= windows) return;
+      foreach (weights[tenant]) begin
+        int queued;
+        queued = (accepted.exists(tenant) ? accepted[tenant] : 0) -
+            (frames_seen.exists(tenant) ? frames_seen[tenant] : 0);
+        if (!fewest_inside[window].exists(tenant) || queued < fewest_inside[window][tenant])
+          fewest_inside[window][tenant] = queued;
+      end
+    endfunction
+
+    // Charge the bytes of one beat to the window of its cycle
+    function void beat(longint at, int tenant, int count);
+      longint window;
+      if (window_start < 0 || at < window_start) return;
+      window = (at - window_start) / WINDOW_CYCLES;
+      if (window >= windows) return;
+      if (!bytes[window].exists(tenant)) bytes[window][tenant] = 0;
+      bytes[window][tenant] += count;
+    endfunction
+
+    // Check the SA, length and sequence number of a whole frame
+    function void frame(const ref byte_q_t data, input int tenant);
+      longint unsigned spi;
+      longint unsigned seq;
+      if (!esp_fields(data, spi, seq) || !tenant_of_spi.exists(spi)) begin
+        fail($sformatf("net_out: %0d-byte frame of tenant %0d is not ESP of a known SA", data.size(),
+                       tenant));
+        return;
+      end
+      if (tenant_of_spi[spi] != tenant)
+        fail($sformatf("net_out SPI %08x: tenant %0d, expected %0d", spi, tenant, tenant_of_spi[spi]));
+      if (data.size() != length_of_spi[spi])
+        fail($sformatf("net_out SPI %08x: %0d bytes, expected %0d", spi, data.size(),
+                       length_of_spi[spi]));
+      if (seq != last_seq[spi] + 1)
+        fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last_seq[spi]));
+      last_seq[spi] = seq;
+      if (!frames_seen.exists(tenant)) frames_seen[tenant] = 0;
+      frames_seen[tenant]++;
+    endfunction
+
+    // Compare every tenant with its weighted share of each window
+    function void report(int quantum);
+      int weight_sum;
+      weight_sum = 0;
+      foreach (weights[tenant]) weight_sum += weights[tenant];
+      largest = 0;
+      for (int window = 0; window < windows; window++) begin
+        longint total;
+        total = 0;
+        foreach (weights[tenant]) total += bytes[window].exists(tenant) ? bytes[window][tenant] : 0;
+        $display("fairness window %0d: %0d bytes left in %0d cycles (%0.2f Gb/s)", window, total,
+                 WINDOW_CYCLES, real'(total) * 8.0 * 0.425 / WINDOW_CYCLES);
+        foreach (weights[tenant]) begin
+          longint left;
+          real share;
+          real deviation;
+          longint bound;
+          left = bytes[window].exists(tenant) ? bytes[window][tenant] : 0;
+          share = real'(total) * weights[tenant] / weight_sum;
+          deviation = real'(left) - share;
+          bound = longint'(weights[tenant]) * quantum + FRAME_SLACK;
+          $display("  tenant %0d weight %0d: %0d bytes, share %0.1f, deviation %0.1f, bound %0d, fewest frames inside %0d",
+                   tenant, weights[tenant], left, share, deviation, bound,
+                   fewest_inside[window].exists(tenant) ? fewest_inside[window][tenant] : 0);
+          if (fewest_inside[window].exists(tenant) && fewest_inside[window][tenant] < 2)
+            $display("  tenant %0d had at most one frame inside the engine in window %0d, so its queue was not backlogged",
+                     tenant, window);
+          if ((deviation < 0 ? -deviation : deviation) > largest)
+            largest = longint'(deviation < 0 ? -deviation : deviation);
+          if (deviation > bound || deviation < -bound)
+            fail($sformatf("window %0d tenant %0d: %0d bytes differ from the share of %0.1f by more than %0d",
+                           window, tenant, left, share, bound));
+        end
+      end
+      $display("fairness: largest deviation %0d bytes over %0d windows", largest, windows);
+    endfunction
   endclass
 
   // Egress stream receiver with random backpressure
@@ -1034,6 +1145,8 @@ package tb_top_pkg;
     scoreboard_c board;
     int port;
     int stall_percent;
+    real bytes_per_cycle;
+    real credit;
     byte_q_t data;
     logic [31:0] frame_user;
     bit open;
@@ -1048,6 +1161,7 @@ package tb_top_pkg;
     int measured_frames;
     longint measure_first;
     longint measure_last;
+    fairness_meter_c meter;
 
     function new(virtual tb_top_stream_if bus, scoreboard_c board, int port);
       this.bus = bus;
@@ -1081,6 +1195,14 @@ package tb_top_pkg;
           continue;
         end
         if (bus.tvalid && bus.tready) beat();
+
+        // Pace to a MAC draining at the line rate, counting the wire overhead at tlast
+        if (bytes_per_cycle > 0) begin
+          if (bus.tvalid && bus.tready) credit -= $countones(bus.tkeep) + (bus.tlast ? 24 : 0);
+          credit = credit + bytes_per_cycle > 128.0 ? 128.0 : credit + bytes_per_cycle;
+          bus.tready <= credit >= 0.0;
+          continue;
+        end
         bus.tready <= stall_percent == 0 || $urandom_range(99) >= stall_percent;
       end
     endtask
@@ -1103,6 +1225,7 @@ package tb_top_pkg;
                    (frame_user & ~(32'h1 << (port == PORT_NET_OUT ? 6 : 25)))) begin
         fail($sformatf("%s: tuser changes inside a frame", name()));
       end
+      if (meter != null) meter.beat(cycle, frame_user[5:0], $countones(bus.tkeep));
       for (int i = 0; i < 64; i++) begin
         if (bus.tkeep[i]) begin
           if (i > 0 && !bus.tkeep[i-1]) fail($sformatf("%s: tkeep not contiguous", name()));
@@ -1117,7 +1240,9 @@ package tb_top_pkg;
         bytes += data.size();
         if (start_cycle < 0) start_cycle = first_cycle;
         end_cycle = cycle;
-        if (port == PORT_NET_OUT)
+        if (meter != null)
+          meter.frame(data, frame_user[5:0]);
+        else if (port == PORT_NET_OUT)
           board.observe(port, data, frame_user[5:0], 0, 0, 0, first_cycle);
         else
           board.observe(port, data, frame_user[24:19], frame_user[18:5], frame_user[4],

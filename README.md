@@ -70,12 +70,14 @@ are offered 105 Gb/s at once.
 
 At the scheduler alone, eight backlogged tenants with weights 1:1:2:2:4:4:8:8 at 150 % offered load stay
 within 6,382 bytes of their weighted share in every 65,536-cycle window, against a bound of one quantum
-plus 9,216 bytes (`make test TESTS=drr_weights_eight`). The fairness and isolation targets have not yet
-been measured at the top level.
+plus 9,216 bytes (`make test TESTS=drr_weights_eight`). At the top level, with network egress drained at
+100 Gb/s, the first window misses that bound by 362 bytes (17,770 against 17,408) and the second is within
+it (`make test TESTS=top_fairness_weights_paced`, a known issue). The isolation target has not yet been
+measured at the top level.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 280 runs of 138 tests pass | `make test` |
+| Tests | 280 runs of 138 tests pass, two fairness tests fail (known issues) | `make test` |
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
