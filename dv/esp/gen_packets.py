@@ -295,8 +295,11 @@ def main():
             fault = rng.choice(("icv", "pad", "next", None))
         lines += make_case(rng, features, size, inbound, fault)
     lines.append("E")
-    with open(args.out, "w") as handle:
+    # Write beside the target and rename, so that runs sharing a file never read it half written
+    part = "%s.%d.part" % (args.out, os.getpid())
+    with open(part, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    os.replace(part, args.out)
     print("gen_packets: wrote %d packets to %s" % (sum(line.startswith("P") for line in lines),
                                                    args.out))
 

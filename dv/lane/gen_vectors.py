@@ -243,10 +243,13 @@ def main():
     rng = random.Random(args.seed)
     self_check(rng)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
+    # Write beside the target and rename, so that runs sharing a file never read it half written
+    part = "%s.%d.part" % (args.out, os.getpid())
     if args.scenario == "keys":
-        write_key_vectors(rng, args.out)
+        write_key_vectors(rng, part)
     else:
-        write_core_vectors(rng, args.scenario, args.out)
+        write_core_vectors(rng, args.scenario, part)
+    os.replace(part, args.out)
 
 
 if __name__ == "__main__":

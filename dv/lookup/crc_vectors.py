@@ -39,13 +39,16 @@ def main() -> None:
     rng = random.Random(args.seed)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     lines = 0
-    with open(args.out, "w", encoding="ascii") as out:
+    # Write beside the target and rename, so that runs sharing a file never read it half written
+    part = f"{args.out}.{os.getpid()}.part"
+    with open(part, "w", encoding="ascii") as out:
         for width in WIDTHS:
             values = edge_values(width) + [rng.getrandbits(width) for _ in range(args.count)]
             for value in values:
                 data = value.to_bytes(width // 8, "little")
                 out.write(f"{width} {value:x} {zlib.crc32(data):08x} {crc32c(data):08x}\n")
                 lines += 1
+    os.replace(part, args.out)
     print(f"crc_vectors: wrote {lines} vectors to {args.out} (seed {args.seed})")
 
 

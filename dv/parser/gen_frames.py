@@ -320,7 +320,9 @@ def main():
     names = list(KINDS[args.scenario])
     weights = [KINDS[args.scenario][name] for name in names]
     tally = {}
-    with open(args.out, "w") as out:
+    # Write beside the target and rename, so that runs sharing a file never read it half written
+    part = "%s.%d.part" % (args.out, os.getpid())
+    with open(part, "w") as out:
         for number in range(args.count):
             kind = rng.choices(names, weights)[0]
             direction = rng.choice([DIR_OUT, DIR_IN])
@@ -342,6 +344,7 @@ def main():
                       f"{f['udp_encap']} {f['ike']} {f['esp']} {f['src']:032x} {f['dst']:032x} "
                       f"{f['sport']} {f['dport']} {f['spi']:08x} {f['seq']:08x} {f['iv']:016x} "
                       f"{f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']}\n")
+    os.replace(part, args.out)
     print(f"gen_frames: {args.count} frames of scenario {args.scenario} to {args.out}: " +
           ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))
     return 0

@@ -841,7 +841,10 @@ def main():
     scenario = Scenario(rng)
     SCENARIOS[args.scenario](scenario)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
-    scenario.write(args.out)
+    # Write beside the target and rename, so that runs sharing a file never read it half written
+    part = "%s.%d.part" % (args.out, os.getpid())
+    scenario.write(part)
+    os.replace(part, args.out)
     outbound = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN)
     print("gen_traffic: %s seed %d: %d SAs, %d outbound and %d inbound frames in %s" % (
         args.scenario, args.seed, len(scenario.sas), outbound, len(scenario.frames) - outbound,
