@@ -1220,6 +1220,171 @@ module tb_cache_env
     wait_quiet(200000);
   endtask
 
+  // A clean line is hit and then written over by a miss in the same set on the next cycle, so the
+  // row written must carry the hit's dirty bit
+  task automatic test_same_set_back_to_back();
+    localparam int Set = 77;
+    cmd_status_e status;
+    slot_t slot;
+    int clean_sa;
+    clean_sa = Set;
+    set_way_limit = 4'd8;
+    for (int t = 0; t < 4; t++) set_tenant(t, 6, 200);
+    for (int k = 0; k < 8; k++) put_record(Set + CACHE_SETS * k, k % 4);
+
+    $display("lock and unlock SA %0d, which fills its line clean", clean_sa);
+    command(CACHE_OP_LOCK, 0, clean_sa, '0, status, slot);
+    if (status != STATUS_OK) fail("lock of a stored SA failed");
+    command(CACHE_OP_UNLOCK, 0, clean_sa, '0, status, slot);
+
+    for (int round = 0; round < 4; round++) begin
+      $display("round %0d: hits and misses of set %0d on consecutive cycles", round, Set);
+      for (int i = 0; i < 40; i++) begin
+        int k;
+        k = (i % 2 == 0) ? 0 : $urandom_range(7, 1);
+        send(k % 4, Set + CACHE_SETS * k);
+      end
+      wait_quiet(50000);
+
+      $display("flush the four tenants, so every dirty line of the set is written back");
+      for (int t = 0; t < 4; t++) command(CACHE_OP_FLUSH, t, 0, '0, status, slot);
+      wait_quiet(50000);
+      if (!write_count.exists(clean_sa) || write_count[clean_sa] != round + 1) begin
+        fail($sformatf("SA %0d written back %0d times after %0d flushes", clean_sa,
+                       write_count.exists(clean_sa) ? write_count[clean_sa] : 0, round + 1));
+      end
+    end
+  endtask
+
+  // Misses to different SAs keep their fills in flight together, and write-backs overlap too.
+  // The spacing of completions shows the part that each record takes alone.
+  task automatic test_miss_overlap();
+    localparam int Misses = 28;
+    localparam int WriteBacks = 8;
+    localparam int Latency = 400;
+    int most_fills;
+    int most_writes;
+    int waited;
+    longint first_fill;
+    longint last_fill;
+    longint first_write;
+    longint last_write;
+    int fills_seen;
+    int writes_seen;
+    latency_min = Latency;
+    latency_max = Latency;
+    for (int t = 0; t < 4; t++) set_tenant(t, Misses / 4, 200);
+    for (int k = 0; k < Misses; k++) put_record(300 + k, k % 4);
+
+    $display("one packet to each of %0d SAs, memory latency %0d cycles", Misses, Latency);
+    for (int k = 0; k < Misses; k++) send(k % 4, 300 + k);
+    most_fills = 0;
+    fills_seen = 0;
+    first_fill = 0;
+    last_fill = 0;
+    waited = 0;
+    while (seen_total != sent_total && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (reads.size() + streams.size() > most_fills) most_fills = reads.size() + streams.size();
+      if (list_op.valid && list_op.ready && list_op.op == LIST_OP_SPLICE_MSHR) begin
+        if (fills_seen == 0) first_fill = cycle;
+        last_fill = cycle;
+        fills_seen++;
+      end
+    end
+    $display("%0d fills in flight at most, %0d completions from cycle %0d to %0d", most_fills,
+             fills_seen, first_fill, last_fill);
+    if (most_fills != Misses) fail($sformatf("only %0d of %0d fills were in flight together",
+                                             most_fills, Misses));
+    if (fills_seen > 1) begin
+      $display("fill completions every %0d cycles on average",
+               (last_fill - first_fill) / (fills_seen - 1));
+    end
+    wait_quiet(20000);
+
+    // At a set limit of one every miss must replace the tenant's own dirty line of that set
+    $display("%0d misses that each evict a dirty line", Misses);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    most_writes = 0;
+    writes_seen = 0;
+    first_write = 0;
+    last_write = 0;
+    for (int k = 0; k < Misses; k++) begin
+      put_record(300 + CACHE_SETS + k, k % 4);
+      send(k % 4, 300 + CACHE_SETS + k);
+    end
+    waited = 0;
+    while (writes_seen < Misses && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+      if (writes.size() > most_writes) most_writes = writes.size();
+      if (wb_mem.data_valid && wb_mem.data_ready && wb_mem.data_last) begin
+        if (writes_seen == 0) first_write = cycle;
+        if (writes_seen == WriteBacks - 1) last_write = cycle;
+        writes_seen++;
+      end
+    end
+    wait_quiet(20000);
+    $display("%0d write-backs waited for memory at most, %0d bursts", most_writes, writes_seen);
+    if (writes_seen != Misses) begin
+      fail($sformatf("%0d of %0d lines written back", writes_seen, Misses));
+    end
+    if (most_writes < WriteBacks - 1) fail("write-backs did not overlap their memory latency");
+    $display("the first %0d bursts came every %0d cycles", WriteBacks,
+             (last_write - first_write) / (WriteBacks - 1));
+  endtask
+
+  // A command locks an SA whose line is an overflow line, while an earlier command left its slot
+  // register pointing elsewhere
+  task automatic test_lock_overflow_line();
+    localparam int Set = 9;
+    cmd_status_e status;
+    slot_t slot;
+    slot_t overflow_slot;
+    int sa;
+    sa = Set + CACHE_SETS * 8;
+    for (int t = 0; t < 10; t++) set_tenant(t, 4, 100);
+    set_way_limit = 4'd8;
+    for (int t = 0; t < 9; t++) put_record(Set + CACHE_SETS * t, t);
+    put_record(Set + CACHE_SETS * 9, 9);
+
+    $display("lock and unlock SA %0d so the command slot points at a line of set %0d",
+             Set + CACHE_SETS * 9, Set);
+    command(CACHE_OP_LOCK, 9, Set + CACHE_SETS * 9, '0, status, slot);
+    command(CACHE_OP_UNLOCK, 9, Set + CACHE_SETS * 9, '0, status, slot);
+    hold_tenant = '1;
+    $display("eight tenants pin the other ways of set %0d", Set);
+    for (int t = 0; t < 8; t++) begin
+      for (int i = 0; i < 2; i++) send(t, Set + CACHE_SETS * t);
+    end
+    repeat (6000) @(posedge clk);
+    $display("tenant 8 misses into an overflow line and stays pinned there");
+    send(8, sa);
+    repeat (6000) @(posedge clk);
+    if (queue[8].size() != 1 || queue[8][0].slot < SLOT_W'(CACHE_LINES)) begin
+      fail("tenant 8's miss did not land on an overflow line");
+      overflow_slot = '0;
+    end else begin
+      overflow_slot = queue[8][0].slot;
+    end
+
+    $display("lock SA %0d in overflow slot %0d", sa, overflow_slot);
+    command(CACHE_OP_LOCK, 8, sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("lock of a cached SA gives %s", status.name()));
+    if (slot != overflow_slot) fail($sformatf("lock granted slot %0d", slot));
+    command(CACHE_OP_UNLOCK, 8, sa, '0, status, slot);
+
+    $display("more packets on SA %0d must hit its overflow line", sa);
+    for (int i = 0; i < 3; i++) send(8, sa);
+    hold_tenant = '0;
+    wait_quiet(50000);
+    if (read_count[sa] != 1) fail($sformatf("SA %0d filled %0d times", sa, read_count[sa]));
+    if (last_slot[sa] != int'(overflow_slot)) begin
+      fail($sformatf("SA %0d moved to slot %0d", sa, last_slot[sa]));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
     rst_n = 1'b0;
@@ -1258,6 +1423,9 @@ module tb_cache_env
       "cache_occupancy_cap": test_occupancy_cap();
       "cache_reset_mid_traffic": test_reset_mid_traffic();
       "cache_set_way_limit": test_set_way_limit();
+      "cache_same_set_back_to_back": test_same_set_back_to_back();
+      "cache_miss_overlap": test_miss_overlap();
+      "cache_lock_overflow_line": test_lock_overflow_line();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

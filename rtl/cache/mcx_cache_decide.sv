@@ -3,32 +3,34 @@ module mcx_cache_decide
   import mcx_pkg::*;
   import mcx_cache_pkg::*;
 (
-    input logic [CACHE_WAY_W:0] set_way_limit,
-
     // Item and its set as read a cycle earlier
-    input logic                                    d_valid,
-    input stage_item_t                             d_item,
-    input line_tag_t   [CACHE_WAYS-1:0]            s_tags,
-    input logic        [CACHE_WAYS-1:0][PIN_W-1:0] s_pins_q,
-    input logic        [CACHE_WAYS-1:0][LRU_W-1:0] s_ages_q,
-    input logic        [CACHE_WAYS-1:0]            s_cold_q,
-    input logic                                    s_overflow_hit,
-    input mshr_t                                   s_overflow_index,
-    input logic                                    s_mshr_hit,
-    input mshr_t                                   s_mshr_index,
-    input logic                                    s_occupancy_ok,
-    input logic                                    s_mshr_ok,
-    input logic                                    pending_nonempty,
+    input logic                                         d_valid,
+    input stage_item_t                                  d_item,
+    input line_tag_t   [CACHE_WAYS-1:0]                 s_tags_q,
+    input logic        [CACHE_WAYS-1:0]                 s_way_hit,
+    input logic        [CACHE_WAYS-1:0]                 s_free_q,
+    input logic        [CACHE_WAYS-1:0]                 s_mine_q,
+    input logic        [CACHE_WAYS-1:0][CACHE_WAYS-1:0] s_older_q,
+    input logic        [CACHE_WAYS-1:0]                 s_cold_q,
+    input logic                                         s_overflow_hit,
+    input mshr_t                                        s_overflow_index,
+    input logic                                         s_mshr_hit,
+    input mshr_t                                        s_mshr_index,
+    input logic                                         s_set_ok,
+    input logic                                         s_occupancy_ok,
+    input logic                                         s_mshr_ok,
+    input logic                                         pending_nonempty,
 
-    // Pins and age of the previous hit, not yet in the snapshot
+    // Way of the previous hit in this set, not yet in the snapshot
     input logic fwd_valid,
-    input set_t fwd_set,
     input way_t fwd_way,
 
-    // One slot read in this cycle
-    output slot_t                 slot_read,
-    input  line_tag_t             slot_tag,
-    input  logic      [PIN_W-1:0] slot_pins,
+    // Slot of the item and its overflow tag, both taken in the read stage, and its pins read live
+    input slot_t                 s_slot,
+    input line_tag_t             s_overflow_tag,
+    input logic                  fwd_overflow,
+    input logic      [PIN_W-1:0] slot_pins,
+    input logic                  slot_unpinned,
 
     // Miss registers
     input tenant_t [MSHRS-1:0]                   entry_tenant,
@@ -42,10 +44,7 @@ module mcx_cache_decide
     input logic                                  fill_rec_valid,
     input logic                                  fill_rec_owner,
 
-    // Room downstream
-    input logic  out_ready,
-    input logic  wb_push_ready,
-    input logic  old_free,
+    // Unpin in this cycle
     input logic  unpin_q,
     input slot_t unpin_slot_q,
 
@@ -61,14 +60,15 @@ module mcx_cache_decide
     output sched_item_t out_item,
 
     // Tag, use and pin updates
-    output logic                  tag_write,
-    output slot_t                 tag_slot,
-    output line_tag_t             tag_data,
-    output logic                  touch,
-    output slot_t                 touch_slot,
-    output logic                  pin_add,
-    output slot_t                 pin_add_slot,
-    output logic      [PIN_W-1:0] pin_add_count,
+    output logic                       tag_write,
+    output slot_t                      tag_slot,
+    output line_tag_t                  tag_data,
+    output line_tag_t [CACHE_WAYS-1:0] tag_row,
+    output logic                       touch,
+    output slot_t                      touch_slot,
+    output logic                       pin_add,
+    output slot_t                      pin_add_slot,
+    output logic      [     PIN_W-1:0] pin_add_count,
 
     // Miss register updates
     output logic alloc,
@@ -111,21 +111,34 @@ module mcx_cache_decide
     output tenant_t occ_drop_tenant
 );
 
-  // Fold the hit of the previous cycle into the snapshot
-  logic [CACHE_WAYS-1:0][PIN_W-1:0] s_pins;
-  logic [CACHE_WAYS-1:0][LRU_W-1:0] s_ages;
-  logic [CACHE_WAYS-1:0] s_cold;
+  // Fold the hit of the previous cycle into the snapshot. It made its way dirty and pinned, so the
+  // way is no candidate and its new age cannot change the order of the others.
+  line_tag_t [CACHE_WAYS-1:0] s_tags;
+  logic [CACHE_WAYS-1:0] fwd_pinned;
 
   always_comb begin
-    s_pins = s_pins_q;
-    s_ages = s_ages_q;
-    s_cold = s_cold_q;
-    if (fwd_valid && fwd_set == d_item.set) begin
-      s_pins[fwd_way] = s_pins_q[fwd_way] + 1'b1;
-      s_ages = lru_touch(s_ages_q, fwd_way);
-      s_cold[fwd_way] = 1'b0;
+    s_tags = s_tags_q;
+    fwd_pinned = '0;
+    if (fwd_valid) begin
+      s_tags[fwd_way].dirty = 1'b1;
+      fwd_pinned[fwd_way]   = 1'b1;
     end
   end
+
+  // Tag of the item's slot: a way of its own set, or an overflow line
+  logic slot_in_set;
+  line_tag_t overflow_tag;
+  line_tag_t slot_tag;
+
+  always_comb begin
+    overflow_tag = s_overflow_tag;
+    if (fwd_overflow) begin
+      overflow_tag.dirty = 1'b1;
+    end
+  end
+
+  assign slot_in_set = s_slot < SLOT_W'(CACHE_LINES);
+  assign slot_tag = slot_in_set ? s_tags[s_slot[CACHE_WAY_W-1:0]] : overflow_tag;
 
   // Hit and victim candidates
   logic [CACHE_WAYS-1:0] way_hit;
@@ -138,7 +151,6 @@ module mcx_cache_decide
   logic [CACHE_WAYS-1:0] way_own;
   logic [CACHE_WAYS-1:0] way_other_cold;
   logic [CACHE_WAYS-1:0] way_flush;
-  logic [CACHE_WAY_W:0] own_ways;
   logic [CACHE_WAY_W:0] flush_matches;
   logic set_ok;
   logic victim_way_found;
@@ -158,18 +170,14 @@ module mcx_cache_decide
   slot_t victim_slot;
   mshr_t victim_mshr;
 
+  // Row w of the age order marks the ways older than way w
   function automatic way_t oldest(input logic [CACHE_WAYS-1:0] mask,
-                                  input logic [CACHE_WAYS-1:0][LRU_W-1:0] ages);
+                                  input logic [CACHE_WAYS-1:0][CACHE_WAYS-1:0] older);
     way_t pick;
     pick = '0;
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
       logic is_oldest;
-      is_oldest = mask[w];
-      for (int u = 0; u < CACHE_WAYS; u++) begin
-        if (mask[u] && ages[u] > ages[w]) begin
-          is_oldest = 1'b0;
-        end
-      end
+      is_oldest = mask[w] && (mask & older[w]) == '0;
       if (is_oldest) begin
         pick = way_t'(w);
       end
@@ -180,16 +188,15 @@ module mcx_cache_decide
   always_comb begin
     set_hit = 1'b0;
     hit_way = '0;
-    own_ways = '0;
     flush_matches = '0;
     invalid_found = 1'b0;
     invalid_way = '0;
     flush_way = '0;
     for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
-      way_hit[w] = s_tags[w].valid && s_tags[w].sa == d_item.sa;
-      way_free[w] = s_tags[w].valid && !s_tags[w].filling && !s_tags[w].locked && s_pins[w] == '0;
-      way_own[w] = way_free[w] && s_tags[w].tenant == d_item.tenant;
-      way_other_cold[w] = way_free[w] && s_tags[w].tenant != d_item.tenant && s_cold[w];
+      way_hit[w] = s_way_hit[w];
+      way_free[w] = s_free_q[w] && !fwd_pinned[w];
+      way_own[w] = way_free[w] && s_mine_q[w];
+      way_other_cold[w] = way_free[w] && !s_mine_q[w] && s_cold_q[w];
       way_flush[w] = way_own[w];
       if (way_hit[w]) begin
         set_hit = 1'b1;
@@ -204,14 +211,13 @@ module mcx_cache_decide
       end
     end
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      own_ways = own_ways + (CACHE_WAY_W + 1)'(s_tags[w].valid && s_tags[w].tenant == d_item.tenant);
       flush_matches = flush_matches + (CACHE_WAY_W + 1)'(way_flush[w]);
     end
     own_found = |way_own;
     other_found = |way_other_cold;
-    own_oldest = oldest(way_own, s_ages);
-    other_oldest = oldest(way_other_cold, s_ages);
-    set_ok = own_ways < set_way_limit;
+    own_oldest = oldest(way_own, s_older_q);
+    other_oldest = oldest(way_other_cold, s_older_q);
+    set_ok = s_set_ok;
     hit = set_hit || s_overflow_hit;
     hit_slot = set_hit ? {1'b0, d_item.set, hit_way} : SLOT_W'(CACHE_LINES) + SLOT_W'(s_overflow_index);
     hit_tag = set_hit ? s_tags[hit_way] : slot_tag;
@@ -253,9 +259,7 @@ module mcx_cache_decide
 
   assign item_apply = d_item.desc.action == ACTION_APPLY;
   assign slot_is_line = d_item.desc.slot < SLOT_W'(CACHE_LINES);
-  assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_pins == '0;
-  assign slot_read = d_item.kind != STAGE_LOOKUP ? d_item.desc.slot :
-      s_mshr_hit ? entry_slot[s_mshr_index] : SLOT_W'(CACHE_LINES) + SLOT_W'(s_overflow_index);
+  assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_unpinned;
 
   assign splice_count = entry_count[splice_mshr];
 
@@ -461,7 +465,7 @@ module mcx_cache_decide
             slot_tag.rec_owner);
         release_entry = 1'b1;
         release_index = s_mshr_index;
-        if (!slot_is_line && splice_count == '0 && slot_pins == '0) begin
+        if (!slot_is_line && splice_count == '0 && slot_unpinned) begin
           release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
       end
@@ -528,8 +532,12 @@ module mcx_cache_decide
     end
   end
 
-  assign d_done = d_valid && (!need_out || out_ready) && (!need_wb || wb_push_ready) &&
-      (d_item.kind != STAGE_UPDATE || old_free);
+  // The read stage checked room for every push before it let the item in, so it never waits here
+  assign d_done = d_valid;
+
+  // The tag RAM writes whole rows, so hand it the set as this item sees it
+  assign tag_row = s_tags;
+
   assign d_heavy = d_item.kind != STAGE_LOOKUP || miss;
   assign out_push = d_done && need_out;
   assign wb_push = d_done && need_wb;

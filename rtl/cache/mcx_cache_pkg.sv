@@ -22,6 +22,7 @@ package mcx_cache_pkg;
   typedef logic [STATS_W-1:0] stats_t;
   typedef logic [CACHE_SET_W-1:0] set_t;
   typedef logic [CACHE_WAY_W-1:0] way_t;
+  typedef logic [CACHE_WAY_W:0] way_count_t;
 
   // Line tag
   typedef struct packed {

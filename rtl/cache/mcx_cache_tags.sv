@@ -8,33 +8,39 @@ module mcx_cache_tags
 
     // Set and overflow read
     input  set_t                                  read_set,
+    input  set_t                                  read_set_next,
+    input  logic                                  read_taken,
     input  sa_t                                   read_sa,
     output line_tag_t [CACHE_WAYS-1:0]            set_tags,
-    output logic      [CACHE_WAYS-1:0][PIN_W-1:0] set_pins,
+    output logic      [CACHE_WAYS-1:0]            set_pinned,
     output logic      [CACHE_WAYS-1:0][LRU_W-1:0] set_ages,
     output logic      [CACHE_WAYS-1:0]            set_cold,
     output logic                                  overflow_hit,
     output mshr_t                                 overflow_index,
+    output line_tag_t                             overflow_found,
     output logic      [     MSHRS-1:0]            overflow_valid,
 
-    // Slot read
-    input  slot_t                 read_slot,
-    output line_tag_t             slot_tag,
+    // Overflow tag of the item in the read stage, pins of the item in the decision stage
+    input  mshr_t                 overflow_line,
+    output line_tag_t             overflow_tag,
+    input  slot_t                 pins_slot,
     output logic      [PIN_W-1:0] slot_pins,
+    output logic                  slot_unpinned,
 
     // Line versions for dispatch
     output logic [SLOTS-1:0] versions,
 
-    // Tag write
-    input logic      tag_write,
-    input slot_t     tag_slot,
-    input line_tag_t tag_data,
+    // Tag write, with the rest of the set as the writer last saw it
+    input logic                       tag_write,
+    input slot_t                      tag_slot,
+    input line_tag_t                  tag_data,
+    input line_tag_t [CACHE_WAYS-1:0] tag_row,
 
     // Use of a line
     input logic  touch,
     input slot_t touch_slot,
 
-    // Pin counts
+    // Pin counts, with the add registered a cycle after its decision
     input logic              pin_add,
     input slot_t             pin_add_slot,
     input logic  [PIN_W-1:0] pin_add_count,
@@ -45,31 +51,94 @@ module mcx_cache_tags
     input logic idle_tick
 );
 
-  line_tag_t tags[SLOTS];
+  localparam int unsigned RowWidth = CACHE_WAYS * $bits(line_tag_t);
+
+  line_tag_t overflow_tags[MSHRS];
+  logic [CACHE_LINES-1:0] line_valid;
+  logic [SLOTS-1:0] version_bits;
   logic [PIN_W-1:0] pins[SLOTS];
   logic [CACHE_WAYS-1:0][LRU_W-1:0] ages[CACHE_SETS];
   logic [IDLE_W-1:0] idle[CACHE_LINES];
+
+  logic line_write;
+  set_t write_set;
+  line_tag_t [CACHE_WAYS-1:0] write_row;
+  logic [RowWidth-1:0] ram_rdata;
+  line_tag_t [CACHE_WAYS-1:0] read_row;
+  logic loaded;
+  line_tag_t [CACHE_WAYS-1:0] held_row;
+  line_tag_t [CACHE_WAYS-1:0] base_row;
+  logic bypass_valid;
+  set_t bypass_set;
+  line_tag_t [CACHE_WAYS-1:0] bypass_row;
 
   logic [MSHRS-1:0] overflow_match;
   logic [PIN_W-1:0] pins_after_add;
   logic [PIN_W-1:0] pins_after_drop;
   logic same_slot;
 
-  // Read one set
+  // Line tags, one row of eight ways per set
+  assign line_write = tag_write && tag_slot < SLOT_W'(CACHE_LINES);
+  assign write_set  = tag_slot[SLOT_W-2:CACHE_WAY_W];
+
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      set_tags[w] = tags[{1'b0, read_set, way_t'(w)}];
-      set_pins[w] = pins[{1'b0, read_set, way_t'(w)}];
+      write_row[w] = way_t'(w) == tag_slot[CACHE_WAY_W-1:0] ? tag_data : tag_row[w];
+    end
+  end
+
+  mcx_ram_1r1w #(
+      .DEPTH(CACHE_SETS),
+      .WIDTH(RowWidth)
+  ) u_ram (
+      .clk  (clk),
+      .ren  (1'b1),
+      .raddr(read_set_next),
+      .rdata(ram_rdata),
+      .wen  (line_write),
+      .waddr(write_set),
+      .wdata(write_row)
+  );
+
+  // The RAM answers for a new item, and the row is held for an item that stays. Either misses a
+  // write on the edge before, so take the row from that write instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_valid <= 1'b0;
+      loaded <= 1'b0;
+    end else begin
+      bypass_valid <= line_write;
+      loaded <= read_taken;
+    end
+    bypass_set <= write_set;
+    bypass_row <= write_row;
+    held_row   <= read_row;
+  end
+
+  assign base_row = loaded ? ram_rdata : held_row;
+  assign read_row = bypass_valid && bypass_set == read_set ? bypass_row : base_row;
+
+  // Valid and version bits stay in flops: they are reset, and dispatch reads versions by slot
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      set_tags[w] = line_valid[{read_set, way_t'(w)}] ? read_row[w] : '0;
+      set_tags[w].valid = line_valid[{read_set, way_t'(w)}];
+      set_tags[w].version = version_bits[{1'b0, read_set, way_t'(w)}];
+      set_pinned[w] = pins[{1'b0, read_set, way_t'(w)}] != '0 ||
+          (pin_add && pin_add_slot == {1'b0, read_set, way_t'(w)});
       set_cold[w] = idle[{read_set, way_t'(w)}] >= COLD_IDLE;
     end
     set_ages = ages[read_set];
   end
 
-  // Search the overflow lines
+  // Search the overflow lines. An SA holds at most one line, so the matches select its tag.
   always_comb begin
     overflow_index = '0;
+    overflow_found = '0;
     for (int m = 0; m < MSHRS; m++) begin
-      overflow_match[m] = tags[CACHE_LINES+m].valid && tags[CACHE_LINES+m].sa == read_sa;
+      overflow_match[m] = overflow_tags[m].valid && overflow_tags[m].sa == read_sa;
+      overflow_valid[m] = overflow_tags[m].valid;
+      overflow_found = overflow_found | (overflow_match[m] ? overflow_tags[m] : '0);
     end
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (overflow_match[m]) begin
@@ -79,32 +148,30 @@ module mcx_cache_tags
   end
   assign overflow_hit = |overflow_match;
 
-  always_comb begin
-    for (int m = 0; m < MSHRS; m++) begin
-      overflow_valid[m] = tags[CACHE_LINES+m].valid;
-    end
-  end
-
-  assign slot_tag  = tags[read_slot];
-  assign slot_pins = pins[read_slot];
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      versions[s] = tags[s].version;
-    end
-  end
+  // Count the add still on its way into the pins that the decision reads
+  assign overflow_tag = overflow_tags[overflow_line];
+  assign slot_pins = pins[pins_slot] + (pin_add && pin_add_slot == pins_slot ? pin_add_count : '0);
+  assign slot_unpinned = pins[pins_slot] == '0 && !(pin_add && pin_add_slot == pins_slot);
+  assign versions = version_bits;
 
   // Write tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        tags[s].valid   <= 1'b0;
-        tags[s].filling <= 1'b0;
-        tags[s].locked  <= 1'b0;
-        tags[s].version <= 1'b0;
+      line_valid   <= '0;
+      version_bits <= '0;
+      for (int m = 0; m < MSHRS; m++) begin
+        overflow_tags[m].valid   <= 1'b0;
+        overflow_tags[m].filling <= 1'b0;
+        overflow_tags[m].locked  <= 1'b0;
+        overflow_tags[m].version <= 1'b0;
       end
     end else if (tag_write) begin
-      tags[tag_slot] <= tag_data;
+      version_bits[tag_slot] <= tag_data.version;
+      if (line_write) begin
+        line_valid[tag_slot[SLOT_W-2:0]] <= tag_data.valid;
+      end else begin
+        overflow_tags[tag_slot[MSHR_W-1:0]] <= tag_data;
+      end
     end
   end
 

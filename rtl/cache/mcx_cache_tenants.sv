@@ -32,6 +32,7 @@ module mcx_cache_tenants
     // Enqueues and list moves in decision order
     input  logic        out_push,
     output logic        out_ready,
+    output logic        out_room,
     input  sched_item_t out_item,
 
     mcx_enq_if.source     enq,
@@ -41,13 +42,27 @@ module mcx_cache_tenants
 );
 
   localparam int unsigned SchedWidth = $bits(sched_item_t);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   logic [OCC_W-1:0] occupancy[TENANTS];
   logic [MSHR_W:0] mshr_used[TENANTS];
   logic [PEND_W-1:0] pending_count[TENANTS];
+  logic [TENANTS-1:0] pending_nonzero;
+  logic [PEND_W-1:0] pending_next;
   logic [TENANTS-1:0] retry_inflight;
   logic [MSHR_W:0] mshr_cap[TENANTS];
   logic [OCC_W-1:0] occupancy_cap[TENANTS];
+
+  logic occ_add_q;
+  logic occ_drop_q;
+  logic used_add_q;
+  logic used_drop_q;
+  tenant_t add_tenant_q;
+  tenant_t occ_drop_tenant_q;
+  tenant_t used_drop_tenant_q;
+  logic [OCC_W-1:0] occupancy_now;
+  logic [MSHR_W:0] mshr_used_now;
 
   logic out_valid;
   sched_item_t out_head;
@@ -59,9 +74,10 @@ module mcx_cache_tenants
   logic [TENANT_W-1:0] retry_pick;
   logic retry_sent;
 
+  logic [OutCountWidth-1:0] out_count;
+
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
-  logic [2:0] out_count;
   logic [TENANTS-1:0] retry_grant;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -79,10 +95,42 @@ module mcx_cache_tenants
     end
   end
 
-  // Caps and pending list of the tenants in the pipeline
-  assign occupancy_ok = occupancy[query_tenant] < occupancy_cap[query_tenant];
-  assign mshr_ok = mshr_used[query_tenant] < mshr_cap[query_tenant];
-  assign pending_nonempty = pending_count[d_tenant] != '0;
+  // Register the occupancy and MSHR updates of a decision, and apply them a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ_add_q   <= 1'b0;
+      occ_drop_q  <= 1'b0;
+      used_add_q  <= 1'b0;
+      used_drop_q <= 1'b0;
+    end else begin
+      occ_add_q   <= d_done && occ_add;
+      occ_drop_q  <= d_done && occ_drop;
+      used_add_q  <= d_done && used_add;
+      used_drop_q <= d_done && used_drop;
+    end
+    add_tenant_q <= d_tenant;
+    occ_drop_tenant_q <= occ_drop_tenant;
+    used_drop_tenant_q <= used_drop_tenant;
+  end
+
+  // Caps of the tenant in the read stage, counting the update still on its way
+  assign occupancy_now = occupancy[query_tenant] +
+      OCC_W'(occ_add_q && add_tenant_q == query_tenant) -
+      OCC_W'(occ_drop_q && occ_drop_tenant_q == query_tenant);
+  assign mshr_used_now = mshr_used[query_tenant] +
+      (MSHR_W + 1)'(used_add_q && add_tenant_q == query_tenant) -
+      (MSHR_W + 1)'(used_drop_q && used_drop_tenant_q == query_tenant);
+  assign occupancy_ok = occupancy_now < occupancy_cap[query_tenant];
+  assign mshr_ok = mshr_used_now < mshr_cap[query_tenant];
+  assign pending_nonempty = pending_nonzero[d_tenant];
+
+  // Keep a flag per tenant beside its pending count, so the decision reads one bit
+  always_comb begin
+    pending_next = pending_count[d_tenant] + PEND_W'(pend_add) - PEND_W'(pend_take);
+    if (pend_clear) begin
+      pending_next = '0;
+    end
+  end
 
   // Tenant counters
   always_ff @(posedge clk) begin
@@ -93,7 +141,8 @@ module mcx_cache_tenants
         pending_count[t] <= '0;
         looked_up_count[t] <= '0;
       end
-      retry_inflight <= '0;
+      pending_nonzero <= '0;
+      retry_inflight  <= '0;
     end else begin
       if (retry_sent) begin
         retry_inflight[retry_tenant] <= 1'b1;
@@ -102,29 +151,25 @@ module mcx_cache_tenants
         if (looked_up) begin
           looked_up_count[d_tenant][d_dir] <= looked_up_count[d_tenant][d_dir] + 1'b1;
         end
-        if (pend_add || pend_take) begin
-          pending_count[d_tenant] <= pending_count[d_tenant] + PEND_W'(pend_add) -
-              PEND_W'(pend_take);
+        if (pend_add || pend_take || pend_clear) begin
+          pending_count[d_tenant]   <= pending_next;
+          pending_nonzero[d_tenant] <= pending_next != '0;
         end
-        if (pend_take) begin
+        if (pend_take || pend_clear) begin
           retry_inflight[d_tenant] <= 1'b0;
         end
-        if (pend_clear) begin
-          pending_count[d_tenant]  <= '0;
-          retry_inflight[d_tenant] <= 1'b0;
-        end
-        if (used_add) begin
-          mshr_used[d_tenant] <= mshr_used[d_tenant] + 1'b1;
-        end
-        if (used_drop) begin
-          mshr_used[used_drop_tenant] <= mshr_used[used_drop_tenant] - 1'b1;
-        end
-        if (occ_drop) begin
-          occupancy[occ_drop_tenant] <= occupancy[occ_drop_tenant] - 1'b1;
-        end
-        if (occ_add) begin
-          occupancy[d_tenant] <= occupancy[d_tenant] + 1'b1;
-        end
+      end
+      if (used_add_q) begin
+        mshr_used[add_tenant_q] <= mshr_used[add_tenant_q] + 1'b1;
+      end
+      if (used_drop_q) begin
+        mshr_used[used_drop_tenant_q] <= mshr_used[used_drop_tenant_q] - 1'b1;
+      end
+      if (occ_drop_q) begin
+        occupancy[occ_drop_tenant_q] <= occupancy[occ_drop_tenant_q] - 1'b1;
+      end
+      if (occ_add_q) begin
+        occupancy[add_tenant_q] <= occupancy[add_tenant_q] + 1'b1;
       end
     end
   end
@@ -133,7 +178,7 @@ module mcx_cache_tenants
 
   mcx_fifo #(
       .WIDTH(SchedWidth),
-      .DEPTH(4)
+      .DEPTH(OutDepth)
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -145,6 +190,9 @@ module mcx_cache_tenants
       .out_data(out_head),
       .count(out_count)
   );
+
+  // Room for the item in the decision stage and one more
+  assign out_room = out_count < OutCountWidth'(OutDepth - 1);
 
   assign enq.valid = rst_n && out_valid && !out_head.is_list_op;
   assign enq.list = out_head.list;
@@ -164,8 +212,9 @@ module mcx_cache_tenants
 
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
-      retry_candidates[t] = pending_count[t] != '0 && !retry_inflight[t] &&
-          mshr_used[t] < mshr_cap[t] && !(retry_held && retry_tenant == tenant_t'(t));
+      retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] &&
+          mshr_used[t] < mshr_cap[t] && !(retry_held && retry_tenant == tenant_t'(t)) &&
+          !(used_add_q && add_tenant_q == tenant_t'(t));
     end
   end
 

@@ -11,6 +11,7 @@ module mcx_cache_wb
     // Victims from the decision stage
     input  logic  push_valid,
     output logic  push_ready,
+    output logic  push_room,
     input  slot_t push_slot,
     input  sa_t   push_sa,
     input  logic  push_deleted,
@@ -60,12 +61,14 @@ module mcx_cache_wb
   crypto_ctx_t ctx_q;
   slot_fields_t fields_q;
   record_t record_q;
+  logic [AXI_ADDR_W-1:0] address_q;
   logic [$clog2(CTX_RECORD_BEATS)-1:0] beat;
   logic push;
   logic retire;
   logic captured;
 
   assign push_ready = count != (WB_W + 1)'(WB_DEPTH);
+  assign push_room = count < (WB_W + 1)'(WB_DEPTH - 1);
   assign push = push_valid && push_ready;
   assign retire = mem.done_valid;
   assign idle = count == '0;
@@ -206,13 +209,14 @@ module mcx_cache_wb
       fields_q.stats <= fields.stats;
     end
     if (captured) begin
-      record_q <= encode_record(ctx_q, fields_q, !entry_deleted[capture], entry_deleted[capture]);
+      record_q  <= encode_record(ctx_q, fields_q, !entry_deleted[capture], entry_deleted[capture]);
+      address_q <= ctx_base + (AXI_ADDR_W'(entry_sa[capture]) << $clog2(CTX_RECORD_BYTES));
     end
   end
 
   // Burst to host memory
   assign mem.req_valid = rst_n && state == CAPTURE_ADDRESS;
-  assign mem.req_addr = ctx_base + (AXI_ADDR_W'(entry_sa[capture]) << $clog2(CTX_RECORD_BYTES));
+  assign mem.req_addr = address_q;
   assign mem.req_beats = AXI_LEN_W'(CTX_RECORD_BEATS);
   assign mem.data_valid = rst_n && state == CAPTURE_DATA;
   assign mem.data = record_q[AXI_DATA_W*beat+:AXI_DATA_W];

@@ -41,10 +41,9 @@ module mcx_ctx_array
 
   logic dispatch_q;
   logic use_old_q;
-  logic [OLD_CTX_W-1:0] old_index_q;
   logic access_read_q;
 
-  crypto_ctx_t old_ctx[OLD_CTX_ENTRIES];
+  logic [CtxWidth-1:0] old_rdata;
   logic [PIN_W-1:0] old_count[OLD_CTX_ENTRIES];
   logic [OLD_CTX_W-1:0] free_index;
   logic [OLD_CTX_W-1:0] match_index;
@@ -68,6 +67,20 @@ module mcx_ctx_array
       .addr (ram_slot),
       .wdata(access_data),
       .rdata(ram_rdata)
+  );
+
+  // Old contexts, read with the main array so both answer on the same cycle
+  mcx_ram_1r1w #(
+      .DEPTH(OLD_CTX_ENTRIES),
+      .WIDTH(CtxWidth)
+  ) u_old (
+      .clk  (clk),
+      .ren  (dispatch.req_valid),
+      .raddr(match_index),
+      .rdata(old_rdata),
+      .wen  (old_load && old_load_count != '0),
+      .waddr(free_index),
+      .wdata(old_load_ctx)
   );
 
   // Find the old entry of a slot
@@ -109,11 +122,10 @@ module mcx_ctx_array
 
   always_ff @(posedge clk) begin
     if (dispatch.req_valid) begin
-      use_old_q   <= versions[dispatch.req_slot] != dispatch.req_version && match_found;
-      old_index_q <= match_index;
+      use_old_q <= versions[dispatch.req_slot] != dispatch.req_version && match_found;
     end
     if (dispatch_q) begin
-      dispatch.resp_ctx <= use_old_q ? old_ctx[old_index_q] : crypto_ctx_t'(ram_rdata);
+      dispatch.resp_ctx <= crypto_ctx_t'(use_old_q ? old_rdata : ram_rdata);
     end
   end
 
@@ -137,7 +149,6 @@ module mcx_ctx_array
         old_live[free_index]  <= 1'b1;
         old_slot[free_index]  <= old_load_slot;
         old_count[free_index] <= old_load_count;
-        old_ctx[free_index]   <= old_load_ctx;
       end
     end
   end

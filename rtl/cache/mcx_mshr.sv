@@ -101,6 +101,12 @@ module mcx_mshr
   mshr_t request_id;
   logic request_found;
   mshr_t request_pick;
+  sa_t request_sa;
+  logic request_move;
+  logic port_valid;
+  logic port_take;
+  mshr_t port_id;
+  logic [AXI_ADDR_W-1:0] port_addr;
 
   logic record_valid;
   record_t record_q;
@@ -109,6 +115,9 @@ module mcx_mshr
   logic victim_pending;
   logic usable;
   tenant_t stored_tenant;
+  slot_t fill_slot_q;
+  sa_t fill_sa_q;
+  dir_e fill_dir_q;
 
   assign entry_valid = valid;
 
@@ -177,8 +186,8 @@ module mcx_mshr
         entry_counted[alloc_index] <= alloc_counted;
         entry_count[alloc_index] <= LIST_COUNT_W'(!alloc_command);
       end
-      if (mem.req_valid && mem.req_ready) begin
-        read_sent[request_id] <= 1'b1;
+      if (port_valid && mem.req_ready) begin
+        read_sent[port_id] <= 1'b1;
       end
     end
   end
@@ -189,7 +198,7 @@ module mcx_mshr
     request_pick  = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       read_ready[m] = valid[m] && !locked[m] && !read_sent[m] &&
-          !(request_held && request_id == mshr_t'(m));
+          !(request_held && request_id == mshr_t'(m)) && !(port_valid && port_id == mshr_t'(m));
       for (int e = 0; e < WB_DEPTH; e++) begin
         if (wb_inflight[e] && wb_sa[e] == entry_sa[m]) begin
           read_ready[m] = 1'b0;
@@ -202,19 +211,39 @@ module mcx_mshr
     end
   end
 
+  // Hold the pick for a cycle, then form its address in the port register
+  assign port_take = !port_valid || mem.req_ready;
+  assign request_move = !request_held || port_take;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_held <= 1'b0;
       request_id   <= '0;
-    end else if (!request_held || mem.req_ready) begin
-      request_held <= request_found;
-      request_id   <= request_pick;
+      port_valid   <= 1'b0;
+    end else begin
+      if (request_move) begin
+        request_held <= request_found;
+        request_id   <= request_pick;
+      end
+      if (port_take) begin
+        port_valid <= request_held;
+      end
     end
   end
 
-  assign mem.req_valid = rst_n && request_held;
-  assign mem.req_id = request_id;
-  assign mem.req_addr = ctx_base + (AXI_ADDR_W'(entry_sa[request_id]) << $clog2(CTX_RECORD_BYTES));
+  always_ff @(posedge clk) begin
+    if (request_move) begin
+      request_sa <= entry_sa[request_pick];
+    end
+    if (port_take) begin
+      port_id   <= request_id;
+      port_addr <= ctx_base + (AXI_ADDR_W'(request_sa) << $clog2(CTX_RECORD_BYTES));
+    end
+  end
+
+  assign mem.req_valid = rst_n && port_valid;
+  assign mem.req_id = port_id;
+  assign mem.req_addr = port_addr;
   assign mem.req_beats = AXI_LEN_W'(CTX_RECORD_BEATS);
 
   // Whole records from the fill buffer
@@ -289,10 +318,17 @@ module mcx_mshr
   assign array_slot = entry_slot[fill_id];
   assign array_data = done_ctx;
 
+  // Register what goes to the per-slot units, as the steps before give it time to settle
+  always_ff @(posedge clk) begin
+    fill_slot_q <= entry_slot[fill_id];
+    fill_sa_q   <= entry_sa[fill_id];
+    fill_dir_q  <= entry_dir[fill_id];
+  end
+
   assign fields_valid = record_valid && state == FILL_FIELDS;
-  assign fields_slot = entry_slot[fill_id];
-  assign fields_sa = entry_sa[fill_id];
-  assign fields_dir = entry_dir[fill_id];
+  assign fields_slot = fill_slot_q;
+  assign fields_sa = fill_sa_q;
+  assign fields_dir = fill_dir_q;
   assign fields_data = decode_fields(record_q);
 
 endmodule

@@ -29,20 +29,25 @@ module mcx_sa_cache
 
   // Tag store
   set_t read_set;
+  set_t read_set_next;
+  logic [CACHE_WAYS-1:0] way_hit;
   sa_t read_sa;
   line_tag_t [CACHE_WAYS-1:0] set_tags;
-  logic [CACHE_WAYS-1:0][PIN_W-1:0] set_pins;
+  logic [CACHE_WAYS-1:0] set_pinned;
   logic [CACHE_WAYS-1:0][LRU_W-1:0] set_ages;
   logic [CACHE_WAYS-1:0] set_cold;
   logic overflow_hit;
   mshr_t overflow_index;
   slot_t slot_read;
-  line_tag_t slot_tag;
+  line_tag_t overflow_tag;
+  line_tag_t overflow_found;
   logic [PIN_W-1:0] slot_pins;
+  logic slot_unpinned;
   logic [SLOTS-1:0] versions;
   logic tag_write;
   slot_t tag_slot;
   line_tag_t tag_data;
+  line_tag_t [CACHE_WAYS-1:0] tag_row;
   logic touch;
   slot_t touch_slot;
   logic touch_q;
@@ -53,6 +58,9 @@ module mcx_sa_cache
   logic pin_add;
   slot_t pin_add_slot;
   logic [PIN_W-1:0] pin_add_count;
+  logic pin_add_q;
+  slot_t pin_add_slot_q;
+  logic [PIN_W-1:0] pin_add_count_q;
   logic idle_tick;
 
   // Registers of misses
@@ -94,7 +102,11 @@ module mcx_sa_cache
 
   // Write-back
   logic wb_push;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker
   logic wb_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic wb_room;
   slot_t wb_push_slot;
   sa_t wb_push_sa;
   logic wb_push_deleted;
@@ -177,20 +189,46 @@ module mcx_sa_cache
   mshr_t release_pick;
   logic [MSHRS-1:0] unpin_release;
 
+  // Lookup and retry inputs
+  logic lookup_valid;
+  logic lookup_take;
+  pkt_desc_t lookup_desc;
+  logic retry_valid;
+  logic retry_take;
+  pkt_desc_t retry_desc;
+
   // Stage registers
   logic r_valid;
   stage_item_t r_item;
   logic r_take;
+  logic r_open;
+  logic r_found;
+  logic r_from_cmd;
+  logic r_from_retry;
+  logic r_from_lookup;
   logic r_advance;
   stage_item_t r_next;
+  logic r_may_evict;
+  logic r_room;
   logic mshr_room;
   logic d_valid;
   stage_item_t d_item;
   logic d_done;
   logic d_heavy;
   line_tag_t [CACHE_WAYS-1:0] s_tags;
-  logic [CACHE_WAYS-1:0][PIN_W-1:0] s_pins_q;
-  logic [CACHE_WAYS-1:0][LRU_W-1:0] s_ages_q;
+  logic [CACHE_WAYS-1:0] s_way_hit;
+  slot_t s_slot;
+  line_tag_t s_overflow_tag;
+  logic fwd_overflow;
+  logic hit_done;
+  logic [CACHE_WAYS-1:0] way_free;
+  logic [CACHE_WAYS-1:0] way_mine;
+  logic [CACHE_WAYS-1:0][CACHE_WAYS-1:0] way_older;
+  way_count_t own_ways;
+  logic s_set_ok;
+  logic [CACHE_WAYS-1:0] s_free_q;
+  logic [CACHE_WAYS-1:0] s_mine_q;
+  logic [CACHE_WAYS-1:0][CACHE_WAYS-1:0] s_older_q;
   logic [CACHE_WAYS-1:0] s_cold_q;
   logic s_overflow_hit;
   mshr_t s_overflow_index;
@@ -201,12 +239,15 @@ module mcx_sa_cache
   logic occupancy_ok;
   logic mshr_ok;
   logic fwd_valid;
-  set_t fwd_set;
-  way_t fwd_way;
+  slot_t fwd_slot;
 
   // Decision outputs
   logic out_push;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker
   logic out_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic out_room;
   sched_item_t out_item;
   logic looked_up;
   logic pend_add;
@@ -227,30 +268,54 @@ module mcx_sa_cache
   // ---------------------------------------------------------------------------------------------
   // Units
 
+  mcx_cache_skid u_lookup_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(lookup),
+      .out_valid(lookup_valid),
+      .out_ready(lookup_take),
+      .out_desc(lookup_desc)
+  );
+
+  mcx_cache_skid u_retry_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(retry),
+      .out_valid(retry_valid),
+      .out_ready(retry_take),
+      .out_desc(retry_desc)
+  );
+
   mcx_cache_tags u_tags (
       .clk(clk),
       .rst_n(rst_n),
       .read_set(read_set),
+      .read_set_next(read_set_next),
+      .read_taken(r_take),
       .read_sa(read_sa),
       .set_tags(set_tags),
-      .set_pins(set_pins),
+      .set_pinned(set_pinned),
       .set_ages(set_ages),
       .set_cold(set_cold),
       .overflow_hit(overflow_hit),
       .overflow_index(overflow_index),
+      .overflow_found(overflow_found),
       .overflow_valid(overflow_busy),
-      .read_slot(slot_read),
-      .slot_tag(slot_tag),
+      .overflow_line(r_item.desc.slot[MSHR_W-1:0]),
+      .overflow_tag(overflow_tag),
+      .pins_slot(s_slot),
       .slot_pins(slot_pins),
+      .slot_unpinned(slot_unpinned),
       .versions(versions),
       .tag_write(tag_write && d_done),
       .tag_slot(tag_slot),
       .tag_data(tag_data),
+      .tag_row(tag_row),
       .touch(touch_q),
       .touch_slot(touch_slot_q),
-      .pin_add(pin_add && d_done),
-      .pin_add_slot(pin_add_slot),
-      .pin_add_count(pin_add_count),
+      .pin_add(pin_add_q),
+      .pin_add_slot(pin_add_slot_q),
+      .pin_add_count(pin_add_count_q),
       .pin_drop(unpin_q),
       .pin_drop_slot(unpin_slot_q),
       .idle_tick(idle_tick)
@@ -324,6 +389,7 @@ module mcx_sa_cache
       .ctx_base(ctx_base),
       .push_valid(wb_push),
       .push_ready(wb_push_ready),
+      .push_room(wb_room),
       .push_slot(wb_push_slot),
       .push_sa(wb_push_sa),
       .push_deleted(wb_push_deleted),
@@ -532,48 +598,57 @@ module mcx_sa_cache
 
   assign mshr_room = free_overflow_count >= (MSHR_W + 1)'(3);
 
+  // Choose the next item whether or not the stage opens, so the tag RAM address does not wait
+  // for the decision
   always_comb begin
     r_next = '0;
-    r_take = 1'b0;
-    cmd_op_ready = 1'b0;
-    lookup.ready = 1'b0;
-    retry.ready = 1'b0;
+    r_found = 1'b0;
+    r_from_cmd = 1'b0;
+    r_from_retry = 1'b0;
+    r_from_lookup = 1'b0;
     r_next.kind = STAGE_LOOKUP;
-    if (rst_n && (!r_valid || r_advance)) begin
+    if (rst_n) begin
       if (fill_done_valid && !fill_done_taken) begin
-        r_take = 1'b1;
+        r_found = 1'b1;
         r_next.kind = STAGE_FILL;
         r_next.mshr = fill_done_index;
         r_next.sa = entry_sa[fill_done_index];
+        r_next.set = set_of(entry_sa[fill_done_index]);
         r_next.tenant = entry_tenant[fill_done_index];
         r_next.desc.slot = entry_slot[fill_done_index];
       end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room)) begin
-        r_take = 1'b1;
-        cmd_op_ready = 1'b1;
+        r_found = 1'b1;
+        r_from_cmd = 1'b1;
         r_next = cmd_op_item;
       end else if (release_found) begin
-        r_take = 1'b1;
+        r_found = 1'b1;
         r_next.kind = STAGE_RELEASE;
         r_next.mshr = release_pick;
         r_next.desc.slot = SLOT_W'(CACHE_LINES) + SLOT_W'(release_pick);
-      end else if (retry.valid && mshr_room) begin
-        r_take = 1'b1;
-        retry.ready = 1'b1;
+      end else if (retry_valid && mshr_room) begin
+        r_found = 1'b1;
+        r_from_retry = 1'b1;
         r_next.retry = 1'b1;
-        r_next.desc = retry.desc;
-        r_next.sa = retry.desc.pkt.sa;
-        r_next.tenant = retry.desc.pkt.tenant;
-        r_next.set = set_of(retry.desc.pkt.sa);
-      end else if (lookup.valid && mshr_room) begin
-        r_take = 1'b1;
-        lookup.ready = 1'b1;
-        r_next.desc = lookup.desc;
-        r_next.sa = lookup.desc.pkt.sa;
-        r_next.tenant = lookup.desc.pkt.tenant;
-        r_next.set = set_of(lookup.desc.pkt.sa);
+        r_next.desc = retry_desc;
+        r_next.sa = retry_desc.pkt.sa;
+        r_next.tenant = retry_desc.pkt.tenant;
+        r_next.set = set_of(retry_desc.pkt.sa);
+      end else if (lookup_valid && mshr_room) begin
+        r_found = 1'b1;
+        r_from_lookup = 1'b1;
+        r_next.desc = lookup_desc;
+        r_next.sa = lookup_desc.pkt.sa;
+        r_next.tenant = lookup_desc.pkt.tenant;
+        r_next.set = set_of(lookup_desc.pkt.sa);
       end
     end
   end
+
+  assign r_open = !r_valid || r_advance;
+  assign r_take = r_found && r_open;
+  assign cmd_op_ready = r_from_cmd && r_open;
+  assign retry_take = r_from_retry && r_open;
+  assign lookup_take = r_from_lookup && r_open;
 
   // A fill item is taken once, then waits in the fill unit until the decision stage acks it
   always_ff @(posedge clk) begin
@@ -586,11 +661,45 @@ module mcx_sa_cache
     end
   end
 
-  assign read_set  = r_item.set;
-  assign read_sa   = r_item.sa;
+  assign read_set = r_item.set;
+  assign read_sa = r_item.sa;
+
+  // The tag RAM answers a cycle after its address, so address it with the item that may be taken.
+  // An item that stays keeps its row in the tag store.
+  assign read_set_next = r_next.set;
+
+  // Compare the set in the read stage, so the decision starts from registered hits, owners and
+  // age order
+  always_comb begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      way_hit[w] = set_tags[w].valid && set_tags[w].sa == r_item.sa;
+      way_free[w] = set_tags[w].valid && !set_tags[w].filling && !set_tags[w].locked &&
+          !set_pinned[w];
+      way_mine[w] = set_tags[w].tenant == r_item.tenant;
+      for (int u = 0; u < CACHE_WAYS; u++) begin
+        way_older[w][u] = read_ages[u] > read_ages[w];
+      end
+    end
+    own_ways = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      own_ways = own_ways + way_count_t'(set_tags[w].valid && set_tags[w].tenant == r_item.tenant);
+    end
+  end
+
+  // Lookups and locks look at the line of their MSHR or overflow hit, other items at their own slot
+  assign slot_read = r_item.kind != STAGE_LOOKUP && r_item.kind != STAGE_LOCK ? r_item.desc.slot :
+      mshr_hit ? entry_slot[mshr_index] : SLOT_W'(CACHE_LINES) + SLOT_W'(overflow_index);
+
+  // Let an item into the decision stage only with room for all it can push, so that stage never
+  // stalls. Every item may enqueue, and one without a hit may evict.
+  assign r_may_evict = r_item.kind == STAGE_RELEASE || r_item.kind == STAGE_EVICT ||
+      r_item.kind == STAGE_FLUSH || ((r_item.kind == STAGE_LOOKUP || r_item.kind == STAGE_LOCK) &&
+      !mshr_hit && !overflow_hit && way_hit == '0);
+  assign r_room = out_room && (wb_room || !r_may_evict) &&
+      (r_item.kind != STAGE_UPDATE || old_free);
 
   // Hold the read stage one cycle behind an item that changes tags, so it reads them afresh
-  assign r_advance = r_valid && (!d_valid || (d_done && !d_heavy));
+  assign r_advance = r_valid && r_room && (!d_valid || !d_heavy);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -612,14 +721,18 @@ module mcx_sa_cache
     end
   end
 
-  // Age update, one cycle after the decision
+  // Age and pin updates, one cycle after the decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      touch_q <= 1'b0;
+      touch_q   <= 1'b0;
+      pin_add_q <= 1'b0;
     end else begin
-      touch_q <= touch && d_done;
+      touch_q   <= touch && d_done;
+      pin_add_q <= pin_add && d_done;
     end
     touch_slot_q <= touch_slot;
+    pin_add_slot_q <= pin_add_slot;
+    pin_add_count_q <= pin_add_count;
   end
 
   // Fold the pending age update into the set read, so the snapshot sees it
@@ -635,61 +748,75 @@ module mcx_sa_cache
     end
   end
 
-  // Snapshot for the decision stage
+  // A lookup hit, which pins and touches its line but does not hold the read stage
+  assign hit_done = d_valid && d_done && touch && pin_add && !d_heavy;
+
+  // Snapshot for the decision stage. An item stays there for exactly one cycle, so the snapshot is
+  // taken every cycle and only its valid bit follows the read stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      d_valid   <= 1'b0;
+      d_valid <= 1'b0;
       fwd_valid <= 1'b0;
+      fwd_overflow <= 1'b0;
     end else begin
-      if (r_advance) begin
-        d_valid <= 1'b1;
-      end else if (d_done) begin
-        d_valid <= 1'b0;
-      end
-      fwd_valid <= r_advance && d_valid && d_done && touch && pin_add &&
-          touch_slot < SLOT_W'(CACHE_LINES) && !d_heavy;
+      d_valid <= r_advance;
+
+      // Record a hit in the set or on the overflow line of the item that follows it
+      fwd_valid <= hit_done && touch_slot < SLOT_W'(CACHE_LINES) &&
+          touch_slot[SLOT_W-2:CACHE_WAY_W] == r_item.set;
+      fwd_overflow <= hit_done && touch_slot >= SLOT_W'(CACHE_LINES);
     end
-    if (r_advance) begin
-      d_item <= r_item;
-      s_tags <= set_tags;
-      s_pins_q <= set_pins;
-      s_ages_q <= read_ages;
-      s_cold_q <= read_cold;
-      s_overflow_hit <= overflow_hit;
-      s_overflow_index <= overflow_index;
-      s_mshr_hit <= mshr_hit;
-      s_mshr_index <= mshr_index;
-      s_occupancy_ok <= occupancy_ok;
-      s_mshr_ok <= mshr_ok;
-      fwd_set <= touch_slot[SLOT_W-2:CACHE_WAY_W];
-      fwd_way <= touch_slot[CACHE_WAY_W-1:0];
-    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_slot <= touch_slot;
+    d_item <= r_item;
+    s_tags <= set_tags;
+    s_way_hit <= way_hit;
+    s_slot <= slot_read;
+    // The line of an MSHR hit is the SA's own, so the search finds an overflow one
+    s_overflow_tag <= r_item.kind == STAGE_LOOKUP || r_item.kind == STAGE_LOCK ? overflow_found :
+        overflow_tag;
+    s_free_q <= way_free;
+    s_mine_q <= way_mine;
+    s_older_q <= way_older;
+    s_cold_q <= read_cold;
+    s_overflow_hit <= overflow_hit;
+    s_overflow_index <= overflow_index;
+    s_mshr_hit <= mshr_hit;
+    s_mshr_index <= mshr_index;
+    s_set_ok <= own_ways < set_way_limit;
+    s_occupancy_ok <= occupancy_ok;
+    s_mshr_ok <= mshr_ok;
   end
 
   // ---------------------------------------------------------------------------------------------
   // Decision stage
 
   mcx_cache_decide u_decide (
-      .set_way_limit(set_way_limit),
       .d_valid(d_valid),
       .d_item(d_item),
-      .s_tags(s_tags),
-      .s_pins_q(s_pins_q),
-      .s_ages_q(s_ages_q),
+      .s_tags_q(s_tags),
+      .s_way_hit(s_way_hit),
+      .s_free_q(s_free_q),
+      .s_mine_q(s_mine_q),
+      .s_older_q(s_older_q),
       .s_cold_q(s_cold_q),
       .s_overflow_hit(s_overflow_hit),
       .s_overflow_index(s_overflow_index),
       .s_mshr_hit(s_mshr_hit),
       .s_mshr_index(s_mshr_index),
+      .s_set_ok(s_set_ok),
       .s_occupancy_ok(s_occupancy_ok),
       .s_mshr_ok(s_mshr_ok),
       .pending_nonempty(pending_nonempty),
       .fwd_valid(fwd_valid),
-      .fwd_set(fwd_set),
-      .fwd_way(fwd_way),
-      .slot_read(slot_read),
-      .slot_tag(slot_tag),
+      .fwd_way(fwd_slot[CACHE_WAY_W-1:0]),
+      .s_slot(s_slot),
+      .s_overflow_tag(s_overflow_tag),
+      .fwd_overflow(fwd_overflow && fwd_slot == s_slot),
       .slot_pins(slot_pins),
+      .slot_unpinned(slot_unpinned),
       .entry_tenant(entry_tenant),
       .entry_dir(entry_dir),
       .entry_slot(entry_slot),
@@ -700,9 +827,6 @@ module mcx_sa_cache
       .free_overflow_index(free_overflow_index),
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
-      .out_ready(out_ready),
-      .wb_push_ready(wb_push_ready),
-      .old_free(old_free),
       .unpin_q(unpin_q),
       .unpin_slot_q(unpin_slot_q),
       .d_done(d_done),
@@ -715,6 +839,7 @@ module mcx_sa_cache
       .tag_write(tag_write),
       .tag_slot(tag_slot),
       .tag_data(tag_data),
+      .tag_row(tag_row),
       .touch(touch),
       .touch_slot(touch_slot),
       .pin_add(pin_add),
@@ -780,6 +905,7 @@ module mcx_sa_cache
       .occ_drop_tenant(occ_drop_tenant),
       .out_push(out_push),
       .out_ready(out_ready),
+      .out_room(out_room),
       .out_item(out_item),
       .enq(enq),
       .list_op(list_op),

@@ -5,12 +5,33 @@ bind mcx_sa_cache mcx_cache_chk u_cache_chk (
     .rst_n(rst_n),
     .unpin_valid(unpin_q),
     .unpin_pins(u_tags.pins[unpin_slot_q]),
-    .pin_add(pin_add && d_done),
-    .pin_same_slot(pin_add_slot == unpin_slot_q),
+    .pin_add(pin_add_q),
+    .pin_same_slot(pin_add_slot_q == unpin_slot_q),
     .mshr_valid(entry_valid),
     .mshr_sa(entry_sa),
     .fill_write(d_done && d_item.kind == mcx_cache_pkg::STAGE_FILL),
-    .fill_filling(slot_tag.filling)
+    .fill_filling(u_decide.slot_tag.filling),
+    .tag_write(tag_write && d_done),
+    .tag_slot(tag_slot),
+    .tag_data(tag_data),
+    .tag_row(tag_row),
+    .tag_slot_pins(u_tags.pins[tag_slot] +
+        (pin_add_q && pin_add_slot_q == tag_slot ? pin_add_count_q : '0)),
+    .tag_slot_unpin(unpin_q && unpin_slot_q == tag_slot),
+    .snapshot(r_advance),
+    .snapshot_set(read_set),
+    .snapshot_tags(set_tags),
+    .d_valid(d_valid),
+    .d_set(d_item.set),
+    .d_slot(s_slot),
+    .d_slot_tag(u_decide.slot_tag),
+    .d_slot_used((d_item.kind != mcx_cache_pkg::STAGE_LOOKUP &&
+                  d_item.kind != mcx_cache_pkg::STAGE_LOCK) ||
+                 s_mshr_hit || s_overflow_hit),
+    .wb_push(wb_push),
+    .wb_push_ready(wb_push_ready),
+    .out_push(out_push),
+    .out_ready(out_ready)
 );
 
 bind mcx_sa_cache mcx_valid_ready_chk #(

@@ -1,6 +1,7 @@
 // Context cache checker
 module mcx_cache_chk
   import mcx_pkg::*;
+  import mcx_cache_pkg::*;
 (
     input logic             clk,
     input logic             rst_n,
@@ -11,10 +12,35 @@ module mcx_cache_chk
     input logic [MSHRS-1:0] mshr_valid,
     input sa_t  [MSHRS-1:0] mshr_sa,
     input logic             fill_write,
-    input logic             fill_filling
+    input logic             fill_filling,
+
+    // Tag writes and the two places that read the tag RAM
+    input logic                       tag_write,
+    input slot_t                      tag_slot,
+    input line_tag_t                  tag_data,
+    input line_tag_t [CACHE_WAYS-1:0] tag_row,
+    input logic      [     PIN_W-1:0] tag_slot_pins,
+    input logic                       tag_slot_unpin,
+    input logic                       snapshot,
+    input set_t                       snapshot_set,
+    input line_tag_t [CACHE_WAYS-1:0] snapshot_tags,
+    input logic                       d_valid,
+    input set_t                       d_set,
+    input slot_t                      d_slot,
+    input line_tag_t                  d_slot_tag,
+    input logic                       d_slot_used,
+    input logic                       wb_push,
+    input logic                       wb_push_ready,
+    input logic                       out_push,
+    input logic                       out_ready
 );
 
   logic duplicate;
+  line_tag_t shadow[SLOTS];
+  logic snapshot_ok;
+  logic row_ok;
+  logic replaced;
+  logic slot_tag_ok;
 
   // One register per SA
   always_comb begin
@@ -24,6 +50,43 @@ module mcx_cache_chk
         if (mshr_valid[a] && mshr_valid[b] && mshr_sa[a] == mshr_sa[b]) begin
           duplicate = 1'b1;
         end
+      end
+    end
+  end
+
+  // Keep every tag in flops, as a reference for the RAM and its bypass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        shadow[s] <= '0;
+      end
+    end else if (tag_write) begin
+      shadow[tag_slot] <= tag_data;
+    end
+  end
+
+  // Compare a valid way in full, an invalid one by its valid and version bits
+  function automatic logic same_tag(input line_tag_t seen, input line_tag_t kept);
+    return kept.valid ? seen == kept : !seen.valid && seen.version == kept.version;
+  endfunction
+
+  assign slot_tag_ok = same_tag(d_slot_tag, shadow[d_slot]);
+
+  // A write that takes a valid line away from its SA
+  assign replaced = shadow[tag_slot].valid &&
+      (!tag_data.valid || tag_data.sa != shadow[tag_slot].sa);
+
+  always_comb begin
+    snapshot_ok = 1'b1;
+    row_ok = 1'b1;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (!same_tag(snapshot_tags[w], shadow[{1'b0, snapshot_set, way_t'(w)}])) begin
+        snapshot_ok = 1'b0;
+      end
+      if (way_t'(w) != tag_slot[CACHE_WAY_W-1:0] && !same_tag(
+              tag_row[w], shadow[{1'b0, tag_slot[SLOT_W-2:CACHE_WAY_W], way_t'(w)}]
+          )) begin
+        row_ok = 1'b0;
       end
     end
   end
@@ -40,5 +103,42 @@ module mcx_cache_chk
   a_fill_into_filling_line :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> fill_filling)
   else $error("fill completes into a line that is not being filled");
+
+  a_snapshot_is_current :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |-> snapshot_ok)
+  else $error("set read from the tag RAM differs from the tags written");
+
+  a_row_write_is_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write && tag_slot < SLOT_W'(CACHE_LINES) |-> row_ok)
+  else $error("tag row write would change ways other than its own");
+
+  a_replace_unpinned_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write && replaced |->
+      tag_slot_pins == '0 || (tag_slot_pins == PIN_W'(1) && tag_slot_unpin))
+  else $error("line replaced while packets still pin it");
+
+  a_slot_tag_is_current :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_slot_used |-> slot_tag_ok)
+  else $error("decision reads a stale tag of its slot");
+
+  a_line_slot_in_item_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && d_slot < SLOT_W'(CACHE_LINES) |-> d_slot[SLOT_W-2:CACHE_WAY_W] == d_set)
+  else $error("decision item reads a line outside its set");
+
+  a_line_write_in_item_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write && tag_slot < SLOT_W'(CACHE_LINES) |-> tag_slot[SLOT_W-2:CACHE_WAY_W] == d_set)
+  else $error("tag write outside the set of the decision item");
+
+  a_write_back_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_push_ready)
+  else $error("write-back pushed into a full queue");
+
+  a_output_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
+  else $error("scheduler item pushed into a full queue");
 
 endmodule
