@@ -874,8 +874,8 @@ Access: RW read and write, RO read only, W1C write one to clear.
    0x088, ``MSI_DATA``, RW, 0, MSI data
    0x08C, ``EVT_COAL_COUNT``, RW, 8, "Bits 15:0, records per MSI"
    0x090, ``EVT_COAL_TIMER``, RW, "4,096", "Bits 23:0, cycles"
-   0x0A0, ``INFLIGHT_OUT``, RW, "65,536", "Bits 23:0, outbound in-flight byte limit"
-   0x0A4, ``INFLIGHT_IN``, RW, "65,536", "Bits 23:0, inbound in-flight byte limit"
+   0x0A0, ``INFLIGHT_OUT``, RW, "32,768", "Bits 23:0, outbound in-flight byte limit"
+   0x0A4, ``INFLIGHT_IN``, RW, "32,768", "Bits 23:0, inbound in-flight byte limit"
    0x0A8, ``DRR_QUANTUM``, RW, "1,024", "Bits 15:0, bytes per unit of weight"
    0x0AC, ``COLD_TIME``, RW, "65,536", "Bits 23:0. A line is cold between 1 and 9/8 times this many cycles after its last use."
    0x0B0, ``SEQ_LEASE``, RW, "65,536", "Sequence numbers per lease, nonzero"
@@ -923,8 +923,12 @@ queue's quantum is its weight times ``DRR_QUANTUM``. A queue is eligible when
 it is not empty and its token bucket is not negative.
 
 A queue gains its quantum at the start of its turn and is served while its
-deficit is positive. Each packet subtracts its frame length, so a turn ends at
-most one packet in debt, and the debt carries to the next turn. A queue that
+deficit is positive. Each packet subtracts its frame length when it is picked.
+An outbound packet also owes the bytes that ESP adds to it, which its queue
+pays at its next pick, so the deficit counts the bytes that leave. Inbound
+packets are charged their frame length only, because the decapsulated length
+is known only when the lane finishes. A turn ends at most one packet and its
+growth in debt, and the debt carries to the next turn. A queue that
 empties loses its remaining credit. While every weight times ``DRR_QUANTUM`` is
 at most 8,192 bytes and every frame is at least 64 bytes, an eligible backlogged
 queue is served within 16,500 cycles.

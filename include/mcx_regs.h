@@ -71,7 +71,7 @@
 /* Reset values */
 #define MCX_ID_VALUE              0x4D435801u
 #define MCX_STATUS_RESET          MCX_STATUS_REG_IDLE
-#define MCX_INFLIGHT_RESET        65536u
+#define MCX_INFLIGHT_RESET        32768u
 #define MCX_DRR_QUANTUM_RESET     1024u
 #define MCX_COLD_TIME_RESET       65536u
 #define MCX_SEQ_LEASE_RESET       65536u

@@ -19,7 +19,13 @@ module mcx_drr_chk
     input logic     [INFLIGHT_W-1:0] inflight_in,
     input logic                      return_valid,
     input dir_e                      return_dir,
-    input pkt_len_t                  return_length
+    input pkt_len_t                  return_length,
+    input pkt_len_t                  pick_length,
+    input pkt_len_t                  charge_out,
+    input pkt_len_t                  charge_in,
+    input logic                      growth_valid,
+    input logic     [  GROWTH_W-1:0] growth_bytes,
+    input logic     [    OWED_W-1:0] owed_growth_queue
 );
 
   localparam int unsigned WaitWidth = $clog2(PROGRESS_BOUND + 2);
@@ -48,6 +54,17 @@ module mcx_drr_chk
       return_valid |-> INFLIGHT_W'(return_length) <=
           (return_dir == DIR_OUT ? inflight_out : inflight_in))
   else $error("more bytes returned than were in flight");
+
+  a_charge_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> (grant[DIR_OUT] ? charge_out : charge_in) >= pick_length)
+  else $error("DRR charge wrapped past the frame length");
+
+  a_owed_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      growth_valid |-> (OWED_W + 1)'(owed_growth_queue) + (OWED_W + 1)'(growth_bytes) <
+          (OWED_W + 1)'({OWED_W{1'b1}}))
+  else $error("owed ESP growth reached its limit");
 
   // Count the cycles a backlogged, conforming queue of an open direction waits while dispatch
   // has room. The bound holds while every weight times DRR_QUANTUM is at most 8,192 bytes and

@@ -1,21 +1,27 @@
 // Checkers on the scheduler
 
 bind mcx_drr mcx_drr_chk u_drr_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .allow         (allow),
-    .serve         (serve),
-    .grant         (grant),
-    .open          (open),
-    .queue_nonempty(queue_nonempty),
-    .conforming    (conforming),
-    .pick_valid    (pick_valid),
-    .pick_queue    (pick_queue),
-    .inflight_out  (inflight[mcx_pkg::DIR_OUT]),
-    .inflight_in   (inflight[mcx_pkg::DIR_IN]),
-    .return_valid  (return_valid),
-    .return_dir    (return_dir),
-    .return_length (return_length)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .allow            (allow),
+    .serve            (serve),
+    .grant            (grant),
+    .open             (open),
+    .queue_nonempty   (queue_nonempty),
+    .conforming       (conforming),
+    .pick_valid       (pick_valid),
+    .pick_queue       (pick_queue),
+    .inflight_out     (inflight[mcx_pkg::DIR_OUT]),
+    .inflight_in      (inflight[mcx_pkg::DIR_IN]),
+    .return_valid     (return_valid),
+    .return_dir       (return_dir),
+    .return_length    (return_length),
+    .pick_length      (pick_length),
+    .charge_out       (charge_length[mcx_pkg::DIR_OUT]),
+    .charge_in        (charge_length[mcx_pkg::DIR_IN]),
+    .growth_valid     (growth_valid),
+    .growth_bytes     (growth_bytes),
+    .owed_growth_queue(owed[growth_queue])
 );
 
 bind mcx_sched mcx_sched_chk u_sched_chk (

@@ -635,7 +635,7 @@ package mcx_pkg;
 
   // Register reset values
   localparam logic [31:0] ID_VALUE = 32'h4d43_5801;
-  localparam logic [31:0] INFLIGHT_RESET = 32'd65536;
+  localparam logic [31:0] INFLIGHT_RESET = 32'd32768;
   localparam logic [31:0] DRR_QUANTUM_RESET = 32'd1024;
   localparam logic [31:0] COLD_TIME_RESET = 32'd65536;
   localparam logic [31:0] SEQ_LEASE_RESET = 32'd65536;

@@ -18,6 +18,11 @@ module mcx_dispatch
     output dir_e     flushed_dir,
     output pkt_len_t flushed_length,
 
+    // ESP growth of each outbound packet sent to a lane
+    output logic                  growth_valid,
+    output queue_t                growth_queue,
+    output logic   [GROWTH_W-1:0] growth_bytes,
+
     mcx_ctx_rd_if.client       ctx,
     mcx_seq_dispatch_if.client seq,
     mcx_life_if.client         life,
@@ -106,6 +111,7 @@ module mcx_dispatch
   drop_reason_e reason;
   pkt_len_t r_length;
   pkt_len_t esp_length;
+  logic [GROWTH_W-1:0] esp_growth;
   hand_t r_hand;
 
   // Tag and lane handoff
@@ -475,17 +481,17 @@ module mcx_dispatch
   // ESP output length of an outbound packet: the outer header grows the frame, and the payload
   // with its padding, pad length and next header fills whole words before the ICV
   always_comb begin
-    pkt_len_t growth;
+    logic [GROWTH_W-1:0] growth;
     logic [1:0] payload_low;
     logic [1:0] pad;
-    growth = pkt_len_t'(ESP_HDR_BYTES + IV_BYTES + ESP_TRAILER_BYTES + ICV_BYTES);
+    growth = GROWTH_W'(ESP_HDR_BYTES + IV_BYTES + ESP_TRAILER_BYTES + ICV_BYTES);
     case (r_check.cfg.mode)
-      MODE_TUNNEL4: growth = growth + pkt_len_t'(Ipv4HeaderBytes);
-      MODE_TUNNEL6: growth = growth + pkt_len_t'(Ipv6HeaderBytes);
+      MODE_TUNNEL4: growth = growth + GROWTH_W'(Ipv4HeaderBytes);
+      MODE_TUNNEL6: growth = growth + GROWTH_W'(Ipv6HeaderBytes);
       default: ;
     endcase
     if (r_check.cfg.natt) begin
-      growth = growth + pkt_len_t'(UDP_HDR_BYTES);
+      growth = growth + GROWTH_W'(UDP_HDR_BYTES);
     end
     if (r_check.cfg.mode == MODE_TRANSPORT) begin
       payload_low = r_length[1:0] - r_check.desc.insert_offset[1:0];
@@ -493,7 +499,21 @@ module mcx_dispatch
       payload_low = r_length[1:0] - r_check.desc.l3_offset[1:0];
     end
     pad = 2'd2 - payload_low;
-    esp_length = r_length + growth + pkt_len_t'(pad);
+    esp_growth = growth + GROWTH_W'(pad);
+    esp_length = r_length + pkt_len_t'(esp_growth);
+  end
+
+  // Report the growth so DRR charges the bytes that leave
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      growth_valid <= 1'b0;
+      growth_queue <= '0;
+      growth_bytes <= '0;
+    end else begin
+      growth_valid <= r_fire && r_hand.to_lane && outbound;
+      growth_queue <= queue_t'(queue_list(r_check.desc.pkt.tenant, DIR_OUT));
+      growth_bytes <= esp_growth;
+    end
   end
 
   // Tag and job fields of the decided packet
@@ -650,8 +670,9 @@ module mcx_dispatch
         h_valid <= 1'b0;
       end
 
-      // Choose the lane once, so the tag fields stay stable
-      if (h_valid && !h_fire && !r_fire && !h_lane_valid && least_found) begin
+      // Choose the lane once, and only for a packet that waits for one. A dropped packet offers
+      // its tag at once, so its lane field must not move while the tag waits.
+      if (h_valid && h_hand.to_lane && !h_fire && !r_fire && !h_lane_valid && least_found) begin
         h_lane_valid <= 1'b1;
         h_lane <= least_lane;
       end

@@ -28,7 +28,12 @@ module mcx_drr
     // Flushed packets skip DRR, but commit returns their bytes too
     input logic     flush_charge_valid,
     input dir_e     flush_charge_dir,
-    input pkt_len_t flush_charge_length
+    input pkt_len_t flush_charge_length,
+
+    // ESP growth from dispatch, owed by its queue until the queue's next grant
+    input logic                  growth_valid,
+    input queue_t                growth_queue,
+    input logic   [GROWTH_W-1:0] growth_bytes
 );
 
   logic [TENANTS-1:0][WEIGHT_W-1:0] weight;
@@ -39,6 +44,8 @@ module mcx_drr
   logic [DIRS-1:0] serve;
   logic [DIRS-1:0] grant;
   tenant_t current[DIRS];
+  logic [OWED_W-1:0] owed[QUEUES];
+  pkt_len_t charge_length[DIRS];
   // verilator lint_off UNUSEDSIGNAL
   drr_state_e state[DIRS];
   // verilator lint_on UNUSEDSIGNAL
@@ -92,11 +99,15 @@ module mcx_drr
         .serve       (serve[d]),
         .current     (current[d]),
         .grant       (grant[d]),
-        .grant_length(pick_length),
+        .grant_length(charge_length[d]),
         .state       (state[d])
     );
 
-    assign current_list[d] = queue_list(current[d], dir_e'(d));
+    assign current_list[d]  = queue_list(current[d], dir_e'(d));
+
+    // Charge the frame and what its queue owes, so the deficit counts the bytes that leave. The
+    // owed word is selected by the registered current queue, off the grant path.
+    assign charge_length[d] = pick_length + pkt_len_t'(owed[queue_t'(current_list[d])]);
 
     // Count picked and flushed bytes until commit returns them
     always_ff @(posedge clk) begin
@@ -129,6 +140,25 @@ module mcx_drr
       last_in <= 1'b1;
     end else if (grant != '0) begin
       last_in <= grant[DIR_IN];
+    end
+  end
+
+  // Collect growth until the queue's next grant, which charges and clears it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '{default: '0};
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        logic [OWED_W:0] sum;
+        sum = (OWED_W + 1)'(owed[q]);
+        if (pick_valid && pick_queue == queue_t'(q)) begin
+          sum = '0;
+        end
+        if (growth_valid && growth_queue == queue_t'(q)) begin
+          sum = sum + (OWED_W + 1)'(growth_bytes);
+        end
+        owed[q] <= sum[OWED_W] ? '1 : sum[OWED_W-1:0];
+      end
     end
   end
 

@@ -72,6 +72,9 @@ module mcx_sched
   logic flushed_pending;
   dir_e flushed_dir;
   pkt_len_t flushed_length;
+  logic growth_valid;
+  queue_t growth_queue;
+  logic [GROWTH_W-1:0] growth_bytes;
 
   // Enqueue from the cache, and list moves when no enqueue is offered
   assign enq.ready = 1'b1;
@@ -162,7 +165,10 @@ module mcx_sched
       .return_length      (return_length),
       .flush_charge_valid (flushed_valid),
       .flush_charge_dir   (flushed_dir),
-      .flush_charge_length(flushed_length)
+      .flush_charge_length(flushed_length),
+      .growth_valid       (growth_valid),
+      .growth_queue       (growth_queue),
+      .growth_bytes       (growth_bytes)
   );
 
   mcx_sched_retry u_retry (
@@ -217,6 +223,9 @@ module mcx_sched
       .flushed_pending(flushed_pending),
       .flushed_dir    (flushed_dir),
       .flushed_length (flushed_length),
+      .growth_valid   (growth_valid),
+      .growth_queue   (growth_queue),
+      .growth_bytes   (growth_bytes),
       .ctx            (ctx),
       .seq            (seq),
       .life           (life),

@@ -29,6 +29,12 @@ package mcx_sched_pkg;
 
   localparam int unsigned INFLIGHT_W = 25;
 
+  // ESP growth of one outbound frame is at most 85 bytes (IPv6 and UDP outer headers, ESP header,
+  // IV, trailer with three pad bytes, ICV). A queue owes at most the growth of the packets between
+  // its pick and the decision stage until its next grant.
+  localparam int unsigned GROWTH_W = 7;
+  localparam int unsigned OWED_W = 12;
+
   // Packets picked but not yet past the check queue, enough to cover the inbound pre-check
   localparam int unsigned CHECK_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(CHECK_DEPTH + 1);

@@ -1,0 +1,10 @@
+-f rtl/base.f
+rtl/sched/mcx_sched_pkg.sv
+rtl/sched/mcx_token_bucket.sv
+rtl/sched/mcx_drr_dir.sv
+rtl/sched/mcx_drr.sv
+rtl/chk/mcx_valid_ready_chk.sv
+rtl/chk/mcx_drr_chk.sv
+rtl/chk/mcx_sched_chk.sv
+rtl/chk/mcx_sched_bind.sv
+dv/sched/tb_drr_growth.sv
