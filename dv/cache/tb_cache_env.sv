@@ -18,7 +18,8 @@ module tb_cache_env
     mcx_mem_rd_if.server fill_mem,
     mcx_mem_wr_if.server wb_mem,
     mcx_slot_fill_if.unit_models slot_fill,
-    mcx_slot_wb_if.unit_models slot_wb
+    mcx_slot_wb_if.unit_models slot_wb,
+    input logic [TENANTS-1:0][DIRS-1:0][15:0] looked_up_count
 );
 
   localparam logic [31:0] Epoch = 32'h0000_5a01;
@@ -568,9 +569,14 @@ module tb_cache_env
 
   // Descriptor source
   pkt_desc_t send_q[$];
+  int accepted[TENANTS];
   always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (accepted[t]) accepted[t] = 0;
+    end
     if (lookup.valid && lookup.ready) begin
       if (!rst_n) fail("lookup taken during reset");
+      accepted[send_q[0].pkt.tenant]++;
       void'(send_q.pop_front());
     end
     lookup.valid <= send_q.size() != 0;
@@ -1432,6 +1438,13 @@ module tb_cache_env
       fail($sformatf("%0d of %0d packets dispatched", seen_total, sent_total));
     foreach (mshr_list[m]) if (mshr_list[m].size() != 0) fail($sformatf("MSHR list %0d left", m));
     foreach (pending[t]) if (pending[t].size() != 0) fail($sformatf("pending list %0d left", t));
+
+    // Count every accepted packet exactly once as looked up, whatever list it waited on
+    for (int t = 0; t < TENANTS; t++) begin
+      if (looked_up_count[t][DIR_OUT] != 16'(accepted[t]) || looked_up_count[t][DIR_IN] != '0)
+        fail($sformatf("tenant %0d looked-up counts %0d and %0d after %0d outbound lookups", t,
+                       looked_up_count[t][DIR_OUT], looked_up_count[t][DIR_IN], accepted[t]));
+    end
     begin
       int read_total;
       int write_total;

@@ -68,7 +68,8 @@ module tb_mcx_sa_cache;
       .fill_mem(fill_mem),
       .wb_mem(wb_mem),
       .slot_fill(slot_fill),
-      .slot_wb(slot_wb)
+      .slot_wb(slot_wb),
+      .looked_up_count(looked_up_count)
   );
 
 endmodule
