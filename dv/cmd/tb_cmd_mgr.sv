@@ -480,7 +480,8 @@ module tb_cmd_mgr;
     put_int(bytes, TCMD_OFF_SA_BASE, 2, base);
     put_int(bytes, TCMD_OFF_SA_COUNT, 2, count);
     put_int(bytes, TCMD_OFF_OCCUPANCY_CAP, 2, $urandom_range(2047));
-    if (tenant >= TENANTS || weight == 0 || default_action > 2 || mshr_cap > MSHRS ||
+    if (tenant >= TENANTS || weight == 0 || default_action > 2 || mshr_cap == 0 ||
+        mshr_cap > MSHRS ||
         base + count > SA_COUNT) begin
       status = STATUS_BAD_FIELD;
     end else if (min_total - tenants[tenant].min + min + 2 * RESERVE_RESET > PAGES) begin
@@ -662,6 +663,7 @@ module tb_cmd_mgr;
     tenant_set(11, 0, 0, 0, 0);
     tenant_set(11, 0, 0, 0, 1, 3);
     tenant_set(11, 0, 0, 0, 1, 2, 33);
+    tenant_set(11, 0, 0, 0, 1, 2, 0);
     tenant_set(70, 0, 0, 0);
   endfunction
 

@@ -203,6 +203,7 @@ module mcx_cmd_exec
   assign range_base = field16(cmd, TCMD_OFF_SA_BASE);
   assign range_count = field16(cmd, TCMD_OFF_SA_COUNT);
   assign tenant_fields_bad = weight == '0 || default_field > 8'(DEFAULT_EXCEPTION) ||
+      mshr_cap_field == '0 ||
       mshr_cap_field > 8'(MshrCapMax) ||
       17'(range_base) + 17'(range_count) > 17'(SA_COUNT);
 
