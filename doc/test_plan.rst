@@ -79,6 +79,12 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
    ``top_delete_inflight``, "The same load, then SA_DELETE of both SAs while another outbound SA of the tenant keeps sending. Packets of the deleted SAs after the completions.", "Packets admitted before the doorbell are sent, later ones are ``SA_INVALID`` (outbound) and ``UNKNOWN_SPI`` (inbound), the other SA is untouched, and the STATS_READ check holds"
    ``top_esn_wrap``, "Two inbound ESN SAs (windows of 64 and 1,024) climb to 2^32 - 1 with two holes, cross into the next high half, then fill the holes, repeat numbers on both sides, and send a packet behind the window and one sealed with a high half that cannot be inferred", "Late numbers below the wrap are delivered, repeats are ``REPLAY``, wrongly inferred high halves are ``ICV``, per the specification's ESN inference"
+   ``top_isolation_thrash``, "Four tenants with one cached SA each way at 15 Gb/s per tenant and port, first alone, then beside a fifth tenant that offers 60 Gb/s on 120 outbound SAs with a cap of four ways", "Every other tenant keeps at least 98 % of its carried rate and its 99th-percentile first-beat latency rises by at most 256 cycles, each direction on its own. The thrasher needs one context fill per packet."
+   ``top_seq_overflow``, "Outbound SAs started at 2^32 - 3 (no ESN), 2^32 - 2 (ESN) and 2^64 - 3 (ESN), six packets each", "The last numbers are sent, the next packet is ``SEQ_OVERFLOW`` with one ``SEQ_OVERFLOW`` event, later ones are ``HARD_LIFE``. The ESN SA below 2^64 carries on past 2^32."
+   ``top_lifetimes``, "Soft and hard limits in packets and in bytes on two outbound and two inbound SAs, an inbound packet with a bad ICV before the limit, and packets after each expiry", "Packets and drops, per-SA counters, and one ``SOFT_LIFE`` before one ``HARD_LIFE`` per SA"
+   ``top_events``, "Policy drops and null-SA frames under each tenant default, in groups separated by more than ``EVT_COAL_TIMER`` (count 4, timer 1,000 cycles), including IPv6 and fragments", "Null-SA records with protocol, ports and addresses, drop summaries that split each tenant's drops in order, and the MSI rule"
+   ``top_event_ring_full``, "Ten null-SA events into a ring of four records, then two more after the driver empties it, with ``EVT_COAL_COUNT`` of zero", "The ring fills, ``EVENTS_LOST`` counts six, the first record after room is ``EVENTS_LOST`` with a count of six, and every record is signalled on its own"
+   ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
 
 Throughput tests
 ----------------
@@ -110,6 +116,83 @@ the engine carries at least 100 Gb/s in each direction at once, and a slower
 engine shows its own rate. The 64-byte test offers line rate against its target
 of 90 Gb/s.
 
+Isolation test
+--------------
+
+``top_isolation_thrash`` has four well-behaved tenants, each with one
+AES-256-GCM tunnel SA per direction. Their outbound SAs share a cache set with
+the thrasher if the set is taken from the low bits of the SA index. A warm-up
+packet per SA caches every context. Each tenant then offers 240 frames of 512
+bytes in each direction at 15 Gb/s, first alone (baseline) and then again
+beside a fifth tenant (thrashing). The thrasher has equal weight, so its share
+of the outbound 100 Gb/s is 20 Gb/s, and it offers three times that, one frame
+beside each frame of the others. Its 120 SAs lie 128 indices apart, and its
+occupancy cap is four ways and its MSHR cap four. Its frames go round robin
+over the SAs, so an SA comes back only after far more than four of its packets
+have been accepted, and every packet misses even though most of its frames are
+dropped under ``BUF_FULL`` (quota 24 pages). The test fails unless host memory
+sees one context fill per thrashing packet that leaves. Host memory answers in
+200 to 2,000 cycles during traffic, and in 20 to 80 cycles while the SAs are
+added, to keep the run short.
+
+The thrasher's sequence numbers depend on which of its frames were dropped at
+ingress, so its frames are checked by SPI, tenant, length and gapless number,
+and its counters against what left. Every other frame is checked byte for byte
+as usual.
+
+For each well-behaved tenant and direction the log prints, per phase, the
+carried rate and the 99th-percentile first-beat latency, and then compares the
+phases. The carried rate is the egress bytes of the tenant's frames whose last
+beat falls in a window from 2,000 cycles after the phase's first frame is
+offered to the offer of its last frame. Latency runs from the first input beat
+offered to the first output beat.
+
+.. csv-table:: Measured isolation (seed 1)
+   :header: Tenant, Direction, Baseline (Gb/s), Thrashing (Gb/s), Loss (%), Baseline p99 (cycles), Thrashing p99 (cycles), Rise (cycles)
+   :widths: 10, 12, 13, 13, 10, 14, 14, 14
+
+   1, out, 15.82, 15.81, 0.06, 118, 155, 37
+   1, in, 12.80, 12.79, 0.06, 164, 174, 10
+   2, out, 15.82, 15.88, -0.39, 118, 158, 40
+   2, in, 12.80, 12.85, -0.39, 171, 172, 1
+   3, out, 15.89, 15.88, 0.06, 118, 155, 37
+   3, in, 12.80, 12.85, -0.39, 164, 187, 23
+   4, out, 15.89, 15.88, 0.06, 118, 153, 35
+   4, in, 12.80, 12.79, 0.06, 165, 172, 7
+
+The limits are a loss of 2 % and a rise of 256 cycles. The thrasher carried
+116 of its 960 frames, each with a context fill of its own. A negative loss
+means that a frame more ended inside the window. Inbound rates are lower
+because the inbound frames are shorter.
+
+Lifetime and event tests
+------------------------
+
+``top_seq_overflow`` starts three SAs near their last sequence number. After
+SA_ADD, a FLUSH of the tenant writes their lines back, and the testbench then
+writes the next number into ``seq_lease`` of each record in host memory, so the
+next fill issues it. This stands in for the 2^32 packets that a real SA would
+send. The reference model decides every outcome. A drop summary follows each
+tenant's drops in order only where every drop is taken at classification
+(``POLICY`` or ``DEFAULT``) in one direction, because later drops of different
+SAs may pass one another. Elsewhere the summaries are compared as a total.
+
+The tests with ``+event_order`` check the event ring more strictly than the
+end-of-test check of the other tests. Records of one SA, and the null-SA
+records of one tenant, must be the model's in order. Records that are missing
+must equal the counts of the ``EVENTS_LOST`` records and the ``EVENTS_LOST``
+register. A null-SA record carries ports only for TCP, UDP and SCTP that are
+not fragments.
+
+Host memory checks every MSI write (``MSI_DATA`` in exactly the four bytes at
+``MSI_ADDR``) and the coalescing rule over the run. An MSI must cover at least
+one newly answered record, and must not come before ``EVT_COAL_COUNT`` records
+wait or the oldest has waited ``EVT_COAL_TIMER`` cycles. Every record must be
+signalled within ``EVT_COAL_TIMER`` cycles of its write, or as soon as the
+count is reached, or at once with a count of zero. Each bound allows 64 cycles
+for the write channel and the engine's own pipeline, which the specification
+does not state.
+
 Invariants
 ----------
 
@@ -138,25 +221,25 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "AES-GCM-128/256 and GMAC", "``top_mixed``, ``top_lengths``", "``lane_gcm_lengths``, ``lane_gmac_lengths``, ``cmd_key_hpow``, ``esp_out_all``, ``esp_in_all``"
    "Tunnel and transport, IPv4 and IPv6, UDP encapsulation", "``top_mixed``, ``top_lengths``", "``parser_mix``, ``esp_out_all``, ``esp_in_all``"
    "Random inbound IVs", "``top_smoke_inbound``, ``top_mixed``", "``esp_in_all``"
-   "Policy, bypass, null SA event, tenant defaults", ``top_mixed``, "``classify_random``, ``classify_event_loss``"
+   "Policy, bypass, null SA event, tenant defaults", "``top_mixed``, ``top_events``", "``classify_random``, ``classify_event_loss``"
    "Unknown SPI, destination mismatch, ICV, padding, replay", ``top_mixed``, "``spi_directed``, ``esp_in_errors``, ``seq_replay_never_dup``, ``dispatch_drops``"
    "Malformed, truncated and bad-checksum frames", ``top_mixed``, "``parser_mix``, ``parser_abort_reset``"
-   "Ownership error changes nothing", ``top_mixed``, ``cmd_ownership``
+   "Ownership error changes nothing", "``top_mixed``, ``top_command_status``", ``cmd_ownership``
    "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``"
    "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
    "Rekey or delete while three lanes hold the SA", "``top_rekey_three_lanes``, ``top_delete_inflight``", "``cmd_hitless``, ``cache_update_drain``"
    "ESN low half wrapping with the window across the wrap", ``top_esn_wrap``, ``seq_esn_wrap_window_straddle``
-   "Sequence overflow on a non-ESN SA forces hard expiry", "none, because SA_ADD starts at 1 and 2^32 packets cannot be sent", ``seq_overflow_non_esn``
+   "Sequence overflow on a non-ESN SA forces hard expiry", ``top_seq_overflow``, ``seq_overflow_non_esn``
    "Payloads 0 to 15 bytes past a block boundary, 9,216-byte jumbos", ``top_lengths``, "``lane_gcm_lengths``, ``lane_jumbo``, ``esp_out_lengths``, ``esp_in_jumbo``, ``parser_jumbo``"
    "ICV failure after a later packet verified", ``top_icv_fail_after_later``, ``commit_icv_fail_after_later_verified``
    "Reset in mid-traffic and an access in the first cycle after", ``top_reset_mid_traffic``, "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``reset_mid_traffic``, ``lane_reset_traffic``"
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
-   "Lifetimes and their events", planned, "``life_hard_exact``, ``life_inbound_forged``"
-   "Event ring, coalescing and MSI", "every top-level test (events and MSI checked at the end)", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
+   "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
+   "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
-   "Thrashing tenant isolation", planned, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
@@ -168,12 +251,69 @@ frames, ``top_mixed`` truncates frames with ``sof``).
 Cover points
 ------------
 
-No cover point is collected yet. The planned points are the suite, mode,
-outer family and UDP encapsulation of every delivered packet in each direction,
-zero to two VLAN tags, the inner length modulo 16, every drop reason and
-ingress reason per direction, every host egress status, a reset with a frame
-open on each port, egress backpressure during a cut-through frame, and every
-command opcode with every status it can return.
+The cover points are covergroups of the top-level testbench
+(``dv/top/tb_top_cover_pkg.sv``). Frames, statuses and completions are sampled
+where the testbench sees them at the ports. Ingress and drop reasons are
+sampled from the reference model's decision for each frame, and for the frames
+of a loose tenant (see `Isolation test`_) from the ingress counters at the end.
+The simulator gives no per-bin counts through the covergroup API, so the
+testbench also counts every bin by name in the same sample call.
+
+When you give a run ``+cover_out=PATH``, the testbench writes one line per
+planned bin to ``PATH`` at the end of the test, hit or not, for example::
+
+    cover delivered_out.suite.gcm256 41
+
+.. csv-table::
+   :header: Group, Point, Bins, Sampled on, Expected from
+   :widths: 14, 12, 30, 24, 20
+
+   "``delivered_out``, ``delivered_in``", ``suite``, "``gcm128``, ``gcm256``, ``gmac128``, ``gmac256``", "Every protected frame matched on network egress (out) or with status ``DECRYPTED`` on host egress (in)", "``top_mixed``, ``top_lengths``"
+   , ``mode``, "``tunnel4``, ``tunnel6``, ``transport``", As above, As above
+   , ``outer``, "``ipv4``, ``ipv6``", As above, As above
+   , ``udp``, "``off``, ``on``", As above, As above
+   , ``vlan_tags``, "``zero``, ``one``, ``two``", As above, ``top_mixed``
+   , ``inner_mod16``, "``r0`` to ``r15``, the bytes the lane encrypts before padding modulo 16 (the inner IP packet in tunnel mode, the IP payload in transport mode)", As above, ``top_lengths``
+   ``ingress_out``, ``reason``, "``ok``, ``mac_error``, ``malformed``, ``window``, ``ipv4_csum``, ``buf_full``", Every frame that ends on host ingress, "``top_mixed``, ``top_isolation_thrash`` (``buf_full``)"
+   ``ingress_in``, ``reason``, "The same and ``udp_csum``", Every frame that ends on network ingress, ``top_mixed``
+   ``drop_out``, ``reason``, "``policy``, ``default``, ``ownership``, ``sa_invalid``, ``hard_life``, ``seq_overflow``, ``flushed``", Every outbound drop, "``top_mixed``, ``top_delete_inflight``, ``top_lifetimes``, ``top_seq_overflow``"
+   ``drop_in``, ``reason``, "``default``, ``unknown_spi``, ``dst_mismatch``, ``sa_invalid``, ``hard_life``, ``replay``, ``icv``, ``padding``, ``flushed``", Every inbound drop, "``top_mixed``, ``top_lifetimes``"
+   ``host_status``, ``status``, "``decrypted``, ``bypass``, ``exc_null_sa``, ``exc_non_esp``, ``exc_ike``, ``exc_outbound``", Every frame on host egress, "``top_mixed``, ``top_events``"
+   ``reset_open``, ``port``, "``host_in``, ``net_in``, ``net_out``, ``host_out``", A port with a frame open when ``rst_n`` falls, ``top_reset_mid_traffic``
+   ``net_out_frame``, ``kind``, "``stored_free``, ``stored_held``, ``cut_through_free``, ``cut_through_held``", "Every frame on network egress. It is cut-through when ``tvalid`` drops inside it, and held when ``tready`` is low on a valid beat.", "``top_mixed``, ``top_lengths``"
+   ``command``, ``opcode_status``, "``<opcode>_<status>`` for each status the opcode can return (listed below), and ``other_bad_opcode``", Every completion, "``top_command_status``, and every test for ``sa_add_ok``, ``tenant_set_ok`` and ``stats_read_ok``"
+
+Outbound UDP checksums are never checked, so ``ingress_out`` has no
+``udp_csum`` bin. ``drop_out`` leaves out the reasons that only an inbound
+packet can have, and ``drop_in`` leaves out ``policy``, ``ownership`` and
+``seq_overflow``. The command bins are:
+
+* NOP: ``ok``, ``mem_error``,
+* SA_ADD: ``ok``, ``ownership``, ``table_full``, ``dup_spi``, ``bad_field``,
+  ``bad_config``, ``mem_error``,
+* SA_UPDATE, SA_DELETE and STATS_READ: ``ok``, ``ownership``, ``bad_field``,
+  ``no_sa``, ``mem_error``,
+* TENANT_SET: ``ok``, ``bad_field``, ``bad_config``, ``mem_error``,
+* FLUSH: ``ok``, ``bad_field``, ``mem_error``.
+
+``UNSUPPORTED`` has no bin, because this build names no request that it
+leaves out.
+
+The first seed of every test in ``dv/top/tests.list`` hits 116 of the 135
+bins. These stay unhit:
+
+* every ``mem_error`` bin and ``sa_add_table_full``, because host memory
+  always answers OKAY and no test fills both buckets of an SPI,
+* ``delivered_in.vlan_tags.two``, ``host_status.status.exc_ike`` and
+  ``drop_in.reason.sa_invalid``, which ``top_mixed`` reaches on some seeds only
+  or not at all,
+* ``drop_out.reason.flushed`` and ``drop_in.reason.flushed``, because no test
+  flushes a tenant with packets queued,
+* ``ingress_out.reason.window``, ``ingress_in.reason.window``,
+  ``ingress_in.reason.udp_csum`` and ``ingress_in.reason.buf_full``, which no
+  generator produces,
+* ``reset_open.port.net_in`` and ``reset_open.port.host_out``, which depend on
+  where ``top_reset_mid_traffic`` places its reset.
 
 Readings of the specification
 -----------------------------
@@ -242,11 +382,17 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_esn_wrap``, "1, 2", passing,
    ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged. The largest deviation is 20,196 bytes (tenant 7, bound 17,408)."
    ``top_fairness_weights_paced``, 1, known-fail, "Tenant 7 is 17,770 bytes below its share in the first window (bound 17,408). The second window passes with 6,562 bytes at most."
+   ``top_isolation_thrash``, 1, passing,
+   ``top_seq_overflow``, "1, 2", passing,
+   ``top_lifetimes``, "1, 2", passing,
+   ``top_events``, "1, 2", passing,
+   ``top_event_ring_full``, "1, 2", passing,
+   ``top_command_status``, 1, known-fail, "TENANT_SET with ``mshr_cap`` of zero completes with ``OK`` instead of ``BAD_FIELD``. Every other status matches."
 
 The top-level tests have run only in the simulator, not in Verilator, so
-their line and branch coverage has not been measured. No cover point is collected.
-Thrashing-tenant isolation and the lifetime events have no top-level test
-yet. Each throughput test has run on seed 1 only.
+their line and branch coverage has not been measured. The cover points are
+written with ``+cover_out`` (see `Cover points`_). Each throughput test has run
+on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)
    :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)

@@ -22,7 +22,7 @@ L3_NONE, L3_IPV4, L3_IPV6 = 0, 1, 2
 NATT_PORT = 4500
 MAX_FRAME = 9216
 UPDATE_PHASE = -1
-HOLD_DRAIN, HOLD_COMMANDS = 1, 2
+HOLD_DRAIN, HOLD_COMMANDS, HOLD_PHASE, HOLD_QUIET, HOLD_CONSUME = 1, 2, 3, 4, 5
 MAC = dict(dst="02:00:00:00:00:02", src="02:00:00:00:00:01")
 
 
@@ -228,9 +228,16 @@ class Scenario:
         self.frames = []
         self.commands = []
         self.peer_seq = {}
+        self.limits = {}
+        self.seq_starts = {}
 
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
+
+    def tenant_limits(self, number, mshr_cap, occupancy_cap, buf_min, buf_quota, loose=0, phase=0):
+        """Caps and buffer pages other than the defaults (8 MSHRs, 256 ways, 96 and 600 pages).
+        A loose tenant's frames are checked by SA, length and order only."""
+        self.limits[(phase, number)] = (mshr_cap, occupancy_cap, buf_min, buf_quota, loose)
 
     def add_sa(self, *args, **kwargs):
         sa = Sa(*args, rng=self.rng, **kwargs)
@@ -251,6 +258,11 @@ class Scenario:
         frame.describe()
         frame.gen_seq = sa.next_seq
         sa.next_seq += 1
+        self.frames.append(frame)
+
+        # A number past the SA's last one is never sent
+        if frame.gen_seq > (1 << (64 if sa.esn else 32)) - 1:
+            return frame
         protected = sa.scapy_sa(ecn).encrypt(inner, seq_num=frame.gen_seq & 0xFFFFFFFF,
                                              iv=frame.gen_seq.to_bytes(8, "big"),
                                              esn=frame.gen_seq >> 32)
@@ -264,13 +276,21 @@ class Scenario:
                                                      esn=frame.gen_seq >> 32)
             protected = fix_udp6_checksum(protected)
             frame.expected_alt = bytes(l2_header(vlans) / protected)
-        self.frames.append(frame)
         return frame
 
-    def outbound_plain(self, tenant, policy, sa_index=0, sa_valid=1, length=None, expect_sa=None):
+    def outbound_plain(self, tenant, policy, sa_index=0, sa_valid=1, length=None, expect_sa=None,
+                       v6=None, proto=None, fragment=None):
         """A frame the engine leaves unprotected or drops: bypass, discard, null SA, wrong SA."""
         rng = self.rng
-        inner, _ = inner_packet(rng, length or rng.randrange(64, 1400), rng.random() < 0.5, tenant)
+        v6 = rng.random() < 0.5 if v6 is None else v6
+        inner, _ = inner_packet(rng, length or rng.randrange(64, 1400), v6, tenant, proto)
+        if fragment == "first":
+            inner.flags = "MF"
+        elif fragment == "later":
+            inner.frag = 64
+        if fragment:
+            inner.chksum = None
+            inner = inner.__class__(bytes(inner))
         frame = Frame(PORT_HOST_IN, tenant, l2_header(()) / inner)
         frame.sa, frame.sa_valid, frame.policy = sa_index, sa_valid, policy
         frame.describe()
@@ -454,8 +474,12 @@ class Scenario:
             for (phase, number), (weight, default, sa_base, sa_count) in sorted(self.tenants.items()):
                 handle.write("TENANT %d %d %d %d %d %d\n" % (phase, number, weight, default, sa_base,
                                                              sa_count))
+            for (phase, number), values in sorted(self.limits.items()):
+                handle.write("LIMITS %d %d %d %d %d %d %d\n" % (phase, number, *values))
             for sa in self.sas:
                 handle.write(sa.line() + "\n")
+            for index, start in sorted(self.seq_starts.items()):
+                handle.write("SEQ %d %x\n" % (index, start))
             for command in self.commands:
                 handle.write("CMD " + " ".join(str(value) for value in command) + "\n")
             for number, frame in enumerate(self.frames):
@@ -810,6 +834,138 @@ def esn_wrap(scenario):
             scenario.inbound(sa, seq=seq)
 
 
+def isolation_thrash(scenario):
+    """Four tenants with one cached GCM-256 tunnel SA each way, then the same frames again beside a
+    fifth tenant that sends one frame for each of theirs, round robin over 120 SAs 128 apart with a
+    cap of four ways. An SA comes back only after far more than four of its packets were accepted,
+    so every one of its packets misses even though most of them are dropped at ingress."""
+    good = []
+    for tenant in range(1, 5):
+        scenario.tenant(tenant, DEFAULT_DROP, tenant * 128, 128)
+        good.append((scenario.add_sa(tenant * 128, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0),
+                     scenario.add_sa(tenant * 128 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)))
+    thrasher = 5
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=24, loose=1)
+    misses = [scenario.add_sa(1024 + 128 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(120)]
+
+    # Warm up the well-behaved SAs
+    for outbound, inbound in good:
+        scenario.outbound(outbound, length=200, v6=False)
+        scenario.inbound(inbound, length=200, v6=False)
+
+    # Send the baseline, then the same load with the thrasher
+    count = int(os.environ.get("TOP_FRAMES", 240))
+    size = 512 - 14
+    for hold in (HOLD_DRAIN, HOLD_PHASE):
+        for index in range(count):
+            for number, (outbound, inbound) in enumerate(good):
+                frame = scenario.outbound(outbound, length=size, v6=False)
+                frame.hold = hold if index == 0 and number == 0 else 0
+                scenario.inbound(inbound, length=size - 56, v6=False)
+                if hold == HOLD_PHASE:
+                    scenario.outbound(misses[(index * 4 + number) % len(misses)], length=size,
+                                      v6=False)
+
+
+def seq_overflow(scenario):
+    """Outbound SAs started just below their last sequence number: non-ESN below 2^32, ESN across
+    2^32 and ESN below 2^64. The driver rewrites the stored lease after SA_ADD and FLUSH."""
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    carry = scenario.add_sa(2, 1, DIR_OUT, GCM128, TUNNEL6, 1, 1)
+    last = scenario.add_sa(3, 1, DIR_OUT, GMAC256, TRANSPORT, 0, 1)
+    for sa, start in ((plain, (1 << 32) - 3), (carry, (1 << 32) - 2), (last, (1 << 64) - 3)):
+        scenario.seq_starts[sa.index] = start
+        sa.next_seq = start
+    for _ in range(6):
+        for sa in (plain, carry, last):
+            scenario.outbound(sa, length=scenario.rng.randrange(64, 600))
+
+
+def lifetimes(scenario):
+    """Soft and hard limits in packets and bytes, two SAs each way. Inbound packets past the hard
+    limit follow a drain, because packets dispatched before the expiring commit are still
+    delivered."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 32)
+    packets_out = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    bytes_out = scenario.add_sa(2, 1, DIR_OUT, GCM128, TUNNEL6, 1, 0)
+    packets_in = scenario.add_sa(3, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    bytes_in = scenario.add_sa(4, 1, DIR_IN, GMAC128, TRANSPORT, 0, 0)
+    packets_out.life = [0, 0, 3, 5]
+    packets_in.life = [0, 0, 2, 4]
+
+    # Pass each outbound hard limit with the sixth packet
+    sizes = []
+    for _ in range(7):
+        scenario.outbound(packets_out)
+        sizes.append(len(scenario.outbound(bytes_out).data))
+    bytes_out.life = [sizes[0] + sizes[1], sum(sizes[:5]) + 8, 0, 0]
+
+    # Expire the inbound SAs past a forged packet, which charges nothing
+    for seq in range(1, 6):
+        scenario.inbound(packets_in, seq=seq, icv_bad=seq == 2)
+    sizes = [len(scenario.inbound(bytes_in, seq=seq).data) for seq in range(1, 4)]
+    bytes_in.life = [sizes[0], sum(sizes), 0, 0]
+    for number, seq in enumerate(range(6, 9)):
+        scenario.inbound(packets_in, seq=seq).hold = HOLD_DRAIN if number == 0 else 0
+        scenario.inbound(bytes_in, seq=seq - 2)
+        scenario.outbound(rng.choice([packets_out, bytes_out]))
+
+
+def events(scenario):
+    """Null-SA events under each tenant default and drop summaries, in groups that a quiet gap
+    longer than the coalescing timer separates."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 16)
+    scenario.tenant(2, DEFAULT_DROP, 16, 16)
+    scenario.tenant(3, DEFAULT_BYPASS, 32, 16)
+
+    # Drop ten frames by policy, then five null-SA frames by default
+    for _ in range(10):
+        scenario.outbound_plain(2, DISCARD, sa_index=16, length=rng.randrange(200, 600))
+    for number in range(5):
+        frame = scenario.outbound_plain(2, APPLY, sa_valid=0, length=rng.randrange(200, 600))
+        frame.hold = HOLD_QUIET if number == 0 else 0
+
+    # Send null-SA frames of every shape under exception and bypass
+    shapes = [(False, "udp", None), (True, "tcp", None), (False, "tcp", None), (True, "udp", None),
+              (False, "udp", "first"), (False, "tcp", "later")]
+    for number, (v6, proto, fragment) in enumerate(shapes):
+        frame = scenario.outbound_plain(1, APPLY, sa_valid=0, length=rng.randrange(200, 600), v6=v6,
+                                        proto=proto, fragment=fragment)
+        frame.hold = HOLD_QUIET if number == 0 else 0
+    for _ in range(2):
+        scenario.outbound_plain(3, APPLY, sa_valid=0, length=rng.randrange(200, 600))
+
+    # Leave one record alone for the timer
+    scenario.outbound_plain(1, APPLY, sa_valid=0, length=300).hold = HOLD_QUIET
+
+
+def event_ring_full(scenario):
+    """Ten null-SA events into a ring of four, then two more once the driver has emptied it."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 16)
+    for number in range(12):
+        frame = scenario.outbound_plain(1, APPLY, sa_valid=0, length=rng.randrange(200, 600))
+        frame.hold = HOLD_CONSUME if number == 10 else 0
+
+
+def command_status(scenario):
+    """Two tenants, an SA each way, and a few packets that show the failed commands changed nothing."""
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 16)
+    scenario.tenant(2, DEFAULT_DROP, 16, 16)
+    inbound = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    outbound = scenario.add_sa(1, 1, DIR_OUT, GCM128, TUNNEL6, 1, 0)
+    other = scenario.add_sa(17, 2, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    for _ in range(4):
+        scenario.inbound(inbound)
+        scenario.outbound(outbound)
+        scenario.outbound(other)
+
+
 SCENARIOS = {
     "smoke_outbound": smoke_outbound,
     "smoke_inbound": smoke_inbound,
@@ -827,6 +983,12 @@ SCENARIOS = {
     "rekey_three_lanes": rekey_three_lanes,
     "delete_inflight": delete_inflight,
     "esn_wrap": esn_wrap,
+    "isolation_thrash": isolation_thrash,
+    "seq_overflow": seq_overflow,
+    "lifetimes": lifetimes,
+    "events": events,
+    "event_ring_full": event_ring_full,
+    "command_status": command_status,
 }
 
 

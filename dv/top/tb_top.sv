@@ -5,6 +5,7 @@
 module tb_top;
   import mcx_pkg::*;
   import tb_top_pkg::*;
+  import tb_top_cover_pkg::coverage;
 
   localparam int HALF_PERIOD = 1176;
   localparam real CLOCK_GHZ = 0.425;
@@ -128,6 +129,24 @@ module tb_top;
   fairness_meter_c meter;
   int quantum;
   int lead_cycles;
+  longint unsigned loose_accepted[2];
+  bit event_order;
+  bit coalescing_set;
+  int coal_count = 8;
+  int coal_timer = 512;
+  int first_after_consume = -1;
+  longint unsigned lost_at_consume;
+  localparam int MSI_SLACK = 64;
+  localparam int opcodes_on_sa[3] = '{OP_SA_UPDATE, OP_SA_DELETE, OP_STATS_READ};
+
+  // Isolation limits and rate window lead
+  localparam real ISOLATION_LOSS_PERCENT = 2.0;
+  localparam int ISOLATION_P99_RISE = 256;
+  localparam int ISOLATION_LEAD = 2000;
+  int frame_phase[int];
+  int phase_fills[int];
+  real carried[string][int];
+  longint p99[string][int];
 
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
@@ -147,6 +166,41 @@ module tb_top;
       fail("the memory port issues a request before any doorbell or ENABLE");
   end
 
+  // Track open frames for cover points
+  logic [3:0] frame_open;
+  logic net_out_gap;
+  logic net_out_held;
+  logic rst_n_before;
+  always @(posedge clk) begin
+    rst_n_before <= rst_n;
+    if (!rst_n) begin
+      if (rst_n_before)
+        for (int port = 0; port < 4; port++)
+          if (frame_open[port]) coverage.sample_reset_open(port);
+      frame_open <= '0;
+      net_out_gap <= 0;
+      net_out_held <= 0;
+    end else begin
+      if (host_in.tvalid && host_in.tready)
+        frame_open[PORT_HOST_IN] <= !host_in.tlast;
+      if (net_in.tvalid && net_in.tready)
+        frame_open[PORT_NET_IN] <= !net_in.tlast;
+      if (host_out.tvalid && host_out.tready)
+        frame_open[PORT_HOST_OUT] <= !host_out.tlast;
+      if (net_out.tvalid && net_out.tready) begin
+        frame_open[PORT_NET_OUT] <= !net_out.tlast;
+        if (net_out.tlast) begin
+          coverage.sample_net_out_frame(net_out_gap, net_out_held);
+          net_out_gap <= 0;
+          net_out_held <= 0;
+        end
+      end else if (frame_open[PORT_NET_OUT] || net_out.tvalid) begin
+        if (!net_out.tvalid) net_out_gap <= 1;
+        else net_out_held <= 1;
+      end
+    end
+  end
+
   // Cycle watchdog
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
@@ -156,6 +210,8 @@ module tb_top;
   end
 
   task automatic finish();
+    string cover_path;
+    if ($value$plusargs("cover_out=%s", cover_path)) coverage.write(cover_path);
     if (error_count == 0) $display("TEST PASSED %s seed %0d", test_name, seed);
     else $display("TEST FAILED %s seed %0d: %0d errors", test_name, seed, error_count);
     $finish;
@@ -208,6 +264,10 @@ module tb_top;
     wait_ready();
     epoch++;
     driver.setup(epoch, 1);
+    if (coalescing_set) begin
+      registers.write_ok(REG_EVT_COAL_COUNT, coal_count);
+      registers.write_ok(REG_EVT_COAL_TIMER, coal_timer);
+    end
     traffic_started = 1;
     foreach (scenario.tenants[i]) begin
       if (scenario.tenants[i].phase != phase) continue;
@@ -331,6 +391,12 @@ module tb_top;
         wait_drained(200000);
         cycles(200);
       end
+      if (frame.hold == HOLD_QUIET || frame.hold == HOLD_CONSUME) begin
+        wait_drained(200000);
+        cycles(2 * coal_timer + 500);
+        $display("[%0d] quiet, frame %0d follows", tb_top_pkg::cycle, frame.number);
+        if (frame.hold == HOLD_CONSUME) consume_full_ring();
+      end
       if (frame.hold == HOLD_COMMANDS) begin
         while (commands_running > 0) cycles(8);
         $display("[%0d] commands done, frame %0d follows", tb_top_pkg::cycle, frame.number);
@@ -403,25 +469,46 @@ module tb_top;
   endtask
 
   // Compare counters, events and MSI with the model
+  // Expect loose counters from egress
+  function automatic longint unsigned loose_counter(int tenant, int dir, int index);
+    if (dir == DIR_IN || index > 1 || !board.loose_frames.exists(tenant)) return 0;
+    return index == 0 ? board.loose_frames[tenant] : board.loose_bytes[tenant];
+  endfunction
+
   task automatic final_checks();
     int status;
     longint unsigned counters[14];
     longint unsigned value;
     longint unsigned sent[2];
     longint unsigned dropped[2];
-    int expected_kinds[int];
-    int seen_kinds[int];
-    longint unsigned summary[int];
 
     board.report_pending();
 
-    // Ingress counters per direction
+    // Check ingress counters per direction
+    // A loose tenant's frames split between OK and BUF_FULL in a way only the engine knows.
     for (int dir = 0; dir < 2; dir++) begin
+      longint unsigned counts[INGRESS_REASONS];
+      longint unsigned expected;
+      for (int reason = 0; reason < INGRESS_REASONS; reason++)
+        registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * reason,
+                         counts[reason]);
+      loose_accepted[dir] = counts[INGRESS_OK] - model.ingress[dir][INGRESS_OK];
+      if (counts[INGRESS_OK] < model.ingress[dir][INGRESS_OK] ||
+          loose_accepted[dir] > model.loose_count[dir]) begin
+        fail($sformatf("ingress dir %0d accepted %0d frames, expected %0d and at most %0d loose", dir,
+                       counts[INGRESS_OK], model.ingress[dir][INGRESS_OK], model.loose_count[dir]));
+        loose_accepted[dir] = 0;
+      end
+      repeat (model.loose_count[dir] - loose_accepted[dir])
+        coverage.sample_ingress(dir, INGRESS_BUF_FULL);
+      repeat (loose_accepted[dir]) coverage.sample_ingress(dir, INGRESS_OK);
       for (int reason = 0; reason < INGRESS_REASONS; reason++) begin
-        registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * reason, value);
-        if (value != model.ingress[dir][reason])
+        expected = model.ingress[dir][reason];
+        if (reason == INGRESS_OK) expected += loose_accepted[dir];
+        if (reason == INGRESS_BUF_FULL) expected += model.loose_count[dir] - loose_accepted[dir];
+        if (counts[reason] != expected)
           fail($sformatf("ingress counter dir %0d %s: %0d, expected %0d", dir,
-                         ingress_name(reason), value, model.ingress[dir][reason]));
+                         ingress_name(reason), counts[reason], expected));
       end
     end
 
@@ -433,20 +520,23 @@ module tb_top;
         driver.stats_read(1, tenant, 0, dir, status, counters);
         if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
         foreach (counters[i]) begin
-          if (counters[i] != model.tenant_counter(tenant, dir, i))
+          longint unsigned expected;
+          expected = model.loose_tenant.exists(tenant) ? loose_counter(tenant, dir, i) :
+              model.tenant_counter(tenant, dir, i);
+          if (counters[i] != expected)
             fail($sformatf("tenant %0d dir %0d counter %0d: %0d, expected %0d", tenant, dir, i,
-                           counters[i], model.tenant_counter(tenant, dir, i)));
+                           counters[i], expected));
           if (i == 0) sent[dir] += counters[i];
           else if (i > 1) dropped[dir] += counters[i];
         end
       end
     end
     for (int dir = 0; dir < 2; dir++) begin
-      if (sent[dir] + dropped[dir] != model.accepted[dir])
+      if (sent[dir] + dropped[dir] != model.accepted[dir] + loose_accepted[dir])
         fail($sformatf("dir %0d: engine counts %0d sent and %0d dropped for %0d accepted", dir,
-                       sent[dir], dropped[dir], model.accepted[dir]));
-      $display("accounting dir %0d: %0d accepted, %0d sent, %0d dropped", dir, model.accepted[dir],
-               sent[dir], dropped[dir]);
+                       sent[dir], dropped[dir], model.accepted[dir] + loose_accepted[dir]));
+      $display("accounting dir %0d: %0d accepted, %0d sent, %0d dropped", dir,
+               model.accepted[dir] + loose_accepted[dir], sent[dir], dropped[dir]);
     end
 
     // Per-SA counters
@@ -455,13 +545,26 @@ module tb_top;
       if (!sa.installed) continue;
       driver.stats_read(0, sa.tenant, index, 0, status, counters);
       if (status != STATUS_OK) fail($sformatf("STATS_READ SA %0d: status %0d", index, status));
-      foreach (counters[i])
-        if (counters[i] != model.sa_counter(sa, i))
-          fail($sformatf("SA %0d counter %0d: %0d, expected %0d", index, i, counters[i],
-                         model.sa_counter(sa, i)));
+      foreach (counters[i]) begin
+        longint unsigned expected;
+        expected = model.sa_counter(sa, i);
+        if (board.loose_length.exists(sa.spi)) begin
+          longint unsigned frames;
+          frames = board.loose_by_spi.exists(sa.spi) ? board.loose_by_spi[sa.spi] : 0;
+          expected = i == 0 ? frames : i == 1 ? frames * board.loose_length[sa.spi] : 0;
+        end
+        if (counters[i] != expected)
+          fail($sformatf("SA %0d counter %0d: %0d, expected %0d", index, i, counters[i], expected));
+      end
     end
 
-    // Events, with drop summaries compared as totals per tenant
+    if (event_order) check_events_in_order();
+    else check_events();
+  endtask
+
+  // Events, with drop summaries compared as totals per tenant
+  task automatic check_events();
+    longint unsigned summary[int];
     cycles(1500);
     driver.collect_events();
     foreach (model.events[i]) begin
@@ -501,6 +604,253 @@ module tb_top;
         fail("the last event record has no MSI after it");
     end
     $display("events: %0d expected, MSI writes %0d", model.events.size(), memory.msi_count);
+  endtask
+
+  // Check events in model order
+  task automatic check_events_in_order();
+    event_c expected_by_key[string][$];
+    event_c seen_by_key[string][$];
+    event_c summaries[int][$];
+    longint unsigned lost_reported;
+    longint unsigned lost_expected;
+    logic [31:0] lost_register;
+    int written;
+    cycles(coal_timer + 1500);
+    driver.collect_events();
+    lost_reported = 0;
+    lost_expected = 0;
+    written = 0;
+    foreach (model.events[i]) expected_by_key[model.events[i].key()].push_back(model.events[i]);
+    foreach (driver.events[j]) begin
+      event_c seen = driver.events[j];
+      if (seen.kind == EVT_DROP_SUMMARY) begin
+        summaries[seen.tenant].push_back(seen);
+      end else if (seen.kind == EVT_EVENTS_LOST) begin
+        $display("events lost record %0d: %0d events", j, seen.count);
+        lost_reported += seen.count;
+      end else begin
+        seen_by_key[seen.key()].push_back(seen);
+        written++;
+      end
+    end
+
+    // Match records per key
+    foreach (seen_by_key[key]) begin
+      event_c seen[$];
+      seen = seen_by_key[key];
+      if (!expected_by_key.exists(key))
+        foreach (seen[j]) fail($sformatf("unexpected event: %s", seen[j].text()));
+    end
+    foreach (expected_by_key[key]) begin
+      event_c expected[$];
+      event_c seen[$];
+      int next;
+      next = 0;
+      expected = expected_by_key[key];
+      if (seen_by_key.exists(key)) seen = seen_by_key[key];
+      foreach (expected[i]) begin
+        if (next < seen.size() && seen[next].same(expected[i])) next++;
+        else lost_expected++;
+      end
+      for (int j = next; j < seen.size(); j++)
+        fail($sformatf("%s: event out of order or unexpected: %s", key, seen[j].text()));
+    end
+    registers.read_ok(REG_EVENTS_LOST, lost_register);
+    $display("events: %0d raised, %0d written, %0d missing, %0d reported lost, EVENTS_LOST %0d",
+             model.events.size(), written, lost_expected, lost_reported, lost_register);
+    if (lost_reported != lost_expected || lost_register != lost_expected)
+      fail($sformatf("%0d events missing, but %0d reported lost and EVENTS_LOST reads %0d",
+                     lost_expected, lost_reported, lost_register));
+    if (first_after_consume >= 0) begin
+      if (first_after_consume >= driver.events.size())
+        fail("no record was written after the driver emptied the full ring");
+      else if (driver.events[first_after_consume].kind != EVT_EVENTS_LOST ||
+               driver.events[first_after_consume].count != lost_at_consume)
+        fail($sformatf("first record after the full ring: %s, expected EVENTS_LOST of %0d",
+                       driver.events[first_after_consume].text(), lost_at_consume));
+    end
+
+    // Check drop summaries
+    foreach (model.tenants[tenant]) begin
+      longint unsigned total;
+      int position;
+      total = 0;
+      position = 0;
+      if (summaries.exists(tenant)) begin
+        event_c records[$];
+        records = summaries[tenant];
+        foreach (records[k]) begin
+          event_c item = records[k];
+          $display("drop summary tenant %0d: %s, count %0d", tenant, drop_name(item.reason),
+                   item.count);
+          total += item.count;
+          if (!classified_only(tenant)) continue;
+          if (position >= model.drop_log[tenant].size() ||
+              item.reason != model.drop_log[tenant][position])
+            fail($sformatf("tenant %0d: drop summary %0d names %s, expected drop %0d to be first",
+                           tenant, k, drop_name(item.reason), position));
+          if (coal_count > 0 && item.count > coal_count)
+            fail($sformatf("tenant %0d: drop summary of %0d drops, count limit %0d", tenant,
+                           item.count, coal_count));
+          position += item.count;
+        end
+      end
+      if (total != model.tenant_drops(tenant, 0) && total != model.tenant_drops(tenant, 1))
+        fail($sformatf("tenant %0d: drop summaries count %0d, expected %0d", tenant, total,
+                       model.tenant_drops(tenant, 0)));
+    end
+    $display("MSI writes %0d, coalescing count %0d timer %0d", memory.msi_count, coal_count,
+             coal_timer);
+    memory.check_coalescing(coal_count, coal_timer, MSI_SLACK);
+  endtask
+
+  // Drops at classification keep arrival order, later ones only per SA
+  function automatic bit classified_only(int tenant);
+    int reasons[$];
+    if (!model.drop_dirs.exists(tenant) || model.drop_dirs[tenant] == 2'b11) return 0;
+    reasons = model.drop_log[tenant];
+    foreach (reasons[i]) if (!(reasons[i] inside {DROP_POLICY, DROP_DEFAULT})) return 0;
+    return 1;
+  endfunction
+
+  // Check the full ring, then empty it
+  task automatic consume_full_ring();
+    logic [31:0] produced;
+    logic [31:0] lost;
+    int size;
+    size = 1 << driver.evt_log2;
+    registers.read_ok(REG_EVT_PROD, produced);
+    registers.read_ok(REG_EVENTS_LOST, lost);
+    $display("[%0d] event ring: EVT_PROD %0d, EVT_CONS %0d, EVENTS_LOST %0d, %0d events raised",
+             tb_top_pkg::cycle, produced, driver.evt_cons, lost, model.events.size());
+    if ((produced - driver.evt_cons) % (2 * size) != size)
+      fail($sformatf("event ring holds %0d records, expected it full at %0d",
+                     (produced - driver.evt_cons) % (2 * size), size));
+    lost_at_consume = model.events.size() > size ? model.events.size() - size : 0;
+    if (lost != lost_at_consume)
+      fail($sformatf("EVENTS_LOST reads %0d, expected %0d", lost, lost_at_consume));
+    driver.collect_events();
+    first_after_consume = driver.events.size();
+  endtask
+
+  // Start SAs near their last number
+  task automatic apply_seq_starts();
+    int status;
+    bit flushed[int];
+    foreach (scenario.seq_starts[index]) begin
+      int tenant;
+      tenant = model.sas[index].tenant;
+      if (flushed.exists(tenant)) continue;
+      driver.flush(tenant, status);
+      flushed[tenant] = 1;
+      if (status != STATUS_OK) fail($sformatf("FLUSH tenant %0d: status %0d", tenant, status));
+    end
+    foreach (scenario.seq_starts[index]) begin
+      driver.set_seq_lease(index, scenario.seq_starts[index]);
+      model.sas[index].next_seq = scenario.seq_starts[index];
+      board.last_out_seq[model.sas[index].spi] = (scenario.seq_starts[index] - 1) & 'hffff_ffff;
+      $display("[%0d] SA %0d starts at sequence number %0d", tb_top_pkg::cycle, index,
+               scenario.seq_starts[index]);
+    end
+  endtask
+
+  // Check statuses of failing commands
+  task automatic command_checks();
+    byte unsigned record[128];
+    sa_c inbound;
+    sa_c outbound;
+    tenant_c own;
+    tenant_c other;
+    tenant_c changed;
+    int free_index;
+    foreach (scenario.sas[i]) begin
+      if (scenario.sas[i].dir == DIR_IN && inbound == null) inbound = scenario.sas[i];
+      if (scenario.sas[i].dir == DIR_OUT && outbound == null) outbound = scenario.sas[i];
+    end
+    own = model.tenants[inbound.tenant];
+    foreach (model.tenants[number]) if (number != own.number) other = model.tenants[number];
+    free_index = own.sa_base + own.sa_count - 1;
+
+    // Send opcodes without an SA
+    record = '{default: 0};
+    issue_command("NOP", record);
+    record[CMD_OFF_OPCODE] = 8'h17;
+    issue_command("unknown opcode", record);
+    record = '{default: 0};
+    record[CMD_OFF_OPCODE] = OP_FLUSH;
+    record[CMD_OFF_TENANT] = other.number;
+    issue_command("FLUSH of an idle tenant", record);
+    record[CMD_OFF_TENANT] = TENANTS;
+    issue_command("FLUSH of tenant 64", record);
+
+    // Fail SA_ADD at each check
+    driver.sa_record(inbound, own.number, record);
+    record[CMD_OFF_TENANT] = TENANTS;
+    issue_command("SA_ADD by tenant 64", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, other.sa_base, 2);
+    issue_command("SA_ADD outside the range", record);
+    driver.sa_record(outbound, outbound.tenant, record);
+    driver.put_bytes(record, CMD_OFF_SA, inbound.index, 2);
+    record[CMD_OFF_TENANT] = other.number;
+    issue_command("SA_ADD on another tenant's SA", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    driver.put_bytes(record, CMD_OFF_WINDOW, WINDOW_MIN / 2, 2);
+    issue_command("SA_ADD with a window of 16", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    driver.put_bytes(record, CMD_OFF_SPI, 255, 4);
+    issue_command("SA_ADD with SPI 255", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    record[CMD_OFF_SUITE_MODE] |= 8'hc;
+    issue_command("SA_ADD with mode 3", record);
+    driver.sa_record(inbound, own.number, record);
+    issue_command("SA_ADD on a valid SA", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    issue_command("SA_ADD of an SPI the tenant holds", record);
+
+    // Name missing and foreign SAs
+    foreach (opcodes_on_sa[k]) begin
+      string name;
+      name = opcodes_on_sa[k] == OP_SA_UPDATE ? "SA_UPDATE" :
+          opcodes_on_sa[k] == OP_SA_DELETE ? "SA_DELETE" : "STATS_READ";
+      driver.sa_record(inbound, own.number, record);
+      record[CMD_OFF_OPCODE] = opcodes_on_sa[k];
+      driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+      issue_command({name, " of an empty index"}, record);
+      driver.put_bytes(record, CMD_OFF_SA, other.sa_base, 2);
+      issue_command({name, " outside the range"}, record);
+      record[CMD_OFF_TENANT] = TENANTS;
+      issue_command({name, " by tenant 64"}, record);
+    end
+
+    // Spoil one TENANT_SET field each
+    changed = new();
+    changed.number = own.number;
+    for (int field = 0; field < 6; field++) begin
+      changed.weight = field == 0 ? 0 : own.weight;
+      changed.default_action = field == 1 ? 3 : own.default_action;
+      changed.mshr_cap = field == 2 ? 0 : field == 3 ? MSHRS + 1 : own.mshr_cap;
+      changed.sa_base = field == 4 ? SA_COUNT - 8 : own.sa_base;
+      changed.sa_count = own.sa_count;
+      changed.buf_min = field == 5 ? PAGES : own.buf_min;
+      changed.buf_quota = field == 5 ? PAGES : own.buf_quota;
+      changed.occupancy_cap = own.occupancy_cap;
+      driver.tenant_record(changed, record);
+      issue_command($sformatf("TENANT_SET with field %0d out of range", field), record);
+    end
+  endtask
+
+  task automatic issue_command(string name, byte unsigned record[128]);
+    int status;
+    int expected;
+    expected = model.command_status(record);
+    driver.submit_status(record, status);
+    $display("[%0d] %s: status %0d, expected %0d", tb_top_pkg::cycle, name, status, expected);
+    if (status != expected) fail($sformatf("%s: status %0d, expected %0d", name, status, expected));
   endtask
 
   // Latency from first input beat to first output beat
@@ -624,6 +974,124 @@ module tb_top;
       fail("the offered frames ran out before the last window closed");
   endtask
 
+  // Drive baseline, then thrashing phase
+  task automatic drive_isolation();
+    int phase;
+    real rate;
+    phase = -1;
+    rate = offered_gbps / 8.0 / CLOCK_GHZ;
+    mac_rx.bytes_per_cycle = rate;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (model.loose_tenant.exists(frame.tenant)) begin
+        sa_c sa = model.sas[frame.sa];
+        board.loose_length[sa.spi] = frame.expected.size();
+        board.loose_tenant[sa.spi] = frame.tenant;
+      end
+    end
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) begin
+        wait_drained(400000);
+        if (phase >= 0) report_isolation_phase(phase);
+        phase++;
+        phase_fills[phase] = memory.context_fills;
+        host_dma.bytes_per_cycle = frame.hold == HOLD_PHASE ? 2 * rate : rate;
+        $display("[%0d] %s phase from frame %0d: host ingress at %0.1f Gb/s, network ingress at %0.1f Gb/s",
+                 tb_top_pkg::cycle, phase ? "thrashing" : "baseline", i,
+                 host_dma.bytes_per_cycle * 8.0 * CLOCK_GHZ, offered_gbps);
+      end
+      if (phase >= 0) frame_phase[i] = phase;
+      push(frame);
+    end
+    wait_drained(400000);
+    report_isolation_phase(phase);
+    phase_fills[phase + 1] = memory.context_fills;
+  endtask
+
+  // Report one isolation phase
+  function automatic void report_isolation_phase(int phase);
+    longint first;
+    longint last;
+    first = -1;
+    last = -1;
+    foreach (frame_phase[i]) begin
+      if (frame_phase[i] != phase) continue;
+      if (first < 0) first = scenario.frames[i].first_offer;
+      if (scenario.frames[i].first_offer > last) last = scenario.frames[i].first_offer;
+    end
+    first += ISOLATION_LEAD;
+    foreach (model.tenants[tenant]) begin
+      if (model.loose_tenant.exists(tenant)) continue;
+      for (int dir = 0; dir < 2; dir++) begin
+        longint latencies[$];
+        longint bytes;
+        string key;
+        bytes = 0;
+        foreach (frame_phase[i]) begin
+          frame_c frame = scenario.frames[i];
+          if (frame_phase[i] != phase || frame.tenant != tenant ||
+              (frame.port == PORT_NET_IN) != dir || !board.first_beat.exists(i))
+            continue;
+          latencies.push_back(board.first_beat[i] - frame.first_offer);
+          if (board.last_beat[i] >= first && board.last_beat[i] < last) bytes += board.out_bytes[i];
+        end
+        key = $sformatf("%0d/%0d", tenant, dir);
+        latencies.sort();
+        carried[key][phase] = real'(bytes) / real'(last - first);
+        p99[key][phase] = latencies.size() > 0 ?
+            latencies[(latencies.size() * 99 + 99) / 100 - 1] : 0;
+        $display("isolation %s tenant %0d %s: %0d frames, %0.3f bytes/cycle (%0.2f Gb/s), p99 latency %0d cycles, largest %0d",
+                 phase ? "thrashing" : "baseline", tenant, dir ? "inbound" : "outbound",
+                 latencies.size(), carried[key][phase], carried[key][phase] * 8.0 * CLOCK_GHZ,
+                 p99[key][phase], latencies.size() > 0 ? latencies[$] : 0);
+      end
+    end
+  endfunction
+
+  // Compare the phases
+  function automatic void report_isolation();
+    real worst_loss;
+    longint worst_rise;
+    worst_loss = 0.0;
+    worst_rise = 0;
+    $display("isolation: tenant dir | baseline Gb/s | thrashing Gb/s | loss %% | baseline p99 | thrashing p99 | rise");
+    foreach (carried[key]) begin
+      real loss;
+      longint rise;
+      if (!carried[key].exists(1)) begin
+        fail($sformatf("isolation %s: no thrashing phase measured", key));
+        continue;
+      end
+      loss = carried[key][0] > 0.0 ? 100.0 * (carried[key][0] - carried[key][1]) / carried[key][0] :
+          100.0;
+      rise = p99[key][1] - p99[key][0];
+      $display("isolation: %s | %0.2f | %0.2f | %0.2f | %0d | %0d | %0d", key,
+               carried[key][0] * 8.0 * CLOCK_GHZ, carried[key][1] * 8.0 * CLOCK_GHZ, loss,
+               p99[key][0], p99[key][1], rise);
+      if (loss > worst_loss) worst_loss = loss;
+      if (rise > worst_rise) worst_rise = rise;
+      if (loss > ISOLATION_LOSS_PERCENT)
+        fail($sformatf("isolation %s: throughput falls by %0.2f %%, limit %0.1f %%", key, loss,
+                       ISOLATION_LOSS_PERCENT));
+      if (rise > ISOLATION_P99_RISE)
+        fail($sformatf("isolation %s: p99 latency rises by %0d cycles, limit %0d", key, rise,
+                       ISOLATION_P99_RISE));
+    end
+    // Require one fill per thrashing packet
+    foreach (board.loose_frames[tenant]) begin
+      int fills;
+      fills = phase_fills[2] - phase_fills[1];
+      $display("isolation: thrashing tenant %0d carried %0d frames with %0d context fills in its phase",
+               tenant, board.loose_frames[tenant], fills);
+      if (fills < board.loose_frames[tenant])
+        fail($sformatf("%0d thrashing frames left with only %0d fills, so some hit the cache",
+                       board.loose_frames[tenant], fills));
+    end
+    if (board.loose_frames.size() == 0) fail("no frame of the thrashing tenant left the engine");
+    $display("isolation: largest loss %0.2f %%, largest p99 rise %0d cycles", worst_loss, worst_rise);
+  endfunction
+
   // Ingress, egress and tenant counts agree once the engine is idle
   task automatic fairness_checks();
     int status;
@@ -669,6 +1137,7 @@ module tb_top;
     int code;
     int latency_min;
     int latency_max;
+    int setup_latency;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_outbound";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom_range(1 << 20, 1);
@@ -705,6 +1174,10 @@ module tb_top;
     if (!$value$plusargs("egress_stall=%d", mac_tx.stall_percent)) mac_tx.stall_percent = 0;
     if (!$value$plusargs("host_stall=%d", host_rx.stall_percent)) host_rx.stall_percent = 0;
     if (!$value$plusargs("ingress_gaps=%d", host_dma.gap_percent)) host_dma.gap_percent = 0;
+    coalescing_set = $value$plusargs("coal_count=%d", coal_count);
+    coalescing_set |= $value$plusargs("coal_timer=%d", coal_timer);
+    void'($value$plusargs("evt_log2=%d", driver.evt_log2));
+    event_order = $test$plusargs("event_order");
     throughput_test = test_name.substr(0, 9) == "throughput";
     fairness_test = test_name == "fairness_weights";
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
@@ -725,7 +1198,10 @@ module tb_top;
       host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
       mac_rx.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
     end else begin
+      real host_gbps;
       mac_rx.bytes_per_cycle = test_name == "latency_1500" ? 0.0 : 100.0e9 / 8.0 / 425.0e6;
+      if ($value$plusargs("host_gbps=%f", host_gbps))
+        host_dma.bytes_per_cycle = host_gbps / 8.0 / CLOCK_GHZ;
     end
     registers.idle();
     host_dma.idle();
@@ -752,7 +1228,20 @@ module tb_top;
       if (readback != quantum) fail($sformatf("DRR_QUANTUM reads %0d, %0d written", readback, quantum));
       $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
     end
+    // Shorten memory latency for setup
+    if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
+      latency_min = memory.latency_min;
+      latency_max = memory.latency_max;
+      memory.latency_min = setup_latency / 4;
+      memory.latency_max = setup_latency;
+    end
     bring_up(0);
+    if (setup_latency > 0) begin
+      memory.latency_min = latency_min;
+      memory.latency_max = latency_max;
+    end
+    if (scenario.seq_starts.size() > 0) apply_seq_starts();
+    if (test_name == "command_status") command_checks();
 
     if (test_name == "reset_mid_traffic") begin
       reset_after = 0;
@@ -766,6 +1255,8 @@ module tb_top;
       drive_fairness();
     end else if (throughput_test) begin
       drive_throughput();
+    end else if (test_name == "isolation_thrash") begin
+      drive_isolation();
     end else begin
       drive_phase(0, 0);
     end
@@ -775,6 +1266,7 @@ module tb_top;
     model.summary();
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
+    if (test_name == "isolation_thrash") report_isolation();
     if (fairness_test) begin
       meter.report(quantum);
       fairness_checks();

@@ -2,6 +2,7 @@
 
 package tb_top_pkg;
   import mcx_pkg::*;
+  import tb_top_cover_pkg::coverage;
 
   typedef byte unsigned byte_q_t[$];
 
@@ -69,21 +70,30 @@ package tb_top_pkg;
     );
   endfunction
 
+  // Skip Ethernet and VLAN tags
+  function automatic int l3_offset(const ref byte_q_t data, output int ether_type, output int tags);
+    int offset;
+    offset = 12;
+    tags = 0;
+    ether_type = {data[offset], data[offset+1]};
+    while (ether_type == 'h8100 || ether_type == 'h88a8) begin
+      offset += 4;
+      tags++;
+      ether_type = {data[offset], data[offset+1]};
+    end
+    return offset + 2;
+  endfunction
+
   // Find the ESP header of a frame by its outer headers
   function automatic bit esp_fields(const ref byte_q_t data, output longint unsigned spi,
                                     output longint unsigned seq);
     int offset;
     int ether_type;
     int proto;
-    offset = 12;
+    int tags;
     spi = 0;
     seq = 0;
-    ether_type = {data[offset], data[offset+1]};
-    while (ether_type == 'h8100 || ether_type == 'h88a8) begin
-      offset += 4;
-      ether_type = {data[offset], data[offset+1]};
-    end
-    offset += 2;
+    offset = l3_offset(data, ether_type, tags);
     if (ether_type == 'h0800) begin
       proto = data[offset+9];
       offset += 4 * (data[offset] & 'hf);
@@ -101,6 +111,22 @@ package tb_top_pkg;
     spi = {data[offset], data[offset+1], data[offset+2], data[offset+3]};
     seq = {data[offset+4], data[offset+5], data[offset+6], data[offset+7]};
     return 1;
+  endfunction
+
+  // Measure tags and encrypted length
+  function automatic void inner_shape(const ref byte_q_t data, input bit transport,
+                                      output int tags, output int length);
+    int offset;
+    int ether_type;
+    length = 0;
+    offset = l3_offset(data, ether_type, tags);
+    if (ether_type == 'h0800) begin
+      length = {data[offset+2], data[offset+3]};
+      if (transport) length -= 4 * (data[offset] & 'hf);
+    end else if (ether_type == 'h86dd) begin
+      length = {data[offset+4], data[offset+5]};
+      if (!transport) length += 40;
+    end
   endfunction
 
   class frame_c;
@@ -214,6 +240,19 @@ package tb_top_pkg;
       return $sformatf("type %0d tenant %0d sa %0d proto %0d ports %0d/%0d count %0d", kind, tenant,
                        sa, proto, src_port, dst_port, count);
     endfunction
+
+    function bit same(event_c other);
+      if (kind != other.kind || tenant != other.tenant || sa != other.sa) return 0;
+      return kind != EVT_NULL_SA || (proto == other.proto && src_port == other.src_port &&
+                                     dst_port == other.dst_port && src == other.src &&
+                                     dst == other.dst);
+    endfunction
+
+    // Ordering key of a record
+    function string key();
+      return kind == EVT_NULL_SA ? $sformatf("tenant %0d", tenant) :
+          $sformatf("tenant %0d sa %0d", tenant, sa);
+    endfunction
   endclass
 
   class tenant_c;
@@ -223,11 +262,20 @@ package tb_top_pkg;
     int default_action;
     int sa_base;
     int sa_count;
+    int mshr_cap = 8;
+    int occupancy_cap = 256;
+    int buf_min = 96;
+    int buf_quota = 600;
+    bit loose;
   endclass
 
   localparam int UPDATE_PHASE = -1;
   localparam int HOLD_DRAIN = 1;
   localparam int HOLD_COMMANDS = 2;
+  localparam int HOLD_PHASE = 3;
+  localparam int HOLD_QUIET = 4;
+  localparam int RESERVE_PAGES = 32;
+  localparam int HOLD_CONSUME = 5;
 
   class command_c;
     string kind;
@@ -249,6 +297,9 @@ package tb_top_pkg;
     longint unsigned seq;
     byte_q_t data;
     byte_q_t alt;
+    sa_c protected_by;
+    int tags;
+    int remainder;
 
     function bit fits(const ref byte_q_t seen);
       if (bytes_diff(seen, data) == "equal") return 1;
@@ -262,6 +313,7 @@ package tb_top_pkg;
     sa_c sas[$];
     command_c commands[$];
     frame_c frames[$];
+    longint unsigned seq_starts[int];
 
     function bit load(string path);
       int fd;
@@ -281,6 +333,25 @@ package tb_top_pkg;
           void'($fscanf(fd, "%d %d %d %d %d %d", tenant.phase, tenant.number, tenant.weight,
                         tenant.default_action, tenant.sa_base, tenant.sa_count));
           tenants.push_back(tenant);
+        end else if (tag == "LIMITS") begin
+          int phase;
+          int number;
+          int mshr_cap;
+          int occupancy_cap;
+          int buf_min;
+          int buf_quota;
+          int loose;
+          void'($fscanf(fd, "%d %d %d %d %d %d %d", phase, number, mshr_cap, occupancy_cap, buf_min,
+                        buf_quota, loose));
+          foreach (tenants[i]) begin
+            if (tenants[i].phase == phase && tenants[i].number == number) begin
+              tenants[i].mshr_cap = mshr_cap;
+              tenants[i].occupancy_cap = occupancy_cap;
+              tenants[i].buf_min = buf_min;
+              tenants[i].buf_quota = buf_quota;
+              tenants[i].loose = loose;
+            end
+          end
         end else if (tag == "SA") begin
           sa_c sa = new();
           string key;
@@ -324,6 +395,11 @@ package tb_top_pkg;
           foreach (sa.tunnel_dst[i]) sa.tunnel_dst[i] = bytes[i];
           sa.clear_state();
           sas.push_back(sa);
+        end else if (tag == "SEQ") begin
+          int index;
+          longint unsigned start;
+          void'($fscanf(fd, "%d %h", index, start));
+          seq_starts[index] = start;
         end else if (tag == "CMD") begin
           command_c command = new();
           void'($fscanf(fd, "%s %d %d %d %d", command.kind, command.phase, command.tenant,
@@ -406,6 +482,14 @@ package tb_top_pkg;
     longint unsigned last_out_seq[longint unsigned];
     bit delivered_seq[string];
     int out_sa_by_spi[longint unsigned];
+    longint first_beat[int];
+    longint last_beat[int];
+    int out_bytes[int];
+    int loose_length[longint unsigned];
+    int loose_tenant[longint unsigned];
+    int loose_frames[int];
+    longint unsigned loose_bytes[int];
+    int loose_by_spi[longint unsigned];
 
     function void expect_frame(expect_c entry);
       queues[entry.key].push_back(entry);
@@ -444,11 +528,16 @@ package tb_top_pkg;
         key = $sformatf("x%0di", tenant);
       end
 
+      if (port == PORT_NET_OUT && is_esp && loose_length.exists(spi)) begin
+        observe_loose(data, tenant, spi, seq);
+        return;
+      end
+
       // Outbound sequence numbers rise by one per SA
       if (port == PORT_NET_OUT && is_esp && out_sa_by_spi.exists(spi)) begin
         longint unsigned last;
         last = last_out_seq.exists(spi) ? last_out_seq[spi] : 0;
-        if (seq != last + 1)
+        if (seq != ((last + 1) & 'hffff_ffff))
           fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last));
         last_out_seq[spi] = seq;
       end
@@ -479,6 +568,14 @@ package tb_top_pkg;
       pending--;
       matched++;
       last_matched = head.number;
+      first_beat[head.number] = first_cycle;
+      last_beat[head.number] = cycle;
+      out_bytes[head.number] = data.size();
+      if (head.protected_by != null)
+        coverage.sample_delivered(port == PORT_NET_OUT ? DIR_OUT : DIR_IN,
+                                  head.protected_by.suite, head.protected_by.mode,
+                                  head.protected_by.outer_v6, head.protected_by.natt, head.tags,
+                                  head.remainder);
       if (port == PORT_HOST_OUT) begin
         string replay_key;
         if (tenant != head.tenant || status != head.status || sa_valid != head.sa_valid ||
@@ -496,6 +593,30 @@ package tb_top_pkg;
         fail($sformatf("%s: frame %0d net_out tenant %0d, expected %0d", key, head.number, tenant,
                        head.tenant));
       end
+    endfunction
+
+    // Check a loose frame by SA, length and order
+    function void observe_loose(const ref byte_q_t data, input int tenant,
+                                input longint unsigned spi, input longint unsigned seq);
+      longint unsigned last;
+      last = last_out_seq.exists(spi) ? last_out_seq[spi] : 0;
+      if (seq != last + 1)
+        fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last));
+      last_out_seq[spi] = seq;
+      if (tenant != loose_tenant[spi])
+        fail($sformatf("net_out SPI %08x: tenant %0d, expected %0d", spi, tenant,
+                       loose_tenant[spi]));
+      if (data.size() != loose_length[spi])
+        fail($sformatf("net_out SPI %08x: %0d bytes, expected %0d", spi, data.size(),
+                       loose_length[spi]));
+      if (!loose_frames.exists(tenant)) begin
+        loose_frames[tenant] = 0;
+        loose_bytes[tenant] = 0;
+      end
+      if (!loose_by_spi.exists(spi)) loose_by_spi[spi] = 0;
+      loose_frames[tenant]++;
+      loose_bytes[tenant] += data.size();
+      loose_by_spi[spi]++;
     endfunction
 
     function void report_pending();
@@ -518,6 +639,10 @@ package tb_top_pkg;
     longint unsigned sent_bytes[int][2];
     longint unsigned drops[int][2][DROP_REASONS];
     event_c events[$];
+    int drop_log[int][$];
+    bit loose_tenant[int];
+    longint unsigned loose_count[2];
+    bit [1:0] drop_dirs[int];
     longint unsigned accepted[2];
     int outcome_counts[string];
     int update_state[int];
@@ -534,9 +659,12 @@ package tb_top_pkg;
       sent_packets.delete();
       sent_bytes.delete();
       drops.delete();
+      drop_log.delete();
+      drop_dirs.delete();
       events.delete();
       accepted[0] = 0;
       accepted[1] = 0;
+      loose_count = '{0, 0};
     endfunction
 
     function void touch_tenant(int tenant);
@@ -552,6 +680,7 @@ package tb_top_pkg;
     // Commands
     function int tenant_set(tenant_c tenant);
       tenants[tenant.number] = tenant;
+      if (tenant.loose) loose_tenant[tenant.number] = 1;
       touch_tenant(tenant.number);
       return STATUS_OK;
     endfunction
@@ -600,6 +729,60 @@ package tb_top_pkg;
       return STATUS_OK;
     endfunction
 
+    // Predict a command status
+    // Reserves are taken at their reset values, which no test changes.
+    function int command_status(const ref byte unsigned record[128]);
+      int opcode;
+      int tenant;
+      int sa;
+      bit installed;
+      opcode = record[CMD_OFF_OPCODE];
+      tenant = record[CMD_OFF_TENANT];
+      sa = {record[CMD_OFF_SA+1], record[CMD_OFF_SA]};
+      if (opcode > OP_FLUSH) return STATUS_BAD_OPCODE;
+      if (opcode == OP_NOP) return STATUS_OK;
+      if (tenant >= TENANTS) return STATUS_BAD_FIELD;
+      if (opcode == OP_TENANT_SET) return tenant_set_status(record);
+      if (opcode == OP_FLUSH) return STATUS_OK;
+      if (opcode == OP_STATS_READ && record[CMD_OFF_FLAGS][CMD_FLAG_BY_TENANT]) return STATUS_OK;
+      if (sa >= SA_COUNT) return STATUS_BAD_FIELD;
+      if (!in_range(tenant, sa)) return STATUS_OWNERSHIP;
+      installed = sas.exists(sa) && sas[sa].installed;
+      if (installed && sas[sa].tenant != tenant) return STATUS_OWNERSHIP;
+      if (opcode == OP_SA_ADD) begin
+        int window;
+        longint unsigned spi;
+        bit inbound;
+        inbound = record[CMD_OFF_FLAGS][CMD_FLAG_DIR_IN];
+        window = {record[CMD_OFF_WINDOW+1], record[CMD_OFF_WINDOW]};
+        spi = {record[CMD_OFF_SPI+3], record[CMD_OFF_SPI+2], record[CMD_OFF_SPI+1],
+               record[CMD_OFF_SPI]};
+        if (record[CMD_OFF_SUITE_MODE][3:2] > MODE_TRANSPORT || spi < 256 ||
+            (inbound && (window < WINDOW_MIN || window > WINDOW_MAX)))
+          return STATUS_BAD_FIELD;
+        if (installed) return STATUS_BAD_CONFIG;
+        if (inbound && spi_table.exists(spi_key(tenant, spi))) return STATUS_DUP_SPI;
+        return STATUS_OK;
+      end
+      return installed ? STATUS_OK : STATUS_NO_SA;
+    endfunction
+
+    function int tenant_set_status(const ref byte unsigned record[128]);
+      int mshr_cap;
+      int base;
+      int count;
+      int pages;
+      mshr_cap = record[TCMD_OFF_MSHR_CAP];
+      base = {record[TCMD_OFF_SA_BASE+1], record[TCMD_OFF_SA_BASE]};
+      count = {record[TCMD_OFF_SA_COUNT+1], record[TCMD_OFF_SA_COUNT]};
+      if (record[TCMD_OFF_WEIGHT] == 0 || record[TCMD_OFF_DEFAULT] > DEFAULT_EXCEPTION ||
+          mshr_cap == 0 || mshr_cap > MSHRS || base + count > SA_COUNT)
+        return STATUS_BAD_FIELD;
+      pages = {record[TCMD_OFF_BUF_MIN+1], record[TCMD_OFF_BUF_MIN]} + 2 * RESERVE_PAGES;
+      foreach (tenants[number]) if (number != record[CMD_OFF_TENANT]) pages += tenants[number].buf_min;
+      return pages > PAGES ? STATUS_BAD_CONFIG : STATUS_OK;
+    endfunction
+
     function longint unsigned tenant_sent(int tenant, int dir);
       return sent_packets.exists(tenant) ? sent_packets[tenant][dir] : 0;
     endfunction
@@ -613,6 +796,9 @@ package tb_top_pkg;
     function void drop(frame_c frame, int dir, int reason, sa_c sa = null);
       touch_tenant(frame.tenant);
       drops[frame.tenant][dir][reason]++;
+      drop_log[frame.tenant].push_back(reason);
+      drop_dirs[frame.tenant] |= 2'(1 << dir);
+      coverage.sample_drop(dir, reason);
       if (sa != null && sa.tenant == frame.tenant) begin
         if (reason inside {DROP_DST_MISMATCH, DROP_HARD_LIFE, DROP_SEQ_OVERFLOW, DROP_REPLAY,
                            DROP_ICV, DROP_PADDING, DROP_FLUSHED})
@@ -634,6 +820,13 @@ package tb_top_pkg;
       entry.status = status;
       entry.seq = seq;
       entry.data = data;
+      if (sa != null) begin
+        int length;
+        entry.protected_by = sa;
+        if (dir == DIR_OUT) inner_shape(frame.data, sa.mode == MODE_TRANSPORT, entry.tags, length);
+        else inner_shape(data, sa.mode == MODE_TRANSPORT, entry.tags, length);
+        entry.remainder = length % 16;
+      end
       board.expect_frame(entry);
       touch_tenant(frame.tenant);
       sent_packets[frame.tenant][dir]++;
@@ -652,8 +845,8 @@ package tb_top_pkg;
       item.sa = sa;
       if (frame != null) begin
         item.proto = frame.proto;
-        item.src_port = frame.proto inside {6, 17, 132} ? frame.sport : 0;
-        item.dst_port = frame.proto inside {6, 17, 132} ? frame.dport : 0;
+        item.src_port = frame.proto inside {6, 17, 132} && !frame.fragment ? frame.sport : 0;
+        item.dst_port = frame.proto inside {6, 17, 132} && !frame.fragment ? frame.dport : 0;
         item.src = frame.src;
         item.dst = frame.dst;
       end
@@ -883,6 +1076,7 @@ package tb_top_pkg;
       dir = frame.port == PORT_HOST_IN ? DIR_OUT : DIR_IN;
       reason = ingress_reason(frame);
       ingress[dir][reason]++;
+      coverage.sample_ingress(dir, reason);
       if (reason != INGRESS_OK) begin
         count($sformatf("ingress %s", ingress_name(reason)));
         return;
@@ -1028,7 +1222,10 @@ package tb_top_pkg;
       frame.accepted = 1;
       if (!accepted_by_tenant.exists(frame.tenant)) accepted_by_tenant[frame.tenant] = 0;
       accepted_by_tenant[frame.tenant]++;
-      if (!unmodelled) model.accept(frame);
+      if (unmodelled) return;
+      if (model.loose_tenant.exists(frame.tenant))
+        model.loose_count[port == PORT_HOST_IN ? DIR_OUT : DIR_IN]++;
+      else model.accept(frame);
     endtask
   endclass
 
@@ -1247,6 +1444,7 @@ package tb_top_pkg;
         else
           board.observe(port, data, frame_user[24:19], frame_user[18:5], frame_user[4],
                         frame_user[3:0], first_cycle);
+        if (port == PORT_HOST_OUT) coverage.sample_host_status(frame_user[3:0]);
 
         // The window opens at the first measured tlast, so that frame's bytes are not counted
         if (wire_bytes.exists(board.last_matched)) begin
@@ -1266,6 +1464,8 @@ package tb_top_pkg;
       longint unsigned addr;
       int len;
       longint ready_at;
+      longint accepted_at;
+      bit event_record;
     } burst_t;
 
     virtual tb_top_axi_if bus;
@@ -1292,6 +1492,12 @@ package tb_top_pkg;
     int reads_seen;
     int writes_seen;
     bit requests_since_reset;
+    longint unsigned ctx_base;
+    int context_fills;
+    longint unsigned msi_data;
+    longint record_written[$];
+    longint record_answered[$];
+    longint msi_issued[$];
 
     function new(virtual tb_top_axi_if bus);
       this.bus = bus;
@@ -1367,6 +1573,7 @@ package tb_top_pkg;
         request.ready_at = cycle + $urandom_range(latency_max, latency_min);
         reads[request.id].push_back(request);
         reads_seen++;
+        if (!request.id[5] && request.addr >= ctx_base) context_fills++;
         requests_since_reset = 1;
       end
       if (bus.awvalid && bus.awready) begin
@@ -1375,6 +1582,7 @@ package tb_top_pkg;
         request.id = bus.awid;
         request.addr = bus.awaddr;
         request.len = bus.awlen;
+        request.accepted_at = cycle;
         writes.push_back(request);
         writes_seen++;
         requests_since_reset = 1;
@@ -1419,6 +1627,7 @@ package tb_top_pkg;
       if (bus.bvalid && bus.bready) begin
         void'(responses[response.id].pop_front());
         responding = 0;
+        if (response.event_record) record_answered.push_back(cycle);
       end
       if (!responding) begin
         ids.delete();
@@ -1454,9 +1663,14 @@ package tb_top_pkg;
         if (msi_addr != 0 && request.addr <= msi_addr && msi_addr < request.addr + 64) begin
           msi_count++;
           msi_last_cycle = cycle;
+          msi_issued.push_back(request.accepted_at);
+          check_msi_write(wstrb_q[0], wdata_q[0], msi_addr - request.addr);
         end
-        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes)
+        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes) begin
           last_event_write_cycle = cycle;
+          record_written.push_back(request.accepted_at);
+          request.event_record = 1;
+        end
         for (int i = 0; i <= request.len; i++) begin
           void'(wdata_q.pop_front());
           void'(wstrb_q.pop_front());
@@ -1465,6 +1679,61 @@ package tb_top_pkg;
         void'(writes.pop_front());
         request.ready_at = cycle + $urandom_range(30, 2);
         responses[request.id].push_back(request);
+      end
+    endfunction
+
+    // Check MSI strobes and data
+    function void check_msi_write(logic [63:0] strobes, logic [511:0] data, int offset);
+      if (strobes != 64'hf << offset)
+        fail($sformatf("MSI write strobes %h, expected the 4 bytes at offset %0d", strobes, offset));
+      else if (data[8*offset+:32] != msi_data[31:0])
+        fail($sformatf("MSI write data %h, expected %h", data[8*offset+:32], msi_data[31:0]));
+    endfunction
+
+    // Check the coalescing rule
+    // Slack covers the write channel and the engine's own pipeline, which the rule leaves open.
+    function void check_coalescing(int count, int timer, int slack);
+      int next;
+      next = 0;
+      foreach (msi_issued[k]) begin
+        int covered;
+        longint oldest;
+        covered = 0;
+        oldest = -1;
+        while (next < record_answered.size() && record_answered[next] < msi_issued[k]) begin
+          if (oldest < 0) oldest = record_written[next];
+          covered++;
+          next++;
+        end
+        if (covered == 0) begin
+          fail($sformatf("MSI %0d at cycle %0d covers no newly answered event record", k,
+                         msi_issued[k]));
+        end else if (count > 0 && covered < count && msi_issued[k] - oldest < timer - slack) begin
+          fail($sformatf("MSI %0d at cycle %0d: %0d records waiting and the oldest written %0d cycles before, count %0d timer %0d",
+                         k, msi_issued[k], covered, msi_issued[k] - oldest, count, timer));
+        end
+        $display("MSI %0d at cycle %0d covers %0d records, oldest written %0d cycles before", k,
+                 msi_issued[k], covered, msi_issued[k] - oldest);
+      end
+
+      // Find late MSIs
+      for (int i = 0; i < record_answered.size(); i++) begin
+        longint limit;
+        longint signalled;
+        signalled = -1;
+        foreach (msi_issued[k]) begin
+          if (msi_issued[k] > record_answered[i]) begin
+            signalled = msi_issued[k];
+            break;
+          end
+        end
+        limit = count == 0 ? record_answered[i] + slack : record_written[i] + timer + slack;
+        if (count > 0 && i + count - 1 < record_answered.size() &&
+            record_answered[i+count-1] + slack < limit)
+          limit = record_answered[i+count-1] + slack;
+        if (signalled < 0 || signalled > limit)
+          fail($sformatf("event record %0d answered at cycle %0d is signalled at %0d, latest allowed %0d",
+                         i, record_answered[i], signalled, limit));
       end
     endfunction
 
@@ -1626,6 +1895,8 @@ package tb_top_pkg;
       lite.write_ok(REG_MSI_DATA, 32'h00c0_ffee);
       lite.write_ok(REG_EVT_COAL_TIMER, 512);
       memory.msi_addr = msi_addr;
+      memory.msi_data = 32'h00c0_ffee;
+      memory.ctx_base = ctx_base;
       memory.evt_base = evt_base;
       memory.evt_bytes = 64 << evt_log2;
 
@@ -1671,6 +1942,7 @@ package tb_top_pkg;
                        record[0], waited));
         return;
       end
+      coverage.sample_command(record[CMD_OFF_OPCODE], completion[CPL_OFF_STATUS]);
       if (produced != (cpl_cons + 1) % (2 << cpl_log2))
         fail($sformatf("CPL_PROD %0d after completion %0d", produced, cpl_cons + 1));
       if (completion[CPL_OFF_VALID] != 1)
@@ -1687,21 +1959,29 @@ package tb_top_pkg;
 
     task tenant_set(tenant_c tenant, output int status);
       byte unsigned record[128];
+      tenant_record(tenant, record);
+      submit_status(record, status);
+    endtask
+
+    task submit_status(ref byte unsigned record[128], output int status);
       byte unsigned completion[128];
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    function void tenant_record(tenant_c tenant, ref byte unsigned record[128]);
       record = '{default: 0};
       record[CMD_OFF_OPCODE] = OP_TENANT_SET;
       record[CMD_OFF_TENANT] = tenant.number;
       record[TCMD_OFF_WEIGHT] = tenant.weight;
       record[TCMD_OFF_DEFAULT] = tenant.default_action;
-      record[TCMD_OFF_MSHR_CAP] = 8;
-      put_bytes(record, TCMD_OFF_BUF_MIN, 96, 4);
-      put_bytes(record, TCMD_OFF_BUF_QUOTA, 600, 4);
+      record[TCMD_OFF_MSHR_CAP] = tenant.mshr_cap;
+      put_bytes(record, TCMD_OFF_BUF_MIN, tenant.buf_min, 4);
+      put_bytes(record, TCMD_OFF_BUF_QUOTA, tenant.buf_quota, 4);
       put_bytes(record, TCMD_OFF_SA_BASE, tenant.sa_base, 2);
       put_bytes(record, TCMD_OFF_SA_COUNT, tenant.sa_count, 2);
-      put_bytes(record, TCMD_OFF_OCCUPANCY_CAP, 256, 2);
-      submit(record, completion);
-      status = completion[CPL_OFF_STATUS];
-    endtask
+      put_bytes(record, TCMD_OFF_OCCUPANCY_CAP, tenant.occupancy_cap, 2);
+    endfunction
 
     function void sa_record(sa_c sa, int tenant, ref byte unsigned record[128]);
       record = '{default: 0};
@@ -1768,6 +2048,22 @@ package tb_top_pkg;
       submit(record, completion);
       status = completion[CPL_OFF_STATUS];
     endtask
+
+    task flush(int tenant, output int status);
+      byte unsigned record[128];
+      byte unsigned completion[128];
+      record = '{default: 0};
+      record[CMD_OFF_OPCODE] = OP_FLUSH;
+      record[CMD_OFF_TENANT] = tenant;
+      submit(record, completion);
+      status = completion[CPL_OFF_STATUS];
+    endtask
+
+    // Rewrite a stored sequence lease
+    function void set_seq_lease(int sa, longint unsigned next);
+      for (int i = 0; i < 8; i++)
+        memory.write8(ctx_base + sa * CTX_RECORD_BYTES + CTX_OFF_SEQ_LEASE + i, byte'(next >> (8 * i)));
+    endfunction
 
     task stats_read(bit by_tenant, int tenant, int sa, int dir, output int status,
                     output longint unsigned counters[14]);
