@@ -380,14 +380,14 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
    ``top_esn_wrap``, "1, 2", passing,
-   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged. The largest deviation is 20,196 bytes (tenant 7, bound 17,408)."
-   ``top_fairness_weights_paced``, 1, known-fail, "Tenant 7 is 17,770 bytes below its share in the first window (bound 17,408). The second window passes with 6,562 bytes at most."
+   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged and DRR never acts. The largest deviation is 20,525 bytes (tenant 7, bound 17,408), the ESP growth of its short frames."
+   ``top_fairness_weights_paced``, 1, passing,
    ``top_isolation_thrash``, 1, passing,
    ``top_seq_overflow``, "1, 2", passing,
    ``top_lifetimes``, "1, 2", passing,
    ``top_events``, "1, 2", passing,
    ``top_event_ring_full``, "1, 2", passing,
-   ``top_command_status``, 1, known-fail, "TENANT_SET with ``mshr_cap`` of zero completes with ``OK`` instead of ``BAD_FIELD``. Every other status matches."
+   ``top_command_status``, 1, passing,
 
 The top-level tests have run only in the simulator, not in Verilator, so
 their line and branch coverage has not been measured. The cover points are
@@ -430,11 +430,14 @@ Without egress backpressure the outbound direction alone runs faster than
 150 Gb/s, so the queues never fill and the deviations reflect the offered mix
 and the ESP overhead of each frame size. ``top_fairness_weights_paced`` drains
 network egress at 100 Gb/s, with 24 bytes of wire overhead per frame, so all
-eight queues are backlogged.
+eight queues are backlogged. It passes because DRR charges each outbound packet
+the bytes that ESP adds (9.5 % on the 594-byte frames of tenant 7) and because
+the in-flight limit of 32 KiB at reset keeps tenant 7 from holding its buffer
+quota in packets that wait for egress, which had emptied its queue at 64 KiB.
 
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
    :widths: 28, 14, 20, 20, 18
 
-   ``top_fairness_weights``, "153.96, 154.88", "20,196 (tenant 7)", "19,173 (tenant 7)", "17,408"
-   ``top_fairness_weights_paced``, "97.97, 97.95", "17,770 (tenant 7)", "6,562 (tenant 3)", "17,408"
+   ``top_fairness_weights``, "153.99, 154.87", "20,525 (tenant 7)", "19,143 (tenant 7)", "17,408"
+   ``top_fairness_weights_paced``, "97.96, 97.97", "7,677 (tenant 6)", "3,832 (tenant 4)", "17,408"
