@@ -16,10 +16,11 @@ module mcx_buf_ingress_chk
     input dir_e    alloc_dir
 );
 
-  // The writer holds the stream only while its own buffering is full
+  // The writer holds the stream only while its own buffering is full. Reset is sampled in the
+  // antecedent too, because disable iff sees the new value at the edge that ends reset.
   a_tready_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !tready |-> !cell_room || !request_room || close_open)
+      rst_n && !tready |-> !cell_room || !request_room || close_open)
   else $error("tready low with room in the writer");
 
   a_alloc_held :

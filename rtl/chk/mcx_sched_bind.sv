@@ -96,3 +96,12 @@ bind mcx_sched mcx_valid_ready_chk #(
     .ready  (retry.ready),
     .payload(retry.desc)
 );
+
+bind mcx_dispatch mcx_isolation_chk u_isolation_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_valid(s3_valid),
+    .read_apply(s3_apply),
+    .read_desc (s3_desc),
+    .read_ctx  (ctx.resp_ctx)
+);
