@@ -413,7 +413,7 @@ module tb_top;
         end
       end
       if (with_reset && sent == reset_after) begin
-        wait (host_dma.frames_done + mac_rx.frames_done >= reset_after / 2);
+        while (host_dma.frames_done + mac_rx.frames_done < reset_after / 2) @(posedge clk);
         cycles($urandom_range(40, 1));
         $display("[%0d] reset in mid-traffic: %0d frames in, %0d out, %0d expected", tb_top_pkg::cycle,
                  host_dma.frames_done + mac_rx.frames_done, board.matched, board.pending);
