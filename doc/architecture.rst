@@ -506,10 +506,10 @@ and a write in every cycle, the 1R1W fakeregfile.
      - 2
      - 2,048 x 4 entries
      - 1RW
-   * - Cache tags
+   * - Cache tags (valid and version bits, pin counts and the 32 overflow tags stay in flops)
      - 3
-     - 128 x 8 ways
-     - 1RW or flops
+     - 128 x 224 (8 ways)
+     - 1R1W
    * - Crypto context
      - 3
      - 1,056 x about 3,200
@@ -540,8 +540,8 @@ and a write in every cycle, the 1R1W fakeregfile.
      - 1R1W
    * - Old-context table
      - 3
-     - 4 x about 2,900
-     - flops
+     - 4 x 3,112
+     - 1R1W
 
 Verification
 ------------

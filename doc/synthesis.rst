@@ -85,7 +85,7 @@ netlist, where ``/`` separates a module that is built once.
    ``mcx_parser``, 2848, 1158, 427, 1254, ``enable``, ``s_beat.tready``, ``make synth-units``
    ``mcx_classify``, 15687, 4581, 2335, 310, ``held_pkt[17]``, ``u_desc_slice.skid_data[343]``, ``make synth-units``
    ``mcx_spi_lookup``, 19134, 3781, 43052, 55, ``u_table.g_table[0].u_ram.g_macro.g_row[0].g_col[4].u_tile.g_2048x39.u_macro/rd_out[18]``, ``u_insert.group_bucket[0][35]``, ``make synth-units``
-   ``mcx_sa_cache``, 435047, 98623, 250918, 0, ``s_mshr_index[0]``, ``lookup.ready``, ``make synth-units``
+   ``mcx_sa_cache``, 276327, 61187, 233948, 17, ``d_item[17]``, ``u_tenants.pending_nonzero[51]``, ``make synth-units``
    ``mcx_cmd_mgr``, 89754, 14407, 11983, 18, ``cpl_cons[0]``, ``u_exec.status[6]``, ``make synth-units``
    ``mcx_buf``, 60932, 15101, 102088, 13, ``lane_wr[0].page[1]``, ``lane_wr[3].ready``, ``make synth-units``
    ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
@@ -108,6 +108,7 @@ netlist, where ``/`` separates a module that is built once.
    ``mcx_crc32``, 268, 0, 42, 3, ``data[0]``, ``crc[7]``, ``make synth-units``
    ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth`` (first run)
    ``mcx_top``, 3849161, 678377, 1018700, -418, ``u_cache/s_mshr_index[2]``, ``u_cache/u_tenants.occupancy[42][10]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (second run)
+   ``mcx_top``, 4269815, 674369, 1065235, -20, ``u_lookup_merge.u_slice.out_data[410]``, ``u_cache/lookup.desc[410]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (third run)
 
 Findings
 --------
@@ -120,16 +121,20 @@ be split so that only the part that is searched in parallel stays in registers.
    :header: Array, Source, Size (bits)
    :widths: 40, 40, 20
 
-   ``u_tags.tags``, ``rtl/cache/mcx_cache_tags.sv`` line 48, "29,568"
-   ``u_tags.pins``, ``rtl/cache/mcx_cache_tags.sv`` line 49, "10,560"
-   ``u_array.old_ctx``, ``rtl/cache/mcx_ctx_array.sv`` line 47, "12,448"
+   ``u_tags.pins``, ``rtl/cache/mcx_cache_tags.sv`` line 59, "10,560"
    ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 249, "8,888"
 
 The full design misses the clock, so ``make synth`` fails. The first run found
 the paths below, and each has since been given the register stage listed. The
-second run, after these changes but before the lane's second AES way, misses by
-418 ps on the path from the cache's MSHR index register to the per-tenant
-occupancy counters, which has no fix yet.
+second run missed by 418 ps on the path from the cache's MSHR index register to
+the per-tenant occupancy counters. The cache then stopped stalling its decision
+stage, precomputes the victim and slot in its read stage, registers its tenant
+counter and pin updates and takes lookup ready from a skid register. The third
+run misses by 20 ps on three paths that cross the border of a module built once
+(``u_lookup_merge`` into ``u_cache/lookup.desc``, ``lane_done.done`` and
+``dispatch.resp_ctx`` at about 13 to 20 ps each). Inside the cache the worst
+slack is 9 ps. Synthesis reports the slack across such borders as unknown,
+within its estimate error, so these paths need a layout to settle.
 
 .. csv-table::
    :header: Path, Start, End, Fix
