@@ -2,9 +2,10 @@ Coverage
 ========
 
 Line and branch coverage of the RTL is measured in Verilator, because the simulator counts neither. Verilator
-runs the same testbenches, file lists, seeds and plusargs that ``make test`` gives the simulator, so every line
-of every ``dv/*/tests.list`` is also a coverage run. The target is 90 % of the lines and 90 % of the branches of
-the RTL under ``rtl/``, counted over all units together.
+runs the unit testbenches with the same file lists, seeds and plusargs that ``make test`` gives the simulator.
+The cover points of the test plan are collected from the top-level tests, which run in the simulator. The
+target is 90 % of the lines and 90 % of the branches of the RTL under ``rtl/``, counted over all units
+together, and a hit or a written exclusion for every planned cover bin.
 
 Running it
 ----------
@@ -13,63 +14,80 @@ You run the whole measurement from the repository root with::
 
     make coverage
 
-The script ``scripts/coverage.py`` builds each testbench, runs every test on every seed, merges the data of the
-passing runs with ``verilator_coverage`` and prints a table of lines and branches per unit. It exits with a
-non-zero status when a test does not build or does not pass, or when the total of lines or of branches is under
-90 %. ``JOBS`` sets the number of parallel jobs, and ``TESTS=a,b`` limits the run to some tests, which is useful
-while you work on one unit but never gives a sign-off figure.
+The script ``scripts/coverage.py`` does the following:
+
+#. It builds each unit testbench in Verilator and runs every test of every ``dv/*/tests.list`` on every seed,
+   except the tests of ``dv/top/tests.list``.
+#. It runs the first seed of every top-level test that is not marked ``known-fail`` in the simulator, through
+   ``tools/sim.sh`` with ``+cover_out=PATH``.
+#. It merges the Verilator data of the passing runs with ``verilator_coverage`` and the hit counts of the
+   cover files, and writes ``summary.txt``.
+
+The script exits with a non-zero status when a test does not build or does not pass, when a design file is
+built by no testbench and not excluded, when the total of lines or of branches is under 90 %, or when a
+planned cover bin has no hit and no exclusion. ``JOBS`` sets the number of parallel jobs. ``TESTS=a,b`` limits
+the run to some tests, which is useful while you work on one unit but never gives a sign-off figure.
 
 The outputs are placed under ``build/coverage/``:
 
 =========================  ====================================================================================
 Path                       Contents
 =========================  ====================================================================================
-``summary.txt``            Lines and branches per unit and in total, the files with the most missed lines, and
-                           the cover points
+``summary.txt``            Lines and branches per unit and in total, the files with the most missed lines, the
+                           checker cover properties and the test plan's cover points
 ``merged.dat``             Merged Verilator coverage data of every passing run
 ``merged.info``            The same data in lcov format, for an external viewer
-``annotated/``             Copies of the sources with the count of each point; ``%000000`` marks a missed one
-``runs/TEST_sSEED/``       Log (``sim.log``) and coverage data of one run
+``annotated/``             Copies of the sources with the count of each point (``%000000`` marks a missed one)
+``runs/TEST_sSEED/``       Log (``sim.log``) and coverage data of one Verilator run
 ``obj/UNIT_TOP_PARAMS/``   One Verilator build, its log (``build.log``) and its digest (``build.stamp``)
+``cover/TEST_sSEED/``      Log of one simulator run
+``cover/TEST_sSEED.txt``   Cover file written by that run
+``cover/merged.txt``       Hit counts of every planned bin, summed over the runs
 ``failed_data.txt``        Data files of failing runs, whose points are counted as missed
+``failed_runs.txt``        Runs that failed, with the reason, for ``--report-only``
 =========================  ====================================================================================
 
-To print the table again from the last merged data, for example after you change an exclusion, run
+To print the summary again from the last merged data, for example after you change an exclusion, run
 ``scripts/coverage.py --report-only``.
 
 Builds and runs
 ---------------
 
 A build is made for each distinct testbench top, file list and set of ``-G`` parameters. Verilator is called as
-follows, and C++ is compiled at ``-O1``::
+follows, and C++ is compiled at ``-O0``::
 
     verilator --binary --timing --assert --coverage-line --coverage-user
               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
               --top-module TOP -GNAME=VALUE ... -f FILE_LIST
 
+The C++ is not optimized because the builds, not the runs, set the time. Verilator turns the main initial
+block of a testbench, with every task it calls, into one coroutine of up to 90,000 lines. gcc needs many
+minutes for such a function at ``-O1`` and about half a minute at ``-O0``.
+
 The digest of a build covers the Verilator version, these options, the top, the parameters and the contents of
 every file that the file list names. A build whose digest is unchanged is reused, so a second run only builds
-the testbenches whose sources changed.
+the testbenches whose sources changed. The log gives the wall time and the CPU time of every build.
 
-Each run starts with ``+verilator+seed+SEED`` and ``+verilator+rand+reset+2``, so every variable in the
-testbench and in the design starts from a random value drawn from the seed. The simulator randomizes only the
-instance ``dut`` and draws other random numbers, so a Verilator run sees different stimulus from the simulator
-run of the same seed. Runs of one top and seed take turns, because such runs write the same generated case file
-under ``dv/tests/cases/``.
+Each Verilator run starts with ``+verilator+seed+SEED`` and ``+verilator+rand+reset+2``, so every four-state
+variable in the testbench and in the design starts from a random value drawn from the seed. Two-state variables
+start at zero, as in the simulator. The simulator randomizes only the instance ``dut`` and draws other random
+numbers, so a Verilator run sees different stimulus from the simulator run of the same seed. Runs of one top and
+seed take turns, because such runs write the same generated case file under ``dv/tests/cases/``.
 
 A run passes under the same rule as in ``make test``: exit status 0, a ``TEST PASSED`` line and no
 ``TEST FAILED`` line. Only the counts of passing runs are merged. The points of a failing run that wrote its data
 are still counted, as missed, so that a unit reached only by failing runs lowers the figure instead of leaving
-it. A run stopped by ``$fatal`` or by a failed assertion writes no data, so the summary also names every file of
-``rtl/mcx_top.f`` in which no point was placed. Pure ``assign`` and ``generate`` files such as
-``mcx_aes_sbox`` have no points and appear there as well.
+it. A test marked ``known-fail`` that fails is reported and does not fail the target. A known-fail test that
+does not build still fails it.
 
-A test marked ``known-fail`` that fails is reported and does not fail the target. A known-fail test that does
-not build still fails it.
+The top-level testbench
+-----------------------
 
-The largest build, ``tb_top``, is verilated with one job per core, because Verilator splits its C++ into as many
-files as it is given jobs, and the slow constructor code of the testbench classes is then compiled in one very
-large file.
+``tb_top`` is not built in Verilator by default. Its C++ is about 300 MB in 230 files, and the compile does not
+finish within the half hour that CI gives all targets. The files that only ``tb_top`` builds (``rtl/top/``) are
+therefore excluded, and every top-level test runs them in the simulator. Once a cheaper Verilator build of the
+top exists, you add ``--top-in-verilator`` to the ``make coverage`` recipe and remove the ``rtl/top/*`` line from
+``dv/coverage_exclude.txt``.
 
 Lines and branches
 ------------------
@@ -84,62 +102,108 @@ Verilator places a line point on every block of statements and a branch point on
 
 Only files under ``rtl/`` are counted. The unit of a file is its folder (``rtl/cache/`` is the unit ``cache``),
 and ``pkg``, ``if`` and ``common`` are reported as units of their own. Testbench files under ``dv/`` are never
-counted.
-
-Exclusions
-----------
-
-Every exclusion is a line of ``dv/coverage_exclude.txt``. It gives a path pattern, optionally followed by a line
-range (``rtl/cache/mcx_cache_tags.sv:120-124``), and then the reason, which is required. The script stops when a
-line has no reason. The checker modules of ``rtl/chk/`` and the RAM macro models of ``rtl/common/macros/`` are
-excluded, because neither is part of the synthesized design.
-
-Keep line-range exclusions rare. They refer to line numbers, so you must check them whenever the file changes.
+counted. Every ``.sv`` file of ``rtl/mcx_top.f`` outside ``rtl/pkg/`` and ``rtl/if/`` must be built by a
+testbench or be excluded. A built file with no point at all, such as one of only continuous assignments, is
+named in the summary.
 
 Cover points
 ------------
 
-``--coverage-user`` collects every ``cover property`` of the bound checkers. The summary lists how many were hit
-and names each one that was never hit. The cover points planned in the test plan are not collected yet.
+The top-level testbench samples the cover points of the test plan. Given ``+cover_out=PATH``, it writes one line
+per planned bin to ``PATH`` at the end of the test::
 
-Verilator limits in the testbenches
------------------------------------
+    cover delivered_in.suite.gcm256 14
 
-Verilator 5.052 refuses or mis-simulates some constructs that the simulator accepts. Keep the testbenches clear
-of them:
+The fields are the literal ``cover``, the bin as ``GROUP.POINT.BIN`` and the hit count. A bin is planned when a
+cover file names it, and its hits are summed over the runs. The summary gives, for each cover point, the number
+of planned bins, the bins hit and the bins excluded, followed by the name of every bin never hit. A run that
+fails, writes no cover file or writes a line in another form fails the target.
 
-* ``$fscanf`` into a member of a packed struct produces C++ that does not compile. Read into plain variables and
-  assign the members afterwards, as ``tb_parser`` does.
+The ``cover property`` statements of the bound checkers are collected by ``--coverage-user`` in the Verilator
+runs. The summary gives how many were hit and names each one that was never hit. They do not fail the target.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage_exclude.txt`` and ends with its reason, which is required. The
+script stops when a line has no reason. A line takes one of two forms:
+
+* A path pattern, optionally followed by a line range (``rtl/cache/mcx_cache_tags.sv:120-124``), removes those
+  lines and branches from the count.
+* ``cover:`` followed by a bin pattern (``cover:command.opcode_status.*_mem_error``) excuses planned bins that no
+  test hits.
+
+The checker modules of ``rtl/chk/`` and the RAM macro models of ``rtl/common/macros/`` are excluded, because
+neither is part of the synthesized design. Keep line-range exclusions rare. They refer to line numbers, so you
+must check them whenever the file changes.
+
+Verilator limits
+----------------
+
+Verilator 5.052 refuses or mis-simulates some constructs that the simulator accepts. Keep the testbenches and
+the checkers clear of them:
+
+* Non-blocking assignments to one variable from one process in one time step are committed in the order in
+  which they stand in the source, not in the order in which they run. A task that ends with
+  ``bus.valid <= 1'b0`` and is followed at once by one that starts with ``bus.valid <= 1'b1`` leaves ``valid``
+  low, so back-to-back transfers are lost. This holds for plain variables as well as interface members. Leave
+  valid high at the end of the task and drop it when the driver pauses, as ``tb_parser`` does, or drive through
+  a clocking block, as ``tb_gcm_core`` does. Blocking writes on the falling edge, as in ``tb_buf``, are not
+  affected.
+* ``$finish`` in a function or task returns, and the statements after it still run. Put the failure branch in
+  an ``else`` so that a passing test never prints ``TEST FAILED``.
+* ``$fscanf`` into an element of a packed array leaves it unchanged, and into a member of a packed struct
+  produces C++ that does not compile. Read into a plain variable and assign it afterwards.
+* A four-state testbench variable without an initial value starts random, where the simulator starts it at X.
+  Give an initial value to every such variable that a check or a model reads.
+* A drive through a clocking block to a variable that started from a random value can be lost. Declare every
+  clocking block output with an initial value, as ``tb_gcm_core`` does.
+* ``$past`` and ``$stable`` of a signal declared inside a generate loop read the signal of the first iteration,
+  so an assertion in another iteration compares against the wrong instance. Keep the past value in a register
+  of the loop body, or put the assertion in a module that the loop instantiates, as
+  ``mcx_valid_ready_chk`` is.
 * A ``case`` item or comparison that names an enum item through an instance path (``u_common.PhaseFill``)
   crashes Verilator. Ask the instance through a function instead, as ``tb_ram_common`` does.
-* Two non-blocking assignments from one process to the same interface member in one time step are committed in
-  the wrong order. A task that ends with ``bus.valid <= 1'b0`` and is followed at once by one that starts with
-  ``bus.valid <= 1'b1`` leaves ``valid`` low, so back-to-back transfers are lost. A plain signal is not affected.
 
 Results
 -------
 
-The first measurement did not complete, so no sign-off figure exists yet. Every unit testbench was built and
-run, except ``tb_cmd_mgr``, which does not elaborate against the current command manager ports. The build of
-``tb_top`` was stopped unfinished, so no top-level test has run in Verilator. Runs failed in Verilator in the
-``axi``, ``buf``, ``commit``, ``lane``, ``parser`` and ``sched`` testbenches, and ``buf`` and ``axi`` therefore
-have no merged data. The figures of the units that have data are given below. They count missed points of the
-failing runs but not files that no run reached.
+In the last full run every unit testbench built and every run passed except the 17 runs of ``tb_buf`` and
+seed 2 of ``cmd_stats_flush``. The buffer runs stop at the first cycle in which a cell writer waits, because
+``mcx_buf_writers_chk`` and ``mcx_xbar_chk`` use ``$stable`` and ``$past`` inside generate loops (see the
+Verilator limits above). With both checkers rewritten to keep their past values in registers, all 17 runs pass
+in Verilator and in the simulator, and the figures below include them. ``cmd_stats_flush`` seed 2 draws no
+flush that meets a pending packet under Verilator's random numbers, so its own check that the case was
+reached fails.
 
 ======  =======================  =======================
 Unit    Lines                    Branches
 ======  =======================  =======================
-axi     0 of 61 (0.0 %)          0 of 24 (0.0 %)
-cache   1,032 of 1,087 (94.9 %)  285 of 304 (93.8 %)
-cmd     91 of 92 (98.9 %)        28 of 28 (100 %)
-commit  424 of 424 (100 %)       158 of 158 (100 %)
+axi     242 of 242 (100 %)       68 of 68 (100 %)
+buf     360 of 360 (100 %)       127 of 130 (97.7 %)
+cache   1,164 of 1,182 (98.5 %)  326 of 340 (95.9 %)
+cmd     410 of 420 (97.6 %)      134 of 138 (97.1 %)
+commit  438 of 438 (100 %)       170 of 170 (100 %)
 common  73 of 73 (100 %)         50 of 50 (100 %)
 esp     701 of 705 (99.4 %)      257 of 266 (96.6 %)
-lane    261 of 261 (100 %)       97 of 100 (97.0 %)
+lane    275 of 275 (100 %)       104 of 104 (100 %)
 lookup  201 of 201 (100 %)       66 of 66 (100 %)
-parser  331 of 467 (70.9 %)      78 of 106 (73.6 %)
-sched   441 of 444 (99.3 %)      146 of 148 (98.6 %)
+parser  471 of 474 (99.4 %)      106 of 108 (98.1 %)
+sched   489 of 489 (100 %)       164 of 166 (98.8 %)
 seq     228 of 229 (99.6 %)      95 of 96 (99.0 %)
 stats   263 of 266 (98.9 %)      93 of 94 (98.9 %)
-total   4,046 of 4,310 (93.9 %)  1,353 of 1,440 (94.0 %)
+total   5,315 of 5,354 (99.3 %)  1,760 of 1,796 (98.0 %)
 ======  =======================  =======================
+
+The 20 top-level tests that are not marked ``known-fail`` passed in the simulator and hit 100 of the 135
+planned cover bins. Of the 32 ``command.opcode_status`` bins, 24 have no hit, and ``top_command_status`` is
+marked ``known-fail``, so its run is not collected. The other unhit bins are ``delivered_in.vlan_tags.two``,
+the ``flushed`` drop reason in both directions, the inbound ``sa_invalid`` drop, the ``exc_ike`` host status,
+the inbound ``buf_full``, ``udp_csum`` and ``window`` ingress reasons, the outbound ``window`` ingress reason
+and a reset with a frame open on the network ingress or the host egress port.
+
+The last run took 11 minutes on a shared 8-core machine at a load average of 16 to 29, and an earlier one
+21 minutes at 20 to 50. The last run used 52 minutes of CPU time: 22 minutes in the 39 Verilator builds, led
+by ``tb_buf`` (100 s) and ``tb_mcx_sa_cache`` (99 s), and the rest in the runs, of which the top-level tests in
+the simulator took about 19 minutes. On an idle 8-core machine the same work should take about 8 to 10
+minutes. The longest single step is ``top_isolation_thrash`` in the simulator.

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL in Verilator."""
+"""Line and branch coverage of the RTL in Verilator, and the test plan's cover points."""
 
 import argparse
 import collections
 import concurrent.futures
 import fnmatch
-import glob
 import hashlib
 import os
+import resource
 import shlex
 import shutil
 import signal
@@ -17,23 +17,28 @@ import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from run_tests import parse_lists  # noqa: E402
+from run_tests import parse_lists, run_one  # noqa: E402
 
 TARGET = 90.0
 EXCLUDE_FILE = "dv/coverage_exclude.txt"
+TOP_LIST = "dv/top/tests.list"
+DESIGN = "rtl/mcx_top.f"
 
-# Keep the C++ at -O1, because builds outweigh runs here and -march=native is never safe
+# Compile the C++ at -O0, because builds outweigh runs here. Verilator turns the main initial block of
+# a testbench into one coroutine of up to 90,000 lines, which gcc needs many minutes to optimize.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1",
-    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
+    "-CFLAGS", "-O0",
+    "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0",
 ]
+
+STARTED = time.monotonic()
 
 
 def log(message):
-    print(message, flush=True)
+    print(f"[{time.monotonic() - STARTED:6.0f} s] {message}", flush=True)
 
 
 def list_files(file_list, seen=None):
@@ -56,7 +61,10 @@ def list_files(file_list, seen=None):
 
 
 def verilator_version():
-    result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+    try:
+        result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+    except FileNotFoundError:
+        sys.exit("coverage: verilator is not on PATH")
     return result.stdout.strip()
 
 
@@ -66,11 +74,13 @@ class Build:
         self.file_list = file_list
         self.parameters = parameters
         unit = os.path.basename(os.path.dirname(file_list))
-        label = "_".join([unit, top] + [word[2:].replace("=", "") for word in parameters])
-        self.directory = os.path.join(root, "obj", label)
+        self.label = "_".join([unit, top] + [word[2:].replace("=", "") for word in parameters])
+        self.directory = os.path.join(root, "obj", self.label)
         self.binary = os.path.join(self.directory, "V" + top)
         self.error = ""
         self.cached = False
+        self.seconds = 0.0
+        self.cpu = 0.0
 
     def command(self, threads):
         return (["verilator"] + VERILATOR_OPTIONS + ["-j", str(threads), "--Mdir", self.directory,
@@ -87,6 +97,7 @@ class Build:
         return hasher.hexdigest()
 
     def run(self, version, threads):
+        start = time.monotonic()
         stamp = os.path.join(self.directory, "build.stamp")
         try:
             digest = self.digest(version)
@@ -106,13 +117,29 @@ class Build:
         with open(build_log, "w") as handle:
             handle.write(shlex.join(self.command(threads)) + "\n")
             handle.flush()
-            code = subprocess.run(self.command(threads), stdout=handle, stderr=subprocess.STDOUT).returncode
+            process = subprocess.Popen(self.command(threads), stdout=handle, stderr=subprocess.STDOUT)
+            _, status, usage = os.wait4(process.pid, 0)
+        code = os.waitstatus_to_exitcode(status)
+        self.seconds = time.monotonic() - start
+        self.cpu = usage.ru_utime + usage.ru_stime
         if code != 0 or not os.path.exists(self.binary):
             self.error = f"Verilator exit {code}, see {build_log}"
             return self
         with open(stamp, "w") as handle:
             handle.write(digest + "\n")
         return self
+
+
+def judge(code, lines, timeout):
+    if code is None:
+        return f"wall-clock time-out after {timeout} s"
+    if code != 0:
+        return f"exit {code}"
+    if any("TEST FAILED" in line for line in lines):
+        return "TEST FAILED"
+    if not any(line.startswith("TEST PASSED") for line in lines):
+        return "no TEST PASSED line"
+    return ""
 
 
 def run_test(build, test, seed, root, timeout, lock):
@@ -142,23 +169,51 @@ def run_test(build, test, seed, root, timeout, lock):
 
     with open(run_log, errors="replace") as handle:
         lines = [line.strip() for line in handle]
-    if code is None:
-        reason = f"wall-clock time-out after {timeout} s"
-    elif code != 0:
-        reason = f"exit {code}"
-    elif any("TEST FAILED" in line for line in lines):
-        reason = "TEST FAILED"
-    elif not any(line.startswith("TEST PASSED") for line in lines):
-        reason = "no TEST PASSED line"
-    elif not os.path.exists(data):
+    reason = judge(code, lines, timeout)
+    if not reason and not os.path.exists(data):
         reason = "no coverage data"
-    else:
-        reason = ""
-    return {"name": name, "test": test, "reason": reason, "seconds": seconds, "log": run_log, "data": data}
+    return {"kind": "line", "name": name, "test": test, "reason": reason, "seconds": seconds,
+            "log": run_log, "data": data}
+
+
+def run_cover(test, root, timeout):
+    """Run the first seed of a top-level test in the simulator and read its cover file."""
+    seed = test["seeds"][0]
+    name = f"{test['name']}_s{seed}"
+    path = os.path.abspath(os.path.join(root, "cover", f"{name}.txt"))
+    if os.path.exists(path):
+        os.remove(path)
+    runner = dict(test, options=test["options"] + [f"+cover_out={path}"])
+    result = run_one(runner, seed, os.path.join(root, "cover"), timeout)
+    hits = {}
+    reason = result["reason"]
+    if not reason:
+        if not os.path.exists(path):
+            reason = "no cover file"
+        else:
+            hits, reason = read_cover(path)
+    return {"kind": "cover", "name": name, "test": test, "reason": reason, "seconds": result["seconds"],
+            "log": result["log"], "hits": hits}
+
+
+def read_cover(path):
+    hits = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words:
+                continue
+            if len(words) != 3 or words[0] != "cover" or not words[2].isdigit() or words[1].count(".") < 2:
+                return hits, f"{path}:{number}: not a cover line"
+            hits[words[1]] = hits.get(words[1], 0) + int(words[2])
+    if not hits:
+        return hits, f"{path} is empty"
+    return hits, ""
 
 
 def read_exclusions(path):
     rules = []
+    bins = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             words = line.split("#", 1)[0].split(None, 1)
@@ -166,11 +221,16 @@ def read_exclusions(path):
                 continue
             if len(words) < 2:
                 sys.exit(f"{path}:{number}: an exclusion needs a reason")
+            if words[0].startswith("cover:"):
+                bins.append((words[0][len("cover:"):], words[1].strip()))
+                continue
             pattern, _, lines = words[0].partition(":")
             first, _, last = lines.partition("-")
+            if first and not (first.isdigit() and (last == "" or last.isdigit())):
+                sys.exit(f"{path}:{number}: expected PATH[:FIRST[-LAST]] or cover:BIN")
             span = (int(first), int(last or first)) if first else None
             rules.append((pattern, span))
-    return rules
+    return rules, bins
 
 
 def excluded(rules, path, line=None):
@@ -225,14 +285,11 @@ def summarize(points, rules):
     return line_hits, branches, user
 
 
-def unmeasured_files(points, rules, design="rtl/mcx_top.f"):
-    """List the design's own files that no build placed a point in."""
-    if not os.path.exists(design):
-        return []
-    seen = {place[0] for place in points}
-    return [path for path in list_files(design)
-            if path.endswith(".sv") and path not in seen and not excluded(rules, path)
-            and not path.startswith(("rtl/if/", "rtl/pkg/")) and not path.endswith("_pkg.sv")]
+def design_files():
+    if not os.path.exists(DESIGN):
+        sys.exit(f"coverage: {DESIGN} is missing")
+    return [path for path in list_files(DESIGN)
+            if path.endswith(".sv") and not path.startswith(("rtl/if/", "rtl/pkg/"))]
 
 
 def unit_of(path):
@@ -244,7 +301,18 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(line_hits, branches, user, out):
+def ranges(numbers):
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    text = ",".join(f"{first}" if first == last else f"{first}-{last}" for first, last in spans)
+    return text if len(text) < 100 else text[:97] + "..."
+
+
+def line_table(line_hits, branches):
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     gaps = []
     for path in sorted(set(line_hits) | set(branches)):
@@ -261,44 +329,58 @@ def report(line_hits, branches, user, out):
             gaps.append((len(missed), missed_branches, path, missed))
 
     total = [sum(row[index] for row in units.values()) for index in range(4)]
-    table = [f"{'unit':<10} {'lines':>16} {'line %':>7} {'branches':>16} {'branch %':>8}"]
-    for unit in sorted(units):
-        hit, count, branch_hit, branch_count = units[unit]
-        table.append(f"{unit:<10} {hit:>7} of {count:<5} {percent(hit, count):>7.1f} "
-                     f"{branch_hit:>7} of {branch_count:<5} {percent(branch_hit, branch_count):>8.1f}")
-    table.append(f"{'total':<10} {total[0]:>7} of {total[1]:<5} {percent(total[0], total[1]):>7.1f} "
-                 f"{total[2]:>7} of {total[3]:<5} {percent(total[2], total[3]):>8.1f}")
+    text = [f"{'unit':<10} {'lines':>16} {'line %':>7} {'branches':>16} {'branch %':>8}"]
+    for unit, (hit, count, branch_hit, branch_count) in sorted(units.items()) + [("total", total)]:
+        text.append(f"{unit:<10} {hit:>7} of {count:<5} {percent(hit, count):>7.1f} "
+                    f"{branch_hit:>7} of {branch_count:<5} {percent(branch_hit, branch_count):>8.1f}")
 
     # List the files with the most missed lines, with the lines themselves
-    holes = ["", "largest uncovered areas (missed lines, missed branches, file)"]
+    text += ["", "largest uncovered areas (missed lines, missed branches, file)"]
     for missed, missed_branches, path, numbers in sorted(gaps, reverse=True)[:15]:
-        holes.append(f"{missed:>6} {missed_branches:>6}  {path}  {ranges(numbers)}")
+        text.append(f"{missed:>6} {missed_branches:>6}  {path}  {ranges(numbers)}")
+    return text, percent(total[0], total[1]), percent(total[2], total[3])
 
-    covers = ["", f"cover points: {sum(1 for count in user.values() if count)} of {len(user)} hit"]
+
+def property_table(user):
+    text = ["", f"checker cover properties: {sum(1 for count in user.values() if count)} of {len(user)} hit"]
     for (path, line, comment), count in sorted(user.items()):
         if not count:
-            covers.append(f"  never hit: {path}:{line} {comment}")
-
-    text = "\n".join(table + holes + covers) + "\n"
-    with open(os.path.join(out, "summary.txt"), "w") as handle:
-        handle.write(text)
-    log(text)
-    return percent(total[0], total[1]), percent(total[2], total[3])
+            text.append(f"  never hit: {path}:{line} {comment}")
+    return text
 
 
-def ranges(numbers):
-    spans = []
-    for number in numbers:
-        if spans and number == spans[-1][1] + 1:
-            spans[-1][1] = number
+def cover_table(hits, bin_rules):
+    """Group the planned bins by cover point and name every bin left unhit."""
+    points = collections.defaultdict(lambda: [0, 0, 0])
+    missing = []
+    waived = []
+    for name in sorted(hits):
+        point = name.rsplit(".", 1)[0]
+        row = points[point]
+        row[0] += 1
+        if hits[name]:
+            row[1] += 1
+            continue
+        reason = next((text for pattern, text in bin_rules if fnmatch.fnmatch(name, pattern)), "")
+        if reason:
+            row[2] += 1
+            waived.append(f"  excluded: {name}  {reason}")
         else:
-            spans.append([number, number])
-    text = ",".join(f"{first}" if first == last else f"{first}-{last}" for first, last in spans)
-    return text if len(text) < 100 else text[:97] + "..."
+            missing.append(f"  never hit: {name}")
+    text = ["", f"{'cover point':<32} {'bins':>5} {'hit':>5} {'excluded':>9}"]
+    for point, (count, hit, skip) in sorted(points.items()):
+        text.append(f"{point:<32} {count:>5} {hit:>5} {skip:>9}")
+    total = [sum(row[index] for row in points.values()) for index in range(3)]
+    text.append(f"{'total':<32} {total[0]:>5} {total[1]:>5} {total[2]:>9}")
+    return text + missing + waived, len(missing)
 
 
-def summary(root, rules):
-    points = read_points(os.path.join(root, "merged.dat"))
+def measure(root, rules, built_files):
+    """Read the merged data and return the summary text and the line and branch figures."""
+    merged = os.path.join(root, "merged.dat")
+    if not os.path.exists(merged):
+        return ["line and branch coverage: no merged data"], 0.0, 0.0, []
+    points = read_points(merged)
 
     # Count the points of failing runs as missed, so a unit that only failing runs reach is not left out
     failed = os.path.join(root, "failed_data.txt")
@@ -309,11 +391,47 @@ def summary(root, rules):
                     for place in read_points(path):
                         points.setdefault(place, 0)
 
-    line_percent, branch_percent = report(*summarize(points, rules), root)
-    unmeasured = unmeasured_files(points, rules)
-    if unmeasured:
-        log(f"{len(unmeasured)} design files have no coverage point: " + " ".join(unmeasured))
-    return line_percent, branch_percent
+    line_hits, branches, user = summarize(points, rules)
+    text, line_percent, branch_percent = line_table(line_hits, branches)
+    text += property_table(user)
+
+    # Every design file must be built by some testbench or be excluded with its reason
+    seen = {place[0] for place in points}
+    unbuilt = [] if built_files is None else [path for path in design_files()
+                                              if not excluded(rules, path) and path not in built_files]
+    pointless = [path for path in design_files()
+                 if not excluded(rules, path) and path in (built_files or ()) and path not in seen]
+    if pointless:
+        text += ["", "built, with no line or branch point: " + " ".join(pointless)]
+    if unbuilt:
+        text += ["", "no testbench builds these design files: " + " ".join(unbuilt)]
+    return text, line_percent, branch_percent, unbuilt
+
+
+def report(root, rules, bin_rules, built_files, with_cover, failures):
+    """Write summary.txt from the merged data and give the verdict."""
+    text, line_percent, branch_percent, unbuilt = measure(root, rules, built_files)
+    missing = 0
+    merged = os.path.join(root, "cover", "merged.txt")
+    hits, problem = read_cover(merged) if with_cover and os.path.exists(merged) else ({}, "no cover data")
+    if with_cover and not problem:
+        cover_text, missing = cover_table(hits, bin_rules)
+        text += cover_text
+    elif with_cover:
+        text += ["", f"test plan cover points: {problem}"]
+        missing = 1
+    else:
+        text += ["", "test plan cover points: no top-level test selected"]
+    with open(os.path.join(root, "summary.txt"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    print("\n".join(text), flush=True)
+
+    verdict = (not failures and not unbuilt and not missing
+               and line_percent >= TARGET and branch_percent >= TARGET)
+    log(f"coverage: lines {line_percent:.1f} %, branches {branch_percent:.1f} %, target {TARGET:.0f} %, "
+        f"{len(failures)} failed runs, {len(unbuilt)} unmeasured files, {missing} planned bins unhit: "
+        f"{'PASS' if verdict else 'FAIL'}")
+    return verdict
 
 
 def main():
@@ -324,15 +442,14 @@ def main():
     parser.add_argument("--tests", default="", help="comma-separated test names (default: all)")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")),
                         help="wall-clock seconds a run")
+    parser.add_argument("--top-in-verilator", action="store_true",
+                        help=f"also build and run the tests of {TOP_LIST} in Verilator")
     parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
     args = parser.parse_args()
 
     root = args.build
-    merged = os.path.join(root, "merged.dat")
-    rules = read_exclusions(EXCLUDE_FILE)
-    if args.report_only:
-        line_percent, branch_percent = summary(root, rules)
-        sys.exit(0 if min(line_percent, branch_percent) >= TARGET else 1)
+    os.makedirs(os.path.join(root, "cover"), exist_ok=True)
+    rules, bin_rules = read_exclusions(EXCLUDE_FILE)
 
     # Find the generators' venv when run outside make
     venv = os.path.abspath("build/venv/bin")
@@ -346,17 +463,37 @@ def main():
         if unknown:
             sys.exit("unknown test: " + ", ".join(unknown))
         tests = [test for test in tests if test["name"] in wanted]
+    top_tests = [test for test in tests if test["source"].startswith(TOP_LIST + ":")]
+    line_tests = [test for test in tests if args.top_in_verilator or test not in top_tests]
+    cover_tests = [test for test in top_tests if not test["known_fail"]]
 
     # Group the tests by the build they need
     builds = {}
-    for test in tests:
+    for test in line_tests:
         parameters = tuple(word for word in test["options"] if word.startswith("-G"))
         key = (test["top"], test["file_list"], parameters)
         if key not in builds:
             builds[key] = Build(test["top"], test["file_list"], list(parameters), root)
         test["build"] = builds[key]
-    runs = sum(len(test["seeds"]) for test in tests)
-    log(f"coverage: {len(builds)} builds, {runs} runs of {len(tests)} tests on {args.jobs} jobs")
+    # A subset of the tests cannot tell which design files go unmeasured
+    built_files = None
+    if not args.tests:
+        built_files = set()
+        for build in builds.values():
+            built_files.update(list_files(build.file_list))
+    failed_runs = os.path.join(root, "failed_runs.txt")
+    if args.report_only:
+        failures = []
+        if os.path.exists(failed_runs):
+            with open(failed_runs) as handle:
+                failures = [line.strip() for line in handle if line.strip()]
+        sys.exit(0 if report(root, rules, bin_rules, built_files, bool(cover_tests), failures) else 1)
+
+    runs = sum(len(test["seeds"]) for test in line_tests)
+    log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, "
+        f"{len(cover_tests)} simulator runs for cover points, {args.jobs} jobs")
+    if top_tests and not args.top_in_verilator:
+        log(f"coverage: the tests of {TOP_LIST} run in the simulator only, for their cover points")
 
     version = verilator_version()
     locks = collections.defaultdict(threading.Lock)
@@ -364,26 +501,30 @@ def main():
     known = []
     results = []
     shapes = []
+    hits = {}
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
+    # Start the simulator runs first, because the longest of them outlasts most builds
+    pending = {run_pool.submit(run_cover, test, root, args.timeout) for test in cover_tests}
+
     # Build the largest file lists first, the largest on every core, and start each build's runs once it is ready
     order = sorted(builds.values(), key=lambda build: -len(list_files(build.file_list)))
-    pending = {build_pool.submit(build.run, version, args.jobs if index == 0 else 2)
-               for index, build in enumerate(order)}
+    pending |= {build_pool.submit(build.run, version, args.jobs if index == 0 else 2)
+                for index, build in enumerate(order)}
     while pending:
         done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
         for future in done:
             outcome = future.result()
             if isinstance(outcome, Build):
                 build = outcome
-                mine = [test for test in tests if test["build"] is build]
-                label = os.path.basename(build.directory)
+                mine = [test for test in line_tests if test["build"] is build]
                 if build.error:
-                    log(f"NO-BUILD   {label}: {build.error}")
+                    log(f"NO-BUILD   {build.label}: {build.error}")
                     failures += [f"{test['name']}_s{seed}: no build" for test in mine for seed in test["seeds"]]
                     continue
-                log(f"BUILT      {label}{' (cached)' if build.cached else ''}")
+                timing = "cached" if build.cached else f"{build.seconds:.0f} s, {build.cpu:.0f} s of CPU"
+                log(f"BUILT      {build.label} ({timing})")
                 for test in mine:
                     for seed in test["seeds"]:
                         lock = locks[(build.top, build.file_list, seed)]
@@ -391,46 +532,59 @@ def main():
                 continue
 
             result = outcome
-            if result["reason"] and os.path.exists(result["data"]):
-                shapes.append(result)
             timing = f"({result['seconds']:.1f} s)"
+            label = "COVER-" if result["kind"] == "cover" else ""
+            if result["kind"] == "line" and result["reason"] and os.path.exists(result["data"]):
+                shapes.append(result)
             if not result["reason"]:
-                results.append(result)
-                log(f"PASS       {result['name']} {timing}")
-            elif result["test"]["known_fail"]:
+                log(f"{label}PASS {result['name']} {timing}")
+                if result["kind"] == "line":
+                    results.append(result)
+                else:
+                    for name, count in result["hits"].items():
+                        hits[name] = hits.get(name, 0) + count
+            elif result["kind"] == "line" and result["test"]["known_fail"]:
                 known.append(result["name"])
                 log(f"KNOWN-FAIL {result['name']} {timing}: {result['reason']}, not merged")
             else:
-                failures.append(f"{result['name']}: {result['reason']}")
-                log(f"FAIL       {result['name']} {timing}: {result['reason']}, see {result['log']}")
+                failures.append(f"{label.lower()}{result['name']}: {result['reason']}")
+                log(f"{label}FAIL {result['name']} {timing}: {result['reason']}, see {result['log']}")
     build_pool.shutdown()
     run_pool.shutdown()
 
-    if not results:
-        log("coverage: no run passed, nothing to merge")
+    if line_tests and not results:
+        log("coverage: no Verilator run passed, nothing to merge")
         sys.exit(1)
 
     # Merge the passing runs and write annotated sources beside the data
-    log(f"coverage: merging {len(results)} runs")
-    data = sorted(result["data"] for result in results)
-    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
-    subprocess.run(["verilator_coverage", "--write-info", os.path.join(root, "merged.info"), merged], check=True)
-    annotated = os.path.join(root, "annotated")
-    shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
-                   check=True, stdout=subprocess.DEVNULL)
-
+    merged = os.path.join(root, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    if results:
+        log(f"coverage: merging {len(results)} runs")
+        data = sorted(result["data"] for result in results)
+        subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
+        subprocess.run(["verilator_coverage", "--write-info", os.path.join(root, "merged.info"), merged],
+                       check=True)
+        annotated = os.path.join(root, "annotated")
+        shutil.rmtree(annotated, ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged],
+                       check=True, stdout=subprocess.DEVNULL)
     with open(os.path.join(root, "failed_data.txt"), "w") as handle:
         handle.write("".join(result["data"] + "\n" for result in shapes))
-    line_percent, branch_percent = summary(root, rules)
+    with open(os.path.join(root, "cover", "merged.txt"), "w") as handle:
+        handle.write("".join(f"cover {name} {count}\n" for name, count in sorted(hits.items())))
+    with open(failed_runs, "w") as handle:
+        handle.write("".join(failure + "\n" for failure in failures))
+
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    log(f"coverage: {sum(build.cpu for build in builds.values()):.0f} s of CPU in builds, "
+        f"{usage.ru_utime + usage.ru_stime:.0f} s in all")
     if known:
         log(f"{len(known)} known-fail runs failed and were left out of the merge")
     for failure in failures:
         log(f"failed: {failure}")
-    verdict = failures == [] and line_percent >= TARGET and branch_percent >= TARGET
-    log(f"coverage: lines {line_percent:.1f} %, branches {branch_percent:.1f} %, target {TARGET:.0f} %, "
-        f"{len(failures)} failed runs: {'PASS' if verdict else 'FAIL'}")
-    sys.exit(0 if verdict else 1)
+    sys.exit(0 if report(root, rules, bin_rules, built_files, bool(cover_tests), failures) else 1)
 
 
 if __name__ == "__main__":

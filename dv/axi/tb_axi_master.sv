@@ -178,9 +178,10 @@ module tb_axi_master;
       $display("TEST PASSED: %s, %0d reads, %0d writes", scenario, reads_done[0] + reads_done[1],
                writes_done[0] + writes_done[1] + writes_done[2] + writes_done[3]);
       $finish;
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", scenario, errors);
+      $fatal(1, "%0d errors", errors);
     end
-    $display("TEST FAILED: %s, %0d errors", scenario, errors);
-    $fatal(1, "%0d errors", errors);
   endfunction
 
   always @(posedge clk) begin

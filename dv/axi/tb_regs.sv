@@ -165,9 +165,10 @@ module tb_regs;
     if (errors == 0) begin
       $display("TEST PASSED: %0d register checks", checks);
       $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+      $fatal(1, "%0d errors", errors);
     end
-    $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
-    $fatal(1, "%0d errors", errors);
   endfunction
 
   always @(posedge clk) begin
@@ -180,7 +181,7 @@ module tb_regs;
   end
 
   // Ready and valid outputs stay low from the first reset edge on
-  logic reset_seen;
+  logic reset_seen = 1'b0;
   always @(posedge clk) begin
     if (reset_seen && !rst_n && (awready || wready || arready || bvalid || rvalid)) begin
       fail("a ready or valid output is high in reset");

@@ -279,6 +279,7 @@ module tb_cmd_mgr;
     string kind;
     int fd;
     int flag;
+    logic [127:0] word;
     path = $sformatf("dv/tests/cases/cmd/keys_%0d.txt", seed);
     if ($system(
             $sformatf(
@@ -299,8 +300,16 @@ module tb_cmd_mgr;
         break;
       end
       key_aes256[k] = flag != 0;
-      for (int r = 0; r < AES_ROUND_KEYS; r++) void'($fscanf(fd, "%h", key_rounds[k][r]));
-      for (int p = 0; p < H_POWERS; p++) void'($fscanf(fd, "%h", key_powers[k][p]));
+
+      // Scan into a plain word, because Verilator drops a scan into an element of a packed array
+      for (int r = 0; r < AES_ROUND_KEYS; r++) begin
+        void'($fscanf(fd, "%h", word));
+        key_rounds[k][r] = word;
+      end
+      for (int p = 0; p < H_POWERS; p++) begin
+        void'($fscanf(fd, "%h", word));
+        key_powers[k][p] = word;
+      end
     end
     $fclose(fd);
   endfunction
@@ -954,8 +963,14 @@ module tb_cmd_mgr;
     end else if (traffic_on) begin
       int t = $urandom_range(7);
       int d = $urandom_range(1);
-      if ($urandom_range(49) == 0)
+      if ($urandom_range(49) == 0) begin
         admitted_count[t][d] <= admitted_count[t][d] + 16'($urandom_range(60));
+
+        // Admit packets to a flushed tenant with none waiting, so flushes meet pending packets
+      end else if (flush_valid && looked_up_count[flush_tenant][d] + unlooked[flush_tenant][d] ==
+                   admitted_count[flush_tenant][d] && $urandom_range(3) == 0) begin
+        admitted_count[flush_tenant][d] <= admitted_count[flush_tenant][d] + 16'($urandom_range(8, 1));
+      end
       for (int u = 0; u < 8; u++) begin
         for (int e = 0; e < DIRS; e++) begin
           if (looked_up_count[u][e] + unlooked[u][e] != admitted_count[u][e] && $urandom_range(
@@ -1150,9 +1165,10 @@ module tb_cmd_mgr;
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d commands", test, completions_checked);
       $finish;
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test, errors);
+      $fatal(1, "%0d errors", errors);
     end
-    $display("TEST FAILED: %s, %0d errors", test, errors);
-    $fatal(1, "%0d errors", errors);
   end
 
 endmodule

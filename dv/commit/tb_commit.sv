@@ -183,7 +183,7 @@ module tb;
   localparam int unsigned EXPECT_WINDOW = 0;
   localparam int unsigned SERVER_WINDOW = 1;
 
-  seq_t window_top[2][SA_SLOTS];
+  seq_t window_top[2][SA_SLOTS] = '{default: '{default: '0}};
   bit window_seen[longint];
 
   function automatic bit window_check_set(input int unsigned copy, input int unsigned slot,

@@ -34,39 +34,42 @@ module tb_gcm_core;
   } out_t;
 
   logic clk;
-  logic rst_n;
 
-  logic key_load_valid;
-  logic [SLOT_W-1:0] key_load_slot;
-  logic key_load_aes256;
-  logic [ROUND_KEYS-1:0][127:0] key_load_round_keys;
-  logic [H_POWERS-1:0][127:0] key_load_h_powers;
+  // Give every clocking block output a declared start value, because Verilator loses drives
+  // through the clocking block to a variable that starts from a random value
+  logic rst_n = '0;
+
+  logic key_load_valid = '0;
+  logic [SLOT_W-1:0] key_load_slot = '0;
+  logic key_load_aes256 = '0;
+  logic [ROUND_KEYS-1:0][127:0] key_load_round_keys = '0;
+  logic [H_POWERS-1:0][127:0] key_load_h_powers = '0;
   logic [KEY_SLOTS-1:0] slot_busy;
 
-  logic job_valid;
+  logic job_valid = '0;
   logic job_ready;
-  logic [SLOT_W-1:0] job_slot;
-  logic job_encrypt;
-  logic job_gmac;
-  logic [95:0] job_nonce;
-  logic [127:0] job_aad;
-  logic [4:0] job_aad_bytes;
-  logic [TEXT_BYTES_W-1:0] job_text_bytes;
+  logic [SLOT_W-1:0] job_slot = '0;
+  logic job_encrypt = '0;
+  logic job_gmac = '0;
+  logic [95:0] job_nonce = '0;
+  logic [127:0] job_aad = '0;
+  logic [4:0] job_aad_bytes = '0;
+  logic [TEXT_BYTES_W-1:0] job_text_bytes = '0;
 
-  logic in_valid;
+  logic in_valid = '0;
   logic in_ready;
-  logic [127:0] in_block;
-  logic [4:0] in_bytes;
-  logic in_last;
+  logic [127:0] in_block = '0;
+  logic [4:0] in_bytes = '0;
+  logic in_last = '0;
 
   logic out_valid;
-  logic out_ready;
+  logic out_ready = '0;
   logic [127:0] out_block;
   logic [4:0] out_bytes;
   logic out_last;
 
   logic tag_valid;
-  logic tag_ready;
+  logic tag_ready = '0;
   logic [127:0] tag_value;
 
   // Vectors

@@ -168,7 +168,8 @@ module tb_classify;
     return record;
   endfunction
 
-  // Tenant settings, written only while no packet is inside
+  // Tenant settings, written only while no packet is inside. Valid stays high for a write that
+  // follows at once, because Verilator commits two writes of valid in one time step out of order.
   task automatic configure(int unsigned tenant);
     tenant_cfg_t cfg;
     cfg = '0;
@@ -179,12 +180,15 @@ module tb_classify;
     s_cfg.tenant <= TENANT_W'(tenant);
     s_cfg.cfg <= cfg;
     @(posedge clk);
-    s_cfg.valid <= 1'b0;
     tenants[tenant] = '{
         default_action: cfg.default_action,
         sa_base: cfg.sa_base,
         sa_count: cfg.sa_count
     };
+  endtask
+
+  task automatic end_configure();
+    s_cfg.valid <= 1'b0;
   endtask
 
   function automatic logic [127:0] random_wide();
@@ -199,7 +203,6 @@ module tb_classify;
     s_stored.pkt <= pkt;
     s_stored.result <= result;
     do @(posedge clk); while (!s_stored.ready);
-    s_stored.valid <= 1'b0;
 
     expected = model(pkt, result, event_raised);
     desc_queue.push_back(expected);
@@ -209,6 +212,11 @@ module tb_classify;
       events_predicted++;
       event_expected.push_back(event_of(pkt, result));
     end
+  endtask
+
+  // Drop valid before a pause, as send leaves it high
+  task automatic end_sends();
+    s_stored.valid <= 1'b0;
   endtask
 
   task automatic send_packet();
@@ -377,14 +385,17 @@ module tb_classify;
     // Reset values first, then random settings between bursts
     for (int unsigned index = 0; index < packets; index++) begin
       if (index % 500 == 100) begin
+        end_sends();
         while (desc_queue.size() != 0) @(posedge clk);
         for (int tenant = 0; tenant < 8; tenant++) configure(tenant);
+        end_configure();
         $display("cycle %0d: %0d packets sent, tenants reconfigured", cycle, index);
       end
       send_packet();
     end
 
     // Drain with both outputs always ready
+    end_sends();
     desc_stall  = 0;
     event_stall = 0;
     repeat (200) @(posedge clk);

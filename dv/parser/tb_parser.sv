@@ -249,7 +249,9 @@ module tb_parser;
     return bytes >= BEAT_BYTES ? '1 : (KEEP_W'(1) << bytes) - 1'b1;
   endfunction
 
-  // Drive one beat and wait for it to be taken
+  // Drive one beat and wait for it to be taken. Valid stays high afterwards, because Verilator
+  // commits two writes of tvalid in one time step out of order. A caller that pauses calls
+  // end_beats first.
   task automatic send_beat(beat_t beat);
     while ($urandom_range(
         99
@@ -263,6 +265,9 @@ module tb_parser;
     s_beat.tlast  <= beat.last;
     s_beat.tuser  <= beat.user;
     do @(posedge clk); while (!s_beat.tready);
+  endtask
+
+  task automatic end_beats();
     s_beat.tvalid <= 1'b0;
   endtask
 
@@ -433,6 +438,7 @@ module tb_parser;
     foreach (frames[index]) begin
       // Hold traffic off between frames now and then
       if ($urandom_range(49) == 0 && input_closed) begin
+        end_beats();
         enable <= 1'b0;
         repeat (3) @(posedge clk);
         if (s_beat.tready) fail("ingress ready while disabled between frames");
@@ -443,6 +449,7 @@ module tb_parser;
     end
 
     // Drain
+    end_beats();
     drain = 0;
     while ((beat_queue.size() != 0 || result_queue.size() != 0) && drain < 10000) begin
       @(posedge clk);

@@ -1747,7 +1747,7 @@ package tb_top_pkg;
   // AXI4-Lite master
   class lite_master_c;
     virtual tb_top_lite_if bus;
-    semaphore lock;
+    std::semaphore lock;
 
     function new(virtual tb_top_lite_if bus);
       this.bus = bus;
@@ -1866,7 +1866,7 @@ package tb_top_pkg;
     int cookie;
     int timeout_cycles = 200000;
     event_c events[$];
-    semaphore ring_lock;
+    std::semaphore ring_lock;
 
     function new(host_memory_c memory, lite_master_c lite);
       this.memory = memory;

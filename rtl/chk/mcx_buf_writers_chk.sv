@@ -21,16 +21,21 @@ module mcx_buf_writers_chk
   // Cell writers hold their request until taken
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer
     page_t page;
+    page_t page_q;
+    logic  cell_q;
 
     assign page = wr_page[w];
 
+    // Keep past values in registers, because Verilator 5.052 reads $stable of a signal declared in
+    // a generate loop from the first iteration
+    always_ff @(posedge clk) begin
+      page_q <= page;
+      cell_q <= wr_cell[w];
+    end
+
     a_write_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[w] && !wr_ready[w] |=> wr_valid[w] && $stable(
-        page
-    ) && $stable(
-        wr_cell[w]
-    ))
+        wr_valid[w] && !wr_ready[w] |=> wr_valid[w] && page == page_q && wr_cell[w] == cell_q)
     else $error("cell writer %0d withdrew its write", w);
 
     a_ready_only_valid :
@@ -40,14 +45,15 @@ module mcx_buf_writers_chk
 
   for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_walker
     page_t page;
+    page_t page_q;
 
     assign page = walk_page[o];
 
+    always_ff @(posedge clk) page_q <= page;
+
     a_walk_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        walk_req[o] && !walk_grant[o] |=> walk_req[o] && $stable(
-        page
-    ))
+        walk_req[o] && !walk_grant[o] |=> walk_req[o] && page == page_q)
     else $error("walker %0d withdrew its link read", o);
   end
 

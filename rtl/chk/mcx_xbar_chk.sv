@@ -20,28 +20,36 @@ module mcx_xbar_chk
     logic [WINDOW-1:0] out_requested;
     logic [SlotWidth-1:0] out_slot;
 
+    logic [WINDOW-1:0] requested_q;
+    logic [WINDOW-1:0] ack_q;
+    logic [WINDOW-1:0] ack_qq;
+
     assign out_ack = ack[o];
     assign out_requested = requested[o];
     assign out_slot = resp_slot[o];
+
+    // Keep past values in registers, because Verilator 5.052 reads $past of a signal declared in a
+    // generate loop from the first iteration
+    always_ff @(posedge clk) begin
+      requested_q <= out_requested;
+      ack_q <= out_ack;
+      ack_qq <= ack_q;
+    end
 
     a_ack_onehot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_ack))
     else $error("output %0d given two cells in one cycle", o);
 
     a_ack_requested :
-    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ($past(
-        out_requested
-    ) & out_ack) == out_ack)
+    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> (requested_q & out_ack) == out_ack)
     else $error("output %0d acknowledged a slot it did not request", o);
 
     a_ack_not_repeated :
-    assert property (@(posedge clk) disable iff (!rst_n) (out_ack & $past(out_ack)) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) (out_ack & ack_q) == '0)
     else $error("output %0d slot acknowledged twice", o);
 
     a_resp_after_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> $past(
-        out_ack, 2
-    ) == WINDOW'(1) << out_slot)
+    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> ack_qq == WINDOW'(1) << out_slot)
     else $error("output %0d response for slot %0d without its ack two cycles earlier", o, out_slot);
 
     a_resp_follows_ack :
