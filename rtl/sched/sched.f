@@ -5,5 +5,6 @@ rtl/sched/mcx_drr_dir.sv
 rtl/sched/mcx_drr.sv
 rtl/sched/mcx_sched_retry.sv
 rtl/sched/mcx_sched_flush.sv
+rtl/sched/mcx_dispatch_decide.sv
 rtl/sched/mcx_dispatch.sv
 rtl/sched/mcx_sched.sv
