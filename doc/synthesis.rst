@@ -122,7 +122,7 @@ be split so that only the part that is searched in parallel stays in registers.
    :widths: 40, 40, 20
 
    ``u_tags.pins``, ``rtl/cache/mcx_cache_tags.sv`` line 59, "10,560"
-   ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 249, "8,888"
+   ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 222, "8,888"
 
 The full design misses the clock, so ``make synth`` fails. The first run found
 the paths below, and each has since been given the register stage listed. The
@@ -140,6 +140,6 @@ within its estimate error, so these paths need a layout to settle.
    :header: Path, Start, End, Fix
    :widths: 20, 25, 25, 30
 
-   Cache LRU update (540 ps), "MSHR index register read at ``rtl/cache/mcx_cache_decide.sv`` line 256", "``ages`` write at ``rtl/cache/mcx_cache_tags.sv`` line 151", "Done: ``touch`` and ``touch_slot`` are registered, so the age update runs one cycle after the decision."
-   Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` at ``rtl/stats/mcx_stats_rmw.sv`` line 107, which fans out to 63 macro pins", "Done: a ``mcx_reg_slice`` sits on the load port of ``u_rmw`` in ``rtl/stats/mcx_stats_life_in.sv``."
-   Dispatch key slot to lane, "``key_slot`` register at ``rtl/sched/mcx_dispatch.sv`` line 725, put on the job at line 736", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Done: the lane registers its whole job input, so the slot check and the framer's queued-block count start from lane flops. The miss was 46 ps at the lane border."
+   Cache LRU update (540 ps), "MSHR index register read in ``rtl/cache/mcx_cache_decide.sv``", "``ages`` write in ``rtl/cache/mcx_cache_tags.sv``", "Done: ``touch`` and ``touch_slot`` are registered, so the age update runs one cycle after the decision."
+   Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` in ``rtl/stats/mcx_stats_rmw.sv``, which fans out to 63 macro pins", "Done: a ``mcx_reg_slice`` sits on the load port of ``u_rmw`` in ``rtl/stats/mcx_stats_life_in.sv``."
+   Dispatch key slot to lane, "``key_slot`` register in ``rtl/sched/mcx_dispatch.sv``, put on the job", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Done: the lane registers its whole job input, so the slot check and the framer's queued-block count start from lane flops. The miss was 46 ps at the lane border."
