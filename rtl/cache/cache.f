@@ -8,4 +8,5 @@ rtl/cache/mcx_mshr.sv
 rtl/cache/mcx_cache_cmd.sv
 rtl/cache/mcx_cache_decide.sv
 rtl/cache/mcx_cache_tenants.sv
+rtl/cache/mcx_cache_read.sv
 rtl/cache/mcx_sa_cache.sv

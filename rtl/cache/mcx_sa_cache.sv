@@ -27,42 +27,6 @@ module mcx_sa_cache
     output logic [TENANTS-1:0][DIRS-1:0][LOOKED_UP_W-1:0] looked_up_count
 );
 
-  // Tag store
-  set_t read_set;
-  set_t read_set_next;
-  logic [CACHE_WAYS-1:0] way_hit;
-  sa_t read_sa;
-  line_tag_t [CACHE_WAYS-1:0] set_tags;
-  logic [CACHE_WAYS-1:0] set_pinned;
-  logic [CACHE_WAYS-1:0][LRU_W-1:0] set_ages;
-  logic [CACHE_WAYS-1:0] set_cold;
-  logic overflow_hit;
-  mshr_t overflow_index;
-  slot_t slot_read;
-  line_tag_t overflow_tag;
-  line_tag_t overflow_found;
-  logic [PIN_W-1:0] slot_pins;
-  logic slot_unpinned;
-  logic [SLOTS-1:0] versions;
-  logic tag_write;
-  slot_t tag_slot;
-  line_tag_t tag_data;
-  line_tag_t [CACHE_WAYS-1:0] tag_row;
-  logic touch;
-  slot_t touch_slot;
-  logic touch_q;
-  slot_t touch_slot_q;
-  logic touch_pending;
-  logic [CACHE_WAYS-1:0][LRU_W-1:0] read_ages;
-  logic [CACHE_WAYS-1:0] read_cold;
-  logic pin_add;
-  slot_t pin_add_slot;
-  logic [PIN_W-1:0] pin_add_count;
-  logic pin_add_q;
-  slot_t pin_add_slot_q;
-  logic [PIN_W-1:0] pin_add_count_q;
-  logic idle_tick;
-
   // Registers of misses
   logic mshr_hit;
   mshr_t mshr_index;
@@ -182,64 +146,17 @@ module mcx_sa_cache
   slot_t unpin_slot_q;
   logic unpin_version_q;
 
-  // Overflow lines waiting to be freed
-  logic [MSHRS-1:0] release_pending;
-  logic [MSHRS-1:0] release_set;
-  logic release_found;
-  mshr_t release_pick;
-  logic [MSHRS-1:0] unpin_release;
-
-  // Lookup and retry inputs
-  logic lookup_valid;
-  logic lookup_take;
-  pkt_desc_t lookup_desc;
-  logic retry_valid;
-  logic retry_take;
-  pkt_desc_t retry_desc;
-
-  // Stage registers
-  logic r_valid;
+  // Read and decision stages
+  // verilator lint_off UNUSEDSIGNAL
+  // Only some fields of the items are used here
   stage_item_t r_item;
-  logic r_take;
-  logic r_open;
-  logic r_found;
-  logic r_from_cmd;
-  logic r_from_retry;
-  logic r_from_lookup;
-  logic r_advance;
-  stage_item_t r_next;
-  logic r_may_evict;
-  logic r_room;
-  logic mshr_room;
-  logic d_valid;
   stage_item_t d_item;
+  // verilator lint_on UNUSEDSIGNAL
   logic d_done;
-  logic d_heavy;
-  line_tag_t [CACHE_WAYS-1:0] s_tags;
-  logic [CACHE_WAYS-1:0] s_way_hit;
-  slot_t s_slot;
-  line_tag_t s_overflow_tag;
-  logic fwd_overflow;
-  logic hit_done;
-  logic [CACHE_WAYS-1:0] way_free;
-  logic [CACHE_WAYS-1:0] way_mine;
-  logic [CACHE_WAYS-1:0][CACHE_WAYS-1:0] way_older;
-  way_count_t own_ways;
-  logic s_set_ok;
-  logic [CACHE_WAYS-1:0] s_free_q;
-  logic [CACHE_WAYS-1:0] s_mine_q;
-  logic [CACHE_WAYS-1:0][CACHE_WAYS-1:0] s_older_q;
-  logic [CACHE_WAYS-1:0] s_cold_q;
-  logic s_overflow_hit;
-  mshr_t s_overflow_index;
-  logic s_mshr_hit;
   mshr_t s_mshr_index;
-  logic s_occupancy_ok;
-  logic s_mshr_ok;
   logic occupancy_ok;
   logic mshr_ok;
-  logic fwd_valid;
-  slot_t fwd_slot;
+  logic [SLOTS-1:0] versions;
 
   // Decision outputs
   logic out_push;
@@ -263,63 +180,10 @@ module mcx_sa_cache
 
   // Idle time base
   logic [20:0] tick_count;
-  logic fill_done_taken;
+  logic idle_tick;
 
   // ---------------------------------------------------------------------------------------------
   // Units
-
-  mcx_cache_skid u_lookup_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in(lookup),
-      .out_valid(lookup_valid),
-      .out_ready(lookup_take),
-      .out_desc(lookup_desc)
-  );
-
-  mcx_cache_skid u_retry_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in(retry),
-      .out_valid(retry_valid),
-      .out_ready(retry_take),
-      .out_desc(retry_desc)
-  );
-
-  mcx_cache_tags u_tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .read_set(read_set),
-      .read_set_next(read_set_next),
-      .read_taken(r_take),
-      .read_sa(read_sa),
-      .set_tags(set_tags),
-      .set_pinned(set_pinned),
-      .set_ages(set_ages),
-      .set_cold(set_cold),
-      .overflow_hit(overflow_hit),
-      .overflow_index(overflow_index),
-      .overflow_found(overflow_found),
-      .overflow_valid(overflow_busy),
-      .overflow_line(r_item.desc.slot[MSHR_W-1:0]),
-      .overflow_tag(overflow_tag),
-      .pins_slot(s_slot),
-      .slot_pins(slot_pins),
-      .slot_unpinned(slot_unpinned),
-      .versions(versions),
-      .tag_write(tag_write && d_done),
-      .tag_slot(tag_slot),
-      .tag_data(tag_data),
-      .tag_row(tag_row),
-      .touch(touch_q),
-      .touch_slot(touch_slot_q),
-      .pin_add(pin_add_q),
-      .pin_add_slot(pin_add_slot_q),
-      .pin_add_count(pin_add_count_q),
-      .pin_drop(unpin_q),
-      .pin_drop_slot(unpin_slot_q),
-      .idle_tick(idle_tick)
-  );
 
   mcx_mshr u_mshr (
       .clk(clk),
@@ -547,7 +411,7 @@ module mcx_sa_cache
   assign slot_fill.limits = fields_from_cmd ? cmd_fields_data.limits : fill_fields_data.limits;
 
   // ---------------------------------------------------------------------------------------------
-  // Unpin and overflow release
+  // Unpin register
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -557,22 +421,6 @@ module mcx_sa_cache
     end
     unpin_slot_q <= unpin.slot;
     unpin_version_q <= unpin.version;
-  end
-
-  always_comb begin
-    // Every unpin of an overflow line asks for a release, which frees it only at zero pins
-    unpin_release = '0;
-    if (unpin_q && unpin_slot_q >= SLOT_W'(CACHE_LINES)) begin
-      unpin_release = MSHRS'(1) << unpin_slot_q[MSHR_W-1:0];
-    end
-    release_found = 1'b0;
-    release_pick  = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (release_pending[m]) begin
-        release_found = 1'b1;
-        release_pick  = mshr_t'(m);
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -594,257 +442,53 @@ module mcx_sa_cache
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Read stage: one item a cycle, fills first, then commands, releases, retries and lookups
+  // Tag read and decision stages
 
-  assign mshr_room = free_overflow_count >= (MSHR_W + 1)'(3);
-
-  // Choose the next item whether or not the stage opens, so the tag RAM address does not wait
-  // for the decision
-  always_comb begin
-    r_next = '0;
-    r_found = 1'b0;
-    r_from_cmd = 1'b0;
-    r_from_retry = 1'b0;
-    r_from_lookup = 1'b0;
-    r_next.kind = STAGE_LOOKUP;
-    if (rst_n) begin
-      if (fill_done_valid && !fill_done_taken) begin
-        r_found = 1'b1;
-        r_next.kind = STAGE_FILL;
-        r_next.mshr = fill_done_index;
-        r_next.sa = entry_sa[fill_done_index];
-        r_next.set = set_of(entry_sa[fill_done_index]);
-        r_next.tenant = entry_tenant[fill_done_index];
-        r_next.desc.slot = entry_slot[fill_done_index];
-      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room)) begin
-        r_found = 1'b1;
-        r_from_cmd = 1'b1;
-        r_next = cmd_op_item;
-      end else if (release_found) begin
-        r_found = 1'b1;
-        r_next.kind = STAGE_RELEASE;
-        r_next.mshr = release_pick;
-        r_next.desc.slot = SLOT_W'(CACHE_LINES) + SLOT_W'(release_pick);
-      end else if (retry_valid && mshr_room) begin
-        r_found = 1'b1;
-        r_from_retry = 1'b1;
-        r_next.retry = 1'b1;
-        r_next.desc = retry_desc;
-        r_next.sa = retry_desc.pkt.sa;
-        r_next.tenant = retry_desc.pkt.tenant;
-        r_next.set = set_of(retry_desc.pkt.sa);
-      end else if (lookup_valid && mshr_room) begin
-        r_found = 1'b1;
-        r_from_lookup = 1'b1;
-        r_next.desc = lookup_desc;
-        r_next.sa = lookup_desc.pkt.sa;
-        r_next.tenant = lookup_desc.pkt.tenant;
-        r_next.set = set_of(lookup_desc.pkt.sa);
-      end
-    end
-  end
-
-  assign r_open = !r_valid || r_advance;
-  assign r_take = r_found && r_open;
-  assign cmd_op_ready = r_from_cmd && r_open;
-  assign retry_take = r_from_retry && r_open;
-  assign lookup_take = r_from_lookup && r_open;
-
-  // A fill item is taken once, then waits in the fill unit until the decision stage acks it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill_done_taken <= 1'b0;
-    end else if (fill_done_ready) begin
-      fill_done_taken <= 1'b0;
-    end else if (r_take && r_next.kind == STAGE_FILL) begin
-      fill_done_taken <= 1'b1;
-    end
-  end
-
-  assign read_set = r_item.set;
-  assign read_sa = r_item.sa;
-
-  // The tag RAM answers a cycle after its address, so address it with the item that may be taken.
-  // An item that stays keeps its row in the tag store.
-  assign read_set_next = r_next.set;
-
-  // Compare the set in the read stage, so the decision starts from registered hits, owners and
-  // age order
-  always_comb begin
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      way_hit[w] = set_tags[w].valid && set_tags[w].sa == r_item.sa;
-      way_free[w] = set_tags[w].valid && !set_tags[w].filling && !set_tags[w].locked &&
-          !set_pinned[w];
-      way_mine[w] = set_tags[w].tenant == r_item.tenant;
-      for (int u = 0; u < CACHE_WAYS; u++) begin
-        way_older[w][u] = read_ages[u] > read_ages[w];
-      end
-    end
-    own_ways = '0;
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      own_ways = own_ways + way_count_t'(set_tags[w].valid && set_tags[w].tenant == r_item.tenant);
-    end
-  end
-
-  // Lookups and locks look at the line of their MSHR or overflow hit, other items at their own slot
-  assign slot_read = r_item.kind != STAGE_LOOKUP && r_item.kind != STAGE_LOCK ? r_item.desc.slot :
-      mshr_hit ? entry_slot[mshr_index] : SLOT_W'(CACHE_LINES) + SLOT_W'(overflow_index);
-
-  // Let an item into the decision stage only with room for all it can push, so that stage never
-  // stalls. Every item may enqueue, and one without a hit may evict.
-  assign r_may_evict = r_item.kind == STAGE_RELEASE || r_item.kind == STAGE_EVICT ||
-      r_item.kind == STAGE_FLUSH || ((r_item.kind == STAGE_LOOKUP || r_item.kind == STAGE_LOCK) &&
-      !mshr_hit && !overflow_hit && way_hit == '0);
-  assign r_room = out_room && (wb_room || !r_may_evict) &&
-      (r_item.kind != STAGE_UPDATE || old_free);
-
-  // Hold the read stage one cycle behind an item that changes tags, so it reads them afresh
-  assign r_advance = r_valid && r_room && (!d_valid || !d_heavy);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_valid <= 1'b0;
-      release_pending <= '0;
-    end else begin
-      if (r_take) begin
-        r_valid <= 1'b1;
-      end else if (r_advance) begin
-        r_valid <= 1'b0;
-      end
-      release_pending <= (release_pending & ~((r_take && r_next.kind == STAGE_RELEASE) ?
-                                               MSHRS'(1) << release_pick : '0)) |
-          (d_done ? release_set : '0) |
-          unpin_release;
-    end
-    if (r_take) begin
-      r_item <= r_next;
-    end
-  end
-
-  // Age and pin updates, one cycle after the decision
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      touch_q   <= 1'b0;
-      pin_add_q <= 1'b0;
-    end else begin
-      touch_q   <= touch && d_done;
-      pin_add_q <= pin_add && d_done;
-    end
-    touch_slot_q <= touch_slot;
-    pin_add_slot_q <= pin_add_slot;
-    pin_add_count_q <= pin_add_count;
-  end
-
-  // Fold the pending age update into the set read, so the snapshot sees it
-  assign touch_pending = touch_q && touch_slot_q < SLOT_W'(CACHE_LINES) &&
-      touch_slot_q[SLOT_W-2:CACHE_WAY_W] == read_set;
-
-  always_comb begin
-    read_ages = set_ages;
-    read_cold = set_cold;
-    if (touch_pending) begin
-      read_ages = lru_touch(set_ages, touch_slot_q[CACHE_WAY_W-1:0]);
-      read_cold[touch_slot_q[CACHE_WAY_W-1:0]] = 1'b0;
-    end
-  end
-
-  // A lookup hit, which pins and touches its line but does not hold the read stage
-  assign hit_done = d_valid && d_done && touch && pin_add && !d_heavy;
-
-  // Snapshot for the decision stage. An item stays there for exactly one cycle, so the snapshot is
-  // taken every cycle and only its valid bit follows the read stage.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-      fwd_valid <= 1'b0;
-      fwd_overflow <= 1'b0;
-    end else begin
-      d_valid <= r_advance;
-
-      // Record a hit in the set or on the overflow line of the item that follows it
-      fwd_valid <= hit_done && touch_slot < SLOT_W'(CACHE_LINES) &&
-          touch_slot[SLOT_W-2:CACHE_WAY_W] == r_item.set;
-      fwd_overflow <= hit_done && touch_slot >= SLOT_W'(CACHE_LINES);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fwd_slot <= touch_slot;
-    d_item <= r_item;
-    s_tags <= set_tags;
-    s_way_hit <= way_hit;
-    s_slot <= slot_read;
-    // The line of an MSHR hit is the SA's own, so the search finds an overflow one
-    s_overflow_tag <= r_item.kind == STAGE_LOOKUP || r_item.kind == STAGE_LOCK ? overflow_found :
-        overflow_tag;
-    s_free_q <= way_free;
-    s_mine_q <= way_mine;
-    s_older_q <= way_older;
-    s_cold_q <= read_cold;
-    s_overflow_hit <= overflow_hit;
-    s_overflow_index <= overflow_index;
-    s_mshr_hit <= mshr_hit;
-    s_mshr_index <= mshr_index;
-    s_set_ok <= own_ways < set_way_limit;
-    s_occupancy_ok <= occupancy_ok;
-    s_mshr_ok <= mshr_ok;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Decision stage
-
-  mcx_cache_decide u_decide (
-      .d_valid(d_valid),
-      .d_item(d_item),
-      .s_tags_q(s_tags),
-      .s_way_hit(s_way_hit),
-      .s_free_q(s_free_q),
-      .s_mine_q(s_mine_q),
-      .s_older_q(s_older_q),
-      .s_cold_q(s_cold_q),
-      .s_overflow_hit(s_overflow_hit),
-      .s_overflow_index(s_overflow_index),
-      .s_mshr_hit(s_mshr_hit),
-      .s_mshr_index(s_mshr_index),
-      .s_set_ok(s_set_ok),
-      .s_occupancy_ok(s_occupancy_ok),
-      .s_mshr_ok(s_mshr_ok),
-      .pending_nonempty(pending_nonempty),
-      .fwd_valid(fwd_valid),
-      .fwd_way(fwd_slot[CACHE_WAY_W-1:0]),
-      .s_slot(s_slot),
-      .s_overflow_tag(s_overflow_tag),
-      .fwd_overflow(fwd_overflow && fwd_slot == s_slot),
-      .slot_pins(slot_pins),
-      .slot_unpinned(slot_unpinned),
+  mcx_cache_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .set_way_limit(set_way_limit),
+      .idle_tick(idle_tick),
+      .lookup(lookup),
+      .retry(retry),
+      .cmd_op_valid(cmd_op_valid),
+      .cmd_op_ready(cmd_op_ready),
+      .cmd_op_item(cmd_op_item),
+      .step_done(step_done),
+      .step_more(step_more),
+      .r_item(r_item),
+      .mshr_hit(mshr_hit),
+      .mshr_index(mshr_index),
+      .overflow_busy(overflow_busy),
+      .free_index(free_index),
+      .free_overflow_index(free_overflow_index),
+      .free_overflow_count(free_overflow_count),
+      .entry_sa(entry_sa),
       .entry_tenant(entry_tenant),
       .entry_dir(entry_dir),
       .entry_slot(entry_slot),
       .entry_command(entry_command),
       .entry_counted(entry_counted),
       .entry_count(entry_count),
-      .free_index(free_index),
-      .free_overflow_index(free_overflow_index),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_ready(fill_done_ready),
+      .fill_done_index(fill_done_index),
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
       .unpin_q(unpin_q),
       .unpin_slot_q(unpin_slot_q),
+      .occupancy_ok(occupancy_ok),
+      .mshr_ok(mshr_ok),
+      .out_room(out_room),
+      .wb_room(wb_room),
+      .old_free(old_free),
+      .pending_nonempty(pending_nonempty),
+      .versions(versions),
+      .d_item(d_item),
       .d_done(d_done),
-      .d_heavy(d_heavy),
-      .step_done(step_done),
-      .step_more(step_more),
-      .fill_done_ready(fill_done_ready),
+      .s_mshr_index(s_mshr_index),
       .out_push(out_push),
       .out_item(out_item),
-      .tag_write(tag_write),
-      .tag_slot(tag_slot),
-      .tag_data(tag_data),
-      .tag_row(tag_row),
-      .touch(touch),
-      .touch_slot(touch_slot),
-      .pin_add(pin_add),
-      .pin_add_slot(pin_add_slot),
-      .pin_add_count(pin_add_count),
       .alloc(alloc),
       .alloc_index(alloc_index),
       .alloc_slot(alloc_slot),
@@ -856,7 +500,6 @@ module mcx_sa_cache
       .to_lock(to_lock),
       .release_entry(release_entry),
       .release_index(release_index),
-      .release_set(release_set),
       .wb_push(wb_push),
       .wb_push_slot(wb_push_slot),
       .wb_push_sa(wb_push_sa),
