@@ -7,6 +7,9 @@ TESTS ?=
 UNITS ?=
 PYTHON ?= python3
 
+# Top-level tests that also run in Verilator for line coverage; every top-level test gives cover points
+COVERAGE_TOP_TESTS ?= top_smoke_outbound,top_smoke_inbound
+
 # Test generators need scapy and cryptography from the venv that .ci/run or make venv builds
 VENV := $(BUILD)/venv
 ifneq ($(wildcard $(VENV)/bin/python3),)
@@ -29,7 +32,7 @@ help:
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
-	@echo "make ci            lint, elab, test, mutants-ci and formal, as CI runs them"
+	@echo "make ci            lint, elab, test, mutants-ci, formal and coverage, as CI runs them"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 
 .PHONY: venv
@@ -56,7 +59,8 @@ mutants-ci:
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage $(if $(TESTS),--tests $(TESTS))
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage $(if $(TESTS),--tests $(TESTS)) \
+	  --top-in-verilator $(COVERAGE_TOP_TESTS)
 
 .PHONY: formal
 formal:
@@ -81,5 +85,7 @@ ci:
 	$(MAKE) --no-print-directory mutants-ci
 	@echo "== formal"
 	$(MAKE) --no-print-directory formal
+	@echo "== coverage"
+	$(MAKE) --no-print-directory coverage
 	@echo "== done"
 	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test.log | tail -1

@@ -442,8 +442,8 @@ def main():
     parser.add_argument("--tests", default="", help="comma-separated test names (default: all)")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")),
                         help="wall-clock seconds a run")
-    parser.add_argument("--top-in-verilator", action="store_true",
-                        help=f"also build and run the tests of {TOP_LIST} in Verilator")
+    parser.add_argument("--top-in-verilator", default="", metavar="TESTS",
+                        help=f"comma-separated tests of {TOP_LIST} also run in Verilator, on their first seed")
     parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
     args = parser.parse_args()
 
@@ -464,7 +464,13 @@ def main():
             sys.exit("unknown test: " + ", ".join(unknown))
         tests = [test for test in tests if test["name"] in wanted]
     top_tests = [test for test in tests if test["source"].startswith(TOP_LIST + ":")]
-    line_tests = [test for test in tests if args.top_in_verilator or test not in top_tests]
+    verilator_top = {name for name in args.top_in_verilator.split(",") if name}
+    unknown = sorted(verilator_top - {test["name"] for test in top_tests})
+    if unknown and not args.tests:
+        sys.exit("not a top-level test: " + ", ".join(unknown))
+    line_tests = [test for test in tests if test not in top_tests]
+    line_tests += [dict(test, seeds=test["seeds"][:1]) for test in top_tests
+                   if test["name"] in verilator_top]
     cover_tests = [test for test in top_tests if not test["known_fail"]]
 
     # Group the tests by the build they need
@@ -492,8 +498,8 @@ def main():
     runs = sum(len(test["seeds"]) for test in line_tests)
     log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, "
         f"{len(cover_tests)} simulator runs for cover points, {args.jobs} jobs")
-    if top_tests and not args.top_in_verilator:
-        log(f"coverage: the tests of {TOP_LIST} run in the simulator only, for their cover points")
+    if top_tests and len(verilator_top) < len(top_tests):
+        log(f"coverage: the other tests of {TOP_LIST} run in the simulator only, for their cover points")
 
     version = verilator_version()
     locks = collections.defaultdict(threading.Lock)
