@@ -2,30 +2,18 @@ Known issues
 ============
 
 Every unit has RTL and its own testbench, and the units run together as
-``mcx_top``. Every test in ``dv/*/tests.list`` passes except the two
-fairness tests below. The other points are targets not yet measured,
-weaknesses found in the design, and checks that have not run. Each line gives
-the reason.
+``mcx_top``. Every test in ``dv/*/tests.list`` passes except the unheld
+fairness test below. The other points are weaknesses found in the design and
+checks that have not run or not met their target. Each line gives the reason.
 
-Top-level tests that do not pass yet
-------------------------------------
+Top-level tests that do not pass
+--------------------------------
 
 .. csv-table::
    :header: Test, Reason
    :widths: 35, 65
 
-   ``top_fairness_weights``, "Misses by 20,196 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered, so no queue backs up and the test measures the offered mix rather than the scheduler."
-   ``top_fairness_weights_paced``, "With network egress drained at 100 Gb/s, the first 65,536-cycle window misses by 17,770 bytes against 17,408 (tenant 7 below its share) and the second passes (largest 6,562). Not yet known whether tenant 7 stayed backlogged through the first window."
-
-Targets not measured at the top level
--------------------------------------
-
-.. csv-table::
-   :header: Target, Reason
-   :widths: 35, 65
-
-   Isolation from a tenant that misses on every packet, "No top-level test yet. The cache's own tests cover the victim rules that bound it (``cache_pinned_set_add``, ``cache_occupancy_cap``)."
-   Lifetimes and events at the top level, "Covered by the statistics unit tests only (``life_hard_exact``, ``life_inbound_forged``)."
+   ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
 
 Weaknesses found in the design
 ------------------------------
@@ -34,13 +22,28 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Cache, One fill and one write-back are processed at a time., Misses to different SAs wait for each other's memory latency.
+   Cache, "Fills and write-backs overlap their memory latency (28 fills were seen in flight), but each record is finished alone, about 25 cycles a fill and 30 a write-back, and at most eight write-backs wait for responses. At 2,000 cycles of latency the cache writes back at most one line per 250 cycles.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
+   Cache, "A lookup without a hit waits in the read stage while fewer than two write-back entries are free, and holds the lookups behind it.", "Only write-back responses free entries, so under thrashing with long memory latency this can stall hits of other tenants. ``top_isolation_thrash`` did not show it (worst loss 0.06 %)."
    Cache, A lookup is taken only while at least three MSHRs have a free overflow line., Keeps room for a command and a fill in progress.
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The lock path does not use the drop splice of an unusable fill.
-   Cache and dispatch, "Register arrays over 4,096 bits remain in flops: cache tags (29,568 bits), pin counts (10,560), old-context table (12,448) and the dispatch check queue (8,888).", "The tags are read across a whole set in one cycle. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."
+   Cache and dispatch, "Two register arrays over 4,096 bits remain in flops: the cache's pin counts (10,560 bits) and the dispatch check queue (8,888).", "Every cycle can carry a pin, an unpin at another slot and the set and slot reads, which would need four read ports. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."
    Scheduler, A lease-end stall holds all dispatch until the lease write has its response., The stall is per pipeline rather than per SA.
+   Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Sequencing, An error response to a lease write is ignored and the slot is released., No policy is specified. The AXI master still sets ``STATUS.MEM_ERROR``.
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
+   Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
+
+Weaknesses of the testbench
+---------------------------
+
+.. csv-table::
+   :header: Test, Weakness, Reason
+   :widths: 25, 40, 35
+
+   ``top_seq_overflow``, The testbench writes the next sequence number into ``seq_lease`` of each record in host memory after a FLUSH., This stands in for 2^32 packets. A driver never writes a record behind the engine.
+   ``top_events``, Every MSI bound allows 64 cycles for the write channel and the engine's pipeline., The specification states no delay for them.
+   ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.
+   ``top_isolation_thrash``, The thrasher runs outbound only and its SAs collide only if the cache set is taken from the low SA bits., The check that every thrasher packet needs its own fill does not depend on the set function.
 
 Checks not run or not complete
 ------------------------------
@@ -49,9 +52,10 @@ Checks not run or not complete
    :header: Check, Reason
    :widths: 35, 65
 
-   ``make coverage`` in CI, "Not in CI. The top-level testbench did not finish compiling in Verilator within an hour, and several unit testbenches fail only under Verilator because Verilator 5.052 applies two non-blocking writes to one interface member in one time step in the wrong order. Coverage of the passing unit runs was 93.9 % of lines and 94.0 % of branches, which is not a sign-off figure."
-   Test plan cover points, Written in ``doc/test_plan.rst`` but not collected.
+   Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator. The other top-level tests run in the simulator, which counts no lines, and give only cover points. At ``-O0`` a longer top-level test such as ``top_mixed`` takes over four minutes in Verilator, and compiling at ``-O1`` takes several minutes more, which the CI budget does not allow."
+   ``dispatch_drops`` and ``mshr_splice_drop`` in Verilator, "The dispatch tag checker's ``a_payload_stable`` fired on seed 2 in some Verilator builds at ``-O1`` and never at ``-O0`` or in the simulator. In the one trace taken it followed a drop packet that waited with no lane chosen. No payload change was shown, and the cause is not known."
+   Test plan cover points, "The first seeds of the top-level tests hit 116 of 135 bins. No test reaches a ``mem_error`` status (host memory always answers OKAY), ``sa_add_table_full``, two VLAN tags inbound, ``exc_ike``, inbound ``sa_invalid``, ``flushed`` in either direction, the ``window``, ``udp_csum`` and ``buf_full`` ingress reasons of network ingress and the ``window`` reason of host ingress, or a reset with a frame open on network ingress or host egress."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design misses 2,353 ps by 418 ps (best of two attempts; the first missed by 540 ps on the cache LRU update, which was then registered). The worst path runs from the cache's MSHR index register to the per-tenant occupancy counters. ``make synth`` also needs ``SYNTH_MEMORY_MAX_BITS=32768`` until the register arrays above move behind RAM wrappers."
+   ``make synth``, "The full design misses 2,353 ps by 20 ps (third run; 540 ps and 418 ps before the cache decision and tenant counters were pipelined). The three failing paths cross the borders of modules built once (``u_lookup_merge`` into ``u_cache/lookup.desc``, ``lane_done.done``, ``dispatch.resp_ctx``), where synthesis reports its estimate as uncertain. ``make synth`` also needs ``SYNTH_MEMORY_MAX_BITS=32768`` until the two register arrays above move behind RAM wrappers."
    ``make pnr``, Not run. The full design is 3.8 million cells and must be laid out unit by unit.
    Equivalence and gate-level simulation, Not run.

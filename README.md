@@ -61,33 +61,35 @@ are offered 105 Gb/s at once.
 
 | Result | Outbound | Inbound | Target | Measured by |
 |---|---|---|---|---|
-| 128-byte frames | 104.89 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
+| 128-byte frames | 104.82 Gb/s | 104.61 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
 | 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
-| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.64 Gb/s | 104.91 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
-| 64-byte frames, outbound only | 99.86 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
+| 9,216-byte frames | 103.99 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.66 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
+| 64-byte frames, outbound only | 99.78 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
 | First output beat of a 1,500-byte outbound packet, idle engine | 94 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
 
-At the scheduler alone, eight backlogged tenants with weights 1:1:2:2:4:4:8:8 at 150 % offered load stay
-within 6,382 bytes of their weighted share in every 65,536-cycle window, against a bound of one quantum
-plus 9,216 bytes (`make test TESTS=drr_weights_eight`). At the top level, with network egress drained at
-100 Gb/s, the first window misses that bound by 362 bytes (17,770 against 17,408) and the second is within
-it (`make test TESTS=top_fairness_weights_paced`, a known issue). The isolation target has not yet been
-measured at the top level.
+| Target | Measured | Limit | Measured by |
+|---|---|---|---|
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 7,677 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant | 0.06 % | 2 % | `make test TESTS=top_isolation_thrash` |
+| The same: largest rise of another tenant's 99th-percentile latency | 40 cycles | 256 cycles | `make test TESTS=top_isolation_thrash` |
+
+With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
+queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 280 runs of 138 tests pass, two fairness tests fail (known issues) | `make test` |
+| Tests | 303 of 304 runs of 151 tests pass; `top_fairness_weights` fails as a listed known issue | `make test` |
+| Coverage | 99.3 % of the RTL's lines and 98.0 % of its branches; 116 of 135 planned cover bins hit, 19 excused with their reasons | `make coverage` |
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
-| Synthesis, unit by unit | every unit top met 2,353 ps at the slow corner when last synthesized (`doc/synthesis.rst`); the full design missed it, see `doc/known_issues.rst` | `make synth-units`, `make synth` |
+| Synthesis | every unit top met 2,353 ps at the slow corner when last synthesized; the full design misses it by 20 ps on three paths across module borders (`doc/synthesis.rst`) | `make synth-units`, `make synth` |
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, elaboration, every test, the mutants and the formal
-proofs. CI runs it
-through `.ci/run`, which first installs the Python packages the test generators need (scapy and
+The test command is `make ci`, which runs lint, elaboration, every test, the mutants, the formal
+proofs and coverage. CI runs it through `.ci/run`, which first installs the Python packages the test generators need (scapy and
 cryptography, in a venv under `build/`).
 
 | Target | What it does |
@@ -98,9 +100,9 @@ cryptography, in a venv under `build/`).
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each against the test that must catch it |
 | `make model` | the Murphi models of the context protocol and the commit pipeline (outside CI) |
 | `make formal` | SymbiYosys proofs of commit order, DRR progress and buffer page conservation |
-| `make coverage` | line and branch coverage of the RTL in Verilator (not in CI, see `doc/known_issues.rst`) |
+| `make coverage` | line and branch coverage of the RTL in Verilator and the test plan's cover points |
 | `make synth`, `make synth-units` | synthesis and timing of the full design or of each unit (outside CI) |
-| `make ci` | lint, elab, test, mutants and formal, as CI runs them |
+| `make ci` | lint, elab, test, mutants, formal and coverage, as CI runs them |
 
 The RTL file lists are `rtl/mcx_top.f` for the whole engine and `rtl/<unit>/<unit>.f` for each unit
 (with `rtl/base.f` first). The simulator, synthesis and layout tools and their versions are described in
