@@ -204,7 +204,7 @@ Invariants
    "Per-SA output order matches input order", "Scoreboard: an egress frame that matches a later frame of its flow is an order error"
    "Outbound sequence numbers rise with no gaps", "Egress monitor: the ESP sequence number of each outbound SA is one above the previous"
    "The replay window never accepts a duplicate", "Scoreboard: a sequence number delivered twice on one SA is an error"
-   "No lane uses another tenant's context", "``top_mixed``: another tenant's SPI is ``UNKNOWN_SPI`` and another tenant's SA index is ``OWNERSHIP``, with that SA's numbers still gapless"
+   "No lane uses another tenant's context", "``top_mixed``: another tenant's SPI is ``UNKNOWN_SPI`` and another tenant's SA index is ``OWNERSHIP``, with that SA's numbers still gapless. In every top-level test the bound checker ``mcx_isolation_lane_chk`` checks that each job a lane takes carries the keys of the context read for its own packet, and that this context belongs to the packet's tenant."
    "Ports are quiet in reset", "Every cycle of reset after the first: every stream, AXI4 and AXI4-Lite valid and ready output is low"
    "Ingress closed until enabled", "Every cycle: no ingress ``tready`` before ``CONTROL.ENABLE``"
    "AXI4 burst rules", "Host memory: size 6, INCR, no 4 KiB crossing, ``wlast`` on the last beat"
@@ -238,7 +238,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``"
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
    "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
