@@ -389,10 +389,12 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_event_ring_full``, "1, 2", passing,
    ``top_command_status``, 1, passing,
 
-The top-level tests have run only in the simulator, not in Verilator, so
-their line and branch coverage has not been measured. The cover points are
-written with ``+cover_out`` (see `Cover points`_). Each throughput test has run
-on seed 1 only.
+``make coverage`` runs ``top_smoke_outbound`` and ``top_smoke_inbound`` in
+Verilator as well, for line and branch coverage. The other top-level tests run
+in the simulator only, so their line coverage is not measured. Every top-level
+test that is not marked ``known-fail`` writes its cover points with
+``+cover_out`` (see `Cover points`_). Each throughput test has run on seed 1
+only.
 
 .. csv-table:: Measured throughput (seed 1)
    :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)
