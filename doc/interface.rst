@@ -618,6 +618,29 @@ completion write has its response, even an error response, which also sets
 ``STATUS.MEM_ERROR``. A command whose fetch has an error response completes
 with ``MEM_ERROR``.
 
+Memory errors
+~~~~~~~~~~~~~
+
+A read beat or a write response of SLVERR or DECERR is an error response.
+Every error response sets ``STATUS.MEM_ERROR``, and the engine never retries
+the access. Beyond that the engine acts as follows for each access. Other
+tenants' traffic is not held up by any of them.
+
+.. csv-table::
+   :header: Access, Engine action
+   :widths: 22 78
+
+   Context fill read, "Nothing is installed and nothing is written back. Every packet waiting on the fill is dropped under ``SA_INVALID``. One ``MEM_ERROR`` event with access code 1 names the SA and the tenant of the packet or command that missed. The next packet of the SA misses again and issues a new fill. A command waiting on the fill completes with ``MEM_ERROR`` and changes nothing."
+   Lease write (at fill or renewal), "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA. No ``HARD_LIFE`` event is written."
+   Write-back, "The line is freed as after an OKAY response. One ``MEM_ERROR`` event with access code 3 names the SA. The record in memory may now hold an older window, lease end or counters, so you should delete the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. After such an SA_DELETE you must clear the record's valid byte yourself."
+   Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
+   Completion write, "``CPL_PROD`` advances as after an OKAY response."
+   Event write, "``EVT_PROD`` advances as after an OKAY response. The record is not written again."
+   MSI write, "Nothing beyond ``STATUS.MEM_ERROR``."
+
+A ``MEM_ERROR`` event is written like every other event and is lost and
+counted in the same way when the ring is full.
+
 Commands
 ~~~~~~~~
 
@@ -759,7 +782,7 @@ Events
    1, 1, ``tenant``, Tenant
    2, 2, ``sa``, "SA index, zero for null SA, drop summary and events lost"
    4, 1, ``proto``, Null SA: IP protocol or the last IPv6 next header
-   5, 1, ``reason``, Drop summary: drop reason of the first drop counted
+   5, 1, ``reason``, "Drop summary: drop reason of the first drop counted. Memory error: access code (1 context fill read, 2 lease write, 3 write-back)."
    6, 2, ``src_port``, "Null SA: source port for TCP, UDP or SCTP that is not a fragment, else zero"
    8, 2, ``dst_port``, "Null SA: destination port, likewise"
    12, 4, ``count``, Drop summary and events lost: number counted
@@ -776,6 +799,7 @@ Events
    0x04, ``SEQ_OVERFLOW``, An outbound SA runs out of sequence numbers
    0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them"
    0x06, ``EVENTS_LOST``, The ring has room again after events were lost
+   0x07, ``MEM_ERROR``, "A context fill, lease write or write-back of an SA had an error response, see `Memory errors`_"
 
 The engine writes an event record as soon as the event occurs and the ring has
 room, and advances ``EVT_PROD`` after the write has its response. When the ring

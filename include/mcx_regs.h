@@ -303,7 +303,15 @@ enum mcx_event_type {
   MCX_EVT_HARD_LIFE = 0x03,
   MCX_EVT_SEQ_OVERFLOW = 0x04,
   MCX_EVT_DROP_SUMMARY = 0x05,
-  MCX_EVT_EVENTS_LOST = 0x06
+  MCX_EVT_EVENTS_LOST = 0x06,
+  MCX_EVT_MEM_ERROR = 0x07
+};
+
+/* Access code in the reason byte of a MEM_ERROR event */
+enum mcx_mem_access {
+  MCX_MEM_ACCESS_FILL = 1,
+  MCX_MEM_ACCESS_LEASE = 2,
+  MCX_MEM_ACCESS_WRITE_BACK = 3
 };
 
 struct mcx_event {

@@ -534,8 +534,17 @@ package mcx_pkg;
     EVT_HARD_LIFE    = 8'h03,
     EVT_SEQ_OVERFLOW = 8'h04,
     EVT_DROP_SUMMARY = 8'h05,
-    EVT_EVENTS_LOST  = 8'h06
+    EVT_EVENTS_LOST  = 8'h06,
+    EVT_MEM_ERROR    = 8'h07
   } event_type_e;
+
+  // Access named by a memory error event
+  typedef enum logic [3:0] {
+    MEM_ACCESS_NONE       = 4'd0,
+    MEM_ACCESS_FILL       = 4'd1,
+    MEM_ACCESS_LEASE      = 4'd2,
+    MEM_ACCESS_WRITE_BACK = 4'd3
+  } mem_access_e;
 
   typedef struct packed {
     event_type_e  kind;
@@ -548,6 +557,7 @@ package mcx_pkg;
     ip_addr_t     dst_addr;
     logic [31:0]  count;
     drop_reason_e reason;
+    mem_access_e  access;
   } event_t;
 
   // Event record byte offsets

@@ -262,7 +262,7 @@ module mcx_event_wr
     logic [AXI_DATA_W-1:0] record;
     record = pack_record(evt.kind, evt.tenant, evt.sa, evt.count);
     record[8*EVT_OFF_PROTO+:8] = evt.l4_proto;
-    record[8*EVT_OFF_REASON+:8] = 8'(evt.reason);
+    record[8*EVT_OFF_REASON+:8] = evt.kind == EVT_MEM_ERROR ? 8'(evt.access) : 8'(evt.reason);
     record[8*EVT_OFF_SRC_PORT+:16] = evt.src_port;
     record[8*EVT_OFF_DST_PORT+:16] = evt.dst_port;
     for (int b = 0; b < 16; b++) begin
