@@ -1,7 +1,9 @@
 // AXI4-Stream beat channel
 
+// Default to the ingress sideband, so that a unit top whose interface ports take the default
+// keeps every sideband bit
 interface mcx_axis_if #(
-    parameter int unsigned USER_W = 1
+    parameter int unsigned USER_W = $bits(mcx_pkg::ingress_user_t)
 );
 
   logic [mcx_pkg::DATA_W-1:0] tdata;
