@@ -576,7 +576,7 @@ known and belongs to the tenant.
    3, ``UNKNOWN_SPI``, no, Inbound ESP whose tenant and SPI are in no SPI table. No event.
    4, ``DST_MISMATCH``, yes, Inbound destination differs from the SA
    5, ``OWNERSHIP``, no, Outbound SA outside the tenant's range or owned by another tenant
-   6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction"
+   6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction, or its context fill had an error response"
    7, ``HARD_LIFE``, yes, SA expired or hard limit reached
    8, ``SEQ_OVERFLOW``, yes, Outbound sequence number would wrap
    9, ``REPLAY``, yes, Replay at pre-check or at commit
@@ -631,7 +631,7 @@ tenants' traffic is not held up by any of them.
    :widths: 22 78
 
    Context fill read, "Nothing is installed and nothing is written back. Every packet waiting on the fill is dropped under ``SA_INVALID``. One ``MEM_ERROR`` event with access code 1 names the SA and the tenant of the packet or command that missed. The next packet of the SA misses again and issues a new fill. A command waiting on the fill completes with ``MEM_ERROR`` and changes nothing."
-   Lease write (at fill or renewal), "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA. No ``HARD_LIFE`` event is written."
+   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry outlasts SA_UPDATE, and only SA_DELETE followed by SA_ADD makes the index usable again."
    Write-back, "The line is freed as after an OKAY response. One ``MEM_ERROR`` event with access code 3 names the SA. The record in memory may now hold an older window, lease end or counters, so you should delete the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. After such an SA_DELETE you must clear the record's valid byte yourself."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
@@ -973,7 +973,7 @@ reference model must accept both.
    :widths: 36 64
 
    SA_ADD and packets on the same SA, "A packet looked up before the command locks the line sees no SA (``SA_INVALID`` outbound, ``UNKNOWN_SPI`` inbound). Which side of the lock a packet falls on is free."
-   Packets that meet a line locked by a command, "They park on the command's MSHR and are looked up again at unlock. After SA_ADD they use the new SA. After SA_DELETE, or an SA_ADD that failed, they are dropped under ``SA_INVALID``. During SA_UPDATE, whether they finish with the old or the new context is free, and the completion waits for every one that uses the old context."
+   Packets that meet a line locked by a command, "They park on the command's MSHR and are looked up again at unlock. After SA_ADD they use the new SA. After SA_DELETE, an SA_ADD that failed, or a command whose fill had an error response, they are dropped under ``SA_INVALID``. During SA_UPDATE, whether they finish with the old or the new context is free, and the completion waits for every one that uses the old context."
    A command on an SA whose fill is in flight, "The command joins that MSHR. At fill, the packets parked on the miss are released first with the filled record, and only then is the line locked for the command."
    SA_ADD into a set whose ways are all pinned, The SA is installed in the overflow line of the command's MSHR and the command completes. It never waits for a way.
    "SA_ADD of an SPI already held by the tenant, or with the table full", "``DUP_SPI`` or ``TABLE_FULL``, nothing changed"
