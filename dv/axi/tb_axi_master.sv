@@ -48,6 +48,7 @@ module tb_axi_master;
   write_t write_wait[WRITE_CLIENTS][$];
   int unsigned writes_issued[WRITE_CLIENTS];
   int unsigned writes_done[WRITE_CLIENTS];
+  int unsigned write_errors[WRITE_CLIENTS];
   logic [AXI_DATA_W-1:0] expected_lines[logic [AXI_ADDR_W-1:0]];
   logic [AXI_ADDR_W-1:0] next_write_addr[WRITE_CLIENTS];
 
@@ -399,13 +400,27 @@ module tb_axi_master;
                    "write client %0d: error flag %0d, expected %0d", c, wr_done_error[c], done.error
                    ));
             end
-            if (wr_done_error[c]) error_responses++;
+            if (wr_done_error[c]) begin
+              error_responses++;
+              write_errors[c]++;
+            end
             writes_done[c]++;
           end
         end
       end
       if (mem_error) mem_error_pulses++;
     end
+  end
+
+  // The error output pulses in the cycle after each write response or read beat with an error
+  logic error_due;
+  always @(posedge clk) begin
+    if (rst_n && mem_error != error_due) begin
+      fail($sformatf("error output %0d, expected %0d", mem_error, error_due));
+    end
+    error_due <= rst_n && ((bvalid && bready && bresp != 2'b00) ||
+                           (fill_rd.resp_valid && rd_resp_ready[0] && fill_rd.resp_error) ||
+                           (cmd_rd.resp_valid && rd_resp_ready[1] && cmd_rd.resp_error));
   end
 
   function automatic int unsigned total_done();
@@ -465,10 +480,15 @@ module tb_axi_master;
     for (int c = 0; c < WRITE_CLIENTS; c++) begin
       next_write_addr[c] = WRITE_REGION + CLIENT_SPAN * c;
     end
-    // Half of the first client's reads, all of the second's and the first write bursts fail
+    // Half of the first client's reads, all of the second's and the first bursts of every write
+    // client fail
     if (scenario == "errors") begin
       mem.error_base  = READ_REGION + 64'h0008_0000;
       mem.error_limit = WRITE_REGION + 64'h0000_4000;
+      for (int c = 1; c < WRITE_CLIENTS; c++) begin
+        mem.add_error_window(WRITE_REGION + CLIENT_SPAN * c,
+                             WRITE_REGION + CLIENT_SPAN * c + 64'h0000_4000);
+      end
     end
     if (scenario == "short") begin
       mem.read_latency_min = 1;
@@ -489,6 +509,11 @@ module tb_axi_master;
     check_memory();
     if (scenario == "errors" && (error_responses == 0 || mem_error_pulses == 0)) begin
       fail("no error response was seen");
+    end
+    for (int c = 0; c < WRITE_CLIENTS; c++) begin
+      if (scenario == "errors" && write_errors[c] == 0) begin
+        fail($sformatf("write client %0d saw no error response", c));
+      end
     end
     if (scenario != "errors" && mem_error_pulses != 0)
       fail("error pulse without an error response");

@@ -52,9 +52,12 @@ module tb_axi_mem
   int unsigned write_latency_max = 400;
   int unsigned ready_percent = 80;
 
-  // Error windows: accesses that touch [error_base, error_limit) answer SLVERR
+  // Error windows: accesses that touch [error_base, error_limit) or a window added later answer
+  // SLVERR
   logic [AXI_ADDR_W-1:0] error_base = '1;
   logic [AXI_ADDR_W-1:0] error_limit = '1;
+  logic [AXI_ADDR_W-1:0] window_base[$];
+  logic [AXI_ADDR_W-1:0] window_limit[$];
 
   logic [AXI_DATA_W-1:0] lines[logic [AXI_ADDR_W-1:0]];
   burst_t reads[$];
@@ -95,8 +98,18 @@ module tb_axi_mem
     return value[8*(address%64)+:8];
   endfunction
 
+  function automatic void add_error_window(logic [AXI_ADDR_W-1:0] base,
+                                           logic [AXI_ADDR_W-1:0] limit);
+    window_base.push_back(base);
+    window_limit.push_back(limit);
+  endfunction
+
   function automatic logic in_error(logic [AXI_ADDR_W-1:0] address, int unsigned beats);
-    return address < error_limit && address + 64 * beats > error_base;
+    if (address < error_limit && address + 64 * beats > error_base) return 1'b1;
+    foreach (window_base[w]) begin
+      if (address < window_limit[w] && address + 64 * beats > window_base[w]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // First burst of its ID in a list, so bursts of one ID stay in order

@@ -8,6 +8,7 @@ module tb_cmd_mgr;
   localparam logic [AXI_ADDR_W-1:0] CMD_BASE = 64'h0000_0001_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] CPL_BASE = 64'h0000_0001_0010_0000;
   localparam logic [7:0] FULL_SPI_MARK = 8'hfe;
+  localparam byte unsigned CPL_MARK = 8'hee;
 
   typedef byte unsigned record_t[CMD_RECORD_BYTES];
 
@@ -17,6 +18,7 @@ module tb_cmd_mgr;
     sa_t         sa;
     crypto_ctx_t ctx;
     logic        check_ctx;
+    logic        inject_error;
   } cache_call_t;
 
   typedef struct {
@@ -35,6 +37,7 @@ module tb_cmd_mgr;
     record_t                bytes;
     cmd_status_e            status;
     logic [COUNTERS*64-1:0] counters;
+    logic                   fetch_failed;
   } command_t;
 
   typedef struct {
@@ -258,6 +261,20 @@ module tb_cmd_mgr;
   logic [DIRS-1:0][15:0] unlooked[TENANTS];
   int unsigned flushes_seen;
 
+  // Memory faults: a command ring slot and a completion ring slot that answer with errors, and
+  // the rates at which the cache answers LOCK, the delete write-back and FLUSH with MEM_ERROR
+  int fetch_error_slot;
+  int cpl_error_slot;
+  int lock_error_percent;
+  int drain_error_percent;
+  int flush_error_percent;
+  int unsigned injected[cache_op_e];
+  int unsigned fetch_failures;
+  int unsigned cpl_failures;
+  int unsigned fetch_reads;
+  int unsigned cpl_writes;
+  int unsigned mem_error_pulses;
+
   // Observations
   cache_call_t seen_cache[$];
   spi_call_t seen_spi[$];
@@ -394,7 +411,14 @@ module tb_cmd_mgr;
     call.sa = sa_t'(sa);
     call.ctx = '0;
     call.check_ctx = 1'b0;
+    call.inject_error = 1'b0;
     expected_cache.push_back(call);
+  endfunction
+
+  function automatic void expect_write(cache_op_e op, int tenant, int sa, crypto_ctx_t ctx);
+    expect_cache(op, tenant, sa);
+    expected_cache[expected_cache.size()-1].ctx = ctx;
+    expected_cache[expected_cache.size()-1].check_ctx = 1'b1;
   endfunction
 
   function automatic void expect_spi(logic delete, int tenant, spi_t spi_value, int sa);
@@ -407,7 +431,24 @@ module tb_cmd_mgr;
 
   function automatic void add_command(record_t bytes, cmd_status_e status,
                                       logic [COUNTERS*64-1:0] counters = '0);
-    commands.push_back('{bytes, status, counters});
+    commands.push_back('{bytes, status, counters, 1'b0});
+  endfunction
+
+  // A command in the failing ring slot is read with an error response and completes with
+  // MEM_ERROR whatever its record holds
+  function automatic logic fetch_lost(record_t bytes);
+    if (fetch_error_slot < 0 || commands.size() % (1 << cfg.cmd_size_log2) != fetch_error_slot) begin
+      return 1'b0;
+    end
+    commands.push_back('{bytes, STATUS_MEM_ERROR, '0, 1'b1});
+    return 1'b1;
+  endfunction
+
+  // Make the cache answer the request just expected with MEM_ERROR, at the given rate
+  function automatic logic fail_last_call(int percent);
+    if ($urandom_range(99) >= percent) return 1'b0;
+    expected_cache[expected_cache.size()-1].inject_error = 1'b1;
+    return 1'b1;
   endfunction
 
   // Slot the cache model gives an SA, and the counters the statistics model holds
@@ -436,6 +477,7 @@ module tb_cmd_mgr;
     stats_call_t call;
     logic [COUNTERS*64-1:0] counters = '0;
     bytes[CMD_OFF_FLAGS] = 8'({by_tenant, 2'b00, dir});
+    if (fetch_lost(bytes)) return;
     call = '{
         by_tenant,
         by_tenant ? slot_t'(0) : slot_of(sa),
@@ -450,7 +492,8 @@ module tb_cmd_mgr;
       status = STATUS_OWNERSHIP;
     end else begin
       expect_cache(CACHE_OP_LOCK, tenant, sa);
-      if (!sa_valid.exists(sa) || !sa_valid[sa]) status = STATUS_NO_SA;
+      if (fail_last_call(lock_error_percent)) status = STATUS_MEM_ERROR;
+      else if (!sa_valid.exists(sa) || !sa_valid[sa]) status = STATUS_NO_SA;
       else if (sa_ctx[sa].cfg.tenant != tenant) status = STATUS_OWNERSHIP;
       expect_cache(CACHE_OP_UNLOCK, tenant, sa);
     end
@@ -464,11 +507,12 @@ module tb_cmd_mgr;
 
   function automatic void flush(int tenant, int sa);
     record_t bytes = header(OP_FLUSH, tenant, sa);
+    if (fetch_lost(bytes)) return;
     if (tenant >= TENANTS) begin
       add_command(bytes, STATUS_BAD_FIELD);
     end else begin
       expect_cache(CACHE_OP_FLUSH, tenant, sa);
-      add_command(bytes, STATUS_OK);
+      add_command(bytes, fail_last_call(flush_error_percent) ? STATUS_MEM_ERROR : STATUS_OK);
     end
   endfunction
 
@@ -489,6 +533,7 @@ module tb_cmd_mgr;
     put_int(bytes, TCMD_OFF_SA_BASE, 2, base);
     put_int(bytes, TCMD_OFF_SA_COUNT, 2, count);
     put_int(bytes, TCMD_OFF_OCCUPANCY_CAP, 2, $urandom_range(2047));
+    if (fetch_lost(bytes)) return;
     if (tenant >= TENANTS || weight == 0 || default_action > 2 || mshr_cap == 0 ||
         mshr_cap > MSHRS ||
         base + count > SA_COUNT) begin
@@ -529,6 +574,7 @@ module tb_cmd_mgr;
     put_int(bytes, CMD_OFF_WINDOW, 2, window);
     put_int(bytes, CMD_OFF_SPI, 4, spi_value);
     fill_keyed_fields(bytes, k);
+    if (fetch_lost(bytes)) return;
     fields_bad = spi_value < 256 || mode > 2 || (inbound && (window < 32 || window > 1024));
     if (tenant >= TENANTS || sa >= SA_COUNT) begin
       status = STATUS_BAD_FIELD;
@@ -536,7 +582,9 @@ module tb_cmd_mgr;
       status = STATUS_OWNERSHIP;
     end else begin
       expect_cache(CACHE_OP_LOCK, tenant, sa);
-      if (sa_valid.exists(sa) && sa_valid[sa] && sa_ctx[sa].cfg.tenant != tenant) begin
+      if (fail_last_call(lock_error_percent)) begin
+        status = STATUS_MEM_ERROR;
+      end else if (sa_valid.exists(sa) && sa_valid[sa] && sa_ctx[sa].cfg.tenant != tenant) begin
         status = STATUS_OWNERSHIP;
       end else if (fields_bad) begin
         status = STATUS_BAD_FIELD;
@@ -561,7 +609,7 @@ module tb_cmd_mgr;
           ctx.cfg.window = WINDOW_SIZE_W'(window);
           ctx.cfg.spi = spi_value;
           ctx = keyed_ctx(ctx, bytes, k);
-          expected_cache.push_back('{CACHE_OP_INSTALL, tenant_t'(tenant), sa_t'(sa), ctx, 1'b1});
+          expect_write(CACHE_OP_INSTALL, tenant, sa, ctx);
           sa_valid[sa] = 1'b1;
           sa_ctx[sa]   = ctx;
         end
@@ -580,19 +628,22 @@ module tb_cmd_mgr;
       k = draw_key(sa_valid.exists(sa) && sa_valid[sa] ? sa_ctx[sa].cfg.suite[0] : 1'b0);
       fill_keyed_fields(bytes, k);
     end
+    if (fetch_lost(bytes)) return;
     if (tenant >= TENANTS || sa >= SA_COUNT) begin
       status = STATUS_BAD_FIELD;
     end else if (!in_range(tenant, sa)) begin
       status = STATUS_OWNERSHIP;
     end else begin
       expect_cache(CACHE_OP_LOCK, tenant, sa);
-      if (!sa_valid.exists(sa) || !sa_valid[sa]) begin
+      if (fail_last_call(lock_error_percent)) begin
+        status = STATUS_MEM_ERROR;
+      end else if (!sa_valid.exists(sa) || !sa_valid[sa]) begin
         status = STATUS_NO_SA;
       end else if (sa_ctx[sa].cfg.tenant != tenant) begin
         status = STATUS_OWNERSHIP;
       end else if (opcode == OP_SA_UPDATE) begin
         crypto_ctx_t ctx = keyed_ctx(sa_ctx[sa], bytes, k);
-        expected_cache.push_back('{CACHE_OP_UPDATE, tenant_t'(tenant), sa_t'(sa), ctx, 1'b1});
+        expect_write(CACHE_OP_UPDATE, tenant, sa, ctx);
         sa_ctx[sa] = ctx;
       end else begin
         logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), sa_ctx[sa].cfg.spi};
@@ -604,7 +655,14 @@ module tb_cmd_mgr;
         sa_valid[sa] = 1'b0;
       end
       expect_cache(CACHE_OP_UNLOCK, tenant, sa);
-      if (status == STATUS_OK) expect_cache(CACHE_OP_DRAIN, tenant, sa);
+      if (status == STATUS_OK) begin
+        expect_cache(CACHE_OP_DRAIN, tenant, sa);
+
+        // A failed write-back of the deleted record fails the command after it took effect
+        if (opcode == OP_SA_DELETE && fail_last_call(drain_error_percent)) begin
+          status = STATUS_MEM_ERROR;
+        end
+      end
     end
     add_command(bytes, status);
   endfunction
@@ -631,6 +689,7 @@ module tb_cmd_mgr;
         status = STATUS_BAD_OPCODE;
       end
     endcase
+    if (fetch_lost(bytes)) return;
     add_command(bytes, status);
   endfunction
 
@@ -714,6 +773,16 @@ module tb_cmd_mgr;
     end
   endfunction
 
+  // SA_ADD and SA_DELETE pairs, so that deletes reach their write-back
+  function automatic void add_delete_commands();
+    for (int n = 0; n < 48; n++) begin
+      int tenant = n % 4;
+      int sa = tenant * 64 + 20 + n / 4;
+      sa_add(tenant, sa, n % 2, 32'(600 + n));
+      sa_change(OP_SA_DELETE, tenant, sa);
+    end
+  endfunction
+
   // Command driver: fill the ring ahead of the consumer, ring the doorbell in bursts
   task automatic drive_commands();
     int unsigned slots = 1 << cfg.cmd_size_log2;
@@ -745,6 +814,41 @@ module tb_cmd_mgr;
         command_t command = commands[completions_checked];
         byte unsigned got[CPL_RECORD_BYTES];
         for (int i = 0; i < CPL_RECORD_BYTES; i++) got[i] = mem.peek_byte(address + i);
+
+        // A completion write with an error response leaves the entry as it was and still counts
+        if (cpl_cons % slots == cpl_error_slot) begin
+          foreach (got[i]) begin
+            if (got[i] != CPL_MARK) begin
+              fail($sformatf(
+                   "completion %0d: entry in the failing slot was written", completions_checked));
+              break;
+            end
+          end
+          status_counts[command.status]++;
+          cpl_failures++;
+          completions_checked++;
+          cpl_cons = RING_W'((cpl_cons + 1) % (2 * slots));
+          continue;
+        end
+
+        // A failed fetch gives only the status and the valid byte
+        if (command.fetch_failed) begin
+          if (got[CPL_OFF_STATUS] != STATUS_MEM_ERROR || got[CPL_OFF_VALID] != 8'd1) begin
+            fail($sformatf(
+                 "completion %0d of a failed fetch: status %h valid %0d",
+                 completions_checked,
+                 got[CPL_OFF_STATUS],
+                 got[CPL_OFF_VALID]
+                 ));
+          end
+          status_counts[command.status]++;
+          fetch_failures++;
+          mem.poke_bytes(address, '{8'h00, 8'h00, 8'h00, 8'h00});
+          completions_checked++;
+          cpl_cons = RING_W'((cpl_cons + 1) % (2 * slots));
+          continue;
+        end
+
         if (got[CPL_OFF_OPCODE] != command.bytes[CMD_OFF_OPCODE] ||
             got[CPL_OFF_STATUS] != command.status || got[CPL_OFF_TENANT] != command.bytes[CMD_OFF_TENANT] ||
             got[CPL_OFF_VALID] != 8'd1) begin
@@ -804,7 +908,7 @@ module tb_cmd_mgr;
       end else if (cache.req_valid && cache.req_ready) begin
         automatic
         cache_call_t
-        call = '{cache.req_op, cache.req_tenant, cache.req_sa, cache.req_ctx, 1'b0};
+        call = '{cache.req_op, cache.req_tenant, cache.req_sa, cache.req_ctx, 1'b0, 1'b0};
         automatic cmd_status_e status = STATUS_OK;
         automatic crypto_ctx_t ctx = '0;
         seen_cache.push_back(call);
@@ -855,6 +959,14 @@ module tb_cmd_mgr;
           end
           default: fail("unexpected cache operation");
         endcase
+
+        // An injected fault changes nothing beyond the status, as a failed fill or write-back
+        if (seen_cache.size() <= expected_cache.size() &&
+            expected_cache[seen_cache.size()-1].inject_error) begin
+          status = STATUS_MEM_ERROR;
+          ctx = '0;
+          injected[call.op]++;
+        end
         repeat ($urandom_range(12)) @(posedge clk);
         cache.resp_valid <= rst_n;
         cache.resp_status <= status;
@@ -938,6 +1050,13 @@ module tb_cmd_mgr;
     end
   end
 
+  // Command reads, completion writes and error pulses at the memory port
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready && arid[AXI_ID_W-1]) fetch_reads++;
+    if (rst_n && awvalid && awready && awid == AXI_ID_W'(MEM_CLIENT_CMD)) cpl_writes++;
+    if (rst_n && mem_error) mem_error_pulses++;
+  end
+
   // Tenant broadcasts, and the admitted count when each command is taken
   always @(posedge clk) begin
     if (rst_n && tenant_cfg.valid) seen_tenant.push_back('{tenant_cfg.tenant, tenant_cfg.cfg});
@@ -968,8 +1087,11 @@ module tb_cmd_mgr;
 
         // Admit packets to a flushed tenant with none waiting, so flushes meet pending packets
       end else if (flush_valid && looked_up_count[flush_tenant][d] + unlooked[flush_tenant][d] ==
-                   admitted_count[flush_tenant][d] && $urandom_range(3) == 0) begin
-        admitted_count[flush_tenant][d] <= admitted_count[flush_tenant][d] + 16'($urandom_range(8, 1));
+                   admitted_count[flush_tenant][d] && $urandom_range(
+              3
+          ) == 0) begin
+        admitted_count[flush_tenant][d] <= admitted_count[flush_tenant][d] +
+            16'($urandom_range(8, 1));
       end
       for (int u = 0; u < 8; u++) begin
         for (int e = 0; e < DIRS; e++) begin
@@ -1063,6 +1185,8 @@ module tb_cmd_mgr;
     seen_stats.delete();
     completions_checked = 0;
     commands_written = 0;
+    fetch_reads = 0;
+    cpl_writes = 0;
   endfunction
 
   // Registers as the driver programs them after reset
@@ -1088,6 +1212,16 @@ module tb_cmd_mgr;
     compare_calls();
     if (cmd_cons != cmd_prod || busy) fail("commands left after the last completion");
     if (flush_valid) fail("flush request held after the last completion");
+
+    // Every record is read and written once, an error response included
+    if (fetch_reads != commands.size() || cpl_writes != commands.size()) begin
+      fail($sformatf(
+           "%0d fetches and %0d completion writes for %0d commands",
+           fetch_reads,
+           cpl_writes,
+           commands.size()
+           ));
+    end
     $display("cycle %0d: %0d commands completed", cycle, completions_checked);
   endtask
 
@@ -1131,6 +1265,30 @@ module tb_cmd_mgr;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
     seed = $urandom_range(999999);
     load_keys(seed);
+    fetch_error_slot = -1;
+    cpl_error_slot = -1;
+    lock_error_percent = 0;
+    drain_error_percent = 0;
+    flush_error_percent = 0;
+    if (test == "cmd_mem_errors") begin
+      injected[CACHE_OP_LOCK] = 0;
+      injected[CACHE_OP_DRAIN] = 0;
+      injected[CACHE_OP_FLUSH] = 0;
+      fetch_error_slot = 5;
+      cpl_error_slot = 2;
+      lock_error_percent = 15;
+      drain_error_percent = 50;
+      flush_error_percent = 50;
+      mem.add_error_window(CMD_BASE + CMD_RECORD_BYTES * fetch_error_slot,
+                           CMD_BASE + CMD_RECORD_BYTES * (fetch_error_slot + 1));
+      mem.add_error_window(CPL_BASE + CPL_RECORD_BYTES * cpl_error_slot,
+                           CPL_BASE + CPL_RECORD_BYTES * (cpl_error_slot + 1));
+      begin
+        automatic byte unsigned mark[] = new[CPL_RECORD_BYTES];
+        foreach (mark[i]) mark[i] = CPL_MARK;
+        mem.poke_bytes(CPL_BASE + CPL_RECORD_BYTES * cpl_error_slot, mark);
+      end
+    end
     rst_n = 1'b0;
     engine_ready = 1'b0;
     traffic_on = 1'b0;
@@ -1140,7 +1298,7 @@ module tb_cmd_mgr;
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     engine_ready <= 1'b1;
-    traffic_on   <= test == "cmd_hitless" || test == "cmd_stats_flush";
+    traffic_on   <= test == "cmd_hitless" || test == "cmd_stats_flush" || test == "cmd_mem_errors";
 
     if (test == "cmd_reset") begin
       tenant_commands();
@@ -1152,6 +1310,10 @@ module tb_cmd_mgr;
     if (test == "cmd_ownership") ownership_commands();
     else if (test == "cmd_stats_flush") stats_flush_commands();
     else random_commands(test == "cmd_hitless" ? 60 : 150);
+    if (test == "cmd_mem_errors") begin
+      stats_flush_commands();
+      add_delete_commands();
+    end
     run_all();
     foreach (status_counts[s]) $display("status %0d: %0d completions", s, status_counts[s]);
     if (test == "cmd_stats_flush") begin
@@ -1161,6 +1323,19 @@ module tb_cmd_mgr;
                flushes_seen, dropped);
       if (seen_stats.size() < 10 || flushes_seen < 5 || dropped == 0)
         fail("too few reads or flushes");
+    end
+    if (test == "cmd_mem_errors") begin
+      $display("%0d failed fetches, %0d failed completion writes", fetch_failures, cpl_failures);
+      $display("%0d LOCK, %0d DRAIN and %0d FLUSH errors, %0d error pulses",
+               injected[CACHE_OP_LOCK], injected[CACHE_OP_DRAIN], injected[CACHE_OP_FLUSH],
+               mem_error_pulses);
+      if (fetch_failures < 5 || cpl_failures < 5 || injected[CACHE_OP_LOCK] < 3 ||
+          injected[CACHE_OP_DRAIN] < 2 || injected[CACHE_OP_FLUSH] < 1) begin
+        fail("too few memory errors of some kind");
+      end
+      if (mem_error_pulses == 0) fail("no error pulse from the memory port");
+    end else if (mem_error_pulses != 0) begin
+      fail("error pulse without an error response");
     end
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d commands", test, completions_checked);

@@ -104,6 +104,7 @@ module tb;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     longint due;
+    logic error;
   } write_t;
 
   longint unsigned aw_queue[$];
@@ -114,6 +115,13 @@ module tb;
   int answered_at_msi[$];
   int ready_percent = 70;
   int max_delay = 40;
+
+  // Writes answered with an error response: every fail_every-th record and every other MSI, from
+  // the first of each
+  int fail_every = 0;
+  int records_taken = 0;
+  int msis_taken = 0;
+  int msi_failures = 0;
 
   logic data_ready_draw;
   int addresses_waiting = 0;
@@ -144,16 +152,22 @@ module tb;
       if (mem.data_valid && mem.data_ready) begin
         if (aw_queue.size() == 0) error("write data before its address");
         else begin
-          w.addr = aw_queue.pop_front();
-          w.data = mem.data;
-          w.strb = mem.data_strb;
-          w.due  = cycle + $urandom_range(max_delay);
+          w.addr  = aw_queue.pop_front();
+          w.data  = mem.data;
+          w.strb  = mem.data_strb;
+          w.due   = cycle + $urandom_range(max_delay);
+          w.error = 1'b0;
           if (w.addr == (MSI_ADDR & ~64'h3f)) begin
             // An MSI must follow the answers of every record it covers
             msi_count++;
             answered_at_msi.push_back(records_answered);
             if (w.strb != (64'hf << (MSI_ADDR & 64'h3c))) error("MSI strobe");
             if (w.data[8*(MSI_ADDR&64'h3c)+:32] != MSI_VALUE) error("MSI data");
+            w.error = fail_every != 0 && msis_taken % 2 == 0;
+            msis_taken++;
+          end else begin
+            w.error = fail_every != 0 && records_taken % fail_every == 0;
+            records_taken++;
           end
           resp_queue.push_back(w);
         end
@@ -162,6 +176,8 @@ module tb;
       if (resp_queue.size() != 0 && resp_queue[0].due <= cycle) begin
         w = resp_queue.pop_front();
         mem.done_valid <= 1'b1;
+        mem.done_error <= w.error;
+        if (w.addr == (MSI_ADDR & ~64'h3f) && w.error) msi_failures++;
         if (w.addr != (MSI_ADDR & ~64'h3f)) begin
           records.push_back(w);
           records_answered++;
@@ -609,7 +625,8 @@ module tb;
         fill_slot(slot_t'(i + 16), sa_t'(i), '0, '0);
       end
       // Access in the first cycle after reset
-      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100), pkt_len_t'(100));
+      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100),
+                  pkt_len_t'(100));
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_PACKETS] += 1;
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_BYTES] += 100;
       sa_model[1][COUNTER_PACKETS] += 1;
@@ -655,7 +672,8 @@ module tb;
       if ((n < 400 || n > 700) && $urandom_range(99) < 30) begin
         tenant = $urandom_range(3);
         reason = drop_reason_e'($urandom_range(1, 12));
-        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64), pkt_len_t'(64));
+        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64),
+                    pkt_len_t'(64));
         drops[tenant].push_back(reason);
         total++;
       end
@@ -701,11 +719,20 @@ module tb;
     e.dst_port = 16'(index * 5);
     e.src_addr = {$urandom, $urandom, $urandom, $urandom};
     e.dst_addr = {$urandom, $urandom, $urandom, 32'(index)};
+    offer_event(1'b0, e);
+  endtask
+
+  // Offer one event on the classifier or the sequencing source until it is taken
+  task automatic offer_event(logic from_seq, event_t e);
     @(negedge clk);
-    classify_events.valid = 1'b1;
-    classify_events.evt   = e;
-    do @(posedge clk); while (!classify_events.ready);
-    #0.5 classify_events.valid = 1'b0;
+    classify_events.valid = !from_seq;
+    classify_events.evt = e;
+    seq_events.valid = from_seq;
+    seq_events.evt = e;
+    do @(posedge clk); while (!(from_seq ? seq_events.ready : classify_events.ready));
+    #0.5;
+    classify_events.valid = 1'b0;
+    seq_events.valid = 1'b0;
   endtask
 
   function automatic int record_field(logic [AXI_DATA_W-1:0] data, int offset, int bytes);
@@ -777,6 +804,85 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
+  // Write errors: memory error events from another source, and every third write failing
+
+  task automatic push_mem_error_event(int index, output event_t e);
+    e = '0;
+    e.kind = EVT_MEM_ERROR;
+    e.tenant = tenant_t'($urandom_range(63));
+    e.sa = sa_t'($urandom_range(SA_COUNT - 1));
+    e.access = mem_access_e'($urandom_range(3, 1));
+    e.reason = drop_reason_e'(8'($urandom_range(12, 1)));
+    e.count = 32'(index);
+    offer_event(1'b1, e);
+  endtask
+
+  task automatic evt_mem_errors();
+    localparam int Events = 24;
+    localparam int Count = 4;
+    event_t sent[Events];
+    int failed;
+
+    $display("evt_mem_errors: %0d events, every third write answered with an error", Events);
+    fail_every = 3;
+    msi_enable = 1'b1;
+    coal_count = 16'(Count);
+    coal_timer = 24'd2000;
+    for (int i = 0; i < Events; i++) begin
+      if (i % 2 == 0) begin
+        push_classify_event(i);
+        sent[i] = '0;
+        sent[i].kind = EVT_NULL_SA;
+      end else begin
+        push_mem_error_event(i, sent[i]);
+      end
+    end
+    repeat (2500) @(posedge clk);
+
+    // Each record once, at its own index, and EVT_PROD past every one of them
+    if (records.size() != Events)
+      error($sformatf("%0d record writes for %0d events", records.size(), Events));
+    if (evt_prod != 17'(Events))
+      error($sformatf("EVT_PROD %0d after %0d events", evt_prod, Events));
+    failed = 0;
+    foreach (records[i]) begin
+      if (records[i].addr != EVT_BASE + 64 * i) error($sformatf("record write %0d address", i));
+      if (records[i].error) failed++;
+      if (i >= Events || records[i].error) continue;
+      if (record_field(records[i].data, EVT_OFF_TYPE, 1) != sent[i].kind) begin
+        error($sformatf("record %0d type %0d", i, record_field(records[i].data, EVT_OFF_TYPE, 1)));
+      end else if (sent[i].kind == EVT_MEM_ERROR) begin
+        if (record_field(
+                records[i].data, EVT_OFF_TENANT, 1
+            ) != sent[i].tenant || record_field(
+                records[i].data, EVT_OFF_SA, 2
+            ) != sent[i].sa || record_field(
+                records[i].data, EVT_OFF_REASON, 1
+            ) != sent[i].access || record_field(
+                records[i].data, EVT_OFF_COUNT, 4
+            ) != sent[i].count) begin
+          error($sformatf("memory error record %0d fields", i));
+        end
+      end else if (record_field(records[i].data, EVT_OFF_PROTO, 1) != i) begin
+        error($sformatf("record %0d is not event %0d", i, i));
+      end
+    end
+
+    // Failed MSIs are not sent again, and each MSI still follows the answers it covers
+    foreach (answered_at_msi[i]) begin
+      if (answered_at_msi[i] < Count * (i + 1))
+        error($sformatf("MSI %0d before its records were answered", i));
+    end
+    if (msi_count > Events / Count + 1)
+      error($sformatf("%0d MSIs for %0d records at count %0d", msi_count, Events, Count));
+    if (msi_count == 0 || answered_at_msi[msi_count-1] != Events)
+      error("no MSI after the timer for the last records");
+    if (failed == 0 || msi_failures == 0) error("no record or no MSI write failed");
+    $display("evt_mem_errors: %0d records, %0d failed, %0d MSIs, %0d failed", records.size(),
+             failed, msi_count, msi_failures);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Refill: a write-back read in the cycle after a fill sees the new record, not the inbound
   // count charged under the slot's previous SA
 
@@ -822,8 +928,8 @@ module tb;
       fill_slot(slot, sa_t'(r), '0, '0);
       for (int n = 0; n < 1 + $urandom_range(3); n++) begin
         @(negedge clk);
-        send_update(tenant_t'(1), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE,
-                    pkt_len_t'($urandom_range(64, 1500)), pkt_len_t'(100));
+        send_update(tenant_t'(1), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE, pkt_len_t'($urandom_range(
+                    64, 1500)), pkt_len_t'(100));
       end
       @(negedge clk);
       stat.valid = 1'b0;
@@ -839,8 +945,14 @@ module tb;
       loaded_stats[COUNTER_PACKETS] = 64'($urandom());
       refill_and_read(slot, sa_t'(r + 1000), loaded_stats, loaded, count, stats);
       if (count != loaded) begin
-        error($sformatf("slot %0d: read after refill gave %0d bytes %0d packets, loaded %0d %0d",
-                        slot, count.bytes, count.packets, loaded.bytes, loaded.packets));
+        error($sformatf(
+              "slot %0d: read after refill gave %0d bytes %0d packets, loaded %0d %0d",
+              slot,
+              count.bytes,
+              count.packets,
+              loaded.bytes,
+              loaded.packets
+              ));
       end
       if (stats != loaded_stats) error($sformatf("slot %0d: counters after refill differ", slot));
     end
@@ -865,6 +977,7 @@ module tb;
       "evt_ring_full": evt_ring_full();
       "evt_coal_count": evt_coalesce(1'b0);
       "evt_coal_timer": evt_coalesce(1'b1);
+      "evt_mem_errors": evt_mem_errors();
       default: error({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

@@ -454,7 +454,14 @@ module mcx_cmd_exec
                   state <= EXEC_COMPLETE;
                 end
               end
-              CACHE_OP_DRAIN: state <= EXEC_COMPLETE;
+
+              // The delete has taken effect, so a failed write-back only changes the status
+              CACHE_OP_DRAIN: begin
+                if (cache.resp_status == STATUS_MEM_ERROR) begin
+                  status <= STATUS_MEM_ERROR;
+                end
+                state <= EXEC_COMPLETE;
+              end
 
               // Lines written back and invalidated, so admission resumes
               CACHE_OP_FLUSH: begin
