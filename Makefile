@@ -7,7 +7,7 @@ TESTS ?=
 UNITS ?=
 PYTHON ?= python3
 
-# Top-level tests that also run in Verilator for line coverage; every top-level test gives cover points
+# Top-level tests that also run in Verilator for line coverage; every top-level run of make test gives cover points
 COVERAGE_TOP_TESTS ?= top_smoke_outbound,top_smoke_inbound
 
 # Test generators need scapy and cryptography from the venv that .ci/run or make venv builds
@@ -27,12 +27,12 @@ help:
 	@echo "make test          every test of dv/*/tests.list for every seed (TESTS=a,b for a subset)"
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
-	@echo "make coverage      line and branch coverage of the RTL in Verilator (TESTS=a,b for a subset)"
+	@echo "make coverage      line and branch coverage in Verilator, cover points from the make test runs (TESTS=a,b)"
 	@echo "make formal        SymbiYosys proofs of commit order, DRR progress and buffer pages"
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
-	@echo "make ci            lint, elab, test, mutants-ci, formal and coverage, as CI runs them"
+	@echo "make ci            lint, elab, test, mutants-ci, formal and coverage, with a table of their wall times"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 
 .PHONY: venv
@@ -59,7 +59,8 @@ mutants-ci:
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage $(if $(TESTS),--tests $(TESTS)) \
+	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --test-runs $(BUILD)/test \
+	  $(if $(TESTS),--tests $(TESTS)) \
 	  --top-in-verilator $(COVERAGE_TOP_TESTS)
 
 .PHONY: formal
@@ -71,21 +72,7 @@ model:
 	@test -x model/run.sh || { echo "make model: model/run.sh is missing or not executable"; exit 1; }
 	model/run.sh
 
-# Repeat the test summary last, where CI reads it
+# Stages in order with a table of their wall times, and the test summary last, where CI reads it
 .PHONY: ci
 ci:
-	@echo "== lint"
-	$(MAKE) --no-print-directory lint
-	@echo "== elab"
-	$(MAKE) --no-print-directory elab
-	@echo "== test"
-	@mkdir -p $(BUILD)
-	set -o pipefail; $(MAKE) --no-print-directory test | tee $(BUILD)/test.log
-	@echo "== mutants"
-	$(MAKE) --no-print-directory mutants-ci
-	@echo "== formal"
-	$(MAKE) --no-print-directory formal
-	@echo "== coverage"
-	$(MAKE) --no-print-directory coverage
-	@echo "== done"
-	@grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/test.log | tail -1
+	@MAKE="$(MAKE)" scripts/ci.sh $(BUILD)

@@ -391,10 +391,15 @@ generator seed from it, and that seed names the case file (seed 1 gives case
 
 ``make coverage`` runs ``top_smoke_outbound`` and ``top_smoke_inbound`` in
 Verilator as well, for line and branch coverage. The other top-level tests run
-in the simulator only, so their line coverage is not measured. Every top-level
-test that is not marked ``known-fail`` writes its cover points with
-``+cover_out`` (see `Cover points`_). Each throughput test has run on seed 1
-only.
+in the simulator only, so their line coverage is not measured. ``make test``
+gives every run of a top-level test ``+cover_out`` (see `Cover points`_), and
+the run writes its cover points to ``cover.txt`` in its folder under
+``build/test``. ``make coverage`` merges those of every seed of every test that
+is not marked ``known-fail``, so in ``make ci`` the top-level tests run once.
+A run that is missing, or older than its file list, testbench folder or test
+list, is run again by ``make coverage`` itself. A run that failed, or that
+passed without its cover output, fails ``make coverage``. Each throughput test
+has run on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)
    :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)

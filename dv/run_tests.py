@@ -14,6 +14,11 @@ import time
 
 BUILD_ERROR = 3
 KNOWN_ISSUES = "doc/known_issues.rst"
+TOP_LIST = "dv/top/tests.list"
+
+# Files a run leaves beside its log: the verdict, and the cover points of a top-level test
+RESULT_FILE = "result.txt"
+COVER_FILE = "cover.txt"
 
 
 def parse_lists(pattern):
@@ -45,13 +50,20 @@ def parse_lists(pattern):
     return tests
 
 
+def is_top_level(test):
+    return test["source"].startswith(TOP_LIST + ":")
+
+
 def run_one(test, seed, build, timeout):
     run_name = f"{test['name']}_s{seed}"
     out = os.path.join(build, run_name)
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
+    options = list(test["options"])
+    if is_top_level(test):
+        options.append("+cover_out=" + os.path.abspath(os.path.join(out, COVER_FILE)))
     command = ["tools/sim.sh", "--files", test["file_list"], "--top", test["top"],
-               "--seed", str(seed), "--out", out, "--random-init"] + test["options"]
+               "--seed", str(seed), "--out", out, "--random-init"] + options
     start = time.monotonic()
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                start_new_session=True)
@@ -88,6 +100,10 @@ def run_one(test, seed, build, timeout):
         reason = ""
     if code is not None and not os.path.exists(log_path):
         reason = "no log: " + output.decode(errors="replace").strip()[-200:]
+
+    # Record the verdict last, so that a run cut short leaves none
+    with open(os.path.join(out, RESULT_FILE), "w") as handle:
+        handle.write(f"FAIL {reason}\n" if reason else "PASS\n")
     return {"run": run_name, "test": test, "reason": reason, "seconds": seconds, "log": log_path,
             "timeout": code is None, "build_error": code == BUILD_ERROR}
 

@@ -17,11 +17,10 @@ import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from run_tests import parse_lists, run_one  # noqa: E402
+from run_tests import COVER_FILE, RESULT_FILE, TOP_LIST, is_top_level, parse_lists, run_one  # noqa: E402
 
 TARGET = 90.0
 EXCLUDE_FILE = "dv/coverage_exclude.txt"
-TOP_LIST = "dv/top/tests.list"
 DESIGN = "rtl/mcx_top.f"
 
 # Compile the C++ at -O0, because builds outweigh runs here. Verilator turns the main initial block of
@@ -176,24 +175,45 @@ def run_test(build, test, seed, root, timeout, lock):
             "log": run_log, "data": data}
 
 
-def run_cover(test, root, timeout):
-    """Run the first seed of a top-level test in the simulator and read its cover file."""
-    seed = test["seeds"][0]
+def run_inputs(test):
+    """Newest change to the files a top-level run depends on: its file list, testbench folder and test list."""
+    folder = os.path.dirname(test["source"].split(":")[0])
+    paths = list_files(test["file_list"]) + [os.path.join(folder, name) for name in os.listdir(folder)]
+    return max(os.path.getmtime(path) for path in paths if os.path.isfile(path))
+
+
+def stale_run(test, seed, runs):
+    """Why a run of make test cannot give its cover points, or an empty string when it can."""
+    result = os.path.join(runs, f"{test['name']}_s{seed}", RESULT_FILE)
+    if not os.path.exists(result):
+        return "not run"
+    if os.path.getmtime(result) < run_inputs(test):
+        return "older than its sources"
+    return ""
+
+
+def read_run(test, seed, runs, seconds=None):
+    """Read the verdict and the cover points that a run of make test left in its folder."""
     name = f"{test['name']}_s{seed}"
-    path = os.path.abspath(os.path.join(root, "cover", f"{name}.txt"))
-    if os.path.exists(path):
-        os.remove(path)
-    runner = dict(test, options=test["options"] + [f"+cover_out={path}"])
-    result = run_one(runner, seed, os.path.join(root, "cover"), timeout)
+    folder = os.path.join(runs, name)
+    with open(os.path.join(folder, RESULT_FILE)) as handle:
+        verdict = handle.read().strip()
     hits = {}
-    reason = result["reason"]
-    if not reason:
-        if not os.path.exists(path):
-            reason = "no cover file"
-        else:
-            hits, reason = read_cover(path)
-    return {"kind": "cover", "name": name, "test": test, "reason": reason, "seconds": result["seconds"],
-            "log": result["log"], "hits": hits}
+    path = os.path.join(folder, COVER_FILE)
+    if verdict != "PASS":
+        reason = verdict.removeprefix("FAIL").strip() or "failed"
+    elif not os.path.exists(path):
+        reason = f"no cover output {path}"
+    else:
+        hits, reason = read_cover(path)
+    return {"kind": "cover", "name": name, "test": test, "reason": reason, "seconds": seconds,
+            "log": os.path.join(folder, "sim.log"), "hits": hits}
+
+
+def run_cover(test, seed, runs, timeout):
+    """Run a top-level test as make test does, because no current run of it is there."""
+    result = run_one(test, seed, runs, timeout)
+    return read_run(test, seed, runs, result["seconds"])
 
 
 def read_cover(path):
@@ -444,6 +464,8 @@ def main():
                         help="wall-clock seconds a run")
     parser.add_argument("--top-in-verilator", default="", metavar="TESTS",
                         help=f"comma-separated tests of {TOP_LIST} also run in Verilator, on their first seed")
+    parser.add_argument("--test-runs", default="build/test",
+                        help="folder of the make test runs whose cover points are read, and where missing ones run")
     parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
     args = parser.parse_args()
 
@@ -463,7 +485,7 @@ def main():
         if unknown:
             sys.exit("unknown test: " + ", ".join(unknown))
         tests = [test for test in tests if test["name"] in wanted]
-    top_tests = [test for test in tests if test["source"].startswith(TOP_LIST + ":")]
+    top_tests = [test for test in tests if is_top_level(test)]
     verilator_top = {name for name in args.top_in_verilator.split(",") if name}
     unknown = sorted(verilator_top - {test["name"] for test in top_tests})
     if unknown and not args.tests:
@@ -495,9 +517,18 @@ def main():
                 failures = [line.strip() for line in handle if line.strip()]
         sys.exit(0 if report(root, rules, bin_rules, built_files, bool(cover_tests), failures) else 1)
 
+    # Cover points come from the runs of make test; a run that is missing or older than its sources runs here
+    cover_runs = [(test, seed) for test in cover_tests for seed in test["seeds"]]
+    to_run = []
+    for test, seed in cover_runs:
+        why = stale_run(test, seed, args.test_runs)
+        if why:
+            log(f"coverage: {test['name']}_s{seed} in {args.test_runs} is {why}, so it runs here")
+            to_run.append((test, seed))
     runs = sum(len(test["seeds"]) for test in line_tests)
     log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, "
-        f"{len(cover_tests)} simulator runs for cover points, {args.jobs} jobs")
+        f"cover points of {len(cover_runs)} runs of {len(cover_tests)} top-level tests, "
+        f"{len(cover_runs) - len(to_run)} of them from {args.test_runs}, {args.jobs} jobs")
     if top_tests and len(verilator_top) < len(top_tests):
         log(f"coverage: the other tests of {TOP_LIST} run in the simulator only, for their cover points")
 
@@ -512,7 +543,9 @@ def main():
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
     # Start the simulator runs first, because the longest of them outlasts most builds
-    pending = {run_pool.submit(run_cover, test, root, args.timeout) for test in cover_tests}
+    pending = {run_pool.submit(run_cover, test, seed, args.test_runs, args.timeout) for test, seed in to_run}
+    pending |= {run_pool.submit(read_run, test, seed, args.test_runs)
+                for test, seed in cover_runs if (test, seed) not in to_run}
 
     # Build the largest file lists first, the largest on every core, and start each build's runs once it is ready
     order = sorted(builds.values(), key=lambda build: -len(list_files(build.file_list)))
@@ -538,7 +571,7 @@ def main():
                 continue
 
             result = outcome
-            timing = f"({result['seconds']:.1f} s)"
+            timing = "(from make test)" if result["seconds"] is None else f"({result['seconds']:.1f} s)"
             label = "COVER-" if result["kind"] == "cover" else ""
             if result["kind"] == "line" and result["reason"] and os.path.exists(result["data"]):
                 shapes.append(result)
