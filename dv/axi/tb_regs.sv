@@ -87,6 +87,10 @@ module tb_regs;
   logic status_cmd_busy;
   logic status_ready;
   logic mem_error_set;
+  logic race_armed = 1'b0;
+  logic race_pulse = 1'b0;
+  logic race_address_taken = 1'b0;
+  logic race_data_taken = 1'b0;
   logic [RING_W-1:0] cmd_cons;
   logic [RING_W-1:0] cpl_prod;
   logic [RING_W-1:0] evt_prod;
@@ -122,7 +126,7 @@ module tb_regs;
       .status_idle    (status_idle),
       .status_cmd_busy(status_cmd_busy),
       .status_ready   (status_ready),
-      .mem_error_set  (mem_error_set),
+      .mem_error_set  (mem_error_set || race_pulse),
       .cmd_cons       (cmd_cons),
       .cpl_prod       (cpl_prod),
       .evt_prod       (evt_prod),
@@ -178,6 +182,17 @@ module tb_regs;
       finish_test();
     end
     if (rst_n && cmd_doorbell) doorbells++;
+  end
+
+  // Pulse the error input in the cycle in which an armed write takes effect, the cycle after both
+  // its address and its data have been taken
+  always @(posedge clk) begin
+    automatic logic address_taken = race_address_taken || (awvalid && awready);
+    automatic logic data_taken = race_data_taken || (wvalid && wready);
+    race_pulse <= race_armed && address_taken && data_taken &&
+        !(race_address_taken && race_data_taken);
+    race_address_taken <= race_armed && address_taken;
+    race_data_taken <= race_armed && data_taken;
   end
 
   // Ready and valid outputs stay low from the first reset edge on
@@ -312,6 +327,14 @@ module tb_regs;
     expect_read(REG_STATUS, 32'he, "memory error set");
     expect_write(REG_STATUS, 32'hb, 4'hf, OKAY, "status write of zero to bit 2");
     expect_read(REG_STATUS, 32'he, "memory error kept");
+    expect_write(REG_STATUS, 32'h4, 4'hf, OKAY, "status write one to clear");
+    expect_read(REG_STATUS, 32'ha, "memory error cleared");
+
+    // Keep an error that arrives in the cycle of the clear
+    race_armed = 1'b1;
+    expect_write(REG_STATUS, 32'h4, 4'hf, OKAY, "clear in the cycle of an error");
+    race_armed = 1'b0;
+    expect_read(REG_STATUS, 32'he, "memory error kept over its clear");
     expect_write(REG_STATUS, 32'h4, 4'hf, OKAY, "status write one to clear");
     expect_read(REG_STATUS, 32'ha, "memory error cleared");
     status_idle <= 1'b1;
