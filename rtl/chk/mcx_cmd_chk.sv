@@ -3,38 +3,41 @@
 module mcx_cmd_chk
   import mcx_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             cache_req_valid,
-    input logic             cache_req_ready,
-    input cache_op_e        cache_req_op,
-    input sa_t              cache_req_sa,
-    input logic             cache_resp_valid,
-    input logic             spi_req_valid,
-    input logic             spi_req_ready,
-    input spi_t             spi_req_spi,
-    input logic             spi_resp_valid,
-    input logic             tenant_cfg_valid,
-    input logic             cmd_rd_valid,
-    input logic             cmd_rd_ready,
-    input logic      [63:0] cmd_rd_addr,
-    input logic             cpl_req_valid,
-    input logic             cpl_req_ready,
-    input logic      [63:0] cpl_req_addr,
-    input logic             cpl_data_valid,
-    input logic             cpl_data_ready,
-    input logic             exec_idle,
-    input logic             stats_req_valid,
-    input logic             stats_req_ready,
-    input logic      [18:0] stats_req,
-    input logic             stats_resp_valid,
-    input logic             flush_valid,
-    input tenant_t          flush_tenant
+    input logic               clk,
+    input logic               rst_n,
+    input logic               cache_req_valid,
+    input logic               cache_req_ready,
+    input cache_op_e          cache_req_op,
+    input sa_t                cache_req_sa,
+    input logic               cache_resp_valid,
+    input cmd_status_e        cache_resp_status,
+    input logic               spi_req_valid,
+    input logic               spi_req_ready,
+    input spi_t               spi_req_spi,
+    input logic               spi_resp_valid,
+    input logic               tenant_cfg_valid,
+    input logic               cmd_rd_valid,
+    input logic               cmd_rd_ready,
+    input logic        [63:0] cmd_rd_addr,
+    input logic               cpl_req_valid,
+    input logic               cpl_req_ready,
+    input logic        [63:0] cpl_req_addr,
+    input logic               cpl_data_valid,
+    input logic               cpl_data_ready,
+    input logic               exec_idle,
+    input logic               stats_req_valid,
+    input logic               stats_req_ready,
+    input logic        [18:0] stats_req,
+    input logic               stats_resp_valid,
+    input logic               flush_valid,
+    input tenant_t            flush_tenant
 );
 
   logic cache_open;
   logic spi_open;
   logic stats_open;
+  logic lock_open;
+  logic lock_failed;
 
   // One request at a time on each unit port
   always_ff @(posedge clk) begin
@@ -49,6 +52,22 @@ module mcx_cmd_chk
       else if (cache_resp_valid) cache_open <= 1'b0;
       if (spi_req_valid && spi_req_ready) spi_open <= 1'b1;
       else if (spi_resp_valid) spi_open <= 1'b0;
+    end
+  end
+
+  // A LOCK answered MEM_ERROR, until the next cache request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_open   <= 1'b0;
+      lock_failed <= 1'b0;
+    end else begin
+      if (cache_req_valid && cache_req_ready) begin
+        lock_open   <= cache_req_op == CACHE_OP_LOCK;
+        lock_failed <= 1'b0;
+      end else if (cache_resp_valid) begin
+        lock_open   <= 1'b0;
+        lock_failed <= lock_open && cache_resp_status == STATUS_MEM_ERROR;
+      end
     end
   end
 
@@ -148,6 +167,16 @@ module mcx_cmd_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && tenant_cfg_valid |=> !tenant_cfg_valid)
   else $error("tenant broadcast longer than one cycle");
 
+  a_failed_lock_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lock_failed && cache_req_valid |-> cache_req_op == CACHE_OP_UNLOCK)
+  else $error("a command goes on after its LOCK failed on a memory error");
+
+  a_failed_lock_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && lock_failed |-> !spi_req_valid && !stats_req_valid && !flush_valid)
+  else $error("SPI, counter or flush request after a LOCK failed on a memory error");
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && exec_idle |-> !cache_req_valid && !spi_req_valid && !stats_req_valid && !flush_valid)
@@ -163,6 +192,7 @@ bind mcx_cmd_mgr mcx_cmd_chk u_cmd_chk (
     .cache_req_op(cache.req_op),
     .cache_req_sa(cache.req_sa),
     .cache_resp_valid(cache.resp_valid),
+    .cache_resp_status(cache.resp_status),
     .spi_req_valid(spi.req_valid),
     .spi_req_ready(spi.req_ready),
     .spi_req_spi(spi.req_spi),
