@@ -19,6 +19,7 @@ module mcx_axi_chk
     input logic                  wvalid,
     input logic                  wready,
     input logic [  AXI_ID_W-1:0] bid,
+    input logic [           1:0] bresp,
     input logic                  bvalid,
     input logic                  bready,
     input logic [  AXI_ID_W-1:0] arid,
@@ -31,7 +32,9 @@ module mcx_axi_chk
     input logic                  rvalid,
     input logic                  rready,
     input logic                  order_push,
-    input logic                  order_push_ready
+    input logic                  order_push_ready,
+    input logic                  read_error_taken,
+    input logic                  mem_error
 );
 
   localparam int unsigned Ids = 1 << AXI_ID_W;
@@ -154,6 +157,17 @@ module mcx_axi_chk
       rst_n && awvalid |-> (awaddr % PageBytes) + (awlen + 1) * AXI_STRB_W <= PageBytes)
   else $error("write burst crosses a 4 KiB boundary");
 
+  a_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ((b_take && bresp != 2'b00) || read_error_taken) |=> mem_error)
+  else $error("error response not reported for STATUS.MEM_ERROR");
+
+  a_error_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mem_error |-> $past(
+      (b_take && bresp != 2'b00) || read_error_taken
+  ))
+  else $error("memory error reported without an error response");
+
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && order_push |-> order_push_ready)
   else $error("write order FIFO overflow");
@@ -174,6 +188,7 @@ bind mcx_axi_master mcx_axi_chk u_axi_chk (
     .wvalid(m_axi_wvalid),
     .wready(m_axi_wready),
     .bid(m_axi_bid),
+    .bresp(m_axi_bresp),
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready),
     .arid(m_axi_arid),
@@ -186,5 +201,7 @@ bind mcx_axi_master mcx_axi_chk u_axi_chk (
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),
     .order_push(order_push),
-    .order_push_ready(order_push_ready)
+    .order_push_ready(order_push_ready),
+    .read_error_taken(r_valid && r_ready && r_resp != 2'b00),
+    .mem_error(mem_error)
 );
