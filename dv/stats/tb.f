@@ -6,5 +6,5 @@ rtl/chk/mcx_fifo_chk.sv
 rtl/chk/mcx_common_bind.sv
 rtl/chk/mcx_stats_chk.sv
 rtl/chk/mcx_stats_event_chk.sv
-dv/stats/mcx_stats_bind.sv
+rtl/chk/mcx_stats_bind.sv
 dv/stats/tb_stats.sv

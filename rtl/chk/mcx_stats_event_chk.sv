@@ -13,7 +13,9 @@ module mcx_stats_event_chk (
     input logic        data_valid,
     input logic        data_ready,
     input logic        done_valid,
-    input logic        kind_valid
+    input logic        kind_valid,
+    input logic        kind_is_record,
+    input logic [16:0] evt_prod
 );
 
   a_ring_bound :
@@ -27,6 +29,21 @@ module mcx_stats_event_chk (
   a_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> kind_valid)
   else $error("write response with no write outstanding");
+
+  // A record's response advances EVT_PROD, an error response included, and an MSI's does not
+  a_prod_on_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && done_valid && kind_valid && kind_is_record |=> evt_prod == $past(
+      evt_prod
+  ) + 1'b1)
+  else $error("record response without an EVT_PROD step");
+
+  a_prod_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(done_valid && kind_valid && kind_is_record) |=> evt_prod == $past(
+      evt_prod
+  ))
+  else $error("EVT_PROD moved without a record response");
 
   mcx_valid_ready_chk #(
       .WIDTH(64)

@@ -20,17 +20,19 @@ bind mcx_stats mcx_stats_chk u_stats_chk (
 );
 
 bind mcx_event_wr mcx_stats_event_chk u_event_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .used      (used),
-    .ring_size (ring_size),
-    .waiting   (waiting),
-    .load_msi  (load_msi),
-    .req_valid (mem.req_valid),
-    .req_ready (mem.req_ready),
-    .req_addr  (mem.req_addr),
-    .data_valid(mem.data_valid),
-    .data_ready(mem.data_ready),
-    .done_valid(mem.done_valid),
-    .kind_valid(kind_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .used          (used),
+    .ring_size     (ring_size),
+    .waiting       (waiting),
+    .load_msi      (load_msi),
+    .req_valid     (mem.req_valid),
+    .req_ready     (mem.req_ready),
+    .req_addr      (mem.req_addr),
+    .data_valid    (mem.data_valid),
+    .data_ready    (mem.data_ready),
+    .done_valid    (mem.done_valid),
+    .kind_valid    (kind_valid),
+    .kind_is_record(kind_is_record),
+    .evt_prod      (evt_prod)
 );
