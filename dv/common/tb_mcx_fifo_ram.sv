@@ -1,7 +1,8 @@
 // RAM FIFO testbench
 module tb_mcx_fifo_ram #(
     parameter int unsigned WIDTH = 16,
-    parameter int unsigned DEPTH = 5
+    parameter int unsigned DEPTH = 5,
+    parameter bit BYPASS = 1'b0
 );
 
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
@@ -35,8 +36,9 @@ module tb_mcx_fifo_ram #(
   );
 
   mcx_fifo_ram #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .BYPASS(BYPASS)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -48,5 +50,15 @@ module tb_mcx_fifo_ram #(
       .out_data(out_data),
       .count(count)
   );
+
+  // Check that a word pushed into an empty FIFO is offered in the next cycle
+  logic empty_push;
+
+  always @(posedge clk) begin
+    if (BYPASS && rst_n && empty_push && !out_valid) begin
+      $error("word pushed into an empty FIFO not offered in the next cycle");
+    end
+    empty_push <= rst_n && in_valid && in_ready && count == '0;
+  end
 
 endmodule

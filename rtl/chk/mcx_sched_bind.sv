@@ -30,8 +30,9 @@ bind mcx_sched mcx_sched_chk u_sched_chk (
     .pop_valid        (pop_valid),
     .pop_nonempty     (nonempty[candidate_list[pop_select]]),
     .s3_valid         (u_dispatch.s3_valid),
-    .s3_apply         (u_dispatch.s3_apply),
+    .s3_apply         (u_dispatch.s3_desc.action == mcx_pkg::ACTION_APPLY && !u_dispatch.s3_flush),
     .ctx_resp_valid   (ctx.resp_valid),
+    .check_push       (u_dispatch.s4_valid),
     .check_in_ready   (u_dispatch.check_in_ready),
     .key_in_ready     (u_dispatch.key_in_ready),
     .precheck_push    (u_dispatch.precheck_push),
@@ -100,8 +101,8 @@ bind mcx_sched mcx_valid_ready_chk #(
 bind mcx_dispatch mcx_isolation_chk u_isolation_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .read_valid(s3_valid),
-    .read_apply(s3_apply),
-    .read_desc (s3_desc),
-    .read_ctx  (ctx.resp_ctx)
+    .read_valid(s4_valid),
+    .read_apply(s4_apply),
+    .read_desc (s4_desc),
+    .read_ctx  (s4_ctx)
 );

@@ -10,6 +10,7 @@ module mcx_sched_chk
     input logic  s3_valid,
     input logic  s3_apply,
     input logic  ctx_resp_valid,
+    input logic  check_push,
     input logic  check_in_ready,
     input logic  key_in_ready,
     input logic  precheck_push,
@@ -54,7 +55,7 @@ module mcx_sched_chk
   else $error("context response out of step with the dispatch pipeline");
 
   a_check_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> check_in_ready && key_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) check_push |-> check_in_ready && key_in_ready)
   else $error("check or key queue overflowed past its credits");
 
   a_reads_answered :

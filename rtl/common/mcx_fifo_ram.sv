@@ -2,6 +2,7 @@
 module mcx_fifo_ram #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 1024,
+    parameter bit BYPASS = 1'b0,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
 ) (
     input  logic                  clk,
@@ -24,6 +25,8 @@ module mcx_fifo_ram #(
 
   logic push;
   logic pop;
+  logic bypass;
+  logic ram_push;
   logic read_issue;
   logic read_pending;
   logic [AddrWidth-1:0] write_addr;
@@ -34,11 +37,19 @@ module mcx_fifo_ram #(
   logic prefetch_ready;
   // verilator lint_on UNUSEDSIGNAL
   logic [PrefetchCountWidth-1:0] prefetch_count;
+  logic prefetch_push;
+  logic [WIDTH-1:0] prefetch_data;
 
   // Handshakes
   assign in_ready = count != CountWidth'(DEPTH);
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
+
+  // A word skips the RAM while the RAM holds none and no read is in flight, so it leaves in the
+  // next cycle, as from a flop FIFO. Every older word is then in the prefetch buffer already.
+  assign bypass = BYPASS && push && stored == '0 && !read_pending &&
+      prefetch_count != PrefetchCountWidth'(PrefetchDepth);
+  assign ram_push = push && !bypass;
 
   // Read ahead while the buffer has room for the words in flight
   assign read_issue = stored != '0 &&
@@ -54,13 +65,13 @@ module mcx_fifo_ram #(
       read_pending <= 1'b0;
       count <= '0;
     end else begin
-      if (push) begin
+      if (ram_push) begin
         write_addr <= write_addr == LastWord ? '0 : write_addr + 1'b1;
       end
       if (read_issue) begin
         read_addr <= read_addr == LastWord ? '0 : read_addr + 1'b1;
       end
-      stored <= stored + CountWidth'(push) - CountWidth'(read_issue);
+      stored <= stored + CountWidth'(ram_push) - CountWidth'(read_issue);
       read_pending <= read_issue;
       count <= count + CountWidth'(push) - CountWidth'(pop);
     end
@@ -74,10 +85,14 @@ module mcx_fifo_ram #(
       .ren  (read_issue),
       .raddr(read_addr),
       .rdata(read_data),
-      .wen  (push),
+      .wen  (ram_push),
       .waddr(write_addr),
       .wdata(in_data)
   );
+
+  // Read data never outlives a reset, because read_pending is cleared with the buffer
+  assign prefetch_push = read_pending || bypass;
+  assign prefetch_data = bypass ? in_data : read_data;
 
   // The read-ahead rule keeps a slot free for every word in flight
   mcx_fifo #(
@@ -86,9 +101,9 @@ module mcx_fifo_ram #(
   ) u_prefetch (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(read_pending),
+      .in_valid(prefetch_push),
       .in_ready(prefetch_ready),
-      .in_data(read_data),
+      .in_data(prefetch_data),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data(out_data),

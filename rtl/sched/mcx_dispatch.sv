@@ -34,17 +34,22 @@ module mcx_dispatch
   logic s1_valid;
   logic s2_valid;
   logic s3_valid;
+  logic s4_valid;
   logic s1_flush;
   logic s2_flush;
   logic s3_flush;
+  logic s4_flush;
   logic s1_pending;
   logic s2_pending;
   logic s3_pending;
+  logic s4_pending;
   pkt_desc_t s2_desc;
   pkt_desc_t s3_desc;
-  logic s3_apply;
-  check_t s3_check;
-  key_material_t s3_keys;
+  pkt_desc_t s4_desc;
+  crypto_ctx_t s4_ctx;
+  logic s4_apply;
+  check_t s4_check;
+  key_material_t s4_keys;
   logic dst_match;
 
   // Check queue and credits
@@ -130,10 +135,12 @@ module mcx_dispatch
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
     end else begin
       s1_valid <= pick_valid;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
     end
   end
 
@@ -152,57 +159,60 @@ module mcx_dispatch
     end
   end
 
-  // A flushed packet reads no context and only takes a tag
-  assign s3_apply  = s3_desc.action == ACTION_APPLY && !s3_flush;
-
-  // Both fields hold an IPv4 address in bits 127:96
-  assign dst_match = ctx.resp_ctx.cfg.tunnel_dst == s3_desc.dst_addr;
-
-  always_comb begin
-    s3_check = '0;
-    s3_check.desc = s3_desc;
-    s3_check.apply = s3_apply;
-    s3_check.flushed = s3_flush;
-    s3_check.flush_pending = s3_flush && s3_pending;
-
-    // A packet from a queue passed lookup, so an apply packet holds a pin on its line
-    s3_check.flush_pinned = s3_flush && !s3_pending && s3_desc.action == ACTION_APPLY;
-    if (s3_apply) begin
-      s3_check.owner_fail = ctx.resp_ctx.cfg.valid && ctx.resp_ctx.cfg.tenant != s3_desc.pkt.tenant;
-      s3_check.dst_fail = s3_desc.pkt.dir == DIR_IN && !dst_match;
-      s3_check.invalid_fail = !ctx.resp_ctx.cfg.valid || ctx.resp_ctx.deleted ||
-          ctx.resp_ctx.cfg.dir != s3_desc.pkt.dir;
-      s3_check.cfg = ctx.resp_ctx.cfg;
-
-      // Only an inbound packet that passes the context checks takes a window read
-      s3_check.precheck = s3_desc.pkt.dir == DIR_IN && !s3_check.owner_fail &&
-          !s3_check.dst_fail && !s3_check.invalid_fail;
-
-      // Limits less this packet, so the decision is one compare
-      s3_check.bytes_hard_on = ctx.resp_ctx.limits.bytes_hard != '0;
-      s3_check.packets_hard_on = ctx.resp_ctx.limits.packets_hard != '0;
-      s3_check.bytes_soft_on = ctx.resp_ctx.limits.bytes_soft != '0;
-      s3_check.packets_soft_on = ctx.resp_ctx.limits.packets_soft != '0;
-      s3_check.bytes_hard_room = $signed({1'b0, ctx.resp_ctx.limits.bytes_hard}) -
-          $signed((SEQ_W + 1)'(s3_desc.pkt.length));
-      s3_check.packets_hard_room = $signed({1'b0, ctx.resp_ctx.limits.packets_hard}) - 1;
-      s3_check.bytes_soft_room = $signed({1'b0, ctx.resp_ctx.limits.bytes_soft}) -
-          $signed((SEQ_W + 1)'(s3_desc.pkt.length));
-      s3_check.packets_soft_room = $signed({1'b0, ctx.resp_ctx.limits.packets_soft}) - 1;
+  // Register the context where it enters the unit, so no path runs on from the cache's read
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_desc <= s3_desc;
+      s4_flush <= s3_flush;
+      s4_pending <= s3_pending;
+      s4_ctx <= ctx.resp_ctx;
     end
   end
 
-  assign s3_keys = '{
-          aes256:
-          ctx.resp_ctx.cfg.suite
-          ==
-          SUITE_GCM256
-          ||
-          ctx.resp_ctx.cfg.suite
-          ==
-          SUITE_GMAC256,
-          round_keys: ctx.resp_ctx.round_keys,
-          h_powers: ctx.resp_ctx.h_powers
+  // A flushed packet reads no context and only takes a tag
+  assign s4_apply  = s4_desc.action == ACTION_APPLY && !s4_flush;
+
+  // Both fields hold an IPv4 address in bits 127:96
+  assign dst_match = s4_ctx.cfg.tunnel_dst == s4_desc.dst_addr;
+
+  always_comb begin
+    s4_check = '0;
+    s4_check.desc = s4_desc;
+    s4_check.apply = s4_apply;
+    s4_check.flushed = s4_flush;
+    s4_check.flush_pending = s4_flush && s4_pending;
+
+    // A packet from a queue passed lookup, so an apply packet holds a pin on its line
+    s4_check.flush_pinned = s4_flush && !s4_pending && s4_desc.action == ACTION_APPLY;
+    if (s4_apply) begin
+      s4_check.owner_fail = s4_ctx.cfg.valid && s4_ctx.cfg.tenant != s4_desc.pkt.tenant;
+      s4_check.dst_fail = s4_desc.pkt.dir == DIR_IN && !dst_match;
+      s4_check.invalid_fail = !s4_ctx.cfg.valid || s4_ctx.deleted ||
+          s4_ctx.cfg.dir != s4_desc.pkt.dir;
+      s4_check.cfg = s4_ctx.cfg;
+
+      // Only an inbound packet that passes the context checks takes a window read
+      s4_check.precheck = s4_desc.pkt.dir == DIR_IN && !s4_check.owner_fail &&
+          !s4_check.dst_fail && !s4_check.invalid_fail;
+
+      // Limits less this packet, so the decision is one compare
+      s4_check.bytes_hard_on = s4_ctx.limits.bytes_hard != '0;
+      s4_check.packets_hard_on = s4_ctx.limits.packets_hard != '0;
+      s4_check.bytes_soft_on = s4_ctx.limits.bytes_soft != '0;
+      s4_check.packets_soft_on = s4_ctx.limits.packets_soft != '0;
+      s4_check.bytes_hard_room = $signed({1'b0, s4_ctx.limits.bytes_hard}) -
+          $signed((SEQ_W + 1)'(s4_desc.pkt.length));
+      s4_check.packets_hard_room = $signed({1'b0, s4_ctx.limits.packets_hard}) - 1;
+      s4_check.bytes_soft_room = $signed({1'b0, s4_ctx.limits.bytes_soft}) -
+          $signed((SEQ_W + 1)'(s4_desc.pkt.length));
+      s4_check.packets_soft_room = $signed({1'b0, s4_ctx.limits.packets_soft}) - 1;
+    end
+  end
+
+  assign s4_keys = '{
+          aes256: s4_ctx.cfg.suite == SUITE_GCM256 || s4_ctx.cfg.suite == SUITE_GMAC256,
+          round_keys: s4_ctx.round_keys,
+          h_powers: s4_ctx.h_powers
       };
 
   // Credits cover every packet from the pick to the check queue output
@@ -216,15 +226,16 @@ module mcx_dispatch
     end
   end
 
-  mcx_fifo #(
-      .WIDTH($bits(check_t)),
-      .DEPTH(CHECK_DEPTH)
+  mcx_fifo_ram #(
+      .WIDTH ($bits(check_t)),
+      .DEPTH (CHECK_DEPTH),
+      .BYPASS(1'b1)
   ) u_check_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s3_valid),
+      .in_valid (s4_valid),
       .in_ready (check_in_ready),
-      .in_data  (s3_check),
+      .in_data  (s4_check),
       .out_valid(check_valid),
       .out_ready(check_ready),
       .out_data (check_head),
@@ -238,9 +249,9 @@ module mcx_dispatch
   ) u_key_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s3_valid && s3_apply),
+      .in_valid (s4_valid && s4_apply),
       .in_ready (key_in_ready),
-      .in_data  (s3_keys),
+      .in_data  (s4_keys),
       .out_valid(key_valid),
       .out_ready(key_ready),
       .out_data (key_head),
@@ -250,12 +261,12 @@ module mcx_dispatch
   assign key_ready = key_pop;
 
   // Pre-check requests in packet order
-  assign precheck_push = s3_valid && s3_check.precheck;
+  assign precheck_push = s4_valid && s4_check.precheck;
   assign precheck_in = '{
-          slot: s3_desc.slot,
-          esn: ctx.resp_ctx.cfg.esn,
-          window: ctx.resp_ctx.cfg.window,
-          seq_low: s3_desc.seq_low
+          slot: s4_desc.slot,
+          esn: s4_ctx.cfg.esn,
+          window: s4_ctx.cfg.window,
+          seq_low: s4_desc.seq_low
       };
 
   mcx_fifo #(
