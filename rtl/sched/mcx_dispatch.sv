@@ -329,9 +329,10 @@ module mcx_dispatch
       .out_job  (template_in)
   );
 
-  mcx_fifo #(
-      .WIDTH($bits(lane_job_t)),
-      .DEPTH(JOB_DEPTH)
+  mcx_fifo_ram #(
+      .WIDTH ($bits(lane_job_t)),
+      .DEPTH (JOB_DEPTH),
+      .BYPASS(1'b1)
   ) u_template_queue (
       .clk      (clk),
       .rst_n    (rst_n),
