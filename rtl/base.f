@@ -8,6 +8,7 @@ rtl/if/mcx_ctx_rd_if.sv
 rtl/if/mcx_desc_if.sv
 rtl/if/mcx_enq_if.sv
 rtl/if/mcx_event_if.sv
+rtl/if/mcx_expire_if.sv
 rtl/if/mcx_lane_done_if.sv
 rtl/if/mcx_lane_job_if.sv
 rtl/if/mcx_life_if.sv

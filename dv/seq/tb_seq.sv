@@ -29,6 +29,8 @@ module tb;
   mcx_slot_fill_if fil ();
   mcx_slot_wb_if wbi ();
   mcx_mem_wr_if mem ();
+  mcx_expire_if expire ();
+  mcx_event_if events ();
 
   logic count_window;
   logic count_seq_read;
@@ -44,6 +46,8 @@ module tb;
       .fill(fil),
       .wb(wbi),
       .lease_mem(mem),
+      .expire(expire),
+      .events(events),
       .count_window(count_window),
       .count_seq_read(count_seq_read),
       .count_seq_write(count_seq_write)
@@ -61,6 +65,7 @@ module tb;
     int     sa;
     seq_t   value;
     longint due;
+    logic   error;
   } lease_wr_t;
 
   lease_wr_t lease_open[$];
@@ -71,6 +76,37 @@ module tb;
   int mem_ready_pct = 70;
   logic have_addr = 1'b0;
   logic [AXI_ADDR_W-1:0] write_addr;
+
+  // Error responses: on the first lease write of an SA after its fill, or on later ones
+  int error_first_pct = 0;
+  int error_renew_pct = 0;
+  int writes_since_fill[int];
+  bit failed_sa[int];
+  int lease_errors = 0;
+
+  typedef struct {
+    int    sa;
+    slot_t slot;
+  } lease_error_t;
+
+  lease_error_t expire_exp[$];
+  lease_error_t event_exp [$];
+
+  function automatic tenant_t tenant_of(input int sa);
+    return tenant_t'(sa * 7 + 3);
+  endfunction
+
+  function automatic slot_t slot_of(input int sa);
+    foreach (outs[o]) if (outs[o].sa == sa) return outs[o].slot;
+    return '1;
+  endfunction
+
+  function automatic logic draw_error(input int sa);
+    int pct;
+    pct = !writes_since_fill.exists(sa) || writes_since_fill[sa] == 0 ? error_first_pct :
+        error_renew_pct;
+    return $urandom_range(99) < pct;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,6 +120,10 @@ module tb;
       mem.req_ready  <= $urandom_range(99) < mem_ready_pct;
       mem.data_ready <= $urandom_range(99) < mem_ready_pct;
       mem.done_valid <= 1'b0;
+      if (fil.seq_valid && fil.seq_ready) begin
+        writes_since_fill.delete(int'(fil.sa));
+        failed_sa.delete(int'(fil.sa));
+      end
       if (mem.req_valid && mem.req_ready) begin
         if (have_addr) fail("second lease address before its data");
         if (mem.req_beats != 1) fail($sformatf("lease write of %0d beats", mem.req_beats));
@@ -96,14 +136,28 @@ module tb;
         if (!have_addr) fail("lease data before its address");
         if (mem.data_strb != 64'hff00_0000_0000_0000) fail("lease strobe wrong");
         if (!mem.data_last) fail("lease beat without last");
-        lease_open.push_back('{int'((write_addr - CtxBase) >> 10), mem.data[511:448],
-                             cycle + $urandom_range(mem_latency_max, 2)});
+        begin
+          automatic int sa = int'((write_addr - CtxBase) >> 10);
+          if (failed_sa.exists(sa)) fail($sformatf("lease write for SA %0d after its error", sa));
+          lease_open.push_back('{sa, mem.data[511:448], cycle + $urandom_range(mem_latency_max, 2),
+                               draw_error(sa)});
+          writes_since_fill[sa] = writes_since_fill.exists(sa) ? writes_since_fill[sa] + 1 : 1;
+        end
         lease_writes++;
         have_addr <= 1'b0;
       end
       if (hold_responses == 0 && lease_open.size() != 0 && lease_open[0].due <= cycle) begin
         mem.done_valid <= 1'b1;
-        lease_confirmed[lease_open[0].sa] = lease_open[0].value;
+        mem.done_error <= lease_open[0].error;
+        if (lease_open[0].error) begin
+          // Only an acknowledged lease may be used, so the confirmed end stays
+          failed_sa[lease_open[0].sa] = 1;
+          expire_exp.push_back('{lease_open[0].sa, slot_of(lease_open[0].sa)});
+          event_exp.push_back('{lease_open[0].sa, slot_of(lease_open[0].sa)});
+          lease_errors++;
+        end else begin
+          lease_confirmed[lease_open[0].sa] = lease_open[0].value;
+        end
         void'(lease_open.pop_front());
       end
     end
@@ -179,6 +233,7 @@ module tb;
     fil.seq_valid = 1'b1;
     fil.slot = slot;
     fil.sa = sa_t'(sa);
+    fil.tenant = tenant_of(sa);
     fil.dir = dir;
     fil.from_record = 1'b1;
     fil.seq = seq;
@@ -443,6 +498,59 @@ module tb;
       take_now.valid  = 1'b0;
       take_last.valid = 1'b0;
       take_prev.valid = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Expiry and MEM_ERROR events, one of each for every error response
+
+  int event_ready_pct = 100;
+  int expires_seen = 0;
+  int events_seen = 0;
+
+  always @(negedge clk) begin
+    events.ready = rst_n && $urandom_range(99) < event_ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expire_exp.delete();
+      event_exp.delete();
+    end else begin
+      if (expire.valid) begin
+        if (expire_exp.size() == 0) begin
+          fail($sformatf("expiry of slot %0d with no error response", expire.slot));
+        end else begin
+          if (expire.slot != expire_exp[0].slot)
+            fail($sformatf("expiry of slot %0d, model %0d", expire.slot, expire_exp[0].slot));
+          void'(expire_exp.pop_front());
+        end
+        expires_seen++;
+      end
+      if (events.valid && events.ready) begin
+        if (event_exp.size() == 0) begin
+          fail($sformatf("event for SA %0d with no error response", events.evt.sa));
+        end else begin
+          event_t want;
+          want = '0;
+          want.kind = EVT_MEM_ERROR;
+          want.tenant = tenant_of(event_exp[0].sa);
+          want.sa = sa_t'(event_exp[0].sa);
+          want.access = MEM_ACCESS_LEASE;
+          if (events.evt != want)
+            fail($sformatf(
+                 "event kind %0d SA %0d tenant %0d access %0d, model SA %0d tenant %0d",
+                 events.evt.kind,
+                 events.evt.sa,
+                 events.evt.tenant,
+                 events.evt.access,
+                 want.sa,
+                 want.tenant
+                 ));
+          void'(event_exp.pop_front());
+        end
+        events_seen++;
+      end
     end
   end
 
@@ -903,6 +1011,87 @@ module tb;
       if (outs[o].waits != 0) fail($sformatf("slot %0d waited with numbers left", outs[o].slot));
   endtask
 
+  // Every error leaves exactly one expiry and one event, and the slot answers a write-back
+  task automatic check_errors(input string phase, input int errors_wanted);
+    event_ready_pct = 100;
+    repeat (64) @(posedge clk);
+    $display("%0d: %s: %0d lease errors, %0d expiries, %0d events", cycle, phase, lease_errors,
+             expires_seen, events_seen);
+    if (lease_errors < errors_wanted)
+      fail($sformatf("%s: %0d lease errors, at least %0d wanted", phase, lease_errors, errors_wanted
+           ));
+    if (expires_seen != lease_errors || events_seen != lease_errors)
+      fail($sformatf(
+           "%s: %0d expiries and %0d events for %0d errors",
+           phase,
+           expires_seen,
+           events_seen,
+           lease_errors
+           ));
+    check_all_wb();
+  endtask
+
+  // Refill every slot and run outbound traffic
+  task automatic error_round(input seq_t start, input int cycles, input int round);
+    fill_all(start, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(cycles);
+    progress($sformatf("round %0d", round));
+  endtask
+
+  // The lease written at fill has an error response
+  task automatic test_lease_error_fill();
+    in_rate = 0;
+    commit_rate = 0;
+    error_first_pct = 50;
+    event_ready_pct = 30;
+    for (int round = 0; round < 6; round++) begin
+      error_round(64'd1 + seq_t'(round * 1000), 1500, round);
+      foreach (outs[o])
+      if (failed_sa.exists(outs[o].sa) && outs[o].issued != 0)
+        fail($sformatf("slot %0d issued %0d numbers without a lease", outs[o].slot, outs[o].issued
+             ));
+    end
+    check_errors("fill errors", 4);
+
+    // A refill without errors leases and issues again
+    error_first_pct = 0;
+    lease_writes = 0;
+    fill_all(64'd9000, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(1500);
+    progress("refill");
+    foreach (outs[o])
+      if (outs[o].issued == 0)
+        fail($sformatf("slot %0d issued nothing after a refill", outs[o].slot));
+    check_errors("refill", 4);
+  endtask
+
+  // A renewal write has an error response while numbers of the older lease are issued
+  task automatic test_lease_error_renew();
+    in_rate = 0;
+    commit_rate = 0;
+    out_rate = 80;
+    lease_length = 32'd32;
+    mem_latency_max = 60;
+    error_renew_pct = 25;
+    event_ready_pct = 20;
+    for (int round = 0; round < 4; round++) begin
+      error_round(64'd5 + seq_t'(round * 100000), 4000, round);
+      foreach (outs[o])
+      if (failed_sa.exists(outs[o].sa) && outs[o].issued < int'(lease_length))
+        fail($sformatf("slot %0d failed before its first renewal", outs[o].slot));
+    end
+    check_errors("renewal errors", 4);
+
+    // A reset with errors owed loses nothing that a refill needs
+    error_renew_pct = 0;
+    reset_engine();
+    fill_all(64'd700000, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(3000);
+    progress("after reset");
+    foreach (outs[o])
+      if (outs[o].issued == 0) fail($sformatf("slot %0d issued nothing after reset", outs[o].slot));
+  endtask
+
   task automatic test_reset_mid_traffic();
     fill_all(64'd1, 1'b1, 64'h0000_0001_0000_0000, 1'b1, 256);
     repeat (200) @(posedge clk);
@@ -949,6 +1138,8 @@ module tb;
       "seq_reset_mid_traffic": test_reset_mid_traffic();
       "seq_access_counts": test_access_counts();
       "seq_precheck_wait": test_precheck_wait();
+      "seq_lease_error_fill": test_lease_error_fill();
+      "seq_lease_error_renew": test_lease_error_renew();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");

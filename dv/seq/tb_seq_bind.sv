@@ -18,5 +18,19 @@ bind mcx_seq_replay mcx_seq_chk u_seq_chk (
     .wb_slot_pending(u_out.pending[wb_slot]),
     .window_write(u_window.update_write),
     .window_read_granted(u_window.update_read && u_window.update_grant),
-    .check_waiting(check_valid && !check_ready)
+    .check_waiting(check_valid && !check_ready),
+    .lease_error(lease_mem.done_valid && lease_mem.done_error && u_out.u_lease.sent_valid),
+    .expire_valid(expire.valid),
+    .report_push(u_out.u_lease.error_valid),
+    .report_room(u_out.u_lease.report_in_ready)
+);
+
+bind mcx_seq_replay mcx_valid_ready_chk #(
+    .WIDTH($bits(mcx_pkg::event_t))
+) u_event_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (events.valid),
+    .ready  (events.ready),
+    .payload(events.evt)
 );

@@ -51,6 +51,11 @@ module tb;
   logic net_drop_valid = 1'b0;
   ingress_reason_e net_drop_reason = INGRESS_OK;
 
+  // No lease write errors here
+  mcx_expire_if lease_expire ();
+  assign lease_expire.valid = 1'b0;
+  assign lease_expire.slot  = '0;
+
   mcx_stats dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -60,6 +65,7 @@ module tb;
       .stat            (stat.sink),
       .fill            (fill.stats_unit),
       .wb              (wb.stats_unit),
+      .expire          (lease_expire.sink),
       .rd              (rd.server),
       .events          (stats_events.source),
       .host_accept     (host_accept),

@@ -144,6 +144,7 @@ module mcx_cache_cmd
   assign fields_life_only = op_q == CACHE_OP_UPDATE;
   always_comb begin
     fields_data = '0;
+    fields_data.tenant = ctx_q.cfg.tenant;
     fields_data.seq = SEQ_W'(1);
     fields_data.limits = ctx_q.limits;
   end

@@ -76,6 +76,7 @@ package mcx_cache_pkg;
 
   // Fields that live in the sequencing and statistics units
   typedef struct packed {
+    tenant_t        tenant;
     seq_t           seq;
     replay_window_t window;
     life_count_t    life;
@@ -180,6 +181,7 @@ package mcx_cache_pkg;
     slot_fields_t fields;
     logic [7:0] flags;
     flags = record[8*CTX_OFF_FLAGS+:8];
+    fields.tenant = record[8*CTX_OFF_TENANT+:TENANT_W];
     fields.seq = record[8*CTX_OFF_SEQ_LEASE+:64];
     fields.window.top = record[8*CTX_OFF_WINDOW_TOP+:64];
     fields.window.bitmap = record[8*CTX_OFF_WINDOW_BITMAP+:WINDOW_MAX];

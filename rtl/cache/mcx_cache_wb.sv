@@ -199,6 +199,7 @@ module mcx_cache_wb
     if (array_read_valid) begin
       ctx_q <= array_read_data;
       fields_q.limits <= array_read_data.limits;
+      fields_q.tenant <= array_read_data.cfg.tenant;
     end
     if (fields.seq_resp_valid) begin
       fields_q.seq <= fields.seq;

@@ -401,6 +401,7 @@ module mcx_sa_cache
   assign slot_fill.stats_valid = fields_busy && !stats_taken;
   assign slot_fill.slot = fields_from_cmd ? cmd_fields_slot : fill_fields_slot;
   assign slot_fill.sa = fields_from_cmd ? cmd_fields_sa : fill_fields_sa;
+  assign slot_fill.tenant = fields_from_cmd ? cmd_fields_data.tenant : fill_fields_data.tenant;
   assign slot_fill.dir = fields_from_cmd ? cmd_fields_dir : fill_fields_dir;
   assign slot_fill.from_record = !fields_from_cmd;
   assign slot_fill.life_only = fields_from_cmd && cmd_fields_life_only;

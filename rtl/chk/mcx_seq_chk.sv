@@ -20,7 +20,11 @@ module mcx_seq_chk
     input logic wb_slot_pending,
     input logic window_write,
     input logic window_read_granted,
-    input logic check_waiting
+    input logic check_waiting,
+    input logic lease_error,
+    input logic expire_valid,
+    input logic report_push,
+    input logic report_room
 );
 
   int unsigned commits_open;
@@ -77,5 +81,14 @@ module mcx_seq_chk
   a_check_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) not (check_waiting [* mcx_seq_pkg::PRECHECK_AGE + 4]))
   else $error("pre-check waited past its bound");
+
+  // Every error response expires its slot once and keeps a place for its event
+  a_error_expires :
+  assert property (@(posedge clk) disable iff (!rst_n) expire_valid == $past(lease_error))
+  else $error("expiry out of step with the lease error responses");
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> report_room)
+  else $error("lease error report lost on a full queue");
 
 endmodule

@@ -8,6 +8,7 @@ interface mcx_slot_fill_if;
   logic                                               stats_ready;
   mcx_pkg::slot_t                                     slot;
   mcx_pkg::sa_t                                       sa;
+  mcx_pkg::tenant_t                                   tenant;
   mcx_pkg::dir_e                                      dir;
   logic                                               from_record;
   logic                                               life_only;
@@ -22,6 +23,7 @@ interface mcx_slot_fill_if;
       output stats_valid,
       output slot,
       output sa,
+      output tenant,
       output dir,
       output from_record,
       output life_only,
@@ -38,6 +40,7 @@ interface mcx_slot_fill_if;
       input seq_valid,
       input slot,
       input sa,
+      input tenant,
       input dir,
       input from_record,
       input seq,
@@ -61,6 +64,7 @@ interface mcx_slot_fill_if;
       input stats_valid,
       input slot,
       input sa,
+      input tenant,
       input dir,
       input from_record,
       input life_only,
@@ -80,6 +84,7 @@ interface mcx_slot_fill_if;
       input stats_ready,
       input slot,
       input sa,
+      input tenant,
       input dir,
       input from_record,
       input life_only,

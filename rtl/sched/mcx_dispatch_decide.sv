@@ -153,6 +153,9 @@ module mcx_dispatch_decide
     if (record_1.life_valid && record_1.slot == r_check.desc.slot) begin
       count_now = record_1.count;
     end
+
+    // Expiry raised outside dispatch is never in the forwarded counts
+    count_now.hard_expired = count_now.hard_expired || life.resp_count.hard_expired;
   end
 
   assign r_length = r_check.desc.pkt.length;

@@ -11,6 +11,13 @@ module mcx_seq_lease
     input  lease_write_t                         push_write,
     output logic                                 room,
     output logic                [     SLOTS-1:0] pending,
+    // Error response, one cycle after it arrives
+    output logic                                 error_valid,
+    output lease_owner_t                         error_owner,
+    // Errors waiting to be reported
+    output logic                                 report_valid,
+    input  logic                                 report_ready,
+    output lease_owner_t                         report_owner,
            mcx_mem_wr_if.client                  mem
 );
 
@@ -28,9 +35,9 @@ module mcx_seq_lease
   logic pop;
   logic [AXI_ADDR_W-1:0] addr_q;
   seq_t value_q;
-  slot_t slot_q;
+  lease_owner_t owner_q;
   logic sent_valid;
-  slot_t sent_slot;
+  lease_owner_t sent_owner;
   logic done;
   logic [LEASE_COUNT_W-1:0] in_flight;
 
@@ -40,7 +47,9 @@ module mcx_seq_lease
   logic sent_ready;
   logic [LEASE_COUNT_W-1:0] queue_count;
   logic [LEASE_COUNT_W-1:0] sent_count;
+  logic report_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LEASE_COUNT_W-1:0] report_count;
 
   // Writes waiting for the port
   mcx_fifo #(
@@ -60,23 +69,55 @@ module mcx_seq_lease
 
   // Writes sent and waiting for their response, answered in order
   mcx_fifo #(
-      .WIDTH(SLOT_W),
+      .WIDTH($bits(lease_owner_t)),
       .DEPTH(LEASE_DEPTH)
   ) u_sent (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(mem.req_valid && mem.req_ready),
       .in_ready(sent_ready),
-      .in_data(slot_q),
+      .in_data(owner_q),
       .out_valid(sent_valid),
       .out_ready(done),
-      .out_data(sent_slot),
+      .out_data(sent_owner),
       .count(sent_count)
   );
 
-  // Leave one place for the push decided in the cycle before
-  assign room = int'(in_flight) + 2 <= LEASE_DEPTH;
+  // Leave one place for the push decided in the cycle before. A write in flight also keeps a
+  // place for its error report, so a report is never lost.
+  assign room = int'(in_flight) + int'(error_valid) + int'(report_count) + 2 <= LEASE_DEPTH;
   assign done = mem.done_valid && sent_valid;
+
+  // Register the error so the slot state and the expiry leave from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_valid <= 1'b0;
+    end else begin
+      error_valid <= done && mem.done_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done) begin
+      error_owner <= sent_owner;
+    end
+  end
+
+  // Errors wait here for the event writer
+  mcx_fifo #(
+      .WIDTH($bits(lease_owner_t)),
+      .DEPTH(LEASE_DEPTH)
+  ) u_reports (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(error_valid),
+      .in_ready(report_in_ready),
+      .in_data(error_owner),
+      .out_valid(report_valid),
+      .out_ready(report_ready),
+      .out_data(report_owner),
+      .count(report_count)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,10 +133,10 @@ module mcx_seq_lease
       pending <= '0;
     end else begin
       if (done) begin
-        pending[sent_slot] <= 1'b0;
+        pending[sent_owner.slot] <= 1'b0;
       end
       if (push_valid) begin
-        pending[push_write.slot] <= 1'b1;
+        pending[push_write.owner.slot] <= 1'b1;
       end
     end
   end
@@ -130,11 +171,11 @@ module mcx_seq_lease
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      addr_q <= ctx_base + (AXI_ADDR_W'(head.sa) << $clog2(
+      addr_q <= ctx_base + (AXI_ADDR_W'(head.owner.sa) << $clog2(
           CTX_RECORD_BYTES
       )) + AXI_ADDR_W'(CTX_OFF_SEQ_LEASE);
       value_q <= head.value;
-      slot_q <= head.slot;
+      owner_q <= head.owner;
     end
   end
 

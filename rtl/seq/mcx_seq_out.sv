@@ -21,6 +21,7 @@ module mcx_seq_out
     output logic                                 fill_ready,
     input  slot_t                                fill_slot,
     input  sa_t                                  fill_sa,
+    input  tenant_t                              fill_tenant,
     input  logic                                 fill_outbound,
     input  seq_t                                 fill_seq,
     // Write-back read, answered in the next cycle
@@ -28,6 +29,12 @@ module mcx_seq_out
     output logic                                 wb_ready,
     input  slot_t                                wb_slot,
     output seq_t                                 wb_seq,
+    // Slot expired by a lease write error, and the errors for the event writer
+    output logic                                 expire_valid,
+    output slot_t                                expire_slot,
+    output logic                                 report_valid,
+    input  logic                                 report_ready,
+    output lease_owner_t                         report_owner,
     // Access counters
     output logic                                 count_read,
     output logic                                 count_write,
@@ -61,6 +68,13 @@ module mcx_seq_out
   logic push_1;
 
   logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] failed;
+  logic failed_now;
+  logic error_valid;
+  // Only the slot of an error is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  lease_owner_t error_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic lease_room;
   logic fill_take;
 
@@ -138,12 +152,14 @@ module mcx_seq_out
   // A renewal decided last cycle counts as in flight before its push lands
   assign pending_now = pending[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
   assign read_seq = next_rdata;
-  assign read_lease_end = pending_now ? lease_now.end_old : lease_now.end_new;
+
+  // After an error the end that memory last acknowledged stays in force
+  assign read_lease_end = pending_now || failed_now ? lease_now.end_old : lease_now.end_new;
 
   // Renew at half the lease. The read may miss up to two takes, so the mark is a little late.
   // An end of 0 already runs to 2^64 and is never renewed.
   assign room_left = lease_now.end_new - next_rdata;
-  assign renew = read_q && !pending_now && lease_now.end_new != '0 &&
+  assign renew = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
       room_left <= SEQ_W'(half_q) && lease_room;
 
   // Fills go in a cycle with no renewal decision and no take
@@ -165,11 +181,13 @@ module mcx_seq_out
     if (renew) begin
       write_1_slot <= read_slot_q;
       write_1_word.sa <= lease_now.sa;
+      write_1_word.tenant <= lease_now.tenant;
       write_1_word.end_old <= lease_now.end_new;
       write_1_word.end_new <= lease_add(lease_now.end_new, lease_q);
     end else if (fill_take) begin
       write_1_slot <= fill_slot;
       write_1_word.sa <= fill_sa;
+      write_1_word.tenant <= fill_tenant;
       write_1_word.end_old <= fill_seq;
       write_1_word.end_new <= fill_outbound ? lease_add(fill_seq, lease_q) : fill_seq;
     end
@@ -182,11 +200,40 @@ module mcx_seq_out
       .rst_n(rst_n),
       .ctx_base(ctx_base),
       .push_valid(push_1),
-      .push_write('{slot: write_1_slot, sa: write_1_word.sa, value: write_1_word.end_new}),
+      .push_write(
+      '{
+          owner: '{slot: write_1_slot, sa: write_1_word.sa, tenant: write_1_word.tenant},
+          value: write_1_word.end_new
+      }
+      ),
       .room(lease_room),
       .pending(pending),
+      .error_valid(error_valid),
+      .error_owner(error_owner),
+      .report_valid(report_valid),
+      .report_ready(report_ready),
+      .report_owner(report_owner),
       .mem(mem)
   );
+
+  // Slots whose last lease write had an error, until the next fill
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed <= '0;
+    end else begin
+      if (fill_take) begin
+        failed[fill_slot] <= 1'b0;
+      end
+      if (error_valid) begin
+        failed[error_owner.slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Pending clears as the error is registered, so the error stands in for the flag in that cycle
+  assign failed_now = failed[read_slot_q] || (error_valid && error_owner.slot == read_slot_q);
+  assign expire_valid = error_valid;
+  assign expire_slot = error_owner.slot;
 
   // A write-back waits for the slot's lease response and its last take
   assign wb_ready = rst_n && !read_valid && !pending[wb_slot] && !(take_valid && take_slot == wb_slot);

@@ -13,16 +13,23 @@ package mcx_seq_pkg;
 
   // Lease state of one outbound slot. While a renewal is in flight the older end applies.
   typedef struct packed {
-    sa_t  sa;
-    seq_t end_old;
-    seq_t end_new;
+    sa_t     sa;
+    tenant_t tenant;
+    seq_t    end_old;
+    seq_t    end_new;
   } lease_word_t;
+
+  // Slot and SA of one lease write, named again by an error response
+  typedef struct packed {
+    slot_t   slot;
+    sa_t     sa;
+    tenant_t tenant;
+  } lease_owner_t;
 
   // One lease write for the memory port
   typedef struct packed {
-    slot_t slot;
-    sa_t   sa;
-    seq_t  value;
+    lease_owner_t owner;
+    seq_t         value;
   } lease_write_t;
 
   // A lease end that passes 2^64 is stored as 0, the wrapped form that dispatch reads as spent

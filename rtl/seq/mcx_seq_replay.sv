@@ -2,6 +2,7 @@
 
 module mcx_seq_replay
   import mcx_pkg::*;
+  import mcx_seq_pkg::*;
 (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -12,6 +13,8 @@ module mcx_seq_replay
            mcx_slot_fill_if.seq_unit                   fill,
            mcx_slot_wb_if.seq_unit                     wb,
            mcx_mem_wr_if.client                        lease_mem,
+           mcx_expire_if.source                        expire,
+           mcx_event_if.source                         events,
     output logic                                       count_window,
     output logic                                       count_seq_read,
     output logic                                       count_seq_write
@@ -39,6 +42,12 @@ module mcx_seq_replay
   seq_t wb_seq_q;
   replay_window_t window_wb;
 
+  logic report_valid;
+  // The event names the SA, not the slot
+  // verilator lint_off UNUSEDSIGNAL
+  lease_owner_t report_owner;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Outbound reads are always taken, pre-checks wait for the window port
   assign outbound_read = dispatch.req_valid && dispatch.req_dir == DIR_OUT;
   assign check_valid = dispatch.req_valid && dispatch.req_dir == DIR_IN;
@@ -63,12 +72,18 @@ module mcx_seq_replay
       .fill_ready(out_fill_ready),
       .fill_slot(fill.slot),
       .fill_sa(fill.sa),
+      .fill_tenant(fill.tenant),
       .fill_outbound(fill.dir == DIR_OUT),
       .fill_seq(fill.seq),
       .wb_valid(wb_state == WB_SEQ),
       .wb_ready(out_wb_ready),
       .wb_slot(wb_slot),
       .wb_seq(out_wb_seq),
+      .expire_valid(expire.valid),
+      .expire_slot(expire.slot),
+      .report_valid(report_valid),
+      .report_ready(events.ready),
+      .report_owner(report_owner),
       .count_read(count_seq_read),
       .count_write(count_seq_write),
       .mem(lease_mem)
@@ -97,6 +112,17 @@ module mcx_seq_replay
       .wb_window(window_wb),
       .count_access(count_window)
   );
+
+  // Lease write errors as events
+  assign events.valid = report_valid;
+
+  always_comb begin
+    events.evt = '0;
+    events.evt.kind = EVT_MEM_ERROR;
+    events.evt.tenant = report_owner.tenant;
+    events.evt.sa = report_owner.sa;
+    events.evt.access = MEM_ACCESS_LEASE;
+  end
 
   // Write-back: read the number, then the window, then answer from the window read
   assign wb.seq_req_ready = rst_n && wb_state == WB_IDLE;

@@ -12,6 +12,7 @@ module mcx_stats
     mcx_stat_if.sink            stat,
     mcx_slot_fill_if.stats_unit fill,
     mcx_slot_wb_if.stats_unit   wb,
+    mcx_expire_if.sink          expire,
     mcx_stats_rd_if.server      rd,
     mcx_event_if.source         events,
 
@@ -65,6 +66,7 @@ module mcx_stats
   life_count_t life_rdata;
   logic [SLOTS-1:0] in_expired;
   logic expired_q;
+  logic wb_expired_q;
 
   // Per-SA, per-tenant and inbound lifetime arrays
   logic sa_read_ready;
@@ -231,7 +233,7 @@ module mcx_stats
       .wdata(life_wdata)
   );
 
-  // Inbound expiry reaches dispatch through a flag per slot
+  // Inbound expiry and lease write errors reach dispatch through a flag per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_expired <= '0;
@@ -241,6 +243,9 @@ module mcx_stats
       end
       if (in_hard) begin
         in_expired[in_slot] <= 1'b1;
+      end
+      if (expire.valid) begin
+        in_expired[expire.slot] <= 1'b1;
       end
     end
   end
@@ -255,7 +260,8 @@ module mcx_stats
 
   always_ff @(posedge clk) begin
     if (life.req_valid) begin
-      expired_q <= in_expired[life.req_slot] || (in_hard && in_slot == life.req_slot);
+      expired_q <= in_expired[life.req_slot] || (in_hard && in_slot == life.req_slot) ||
+          (expire.valid && expire.slot == life.req_slot);
     end
   end
 
@@ -284,7 +290,17 @@ module mcx_stats
     end
   end
 
-  assign wb.life = in_resp_charged ? in_resp_count : life_rdata;
+  // The flag also carries a lease error into the record
+  always_ff @(posedge clk) begin
+    if (wb_go) begin
+      wb_expired_q <= in_expired[wb.req_slot] || (expire.valid && expire.slot == wb.req_slot);
+    end
+  end
+
+  always_comb begin
+    wb.life = in_resp_charged ? in_resp_count : life_rdata;
+    wb.life.hard_expired = wb.life.hard_expired || wb_expired_q;
+  end
   assign wb.stats = sa_resp_data;
 
   // Write-backs go before snapshots on the per-SA array

@@ -120,6 +120,7 @@ module mcx_top
   mcx_event_if classify_events ();
   mcx_event_if stats_events ();
   mcx_event_if seq_events ();
+  mcx_expire_if lease_expire ();
 
   mcx_tenant_cfg_if tenant_cfg ();
   mcx_cache_cmd_if cache_cmd ();
@@ -449,6 +450,8 @@ module mcx_top
       .fill           (slot_fill),
       .wb             (slot_wb),
       .lease_mem      (lease_wr),
+      .expire         (lease_expire),
+      .events         (seq_events),
       .count_window   (count_window),
       .count_seq_read (count_seq_read),
       .count_seq_write(count_seq_write)
@@ -518,6 +521,7 @@ module mcx_top
       .stat            (stat),
       .fill            (slot_fill),
       .wb              (slot_wb),
+      .expire          (lease_expire),
       .rd              (stats_rd),
       .events          (stats_events),
       .host_accept     (admit_valid[HostSide]),
@@ -540,10 +544,6 @@ module mcx_top
       .inbound (classify_event[NetSide]),
       .merged  (classify_events)
   );
-
-  // Leave the sequencing event input idle, since the statistics unit raises sequence overflow
-  assign seq_events.valid = 1'b0;
-  assign seq_events.evt   = '0;
 
   mcx_event_wr u_event_wr (
       .clk            (clk),
