@@ -8,6 +8,8 @@ module tb;
   localparam int unsigned IN_SLOTS = 4;
   localparam int CHECK_DRAIN = 12;
   localparam logic [AXI_ADDR_W-1:0] CtxBase = 64'h0000_0040_0000_0000;
+  // The lease is one beat at record offset 448 with the strobes of bytes 56 to 63
+  localparam int LeaseBeatOffset = 448;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -127,7 +129,7 @@ module tb;
       if (mem.req_valid && mem.req_ready) begin
         if (have_addr) fail("second lease address before its data");
         if (mem.req_beats != 1) fail($sformatf("lease write of %0d beats", mem.req_beats));
-        if ((mem.req_addr - CtxBase) % CTX_RECORD_BYTES != CTX_OFF_SEQ_LEASE)
+        if ((mem.req_addr - CtxBase) % CTX_RECORD_BYTES != LeaseBeatOffset)
           fail($sformatf("lease write at 0x%0h", mem.req_addr));
         write_addr <= mem.req_addr;
         have_addr  <= 1'b1;

@@ -27,6 +27,8 @@ module mcx_seq_lease
     WRITE_DATA
   } write_state_e;
 
+  // One whole beat, with the strobes of the lease bytes
+  localparam int unsigned BeatOffset = CTX_OFF_SEQ_LEASE - CTX_OFF_SEQ_LEASE % AXI_STRB_W;
   localparam int unsigned LaneShift = 8 * (CTX_OFF_SEQ_LEASE % AXI_STRB_W);
 
   write_state_e state;
@@ -173,7 +175,7 @@ module mcx_seq_lease
     if (pop) begin
       addr_q <= ctx_base + (AXI_ADDR_W'(head.owner.sa) << $clog2(
           CTX_RECORD_BYTES
-      )) + AXI_ADDR_W'(CTX_OFF_SEQ_LEASE);
+      )) + AXI_ADDR_W'(BeatOffset);
       value_q <= head.value;
       owner_q <= head.owner;
     end
