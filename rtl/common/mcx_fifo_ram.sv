@@ -1,5 +1,7 @@
 // RAM FIFO with registered output
-module mcx_fifo_ram #(
+module mcx_fifo_ram
+  import mcx_ram_macro_pkg::*;
+#(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 1024,
     parameter bit BYPASS = 1'b0,
@@ -94,20 +96,43 @@ module mcx_fifo_ram #(
   assign prefetch_push = read_pending || bypass;
   assign prefetch_data = bypass ? in_data : read_data;
 
-  // The read-ahead rule keeps a slot free for every word in flight
-  mcx_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(PrefetchDepth)
-  ) u_prefetch (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(prefetch_push),
-      .in_ready(prefetch_ready),
-      .in_data(prefetch_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data(out_data),
-      .count(prefetch_count)
-  );
+  // The read-ahead rule keeps a slot free for every word in flight. A wide buffer is split into
+  // slices that move together, so that each stays under the flop array limit, because a macro
+  // cannot serve as a prefetch stage.
+  localparam int unsigned SliceWidth = FlopBitsMax / PrefetchDepth;
+  localparam int unsigned Slices = ceil_div(WIDTH, SliceWidth);
+
+  for (genvar s = 0; s < Slices; s++) begin : g_prefetch
+    localparam int unsigned Low = s * SliceWidth;
+    localparam int unsigned Width = WIDTH - Low < SliceWidth ? WIDTH - Low : SliceWidth;
+
+    // Every slice holds the same words, so the first one speaks for all
+    // verilator lint_off UNUSEDSIGNAL
+    logic slice_valid;
+    logic slice_ready;
+    logic [PrefetchCountWidth-1:0] slice_count;
+    // verilator lint_on UNUSEDSIGNAL
+
+    mcx_fifo #(
+        .WIDTH(Width),
+        .DEPTH(PrefetchDepth)
+    ) u_prefetch (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(prefetch_push),
+        .in_ready(slice_ready),
+        .in_data(prefetch_data[Low+:Width]),
+        .out_valid(slice_valid),
+        .out_ready(out_ready),
+        .out_data(out_data[Low+:Width]),
+        .count(slice_count)
+    );
+
+    if (s == 0) begin : g_first
+      assign out_valid = slice_valid;
+      assign prefetch_ready = slice_ready;
+      assign prefetch_count = slice_count;
+    end
+  end
 
 endmodule
