@@ -158,8 +158,8 @@ module tb;
   crypto_ctx_t ctx_pipe[2];
   logic ctx_valid_pipe[2];
   always @(posedge clk) begin
-    ctx_valid_pipe[0] <= ctx.req_valid;
-    ctx_valid_pipe[1] <= ctx_valid_pipe[0];
+    ctx_valid_pipe[0] <= rst_n && ctx.req_valid;
+    ctx_valid_pipe[1] <= rst_n && ctx_valid_pipe[0];
     ctx_pipe[1] <= ctx_pipe[0];
     if (ctx.req_valid) begin
       ctx_pipe[0] <= build_ctx(ctx.req_slot);
@@ -212,13 +212,13 @@ module tb;
 
   always @(posedge clk) begin
     window_free <= ($urandom % 100) < window_ready_pct;
-    life.resp_valid <= life.req_valid;
+    life.resp_valid <= rst_n && life.req_valid;
     for (int k = 2; k > 0; k--) begin
-      check_pipe_valid[k]  <= check_pipe_valid[k-1];
+      check_pipe_valid[k]  <= rst_n && check_pipe_valid[k-1];
       check_pipe_seq[k]    <= check_pipe_seq[k-1];
       check_pipe_replay[k] <= check_pipe_replay[k-1];
     end
-    check_pipe_valid[0] <= seq.req_valid && seq.req_dir == DIR_IN && seq.req_ready;
+    check_pipe_valid[0] <= rst_n && seq.req_valid && seq.req_dir == DIR_IN && seq.req_ready;
     if (seq.req_valid && seq.req_dir == DIR_IN) begin
       check_pipe_seq[0] <= infer_seq(
           window_top[seq.req_slot], int'(seq.req_window), seq.req_esn, seq.req_seq_low
@@ -597,7 +597,8 @@ module tb;
     free_pages.push_back(retry.desc.pkt.head);
   endtask
 
-  // Commit and egress return the bytes of handed packets
+  // Commit and egress return the bytes of handed packets. They are reset with the scheduler, so a
+  // packet handed before a reset never returns after it.
   always @(posedge clk) begin
     return_valid <= 1'b0;
     for (int d = 0; d < DIRS; d++) begin
@@ -605,7 +606,11 @@ module tb;
         egress_credit[d] <= egress_credit[d] + egress_bytes_per_cycle;
       end
     end
-    if (returns_due.size() != 0 && returns_due[0] <= cycle) begin
+    if (!rst_n) begin
+      returns_dir.delete();
+      returns_length.delete();
+      returns_due.delete();
+    end else if (returns_due.size() != 0 && returns_due[0] <= cycle) begin
       if (egress_bytes_per_cycle == 0 || egress_credit[returns_dir[0]] >= returns_length[0]) begin
         return_valid <= 1'b1;
         return_dir <= dir_e'(returns_dir[0]);
@@ -623,7 +628,11 @@ module tb;
   // Commit of every tag, in tag order, some cycles after it was taken
   always @(posedge clk) begin
     commit_valid <= 1'b0;
-    if (rst_n && commits_due.size() != 0 && commits_due[0] <= cycle) begin
+    if (!rst_n) begin
+      commits_tenant.delete();
+      commits_due.delete();
+      for (int t = 0; t < TENANTS; t++) busy_tags[t] = 0;
+    end else if (commits_due.size() != 0 && commits_due[0] <= cycle) begin
       commit_valid  <= 1'b1;
       commit_tenant <= tenant_t'(commits_tenant[0]);
       busy_tags[commits_tenant[0]]--;
@@ -1467,9 +1476,6 @@ module tb;
       page_busy[p] = 1'b0;
       free_pages.push_back(page_t'(p));
     end
-    returns_dir.delete();
-    returns_length.delete();
-    returns_due.delete();
     handed   = 0;
     enqueued = 0;
     retried  = 0;
