@@ -51,10 +51,8 @@ module tb;
   logic net_drop_valid = 1'b0;
   ingress_reason_e net_drop_reason = INGRESS_OK;
 
-  // No lease write errors here
+  // Lease write errors, as the sequencing unit raises them
   mcx_expire_if lease_expire ();
-  assign lease_expire.valid = 1'b0;
-  assign lease_expire.slot  = '0;
 
   mcx_stats dut (
       .clk             (clk),
@@ -207,6 +205,8 @@ module tb;
     rd.req_valid = 1'b0;
     classify_events.valid = 1'b0;
     seq_events.valid = 1'b0;
+    lease_expire.valid = 1'b0;
+    lease_expire.slot = '0;
   endtask
 
   task automatic reset_engine(int cycles);
@@ -854,6 +854,87 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
+  // Lease write errors: the slot reads as hard-expired at dispatch and in its write-back, through
+  // an update of the SA, until a fill of the slot
+
+  task automatic life_read(input slot_t slot, output life_count_t count);
+    @(negedge clk);
+    life.req_valid = 1'b1;
+    life.req_slot = slot;
+    @(posedge clk);
+    #0.5 life.req_valid = 1'b0;
+    if (!life.resp_valid) error("lifetime read without response");
+    count = life.resp_count;
+  endtask
+
+  task automatic update_slot(slot_t slot, sa_t sa, dir_e dir);
+    @(negedge clk);
+    fill.stats_valid = 1'b1;
+    fill.slot = slot;
+    fill.sa = sa;
+    fill.dir = dir;
+    fill.life_only = 1'b1;
+    fill.life = '0;
+    fill.stats = '0;
+    fill.limits = '0;
+    do @(posedge clk); while (!fill.stats_ready);
+    #0.5 fill.stats_valid = 1'b0;
+    fill.life_only = 1'b0;
+  endtask
+
+  task automatic check_expired(input string step, input slot_t slot, input logic want);
+    life_count_t count;
+    counters_t stats;
+    life_read(slot, count);
+    if (count.hard_expired !== want)
+      error($sformatf("%s: slot %0d reads hard-expired %0b at dispatch", step, slot,
+                      count.hard_expired));
+    read_back(slot, count, stats);
+    if (count.hard_expired !== want)
+      error($sformatf("%s: slot %0d writes back hard-expired %0b", step, slot, count.hard_expired));
+  endtask
+
+  task automatic life_lease_expire();
+    slot_t slot;
+    slot_t other;
+    life_count_t count;
+    int rounds;
+
+    rounds = 20;
+    $display("life_lease_expire: %0d rounds of lease error, update and refill", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      slot  = slot_t'($urandom_range(SLOTS - 1));
+      other = slot_t'((int'(slot) + 1 + $urandom_range(SLOTS - 2)) % SLOTS);
+      fill.dir = DIR_OUT;
+      fill_slot(slot, sa_t'(r), '0, '0);
+      fill_slot(other, sa_t'(r + 100), '0, '0);
+      check_expired("after fill", slot, 1'b0);
+
+      // The error pulse, with a dispatch read of the slot in the same cycle
+      @(negedge clk);
+      lease_expire.valid = 1'b1;
+      lease_expire.slot = slot;
+      life.req_valid = 1'b1;
+      life.req_slot = slot;
+      @(posedge clk);
+      #0.5 lease_expire.valid = 1'b0;
+      life.req_valid = 1'b0;
+      count = life.resp_count;
+      if (!count.hard_expired) error($sformatf("slot %0d: read beside the error not expired", slot));
+      repeat ($urandom_range(3)) @(posedge clk);
+      check_expired("after error", slot, 1'b1);
+      check_expired("other slot", other, 1'b0);
+
+      // An update writes no lease, so the SA stays expired; a fill starts a new SA
+      update_slot(slot, sa_t'(r), DIR_OUT);
+      check_expired("after update", slot, 1'b1);
+      fill_slot(slot, sa_t'(r + 200), '0, '0);
+      check_expired("after refill", slot, 1'b0);
+    end
+    $display("life_lease_expire: done");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Run
 
   initial begin
@@ -865,6 +946,7 @@ module tb;
       "life_hard_exact": life_hard_exact();
       "life_inbound_forged": life_inbound_forged();
       "life_refill_read": life_refill_read();
+      "life_lease_expire": life_lease_expire();
       "stats_counters": counters_random(3000, 1'b0);
       "stats_reset_mid_traffic": counters_random(2000, 1'b1);
       "drop_summary": drop_summary();

@@ -52,6 +52,7 @@ interface mcx_slot_fill_if;
       input stats_valid,
       input slot,
       input sa,
+      input dir,
       input life_only,
       input life,
       input stats,

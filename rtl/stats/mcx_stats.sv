@@ -238,7 +238,8 @@ module mcx_stats
     if (!rst_n) begin
       in_expired <= '0;
     end else begin
-      if (fill_go) begin
+      // An update of an outbound SA keeps the expiry of a lease error, because no lease is written
+      if (fill_go && !(fill.life_only && fill.dir == DIR_OUT)) begin
         in_expired[fill.slot] <= 1'b0;
       end
       if (in_hard) begin
