@@ -635,7 +635,7 @@ tenants' traffic is not held up by any of them.
    Write-back, "The line is freed as after an OKAY response. One ``MEM_ERROR`` event with access code 3 names the SA. The record in memory may now hold an older window, lease end or counters, so you should delete the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. After such an SA_DELETE you must clear the record's valid byte yourself."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
-   Event write, "``EVT_PROD`` advances as after an OKAY response. The record is not written again."
+   Event write, "``EVT_PROD`` does not advance over the record's slot. The event is lost and counted in ``EVENTS_LOST``, and so is every event record issued after it, because ``EVT_PROD`` cannot pass the slot. The next record written to that slot is an ``EVENTS_LOST`` record that includes them. It is written only when a new event is ready to follow it, so a slot that always fails is written once for each new event. If the ``EVENTS_LOST`` record fails too, its count is kept for the next one, and the event that was to follow it is lost and counted as well."
    MSI write, "Nothing beyond ``STATUS.MEM_ERROR``."
 
 A ``MEM_ERROR`` event is written like every other event and is lost and
@@ -802,12 +802,14 @@ Events
    0x07, ``MEM_ERROR``, "A context fill, lease write or write-back of an SA had an error response, see `Memory errors`_"
 
 The engine writes an event record as soon as the event occurs and the ring has
-room, and advances ``EVT_PROD`` after the write has its response. When the ring
-is full, events are dropped and counted in ``EVENTS_LOST``. The first record
-written once there is room is an ``EVENTS_LOST`` record that holds the number
-dropped since the previous one. ``NULL_SA`` events wait in a queue of four.
-When that queue is full the event is dropped and counted the same way, because
-a packet never waits for its event.
+room, and advances ``EVT_PROD`` after the write has an OKAY response. When the
+ring is full, events are dropped and counted in ``EVENTS_LOST``. The first
+record written once there is room is an ``EVENTS_LOST`` record that holds the
+number dropped since the previous one. ``NULL_SA`` events wait in a queue of
+four. When that queue is full the event is dropped and counted the same way,
+because a packet never waits for its event. An event whose record write has an
+error response is also counted in ``EVENTS_LOST``, and its slot is filled by
+the next ``EVENTS_LOST`` record, as described in `Memory errors`_.
 
 MSI rule
 ~~~~~~~~

@@ -40,6 +40,7 @@ module tb;
   logic [16:0] evt_prod;
   logic [31:0] events_lost;
   logic stats_lost;
+  logic classify_lost = 1'b0;
   logic [DIRS-1:0][INGRESS_REASONS-1:0][63:0] ingress_counts;
   logic life_access;
   logic sa_stats_access;
@@ -89,7 +90,7 @@ module tb;
       .classify_events(classify_events.sink),
       .stats_events   (stats_events.sink),
       .seq_events     (seq_events.sink),
-      .classify_lost  (1'b0),
+      .classify_lost  (classify_lost),
       .stats_lost     (stats_lost),
       .mem            (mem.client),
       .evt_prod       (evt_prod),
@@ -111,17 +112,26 @@ module tb;
   write_t resp_queue[$];
   write_t records[$];
   int msi_count = 0;
-  int records_answered = 0;
-  int answered_at_msi[$];
   int ready_percent = 70;
   int max_delay = 40;
 
-  // Writes answered with an error response: every fail_every-th record and every other MSI, from
-  // the first of each
+  // Writes answered with an error response: every fail_every-th record from the first, every other
+  // MSI when fail_msis is set, and the next fail_slot_times record writes to fail_slot (all when
+  // negative)
   int fail_every = 0;
+  logic fail_msis = 1'b0;
+  int fail_slot = -1;
+  int fail_slot_times = 0;
   int records_taken = 0;
   int msis_taken = 0;
   int msi_failures = 0;
+  int slot_writes[int];
+
+  // Driver's view: EVT_PROD may step over a slot only on an OKAY answer to a write of that slot,
+  // in ring order, and the records it steps over are those the driver reads
+  write_t covered[$];
+  int model_prod = 0;
+  int covered_at_msi[$];
 
   logic data_ready_draw;
   int addresses_waiting = 0;
@@ -136,6 +146,7 @@ module tb;
 
   always @(posedge clk) begin
     write_t w;
+    int slot;
     mem.done_valid <= 1'b0;
     mem.done_error <= 1'b0;
     if (!rst_n) begin
@@ -143,7 +154,8 @@ module tb;
       resp_queue.delete();
       addresses_waiting = 0;
       records.delete();
-      records_answered = 0;
+      covered.delete();
+      model_prod = 0;
     end else begin
       if (mem.req_valid && mem.req_ready) begin
         if (mem.req_beats != 1) error($sformatf("event write of %0d beats", mem.req_beats));
@@ -160,14 +172,21 @@ module tb;
           if (w.addr == (MSI_ADDR & ~64'h3f)) begin
             // An MSI must follow the answers of every record it covers
             msi_count++;
-            answered_at_msi.push_back(records_answered);
+            covered_at_msi.push_back(model_prod);
             if (w.strb != (64'hf << (MSI_ADDR & 64'h3c))) error("MSI strobe");
             if (w.data[8*(MSI_ADDR&64'h3c)+:32] != MSI_VALUE) error("MSI data");
-            w.error = fail_every != 0 && msis_taken % 2 == 0;
+            w.error = fail_msis && msis_taken % 2 == 0;
             msis_taken++;
           end else begin
+            slot = int'((w.addr - EVT_BASE) >> 6);
             w.error = fail_every != 0 && records_taken % fail_every == 0;
+            if (slot == fail_slot && fail_slot_times != 0) begin
+              w.error = 1'b1;
+              if (fail_slot_times > 0) fail_slot_times--;
+            end
             records_taken++;
+            if (slot_writes.exists(slot)) slot_writes[slot]++;
+            else slot_writes[slot] = 1;
           end
           resp_queue.push_back(w);
         end
@@ -180,19 +199,28 @@ module tb;
         if (w.addr == (MSI_ADDR & ~64'h3f) && w.error) msi_failures++;
         if (w.addr != (MSI_ADDR & ~64'h3f)) begin
           records.push_back(w);
-          records_answered++;
+          if (!w.error && w.addr == EVT_BASE + 64 * (model_prod % (1 << evt_size_log2))) begin
+            covered.push_back(w);
+            model_prod++;
+          end
         end
       end
     end
   end
 
-  // EVT_PROD follows the answered records
+  // EVT_PROD follows the driver's view
   always @(posedge clk) begin
     // The writer sees a response one cycle after this model sends it, and counts it a cycle later
-    if (rst_n && (records_answered - int'(evt_prod) < 0 || records_answered - int'(evt_prod) > 2))
-    begin
-      error($sformatf("EVT_PROD %0d with %0d records answered", evt_prod, records_answered));
+    if (rst_n && (model_prod - int'(evt_prod) < 0 || model_prod - int'(evt_prod) > 2)) begin
+      error($sformatf("EVT_PROD %0d with %0d records covered", evt_prod, model_prod));
     end
+  end
+
+  // A driver that reads every record as soon as EVT_PROD covers it
+  logic consume_all = 1'b0;
+
+  always @(negedge clk) begin
+    if (consume_all) evt_cons = evt_prod;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -722,8 +750,19 @@ module tb;
     offer_event(1'b0, e);
   endtask
 
+  // Events offered in order, with the classifier losses counted before each
+  event_t offered[$];
+  int upstream_at_offer[$];
+  int upstream_lost = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && classify_lost) upstream_lost++;
+  end
+
   // Offer one event on the classifier or the sequencing source until it is taken
   task automatic offer_event(logic from_seq, event_t e);
+    offered.push_back(e);
+    upstream_at_offer.push_back(upstream_lost);
     @(negedge clk);
     classify_events.valid = !from_seq;
     classify_events.evt = e;
@@ -772,8 +811,8 @@ module tb;
     foreach (records[i]) begin
       if (records[i].addr != EVT_BASE + 64 * (i % 4)) error($sformatf("record %0d address", i));
     end
-    foreach (answered_at_msi[i]) begin
-      if (answered_at_msi[i] < 2 * (i + 1))
+    foreach (covered_at_msi[i]) begin
+      if (covered_at_msi[i] < 2 * (i + 1))
         error($sformatf("MSI %0d before its records were answered", i));
     end
     if (evt_prod != 6) error($sformatf("EVT_PROD %0d", evt_prod));
@@ -804,7 +843,7 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
-  // Write errors: memory error events from another source, and every third write failing
+  // Write errors: a failed record leaves EVT_PROD short of its slot and its event counts as lost
 
   task automatic push_mem_error_event(int index, output event_t e);
     e = '0;
@@ -817,69 +856,245 @@ module tb;
     offer_event(1'b1, e);
   endtask
 
+  // Offer the next event of the run, NULL_SA and memory error in turn, then wait gap cycles
+  task automatic push_next_event(int gap);
+    event_t e;
+    if (offered.size() % 2 == 0) push_classify_event(offered.size());
+    else push_mem_error_event(offered.size(), e);
+    repeat (gap) @(posedge clk);
+  endtask
+
+  // Position in offered of the event a record holds
+  function automatic int record_event_index(logic [AXI_DATA_W-1:0] data);
+    if (record_field(data, EVT_OFF_TYPE, 1) == EVT_MEM_ERROR) begin
+      return record_field(data, EVT_OFF_COUNT, 4);
+    end
+    return record_field(
+        data, EVT_OFF_DST_ADDR + 12, 1
+    ) << 24 | record_field(
+        data, EVT_OFF_DST_ADDR + 13, 1
+    ) << 16 | record_field(
+        data, EVT_OFF_DST_ADDR + 14, 1
+    ) << 8 | record_field(
+        data, EVT_OFF_DST_ADDR + 15, 1
+    );
+  endfunction
+
+  function automatic void check_record_fields(int position, logic [AXI_DATA_W-1:0] data, event_t e);
+    logic same;
+    same = record_field(data, EVT_OFF_TYPE, 1) == e.kind &&
+        record_field(data, EVT_OFF_TENANT, 1) == e.tenant;
+    if (e.kind == EVT_MEM_ERROR) begin
+      same &= record_field(data, EVT_OFF_SA, 2) == e.sa &&
+          record_field(data, EVT_OFF_REASON, 1) == e.access;
+    end else begin
+      same &= record_field(data, EVT_OFF_PROTO, 1) == e.l4_proto &&
+          record_field(data, EVT_OFF_SRC_PORT, 2) == e.src_port &&
+          record_field(data, EVT_OFF_DST_PORT, 2) == e.dst_port;
+    end
+    if (!same) error($sformatf("record %0d fields differ from event %0d", position, e.count));
+  endfunction
+
+  // Walk the records EVT_PROD covers. Events appear once and in order, and the EVENTS_LOST
+  // records ahead of each event add up to the events missing before it.
+  function automatic void check_driver_view(string what);
+    logic [AXI_DATA_W-1:0] data;
+    int next;
+    int index;
+    int reported;
+    int missing;
+    int lost_records;
+
+    next = 0;
+    reported = 0;
+    missing = 0;
+    lost_records = 0;
+    foreach (covered[i]) begin
+      data = covered[i].data;
+      if (record_field(data, EVT_OFF_TYPE, 1) == EVT_EVENTS_LOST) begin
+        if (record_field(data, EVT_OFF_COUNT, 4) == 0) error($sformatf("record %0d: no loss", i));
+        reported += record_field(data, EVT_OFF_COUNT, 4);
+        lost_records++;
+        continue;
+      end
+      index = record_event_index(data);
+      if (index < next || index >= offered.size()) begin
+        error($sformatf("record %0d holds event %0d, next expected %0d", i, index, next));
+        continue;
+      end
+      missing += index - next;
+      if (reported != missing + upstream_at_offer[index]) begin
+        error($sformatf(
+              "%s: before event %0d, %0d events reported lost, %0d missing and %0d lost upstream",
+              what,
+              index,
+              reported,
+              missing,
+              upstream_at_offer[index]
+              ));
+      end
+      check_record_fields(i, data, offered[index]);
+      next = index + 1;
+    end
+    missing += offered.size() - next;
+    if (reported != missing + upstream_lost)
+      error($sformatf(
+            "%s: %0d events reported lost, %0d missing and %0d lost upstream",
+            what,
+            reported,
+            missing,
+            upstream_lost
+            ));
+    if (events_lost != 32'(missing + upstream_lost))
+      error($sformatf(
+            "%s: EVENTS_LOST %0d, %0d events missing and %0d lost upstream",
+            what,
+            events_lost,
+            missing,
+            upstream_lost
+            ));
+    if (int'(evt_prod) != model_prod)
+      error($sformatf("%s: EVT_PROD %0d, %0d records covered", what, evt_prod, model_prod));
+    $display("%s: %0d of %0d events in %0d records, %0d lost and %0d lost upstream in %0d %s",
+             what, offered.size() - missing, offered.size(), covered.size(), missing,
+             upstream_lost, lost_records, "EVENTS_LOST records");
+  endfunction
+
+  function automatic int writes_to(int slot);
+    return slot_writes.exists(slot) ? slot_writes[slot] : 0;
+  endfunction
+
+  // Count of the EVENTS_LOST record that EVT_PROD covers at a given ring position
+  function automatic int covered_lost_count(int position);
+    if (position >= covered.size() || record_field(
+            covered[position].data, EVT_OFF_TYPE, 1
+        ) != EVT_EVENTS_LOST)
+      return -1;
+    return record_field(covered[position].data, EVT_OFF_COUNT, 4);
+  endfunction
+
   task automatic evt_mem_errors();
-    localparam int Events = 24;
-    localparam int Count = 4;
-    event_t sent[Events];
+    localparam int Slots = 64;
+    int slot;
+    int position;
+    int writes_before;
+    int writes_idle;
+    int lost_before;
     int failed;
+    int failed_lost_count;
 
-    $display("evt_mem_errors: %0d events, every third write answered with an error", Events);
-    fail_every = 3;
-    msi_enable = 1'b1;
-    coal_count = 16'(Count);
-    coal_timer = 24'd2000;
-    for (int i = 0; i < Events; i++) begin
-      if (i % 2 == 0) begin
-        push_classify_event(i);
-        sent[i] = '0;
-        sent[i].kind = EVT_NULL_SA;
-      end else begin
-        push_mem_error_event(i, sent[i]);
-      end
-    end
-    repeat (2500) @(posedge clk);
+    msi_enable  = 1'b1;
+    coal_count  = 16'd4;
+    coal_timer  = 24'd2000;
+    consume_all = 1'b1;
 
-    // Each record once, at its own index, and EVT_PROD past every one of them
-    if (records.size() != Events)
-      error($sformatf("%0d record writes for %0d events", records.size(), Events));
-    if (evt_prod != 17'(Events))
-      error($sformatf("EVT_PROD %0d after %0d events", evt_prod, Events));
+    $display("evt_mem_errors: 40 events, every fourth record write and every other MSI fail");
+    fail_every = 4;
+    fail_msis  = 1'b1;
+    for (int i = 0; i < 40; i++) push_next_event($urandom_range(30));
+    repeat (300) @(posedge clk);
+    fail_every = 0;
     failed = 0;
-    foreach (records[i]) begin
-      if (records[i].addr != EVT_BASE + 64 * i) error($sformatf("record write %0d address", i));
-      if (records[i].error) failed++;
-      if (i >= Events || records[i].error) continue;
-      if (record_field(records[i].data, EVT_OFF_TYPE, 1) != sent[i].kind) begin
-        error($sformatf("record %0d type %0d", i, record_field(records[i].data, EVT_OFF_TYPE, 1)));
-      end else if (sent[i].kind == EVT_MEM_ERROR) begin
-        if (record_field(
-                records[i].data, EVT_OFF_TENANT, 1
-            ) != sent[i].tenant || record_field(
-                records[i].data, EVT_OFF_SA, 2
-            ) != sent[i].sa || record_field(
-                records[i].data, EVT_OFF_REASON, 1
-            ) != sent[i].access || record_field(
-                records[i].data, EVT_OFF_COUNT, 4
-            ) != sent[i].count) begin
-          error($sformatf("memory error record %0d fields", i));
-        end
-      end else if (record_field(records[i].data, EVT_OFF_PROTO, 1) != i) begin
-        error($sformatf("record %0d is not event %0d", i, i));
-      end
-    end
+    foreach (records[i]) if (records[i].error) failed++;
+    if (failed == 0) error("no record write failed");
+    $display("evt_mem_errors: %0d record writes, %0d failed", records.size(), failed);
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("every fourth write failing");
 
-    // Failed MSIs are not sent again, and each MSI still follows the answers it covers
-    foreach (answered_at_msi[i]) begin
-      if (answered_at_msi[i] < Count * (i + 1))
-        error($sformatf("MSI %0d before its records were answered", i));
+    $display("evt_mem_errors: two failures in a row on one slot, the second an EVENTS_LOST record");
+    position = model_prod;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    fail_slot = slot;
+    fail_slot_times = 2;
+    for (int i = 0; i < 4; i++) push_next_event(100);
+    check_driver_view("two failures on one slot");
+    if (writes_to(slot) - writes_before != 3)
+      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
+    failed_lost_count = -1;
+    foreach (records[i]) begin
+      if (records[i].error && records[i].addr == EVT_BASE + 64 * slot && record_field(
+              records[i].data, EVT_OFF_TYPE, 1
+          ) == EVT_EVENTS_LOST)
+        failed_lost_count = record_field(records[i].data, EVT_OFF_COUNT, 4);
     end
-    if (msi_count > Events / Count + 1)
-      error($sformatf("%0d MSIs for %0d records at count %0d", msi_count, Events, Count));
-    if (msi_count == 0 || answered_at_msi[msi_count-1] != Events)
+    if (failed_lost_count != 1)
+      error($sformatf(
+            "failed EVENTS_LOST record on slot %0d counts %0d, expected 1", slot, failed_lost_count
+            ));
+    if (covered_lost_count(position) != 2)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected 2", slot, covered_lost_count(position)));
+
+    // A classifier loss keeps the carrier waiting behind the EVENTS_LOST record, which then fails
+    $display("evt_mem_errors: carrier held back by a new loss while its EVENTS_LOST record fails");
+    position = model_prod;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    lost_before = upstream_lost;
+    fail_slot = slot;
+    fail_slot_times = 2;
+    push_next_event(100);
+    @(negedge clk);
+    classify_lost = 1'b1;
+    push_next_event(0);
+    classify_lost = 1'b0;
+    lost_before   = upstream_lost - lost_before;
+    repeat (100) @(posedge clk);
+    push_next_event(100);
+    check_driver_view("carrier held back");
+    if (writes_to(slot) - writes_before != 3)
+      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
+    if (covered_lost_count(position) != 2 + lost_before)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected %0d",
+            slot,
+            covered_lost_count(
+                position
+            ),
+            2 + lost_before
+            ));
+
+    $display("evt_mem_errors: every write to one slot fails, 10 events, then the slot heals");
+    position = model_prod + 2;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    lost_before = int'(events_lost);
+    fail_slot = slot;
+    fail_slot_times = -1;
+    for (int i = 0; i < 10; i++) push_next_event(100);
+    repeat (200) @(posedge clk);
+    if (model_prod != position)
+      error($sformatf("%0d records covered with slot %0d failing", model_prod, slot));
+    if (int'(events_lost) - lost_before != 8)
+      error($sformatf("EVENTS_LOST rose by %0d, expected 8", int'(events_lost) - lost_before));
+    if (writes_to(slot) - writes_before != 8)
+      error($sformatf("%0d writes to slot %0d for 8 events", writes_to(slot) - writes_before, slot
+            ));
+    writes_idle = records_taken;
+    repeat (3000) @(posedge clk);
+    if (records_taken != writes_idle)
+      error($sformatf("%0d record writes with no new event", records_taken - writes_idle));
+    $display("evt_mem_errors: %0d writes to the failing slot, none while idle", writes_to(slot
+             ) - writes_before);
+    fail_slot_times = 0;
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("one slot always failing");
+    if (covered_lost_count(position) != 8)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected 8", slot, covered_lost_count(position)));
+
+    // Each MSI follows one more covered record at least, and the last follows them all
+    repeat (2500) @(posedge clk);
+    foreach (covered_at_msi[i]) begin
+      if (covered_at_msi[i] < i + 1)
+        error($sformatf("MSI %0d with %0d records covered", i, covered_at_msi[i]));
+    end
+    if (msi_count == 0 || covered_at_msi[msi_count-1] != model_prod)
       error("no MSI after the timer for the last records");
-    if (failed == 0 || msi_failures == 0) error("no record or no MSI write failed");
-    $display("evt_mem_errors: %0d records, %0d failed, %0d MSIs, %0d failed", records.size(),
-             failed, msi_count, msi_failures);
+    if (msi_failures == 0) error("no MSI write failed");
+    $display("evt_mem_errors: %0d records covered, %0d MSIs, %0d failed", model_prod, msi_count,
+             msi_failures);
   endtask
 
   // -----------------------------------------------------------------------------------------

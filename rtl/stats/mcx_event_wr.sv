@@ -33,16 +33,25 @@ module mcx_event_wr
   localparam int unsigned Outstanding = 8;
   localparam int unsigned DataFifoDepth = 4;
   localparam int unsigned IndexWidth = 17;
+  localparam int unsigned LostWidth = 32;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [LostWidth-1:0] lost_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } beat_t;
 
+  typedef enum logic [1:0] {
+    WRITE_MSI,
+    WRITE_EVENT,
+    WRITE_LOST
+  } write_kind_e;
+
   // Source arbitration
   logic [Sources-1:0] source_valid;
+  logic source_any;
   logic [$clog2(Sources)-1:0] source_pick;
   event_t source_event;
   logic source_take;
@@ -50,27 +59,51 @@ module mcx_event_wr
 
   // Ring state
   index_t issued;
+  index_t issued_next;
+  index_t issued_kept;
   index_t ring_size;
   index_t ring_mask;
   index_t used;
   index_t record_index;
   logic room;
-  logic [31:0] pending_lost;
+  logic rewinding;
   logic event_dropped;
-  logic [1:0] lost_now;
+  logic dropped;
+  logic [2:0] lost_arriving;
+
+  // Lost count, split into the part not yet sent and the part in flight
+  lost_t unsent_lost;
+  lost_t sent_lost;
+  lost_t lost_kept;
+  lost_t lost_restart;
+  logic lost_in_flight;
+  logic lost_wait;
+  logic carried;
+  logic lost_ready;
 
   // Write issue
   logic load;
+  logic load_slot;
   logic load_lost;
   logic load_event;
+  logic load_record;
   logic load_msi;
+  write_kind_e load_kind;
   logic [AXI_ADDR_W-1:0] load_addr;
   beat_t load_beat;
   logic beat_room;
   logic kind_room;
+
+  // Write responses
   logic kind_valid;
-  logic kind_is_record;
-  logic record_done;
+  logic [1:0] kind_bits;
+  write_kind_e done_kind;
+  logic record_resp;
+  logic record_fail;
+  logic record_ok;
+  logic event_fail;
+  logic lost_fail;
+  logic lost_ok;
 
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(DataFifoDepth+1)-1:0] beat_count;
@@ -86,6 +119,7 @@ module mcx_event_wr
   // Pick one source
 
   assign source_valid = {seq_events.valid, stats_events.valid, classify_events.valid};
+  assign source_any   = |source_valid;
 
   mcx_arb_rr #(
       .N(Sources)
@@ -119,13 +153,33 @@ module mcx_event_wr
   assign room = used < ring_size;
   assign record_index = issued & (ring_size - 1'b1);
 
+  // After a failed record, the lost count waits for a new event to carry it, so that a slot that
+  // always fails is not written again and again
+  assign lost_in_flight = sent_lost != '0;
+  assign lost_ready = unsent_lost != '0 && !lost_in_flight &&
+      (!lost_wait || (source_any && !carried));
+
   // The MSI goes first so that a stream of events cannot hold it back
   assign load = (!mem.req_valid || mem.req_ready) && beat_room && kind_room;
   assign load_msi = load && msi_due;
-  assign load_lost = load && !msi_due && room && pending_lost != '0;
-  assign load_event = load && !msi_due && room && pending_lost == '0 && |source_valid;
-  assign event_dropped = load && !msi_due && !room && |source_valid;
+  assign load_slot = load && !msi_due && !rewinding;
+  assign load_lost = load_slot && room && lost_ready && !dropped;
+  assign load_event = load_slot && room && unsent_lost == '0 && source_any && !dropped;
+  assign load_record = load_lost || load_event;
+
+  // Drop the event on a full ring, and drop a carrier whose lost record failed before it was
+  // written, because it cannot go ahead of that record
+  assign event_dropped = load_slot && source_any && (!room || (lost_wait && carried));
   assign source_take = load_event || event_dropped;
+
+  always_comb begin
+    load_kind = WRITE_EVENT;
+    if (load_msi) begin
+      load_kind = WRITE_MSI;
+    end else if (load_lost) begin
+      load_kind = WRITE_LOST;
+    end
+  end
 
   always_comb begin
     load_beat = '{data: '0, strb: '1};
@@ -135,7 +189,7 @@ module mcx_event_wr
       load_beat.data = AXI_DATA_W'(msi_data) << {msi_addr[5:2], 5'd0};
       load_beat.strb = AXI_STRB_W'(4'hf) << {msi_addr[5:2], 2'd0};
     end else if (load_lost) begin
-      load_beat.data = pack_record(EVT_EVENTS_LOST, '0, '0, pending_lost);
+      load_beat.data = pack_record(EVT_EVENTS_LOST, '0, '0, unsent_lost);
     end else begin
       load_beat.data = pack_event(source_event);
     end
@@ -145,7 +199,7 @@ module mcx_event_wr
     if (!rst_n) begin
       mem.req_valid <= 1'b0;
     end else if (load) begin
-      mem.req_valid <= load_msi || load_lost || load_event;
+      mem.req_valid <= load_msi || load_record;
     end else if (mem.req_ready) begin
       mem.req_valid <= 1'b0;
     end
@@ -165,7 +219,7 @@ module mcx_event_wr
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (load_msi || load_lost || load_event),
+      .in_valid (load_msi || load_record),
       .in_ready (beat_room),
       .in_data  (load_beat),
       .out_valid(mem.data_valid),
@@ -178,42 +232,96 @@ module mcx_event_wr
 
   // Responses come back in request order on the writer's own ID
   mcx_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(write_kind_e)),
       .DEPTH(Outstanding)
   ) u_kinds (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (load_msi || load_lost || load_event),
+      .in_valid (load_msi || load_record),
       .in_ready (kind_room),
-      .in_data  (!load_msi),
+      .in_data  (load_kind),
       .out_valid(kind_valid),
       .out_ready(mem.done_valid),
-      .out_data (kind_is_record),
+      .out_data (kind_bits),
       .count    (kind_count)
   );
 
-  assign record_done = mem.done_valid && kind_valid && kind_is_record;
+  assign done_kind = write_kind_e'(kind_bits);
 
   // -----------------------------------------------------------------------------------------
-  // Indices and lost events
+  // Record responses
 
-  assign lost_now = 2'(event_dropped) + 2'(classify_lost) + 2'(stats_lost);
+  // A failed record leaves a hole at its slot, so every record issued behind it is discarded too
+  assign record_resp = mem.done_valid && kind_valid && done_kind != WRITE_MSI;
+  assign record_fail = record_resp && (mem.done_error || rewinding);
+  assign record_ok = record_resp && !record_fail;
+  assign event_fail = record_fail && done_kind == WRITE_EVENT;
+  assign lost_fail = record_fail && done_kind == WRITE_LOST;
+  assign lost_ok = record_ok && done_kind == WRITE_LOST;
 
+  assign issued_kept = issued - index_t'(record_fail);
+  assign issued_next = issued_kept + index_t'(load_record);
+
+  // Issue no record until the discarded ones are answered, then refill the hole
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued <= '0;
       evt_prod <= '0;
-      pending_lost <= '0;
-      events_lost <= '0;
+      rewinding <= 1'b0;
     end else begin
-      if (load_lost || load_event) begin
-        issued <= issued + 1'b1;
-      end
-      if (record_done) begin
+      issued <= issued_next;
+      if (record_ok) begin
         evt_prod <= evt_prod + 1'b1;
       end
-      pending_lost <= (load_lost ? '0 : pending_lost) + 32'(lost_now);
-      events_lost  <= events_lost + 32'(lost_now);
+      // A record issued now lies behind the hole, so it keeps the rewind going without a compare
+      rewinding <= (rewinding || record_fail) && (load_record || issued_kept != evt_prod);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Lost events
+
+  // Count a dropped event one cycle late, to keep the room test out of the counters' carry
+  // chains. No record is issued in that cycle, so the next EVENTS_LOST record still holds it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= 1'b0;
+    end else begin
+      dropped <= event_dropped;
+    end
+  end
+
+  assign lost_arriving = 3'(dropped) + 3'(classify_lost) + 3'(stats_lost) + 3'(event_fail);
+
+  // A failed EVENTS_LOST record gives its count back, so no count is dropped
+  assign lost_kept = unsent_lost + lost_t'(lost_arriving) + (lost_fail ? sent_lost : '0);
+  assign lost_restart = lost_t'(lost_arriving);
+
+  // Keep the lost count, or restart it behind an EVENTS_LOST record issued now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unsent_lost <= '0;
+      sent_lost   <= '0;
+      events_lost <= '0;
+    end else begin
+      unsent_lost <= load_lost ? lost_restart : lost_kept;
+      if (load_lost) begin
+        sent_lost <= unsent_lost;
+      end else if (lost_ok || lost_fail) begin
+        sent_lost <= '0;
+      end
+      events_lost <= events_lost + 32'(lost_arriving);
+    end
+  end
+
+  // Track whether a waiting count has been sent ahead of an event not yet taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_wait <= 1'b0;
+      carried   <= 1'b0;
+    end else begin
+      lost_wait <= record_fail || (lost_wait && !load_lost);
+      carried   <= (lost_wait && load_lost) || (carried && source_any && !source_take);
     end
   end
 
@@ -229,9 +337,9 @@ module mcx_event_wr
       age <= '0;
     end else begin
       if (load_msi) begin
-        waiting <= 17'(record_done);
+        waiting <= 17'(record_ok);
         age <= '0;
-      end else if (record_done && msi_enable) begin
+      end else if (record_ok && msi_enable) begin
         waiting <= waiting + 1'b1;
         if (waiting == '0) begin
           age <= '0;
