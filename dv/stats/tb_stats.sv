@@ -737,7 +737,7 @@ module tb;
   // -----------------------------------------------------------------------------------------
   // Event ring: full ring, lost events, MSI coalescing
 
-  task automatic push_classify_event(int index);
+  function automatic event_t classify_event(int index);
     event_t e;
     e = '0;
     e.kind = EVT_NULL_SA;
@@ -747,7 +747,11 @@ module tb;
     e.dst_port = 16'(index * 5);
     e.src_addr = {$urandom, $urandom, $urandom, $urandom};
     e.dst_addr = {$urandom, $urandom, $urandom, 32'(index)};
-    offer_event(1'b0, e);
+    return e;
+  endfunction
+
+  task automatic push_classify_event(int index);
+    offer_event(1'b0, classify_event(index));
   endtask
 
   // Events offered in order, with the classifier losses counted before each
@@ -1097,6 +1101,50 @@ module tb;
              msi_failures);
   endtask
 
+  // Offer classifier events back to back, each in the cycle after the one before is taken
+  task automatic stream_classify_events(int count);
+    event_t e;
+    @(negedge clk);
+    for (int i = 0; i < count; i++) begin
+      e = classify_event(offered.size());
+      offered.push_back(e);
+      upstream_at_offer.push_back(upstream_lost);
+      classify_events.valid = 1'b1;
+      classify_events.evt   = e;
+      do @(posedge clk); while (!classify_events.ready);
+      @(negedge clk);
+    end
+    classify_events.valid = 1'b0;
+  endtask
+
+  // A full ring of four, freed in the cycle after the first event that it drops, while events
+  // keep coming. The EVENTS_LOST record must still come before the next event.
+  task automatic evt_ring_refill();
+    $display("evt_ring_refill: ring of 4, freed right after its first drop, 20 rounds");
+    evt_size_log2 = 5'd2;
+    for (int round = 0; round < 20; round++) begin
+      // Fill the ring exactly, with nothing lost since the last EVENTS_LOST record
+      @(negedge clk);
+      evt_cons = evt_prod;
+      push_next_event(60);
+      while (model_prod - int'(evt_cons) < 4) push_next_event(60);
+
+      // Stream events and free the ring right after the first is dropped
+      fork
+        stream_classify_events(6);
+        begin
+          do @(posedge clk); while (!(classify_events.ready || seq_events.ready));
+          @(negedge clk);
+          evt_cons = evt_prod;
+        end
+      join
+      repeat (100) @(posedge clk);
+    end
+    consume_all = 1'b1;
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("evt_ring_refill");
+  endtask
+
   // -----------------------------------------------------------------------------------------
   // Refill: a write-back read in the cycle after a fill sees the new record, not the inbound
   // count charged under the slot's previous SA
@@ -1193,6 +1241,7 @@ module tb;
       "evt_coal_count": evt_coalesce(1'b0);
       "evt_coal_timer": evt_coalesce(1'b1);
       "evt_mem_errors": evt_mem_errors();
+      "evt_ring_refill": evt_ring_refill();
       default: error({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
