@@ -622,9 +622,9 @@ Memory errors
 ~~~~~~~~~~~~~
 
 A read beat or a write response of SLVERR or DECERR is an error response.
-Every error response sets ``STATUS.MEM_ERROR``, and the engine never retries
-the access. Beyond that the engine acts as follows for each access. Other
-tenants' traffic is not held up by any of them.
+Every error response sets ``STATUS.MEM_ERROR``. The engine does not repeat a
+failed access, except that a failed event slot is written again by the next
+``EVENTS_LOST`` record. Beyond that the engine acts as follows for each access.
 
 .. csv-table::
    :header: Access, Engine action
@@ -798,7 +798,7 @@ Events
    0x03, ``HARD_LIFE``, An SA expires on a hard limit
    0x04, ``SEQ_OVERFLOW``, An outbound SA runs out of sequence numbers
    0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them"
-   0x06, ``EVENTS_LOST``, The ring has room again after events were lost
+   0x06, ``EVENTS_LOST``, "The ring has room again after events were lost, or the slot of a failed event write is written again"
    0x07, ``MEM_ERROR``, "A context fill, lease write or write-back of an SA had an error response, see `Memory errors`_"
 
 The engine writes an event record as soon as the event occurs and the ring has
@@ -908,7 +908,7 @@ Access: RW read and write, RO read only, W1C write one to clear.
    0x0B4, ``SET_WAY_LIMIT``, RW, 4, "Bits 3:0, ways of one set a tenant may hold, 1 to 8"
    0x0B8, ``RESERVE_OUT``, RW, 32, "Bits 10:0, outbound reserve in pages"
    0x0BC, ``RESERVE_IN``, RW, 32, "Bits 10:0, inbound reserve in pages"
-   0x100, ``EVENTS_LOST``, RO, 0, Events dropped on a full ring since reset
+   0x100, ``EVENTS_LOST``, RO, 0, "Events dropped since reset on a full ring, on a full ``NULL_SA`` queue or by a failed event write"
    0x200, ``INGRESS_COUNT_OUT``, RO, 0, "Seven 64-bit counters at 0x200 + 8 x reason, host ingress"
    0x240, ``INGRESS_COUNT_IN``, RO, 0, "Seven 64-bit counters at 0x240 + 8 x reason, network ingress"
    0x300, ``ACCESS_COUNT``, RO, 0, "32-bit RAM access counters at 0x300 + 4 x index, see below"
