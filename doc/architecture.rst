@@ -261,6 +261,40 @@ at its MSHR cap parks new packets on its own pending list, and while that list
 is not empty all of its new packets join it. There is one pending list per
 tenant, shared by both directions. Other tenants are not held.
 
+A miss never holds up the lookups behind it. Dirty victims are written back
+through 64 write-back entries, and an entry is held from the decision that
+evicts the line until the write response. A new miss parks its packet on the
+pending list, as at the MSHR cap, when its victim is dirty and fewer than five
+entries are free, or when it would leave fewer than three MSHRs free (three
+MSHRs with free overflow lines, for a miss into an overflow line). The entries
+and MSHRs kept back serve retries of pending lists, commands and overflow-line
+releases. These enter the tag read stage only when an entry and an MSHR are
+sure to be free at their decision, so the read stage never stops for them and
+a retried packet never parks again for want of them, which would put it behind
+later packets of its SA. Retries are picked round robin over the tenants that
+have parked packets and room under their MSHR cap, so such a tenant waits for
+at most one pick of every other tenant, and new misses of other tenants can
+never take the last entries from it.
+
+The number of entries follows from the miss rate. With 32 MSHRs and a read
+latency of 2,000 cycles, misses complete at most once every 62.5 cycles. A
+dirty victim holds its entry for the 2,000-cycle write latency plus its capture
+and 16-beat burst, about 2,030 cycles, so 2,030 / 62.5 = 33 entries keep up
+with the MSHRs. The queue holds 64, which covers the entries kept back and a
+write latency up to twice the read latency. The write-back outstanding limit
+is the number of entries, because the AXI master issues every write it is
+given.
+
+A fill read with an error response installs nothing. The line claimed for the
+miss is freed, the packets parked on the MSHR are moved as drops under
+``SA_INVALID``, and neither the crypto array nor the sequencing and statistics
+units are written, so no lease write follows. A command waiting on the fill
+keeps the line locked, with no usable record, until its unlock. An unlock
+always frees a line that holds no usable record, so the next packet of the SA
+reads the record afresh. A write-back with an error response frees its entry
+once its event has been taken. The cache raises ``MEM_ERROR`` events on its
+own event port, which is merged with the classifier events.
+
 Outbound sequence numbers are leased. A fill advances the sequence number in
 host memory by the lease and no number is issued from the line until that write
 has its response. The line writes back a new lease before the old one runs out,

@@ -19,6 +19,7 @@ module tb_cache_env
     mcx_mem_wr_if.server wb_mem,
     mcx_slot_fill_if.unit_models slot_fill,
     mcx_slot_wb_if.unit_models slot_wb,
+    mcx_event_if.sink events,
     input logic [TENANTS-1:0][DIRS-1:0][15:0] looked_up_count
 );
 
@@ -37,6 +38,7 @@ module tb_cache_env
   typedef struct {
     int id;
     int sa;
+    int error_beat;
     longint due;
   } read_job_t;
   read_job_t reads[$];
@@ -49,6 +51,23 @@ module tb_cache_env
   longint cycle;
   int latency_min = 200;
   int latency_max = 2000;
+  int write_latency_min = 200;
+  int write_latency_max = 2000;
+
+  // Error responses to give: fills and write-backs still to fail, per SA
+  int fill_errors[int];
+  int write_errors[int];
+  logic fill_failed[int];
+  int record_fills[int];
+
+  // Events from the cache
+  typedef struct {
+    event_type_e kind;
+    mem_access_e access;
+    int sa;
+    int tenant;
+  } seen_event_t;
+  seen_event_t seen_events[$];
 
   // Fields held by the sequencing and statistics models
   logic [63:0] field_seq[SLOTS];
@@ -89,6 +108,18 @@ module tb_cache_env
   unpin_job_t unpins[$];
 
   string test_name;
+
+  // Time from send to the tenant queue or a parked list, per tenant
+  longint sent_at[longint];
+  longint queue_wait_max[TENANTS];
+  longint queue_wait_sum[TENANTS];
+  int queue_wait_count[TENANTS];
+  int pending_parks[TENANTS];
+  int fills_served[TENANTS];
+
+  function automatic longint packet_key(input pkt_desc_t d);
+    return longint'(d.pkt.sa) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
+  endfunction
 
   function automatic void fail(input string text);
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -169,6 +200,7 @@ module tb_cache_env
   typedef struct {
     int id;
     int beat;
+    int error_beat;
     record_t data;
   } stream_t;
   stream_t streams[$];
@@ -185,9 +217,17 @@ module tb_cache_env
     end else begin
       if (fill_mem.req_valid && fill_mem.req_ready) begin
         read_job_t job;
-        job.id  = int'(fill_mem.req_id);
-        job.sa  = int'((fill_mem.req_addr - CtxBase) >> 10);
+        job.id = int'(fill_mem.req_id);
+        job.sa = int'((fill_mem.req_addr - CtxBase) >> 10);
         job.due = cycle + $urandom_range(latency_max, latency_min);
+        job.error_beat = -1;
+        if (fill_errors.exists(job.sa) && fill_errors[job.sa] > 0) begin
+          fill_errors[job.sa]--;
+          job.error_beat = $urandom_range(15, 0);
+          $display("cycle %0d: fill of SA %0d will fail on beat %0d", cycle, job.sa,
+                   job.error_beat);
+        end
+        fill_failed[job.sa] = job.error_beat >= 0;
         if (fill_mem.req_beats != 8'd16) fail("fill burst is not 16 beats");
         if (writes_inflight.exists(job.sa) && writes_inflight[job.sa] > 0) begin
           fail($sformatf("fill of SA %0d while its write-back is in flight", job.sa));
@@ -215,8 +255,9 @@ module tb_cache_env
       for (int i = 0; i < reads.size(); i++) begin
         if (reads[i].due <= cycle && $urandom_range(3, 0) == 0) begin
           stream_t opened;
-          opened.id   = reads[i].id;
+          opened.id = reads[i].id;
           opened.beat = 0;
+          opened.error_beat = reads[i].error_beat;
           opened.data = host.exists(reads[i].sa) ? host[reads[i].sa] : '0;
           streams.push_back(opened);
           reads.delete(i);
@@ -237,7 +278,7 @@ module tb_cache_env
           fill_mem.resp_id <= MSHR_W'(streams[pick].id);
           fill_mem.resp_data <= streams[pick].data[512*streams[pick].beat+:512];
           fill_mem.resp_last <= streams[pick].beat == 15;
-          fill_mem.resp_error <= 1'b0;
+          fill_mem.resp_error <= streams[pick].beat == streams[pick].error_beat;
         end
       end
     end
@@ -276,20 +317,27 @@ module tb_cache_env
           write_open <= 1'b0;
           job.sa   = write_sa;
           job.data = write_data;
-          job.due  = cycle + $urandom_range(latency_max, latency_min);
+          job.due  = cycle + $urandom_range(write_latency_max, write_latency_min);
           if (writes.size() != 0 && writes[$].due >= job.due) job.due = writes[$].due + 1;
           writes.push_back(job);
         end
       end
       if (writes.size() != 0 && writes[0].due <= cycle) begin
+        logic error;
+        error = write_errors.exists(writes[0].sa) && write_errors[writes[0].sa] > 0;
         check_write(writes[0].sa, writes[0].data);
-        host[writes[0].sa] = writes[0].data;
+        if (error) begin
+          write_errors[writes[0].sa]--;
+          $display("cycle %0d: write-back of SA %0d answered with an error", cycle, writes[0].sa);
+        end else begin
+          host[writes[0].sa] = writes[0].data;
+        end
         writes_inflight[writes[0].sa]--;
         write_count[writes[0].sa] = write_count.exists(writes[0].sa) ?
             write_count[writes[0].sa] + 1 : 1;
         writes.pop_front();
         wb_mem.done_valid <= 1'b1;
-        wb_mem.done_error <= 1'b0;
+        wb_mem.done_error <= error;
       end
     end
   end
@@ -350,6 +398,10 @@ module tb_cache_env
       slot_wb.seq_resp_valid <= 1'b0;
       slot_wb.stats_resp_valid <= 1'b0;
     end else begin
+      if (slot_fill.seq_valid && slot_fill.seq_ready && slot_fill.from_record) begin
+        record_fills[slot_fill.sa] = record_fills.exists(slot_fill.sa) ?
+            record_fills[slot_fill.sa] + 1 : 1;
+      end
       if (slot_fill.seq_valid && slot_fill.seq_ready) begin
         field_seq[slot_fill.slot] <= slot_fill.seq;
         field_window[slot_fill.slot] <= slot_fill.window;
@@ -390,12 +442,18 @@ module tb_cache_env
                                        input drop_reason_e reason);
     drop_reason_e want;
     int sa;
-    sa = int'(first.pkt.sa);
+    sa   = int'(first.pkt.sa);
     want = record_drop(sa, int'(first.pkt.tenant));
-    if (want == DROP_NONE && drop) begin
+    if (fill_failed.exists(sa) && fill_failed[sa]) begin
+      if (!drop || reason != DROP_SA_INVALID) begin
+        fail($sformatf(
+             "splice of SA %0d after a failed fill: drop %0b reason %s", sa, drop, reason.name()));
+      end
+    end else if (want == DROP_NONE && drop) begin
       fail($sformatf("splice of usable SA %0d marked as drops under %s", sa, reason.name()));
-    end else if (want != DROP_NONE && (drop || !commanded.exists(sa)) &&
-                 (!drop || reason != want)) begin
+    end else if (want != DROP_NONE && (drop || !commanded.exists(
+            sa
+        )) && (!drop || reason != want)) begin
       fail($sformatf(
            "splice of SA %0d: drop %0b reason %s, expected drop under %s",
            sa,
@@ -406,6 +464,44 @@ module tb_cache_env
     end
     if (drop) dropped_splices++;
   endfunction
+
+  // Event sink
+  always @(posedge clk) events.ready <= rst_n && ($urandom_range(3, 0) != 0);
+
+  always @(posedge clk) begin
+    if (rst_n && events.valid && events.ready) begin
+      seen_event_t seen;
+      seen.kind = events.evt.kind;
+      seen.access = events.evt.access;
+      seen.sa = int'(events.evt.sa);
+      seen.tenant = int'(events.evt.tenant);
+      $display("cycle %0d: event %s access %s SA %0d tenant %0d", cycle, seen.kind.name(),
+               seen.access.name(), seen.sa, seen.tenant);
+      seen_events.push_back(seen);
+    end
+  end
+
+  // Take the events of one access to one SA, and check their number and tenant
+  task automatic expect_events(input mem_access_e access, input int sa, input int tenant,
+                               input int number);
+    int found;
+    found = 0;
+    for (int i = seen_events.size() - 1; i >= 0; i--) begin
+      if (seen_events[i].access == access && seen_events[i].sa == sa) begin
+        found++;
+        if (seen_events[i].kind != EVT_MEM_ERROR) fail("memory error event of the wrong kind");
+        if (seen_events[i].tenant != tenant) begin
+          fail($sformatf(
+               "event of SA %0d names tenant %0d, expected %0d", sa, seen_events[i].tenant, tenant
+               ));
+        end
+        seen_events.delete(i);
+      end
+    end
+    if (found != number) begin
+      fail($sformatf("%0d %s events for SA %0d, expected %0d", found, access.name(), sa, number));
+    end
+  endtask
 
   // Scheduler model: lists, splices and retries
   always @(posedge clk) begin
@@ -431,6 +527,16 @@ module tb_cache_env
               enq.mshr,
               enq.desc.slot
           );
+        if (enq.list == LIST_PENDING) pending_parks[enq.desc.pkt.tenant]++;
+        if (enq.list == LIST_QUEUE && sent_at.exists(packet_key(enq.desc))) begin
+          longint waited;
+          waited = cycle - sent_at[packet_key(enq.desc)];
+          sent_at.delete(packet_key(enq.desc));
+          queue_wait_sum[enq.desc.pkt.tenant] += waited;
+          queue_wait_count[enq.desc.pkt.tenant]++;
+          if (waited > queue_wait_max[enq.desc.pkt.tenant])
+            queue_wait_max[enq.desc.pkt.tenant] = waited;
+        end
         case (enq.list)
           LIST_QUEUE: queue[enq.desc.pkt.tenant].push_back(enq.desc);
           LIST_MSHR: mshr_list[enq.mshr].push_back(enq.desc);
@@ -447,6 +553,7 @@ module tb_cache_env
               list_op.mshr
           );
         if (list_op.op == LIST_OP_SPLICE_MSHR) begin
+          fills_served[list_op.tenant]++;
           if (mshr_list[list_op.mshr].size() == 0) begin
             fail("splice of an empty MSHR list");
           end else begin
@@ -597,6 +704,7 @@ module tb_cache_env
     d.pkt.dir = DIR_OUT;
     d.action = action;
     send_q.push_back(d);
+    sent_at[packet_key(d)] = cycle;
     sent_total++;
   endtask
 
@@ -819,7 +927,7 @@ module tb_cache_env
 
   // Packets parked on an unusable fill are dropped without pins, so their lines can go at once
   task automatic test_unusable_parked();
-    int bad_sa[4] = '{40, 41, 42, 43};
+    int bad_sa [4] = '{40, 41, 42, 43};
     int slot_of[int];
     set_tenant(2, 4, 100);
     set_tenant(3, 4, 100);
@@ -1256,8 +1364,14 @@ module tb_cache_env
       for (int t = 0; t < 4; t++) command(CACHE_OP_FLUSH, t, 0, '0, status, slot);
       wait_quiet(50000);
       if (!write_count.exists(clean_sa) || write_count[clean_sa] != round + 1) begin
-        fail($sformatf("SA %0d written back %0d times after %0d flushes", clean_sa,
-                       write_count.exists(clean_sa) ? write_count[clean_sa] : 0, round + 1));
+        fail($sformatf(
+             "SA %0d written back %0d times after %0d flushes",
+             clean_sa,
+             write_count.exists(
+                 clean_sa
+             ) ? write_count[clean_sa] : 0,
+             round + 1
+             ));
       end
     end
   endtask
@@ -1279,6 +1393,8 @@ module tb_cache_env
     int writes_seen;
     latency_min = Latency;
     latency_max = Latency;
+    write_latency_min = Latency;
+    write_latency_max = Latency;
     for (int t = 0; t < 4; t++) set_tenant(t, Misses / 4, 200);
     for (int k = 0; k < Misses; k++) put_record(300 + k, k % 4);
 
@@ -1301,8 +1417,8 @@ module tb_cache_env
     end
     $display("%0d fills in flight at most, %0d completions from cycle %0d to %0d", most_fills,
              fills_seen, first_fill, last_fill);
-    if (most_fills != Misses) fail($sformatf("only %0d of %0d fills were in flight together",
-                                             most_fills, Misses));
+    if (most_fills != Misses)
+      fail($sformatf("only %0d of %0d fills were in flight together", most_fills, Misses));
     if (fills_seen > 1) begin
       $display("fill completions every %0d cycles on average",
                (last_fill - first_fill) / (fills_seen - 1));
@@ -1391,6 +1507,251 @@ module tb_cache_env
     end
   endtask
 
+  // Dirty misses of four tenants wait for write-back entries under a long write latency, while a
+  // fifth tenant misses into invalid ways and four more hit their lines
+  task automatic test_miss_storm();
+    localparam int Missers = 4;
+    localparam int MissSas = 48;
+    localparam int HitSas = 4;
+    localparam int CleanTenant = 8;
+    localparam int StormCycles = 24000;
+    localparam int HitWaitBound = 64;
+    int miss_packets;
+    int clean_sent;
+    int served_total;
+    write_latency_min = 4000;
+    write_latency_max = 5000;
+    latency_min = 200;
+    latency_max = 600;
+    set_way_limit = 4'd8;
+    for (int t = 0; t < Missers; t++) set_tenant(t, 6, 12);
+    for (int t = 4; t < 8; t++) set_tenant(t, 4, 100);
+    set_tenant(CleanTenant, 4, 400);
+    for (int t = 0; t < Missers; t++) begin
+      for (int k = 0; k < MissSas; k++) put_record(1000 + MissSas * t + k, t);
+    end
+    for (int t = 4; t < 8; t++) begin
+      for (int k = 0; k < HitSas; k++) put_record(3000 + HitSas * t + k, t);
+    end
+    for (int k = 0; k < 200; k++) put_record(5000 + k, CleanTenant);
+
+    $display("warm the lines of the hitting tenants");
+    for (int t = 4; t < 8; t++) begin
+      for (int k = 0; k < HitSas; k++) send(t, 3000 + HitSas * t + k);
+    end
+    wait_quiet(20000);
+    foreach (queue_wait_max[t]) begin
+      queue_wait_max[t] = 0;
+      queue_wait_sum[t] = 0;
+      queue_wait_count[t] = 0;
+      pending_parks[t] = 0;
+      fills_served[t] = 0;
+    end
+
+    $display("storm of %0d cycles, write latency %0d to %0d", StormCycles, write_latency_min,
+             write_latency_max);
+    miss_packets = 0;
+    clean_sent   = 0;
+    for (int c = 0; c < StormCycles; c += 2) begin
+      int t;
+      t = 4 + (c / 2) % 4;
+      send(t, 3000 + HitSas * t + $urandom_range(HitSas - 1, 0));
+      if (c % 32 == 0) begin
+        t = (c / 32) % Missers;
+        send(t, 1000 + MissSas * t + $urandom_range(MissSas - 1, 0));
+        miss_packets++;
+      end
+      if (c % 200 == 0 && clean_sent < 100) begin
+        send(CleanTenant, 5000 + clean_sent);
+        clean_sent++;
+      end
+      @(posedge clk);
+      @(posedge clk);
+    end
+    served_total = 0;
+    for (int t = 0; t < Missers; t++) served_total += fills_served[t];
+    $display("during the storm: %0d fills served to the missing tenants, parks %0d %0d %0d %0d",
+             served_total, pending_parks[0], pending_parks[1], pending_parks[2], pending_parks[3]);
+    for (int t = 0; t < Missers; t++) begin
+      if (pending_parks[t] == 0) fail($sformatf("tenant %0d never waited for an entry", t));
+      if (fills_served[t] * Missers * 4 < served_total)
+        fail($sformatf("tenant %0d got %0d of %0d fills", t, fills_served[t], served_total));
+    end
+    for (int t = 4; t < 8; t++) begin
+      $display("tenant %0d: %0d hits, mean wait %0d, longest %0d cycles", t, queue_wait_count[t],
+               queue_wait_count[t] != 0 ? queue_wait_sum[t] / queue_wait_count[t] : 0,
+               queue_wait_max[t]);
+      if (queue_wait_max[t] > HitWaitBound)
+        fail($sformatf("tenant %0d hit waited %0d cycles", t, queue_wait_max[t]));
+    end
+    if (pending_parks[CleanTenant] != 0)
+      fail($sformatf(
+           "clean misses of tenant %0d parked %0d times", CleanTenant, pending_parks[CleanTenant]));
+    if (fills_served[CleanTenant] == 0) fail("no clean miss was served");
+
+    $display("drain the parked misses");
+    wait_quiet(300000);
+    if (sent_at.num() != 0) begin
+      $display("%0d packets went through MSHR lists", sent_at.num());
+    end
+  endtask
+
+  // Check the held queue of a tenant after a failed fill: every packet dropped, one event
+  task automatic check_failed_fill(input int tenant, input int sa, input int number);
+    if (queue[tenant].size() != number)
+      fail($sformatf("%0d of %0d packets queued", queue[tenant].size(), number));
+    foreach (queue[tenant][j]) begin
+      if (queue[tenant][j].action != ACTION_DROP || queue[tenant][j].drop_reason != DROP_SA_INVALID)
+        fail($sformatf(
+             "packet of a failed fill queued as %s under %s",
+             queue[tenant][j].action.name(),
+             queue[tenant][j].drop_reason.name()
+             ));
+    end
+    expect_events(MEM_ACCESS_FILL, sa, tenant, 1);
+    if (record_fills.exists(sa)) fail("failed fill wrote the sequence and statistics fields");
+  endtask
+
+  // A failed fill installs nothing and drops its packets, and the next packet fills again
+  task automatic test_fill_error();
+    localparam int Sa = 50;
+    set_tenant(2, 4, 100);
+    put_record(Sa, 2);
+    fill_errors[Sa] = 1;
+    hold_tenant[2]  = 1'b1;
+    $display("four packets wait on a fill of SA %0d that fails", Sa);
+    for (int i = 0; i < 4; i++) send(2, Sa);
+    repeat (6000) @(posedge clk);
+    check_failed_fill(2, Sa, 4);
+    hold_tenant[2] = 1'b0;
+    wait_quiet(20000);
+
+    $display("the next packets miss again and fill");
+    for (int i = 0; i < 3; i++) send(2, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2)
+      fail($sformatf("SA %0d read %0d times, expected twice", Sa, read_count[Sa]));
+    if (!record_fills.exists(Sa) || record_fills[Sa] != 1)
+      fail("good fill did not write the per-slot fields once");
+    if (write_count.exists(Sa)) fail("SA written back after a failed fill");
+    expect_events(MEM_ACCESS_FILL, Sa, 2, 0);
+  endtask
+
+  // A command waiting on a failed fill gets MEM_ERROR and leaves no line behind
+  task automatic test_fill_error_command();
+    localparam int Sa = 60;
+    localparam int LockSa = 60 + CACHE_SETS;
+    cmd_status_e status;
+    slot_t slot;
+    set_tenant(3, 4, 100);
+    set_tenant(4, 4, 100);
+    put_record(Sa, 3);
+    put_record(LockSa, 4);
+    fill_errors[Sa] = 1;
+    latency_min = 1200;
+    latency_max = 1500;
+    hold_tenant[3] = 1'b1;
+    $display("packets miss on SA %0d and a command of tenant 4 joins the failing fill", Sa);
+    for (int i = 0; i < 2; i++) send(3, Sa);
+    repeat (50) @(posedge clk);
+    fork
+      command(CACHE_OP_LOCK, 4, Sa, '0, status, slot);
+      begin
+        repeat (100) @(posedge clk);
+        for (int i = 0; i < 2; i++) send(3, Sa);
+      end
+    join
+    if (status != STATUS_MEM_ERROR)
+      fail($sformatf("lock after a failed fill gives %s", status.name()));
+    $display("packets meet the locked line, then the command unlocks");
+    for (int i = 0; i < 2; i++) send(3, Sa);
+    repeat (300) @(posedge clk);
+    command(CACHE_OP_UNLOCK, 4, Sa, '0, status, slot);
+    repeat (500) @(posedge clk);
+    check_failed_fill(3, Sa, 6);
+    hold_tenant[3] = 1'b0;
+    wait_quiet(20000);
+
+    $display("a command that misses alone on a failing fill");
+    fill_errors[LockSa] = 1;
+    command(CACHE_OP_LOCK, 4, LockSa, '0, status, slot);
+    if (status != STATUS_MEM_ERROR)
+      fail($sformatf("lock of a failed fill gives %s", status.name()));
+    command(CACHE_OP_UNLOCK, 4, LockSa, '0, status, slot);
+    expect_events(MEM_ACCESS_FILL, LockSa, 4, 1);
+
+    $display("both SAs fill again on their next packets");
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 3; i++) send(3, Sa);
+    for (int i = 0; i < 2; i++) send(4, LockSa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2 || read_count[LockSa] != 2)
+      fail($sformatf(
+           "SAs read %0d and %0d times, expected twice each", read_count[Sa], read_count[LockSa]));
+    if (write_count.exists(Sa) || write_count.exists(LockSa))
+      fail("line of a failed fill written back");
+  endtask
+
+  // A failed write-back frees its line and raises an event, and a command's returns MEM_ERROR
+  task automatic test_writeback_error();
+    localparam int Set = 33;
+    localparam int Sa = Set;
+    localparam int Other = Set + CACHE_SETS;
+    localparam int Deleted = Set + 2 * CACHE_SETS;
+    cmd_status_e status;
+    slot_t slot;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    put_record(Deleted, 1);
+    put_record(Set + 1, 1);
+
+    $display("a miss in the same set evicts SA %0d, whose write-back fails", Sa);
+    write_errors[Sa] = 1;
+    for (int i = 0; i < 3; i++) send(1, Sa);
+    wait_quiet(20000);
+    for (int i = 0; i < 2; i++) send(1, Other);
+    wait_quiet(20000);
+    if (!write_count.exists(Sa) || write_count[Sa] != 1) fail("the victim was not written back");
+    expect_events(MEM_ACCESS_WRITE_BACK, Sa, 1, 1);
+
+    $display("SA %0d misses again and fills after the failed write", Sa);
+    for (int i = 0; i < 2; i++) send(1, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+
+    $display("a flush whose write-back fails completes with MEM_ERROR");
+    send(1, Set + 1);
+    wait_quiet(20000);
+    write_errors[Sa] = 1;
+    command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
+    if (status != STATUS_MEM_ERROR) fail($sformatf("flush gives %s", status.name()));
+    expect_events(MEM_ACCESS_WRITE_BACK, Sa, 1, 1);
+    if (write_count[Set+1] != 1) fail("the other line of the flush was not written back");
+
+    $display("a flush with every write-back answered OKAY completes with OK");
+    send(1, Sa);
+    wait_quiet(20000);
+    command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("clean flush gives %s", status.name()));
+
+    $display("a delete whose write-back fails drains with MEM_ERROR");
+    send(1, Deleted);
+    wait_quiet(20000);
+    write_errors[Deleted] = 1;
+    command(CACHE_OP_LOCK, 1, Deleted, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("lock gives %s", status.name()));
+    command(CACHE_OP_DELETE, 1, Deleted, '0, status, slot);
+    command(CACHE_OP_UNLOCK, 1, Deleted, '0, status, slot);
+    expect_record[Deleted][8*0+:8] = 8'd0;
+    expect_record[Deleted][8*2+3]  = 1'b1;
+    command(CACHE_OP_DRAIN, 1, Deleted, '0, status, slot);
+    if (status != STATUS_MEM_ERROR) fail($sformatf("drain of a delete gives %s", status.name()));
+    expect_events(MEM_ACCESS_WRITE_BACK, Deleted, 1, 1);
+    wait_quiet(20000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
     rst_n = 1'b0;
@@ -1409,6 +1770,8 @@ module tb_cache_env
     if ($test$plusargs("short_latency")) begin
       latency_min = 20;
       latency_max = 200;
+      write_latency_min = 20;
+      write_latency_max = 200;
     end
     for (int s = 0; s < SLOTS; s++) begin
       field_seq[s] = '0;
@@ -1432,18 +1795,31 @@ module tb_cache_env
       "cache_same_set_back_to_back": test_same_set_back_to_back();
       "cache_miss_overlap": test_miss_overlap();
       "cache_lock_overflow_line": test_lock_overflow_line();
+      "cache_miss_storm": test_miss_storm();
+      "cache_fill_error": test_fill_error();
+      "cache_fill_error_command": test_fill_error_command();
+      "cache_writeback_error": test_writeback_error();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)
       fail($sformatf("%0d of %0d packets dispatched", seen_total, sent_total));
     foreach (mshr_list[m]) if (mshr_list[m].size() != 0) fail($sformatf("MSHR list %0d left", m));
     foreach (pending[t]) if (pending[t].size() != 0) fail($sformatf("pending list %0d left", t));
+    foreach (seen_events[i]) begin
+      fail($sformatf(
+           "unexpected %s event on SA %0d", seen_events[i].access.name(), seen_events[i].sa));
+    end
 
     // Count every accepted packet exactly once as looked up, whatever list it waited on
     for (int t = 0; t < TENANTS; t++) begin
       if (looked_up_count[t][DIR_OUT] != 16'(accepted[t]) || looked_up_count[t][DIR_IN] != '0)
-        fail($sformatf("tenant %0d looked-up counts %0d and %0d after %0d outbound lookups", t,
-                       looked_up_count[t][DIR_OUT], looked_up_count[t][DIR_IN], accepted[t]));
+        fail($sformatf(
+             "tenant %0d looked-up counts %0d and %0d after %0d outbound lookups",
+             t,
+             looked_up_count[t][DIR_OUT],
+             looked_up_count[t][DIR_IN],
+             accepted[t]
+             ));
     end
     begin
       int read_total;

@@ -26,6 +26,7 @@ module tb_mcx_sa_cache;
   mcx_mem_wr_if wb_mem ();
   mcx_slot_fill_if slot_fill ();
   mcx_slot_wb_if slot_wb ();
+  mcx_event_if events ();
 
   always #1 clk = !clk;
 
@@ -48,6 +49,7 @@ module tb_mcx_sa_cache;
       .wb_mem(wb_mem),
       .slot_fill(slot_fill),
       .slot_wb(slot_wb),
+      .events(events),
       .looked_up_count(looked_up_count)
   );
 
@@ -69,6 +71,7 @@ module tb_mcx_sa_cache;
       .wb_mem(wb_mem),
       .slot_fill(slot_fill),
       .slot_wb(slot_wb),
+      .events(events),
       .looked_up_count(looked_up_count)
   );
 

@@ -50,7 +50,8 @@ module mcx_cache_cmd
     // Write-backs in flight
     input logic [WB_DEPTH-1:0] wb_inflight,
     input sa_t  [WB_DEPTH-1:0] wb_sa,
-    input logic                wb_idle
+    input logic                wb_idle,
+    input logic                wb_error
 );
 
   typedef enum logic [3:0] {
@@ -291,6 +292,11 @@ module mcx_cache_cmd
 
         default: state <= CMD_IDLE;
       endcase
+
+      // Every write-back a command causes is answered before it responds
+      if (wb_error && state != CMD_IDLE && state != CMD_RESPOND) begin
+        status_q <= STATUS_MEM_ERROR;
+      end
       if (state == CMD_READ_WAIT && array_read_valid && !read_for_update) begin
         ctx_q <= array_read_data;
         state <= CMD_RESPOND;

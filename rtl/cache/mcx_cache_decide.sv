@@ -39,10 +39,19 @@ module mcx_cache_decide
     input logic    [MSHRS-1:0]                   entry_command,
     input logic    [MSHRS-1:0]                   entry_counted,
     input logic    [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
+    input logic                                  free_found,
     input mshr_t                                 free_index,
+    input logic                                  free_overflow_found,
+    input logic                                  mshr_spare,
+    input logic                                  overflow_spare,
     input mshr_t                                 free_overflow_index,
     input logic                                  fill_rec_valid,
     input logic                                  fill_rec_owner,
+    input logic                                  fill_error,
+
+    // Write-back entries free for a new miss, and for a retried one
+    input logic wb_room_miss,
+    input logic wb_room_retry,
 
     // Unpin in this cycle
     input logic  unpin_q,
@@ -85,10 +94,11 @@ module mcx_cache_decide
     output logic [MSHRS-1:0] release_set,
 
     // Write-back of a victim
-    output logic  wb_push,
-    output slot_t wb_push_slot,
-    output sa_t   wb_push_sa,
-    output logic  wb_push_deleted,
+    output logic    wb_push,
+    output slot_t   wb_push_slot,
+    output sa_t     wb_push_sa,
+    output tenant_t wb_push_tenant,
+    output logic    wb_push_deleted,
 
     // Command results
     output logic grant_valid,
@@ -169,6 +179,9 @@ module mcx_cache_decide
   // verilator lint_on UNUSEDSIGNAL
   slot_t victim_slot;
   mshr_t victim_mshr;
+  logic victim_dirty;
+  logic wb_short;
+  logic mshr_short;
 
   // Row w of the age order marks the ways older than way w
   function automatic way_t oldest(input logic [CACHE_WAYS-1:0] mask,
@@ -236,6 +249,7 @@ module mcx_cache_decide
       victim_way_found = 1'b0;
     end
     victim_tag = s_tags[victim_way];
+    victim_dirty = victim_way_found && !victim_free_way && victim_tag.dirty;
     victim_mshr = victim_way_found ? free_index : free_overflow_index;
     victim_slot = victim_way_found ? {1'b0, d_item.set, victim_way} :
         SLOT_W'(CACHE_LINES) + SLOT_W'(free_overflow_index);
@@ -262,6 +276,13 @@ module mcx_cache_decide
   assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_unpinned;
 
   assign splice_count = entry_count[splice_mshr];
+
+  // A new miss whose victim finds no write-back entry waits on the pending list, as if its tenant
+  // were at its MSHR cap, and so does one that leaves fewer than three MSHRs free. The entries and
+  // MSHRs kept back serve retries and commands, so new misses never lock a parked tenant out.
+  assign wb_short = victim_dirty && !(d_item.retry ? wb_room_retry : wb_room_miss);
+  assign mshr_short = victim_way_found ? !(d_item.retry ? free_found : mshr_spare) :
+      !(d_item.retry ? free_overflow_found : overflow_spare);
 
   always_comb begin
     need_out = 1'b0;
@@ -292,6 +313,7 @@ module mcx_cache_decide
     release_index = d_item.mshr;
     wb_push_slot = victim_slot;
     wb_push_sa = victim_tag.sa;
+    wb_push_tenant = victim_tag.tenant;
     wb_push_deleted = victim_tag.deleted;
     release_set = '0;
     grant_valid = 1'b0;
@@ -355,7 +377,7 @@ module mcx_cache_decide
           tag_data.dirty = 1'b1;
           out_item.desc.slot = hit_slot;
           out_item.desc.version = hit_tag.version;
-        end else if (!s_mshr_ok) begin
+        end else if (!s_mshr_ok || wb_short || mshr_short) begin
           out_item.list = LIST_PENDING;
           pend_add = 1'b1;
         end else begin
@@ -402,9 +424,16 @@ module mcx_cache_decide
         tag_data.locked = entry_command[d_item.mshr];
         tag_data.dirty = splice_count != '0 && fill_rec_valid && fill_rec_owner;
         tag_data.rec_valid = fill_rec_valid;
-        tag_data.rec_owner = fill_rec_owner;
-        touch = 1'b1;
+        tag_data.rec_owner = fill_rec_owner && !fill_error;
+        touch = !fill_error;
         touch_slot = d_item.desc.slot;
+
+        // Free the line of a failed read, unless a command holds it until its unlock
+        if (fill_error && !entry_command[d_item.mshr]) begin
+          tag_data.valid = 1'b0;
+          occ_drop = slot_is_line;
+          occ_drop_tenant = d_item.tenant;
+        end
         used_drop = entry_counted[d_item.mshr];
         if (entry_command[d_item.mshr]) begin
           to_lock = 1'b1;
@@ -417,7 +446,7 @@ module mcx_cache_decide
         end
 
         // Packets of an unusable record pin nothing, so free an overflow line at once
-        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr]) begin
+        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr] && !fill_error) begin
           release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
       end
@@ -468,6 +497,16 @@ module mcx_cache_decide
         if (!slot_is_line && splice_count == '0 && slot_unpinned) begin
           release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
+
+        // A line left without a usable record is freed, so the next packet reads the SA afresh.
+        // It holds no pins and is never dirty, since every packet that met it was dropped.
+        if (!slot_tag.rec_valid) begin
+          splice_drop = 1'b1;
+          tag_data.valid = 1'b0;
+          occ_drop = slot_is_line;
+          occ_drop_tenant = slot_tag.tenant;
+          release_set = '0;
+        end
       end
 
       default: begin
@@ -505,6 +544,7 @@ module mcx_cache_decide
       need_wb = evict_tag.dirty;
       wb_push_slot = evict_slot;
       wb_push_sa = evict_tag.sa;
+      wb_push_tenant = evict_tag.tenant;
       wb_push_deleted = evict_tag.deleted;
       tag_write = 1'b1;
       tag_slot = evict_slot;

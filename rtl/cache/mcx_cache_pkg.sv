@@ -12,8 +12,11 @@ package mcx_cache_pkg;
   localparam int unsigned PEND_W = PAGE_W + 1;
   localparam int unsigned LIST_COUNT_W = PAGE_W + 1;
   localparam int unsigned OCC_W = 11;
-  localparam int unsigned WB_DEPTH = 8;
-  localparam int unsigned WB_W = 3;
+  localparam int unsigned WB_DEPTH = 64;
+  localparam int unsigned WB_W = 6;
+
+  // Write-back entries that a new miss leaves to retries, commands and overflow releases
+  localparam int unsigned WB_RESERVE = 4;
 
   // Idle ticks come every COLD_TIME/8 cycles, so a line is cold after between 1 and 9/8 COLD_TIME
   localparam logic [IDLE_W-1:0] COLD_IDLE = IDLE_W'(9);

@@ -24,7 +24,9 @@ module mcx_cache_read
     input logic mshr_hit,
     input mshr_t mshr_index,
     output logic [MSHRS-1:0] overflow_busy,
+    input logic free_found,
     input mshr_t free_index,
+    input logic [MSHR_W:0] free_count,
     input mshr_t free_overflow_index,
     input logic [MSHR_W:0] free_overflow_count,
     input sa_t [MSHRS-1:0] entry_sa,
@@ -41,6 +43,8 @@ module mcx_cache_read
     input  mshr_t fill_done_index,
     input  logic  fill_rec_valid,
     input  logic  fill_rec_owner,
+    input  logic  fill_error,
+    input  logic  fill_event_free,
 
     // Unpin, registered
     input logic  unpin_q,
@@ -50,7 +54,9 @@ module mcx_cache_read
     input logic occupancy_ok,
     input logic mshr_ok,
     input logic out_room,
-    input logic wb_room,
+    input logic wb_room_miss,
+    input logic wb_room_retry,
+    input logic wb_room_other,
     input logic old_free,
     input logic pending_nonempty,
 
@@ -80,10 +86,11 @@ module mcx_cache_read
     output mshr_t release_index,
 
     // Write-back of a victim
-    output logic  wb_push,
-    output slot_t wb_push_slot,
-    output sa_t   wb_push_sa,
-    output logic  wb_push_deleted,
+    output logic    wb_push,
+    output slot_t   wb_push_slot,
+    output sa_t     wb_push_sa,
+    output tenant_t wb_push_tenant,
+    output logic    wb_push_deleted,
 
     // Command results
     output logic grant_valid,
@@ -165,7 +172,7 @@ module mcx_cache_read
   logic r_from_lookup;
   logic r_advance;
   stage_item_t r_next;
-  logic r_may_evict;
+  logic cmd_may_evict;
   logic r_room;
   logic mshr_room;
   logic d_valid;
@@ -274,6 +281,12 @@ module mcx_cache_read
 
   assign mshr_room = free_overflow_count >= (MSHR_W + 1)'(3);
 
+  // Items other than new lookups enter only with a write-back entry and an MSHR sure to be free at
+  // their decision, so the read stage never waits for one and a retry never parks again for want
+  // of them. Parking again would put the packet behind later packets of its SA.
+  assign cmd_may_evict = cmd_op_item.kind == STAGE_LOCK || cmd_op_item.kind == STAGE_EVICT ||
+      cmd_op_item.kind == STAGE_FLUSH;
+
   // Choose the next item whether or not the stage opens, so the tag RAM address does not wait
   // for the decision
   always_comb begin
@@ -284,7 +297,7 @@ module mcx_cache_read
     r_from_lookup = 1'b0;
     r_next.kind = STAGE_LOOKUP;
     if (rst_n) begin
-      if (fill_done_valid && !fill_done_taken) begin
+      if (fill_done_valid && !fill_done_taken && (fill_event_free || !fill_error)) begin
         r_found = 1'b1;
         r_next.kind = STAGE_FILL;
         r_next.mshr = fill_done_index;
@@ -292,16 +305,17 @@ module mcx_cache_read
         r_next.set = set_of(entry_sa[fill_done_index]);
         r_next.tenant = entry_tenant[fill_done_index];
         r_next.desc.slot = entry_slot[fill_done_index];
-      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room)) begin
+      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room) &&
+                   (!cmd_may_evict || wb_room_other)) begin
         r_found = 1'b1;
         r_from_cmd = 1'b1;
         r_next = cmd_op_item;
-      end else if (release_found) begin
+      end else if (release_found && wb_room_other) begin
         r_found = 1'b1;
         r_next.kind = STAGE_RELEASE;
         r_next.mshr = release_pick;
         r_next.desc.slot = SLOT_W'(CACHE_LINES) + SLOT_W'(release_pick);
-      end else if (retry_valid && mshr_room) begin
+      end else if (retry_valid && mshr_room && wb_room_other) begin
         r_found = 1'b1;
         r_from_retry = 1'b1;
         r_next.retry = 1'b1;
@@ -309,7 +323,7 @@ module mcx_cache_read
         r_next.sa = retry_desc.pkt.sa;
         r_next.tenant = retry_desc.pkt.tenant;
         r_next.set = set_of(retry_desc.pkt.sa);
-      end else if (lookup_valid && mshr_room) begin
+      end else if (lookup_valid) begin
         r_found = 1'b1;
         r_from_lookup = 1'b1;
         r_next.desc = lookup_desc;
@@ -366,13 +380,9 @@ module mcx_cache_read
   assign slot_read = r_item.kind != STAGE_LOOKUP && r_item.kind != STAGE_LOCK ? r_item.desc.slot :
       mshr_hit ? entry_slot[mshr_index] : SLOT_W'(CACHE_LINES) + SLOT_W'(overflow_index);
 
-  // Let an item into the decision stage only with room for all it can push, so that stage never
-  // stalls. Every item may enqueue, and one without a hit may evict.
-  assign r_may_evict = r_item.kind == STAGE_RELEASE || r_item.kind == STAGE_EVICT ||
-      r_item.kind == STAGE_FLUSH || ((r_item.kind == STAGE_LOOKUP || r_item.kind == STAGE_LOCK) &&
-      !mshr_hit && !overflow_hit && way_hit == '0);
-  assign r_room = out_room && (wb_room || !r_may_evict) &&
-      (r_item.kind != STAGE_UPDATE || old_free);
+  // Let an item into the decision stage only with room for all it can enqueue, so that stage never
+  // stalls. A lookup that would find no write-back entry parks there instead.
+  assign r_room = out_room && (r_item.kind != STAGE_UPDATE || old_free);
 
   // Hold the read stage one cycle behind an item that changes tags, so it reads them afresh
   assign r_advance = r_valid && r_room && (!d_valid || !d_heavy);
@@ -499,10 +509,17 @@ module mcx_cache_read
       .entry_command(entry_command),
       .entry_counted(entry_counted),
       .entry_count(entry_count),
+      .free_found(free_found),
       .free_index(free_index),
+      .free_overflow_found(free_overflow_count != '0),
+      .mshr_spare(free_count >= (MSHR_W + 1)'(3)),
+      .overflow_spare(mshr_room),
       .free_overflow_index(free_overflow_index),
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
+      .fill_error(fill_error),
+      .wb_room_miss(wb_room_miss),
+      .wb_room_retry(wb_room_retry),
       .unpin_q(unpin_q),
       .unpin_slot_q(unpin_slot_q),
       .d_done(d_done),
@@ -536,6 +553,7 @@ module mcx_cache_read
       .wb_push(wb_push),
       .wb_push_slot(wb_push_slot),
       .wb_push_sa(wb_push_sa),
+      .wb_push_tenant(wb_push_tenant),
       .wb_push_deleted(wb_push_deleted),
       .grant_valid(grant_valid),
       .grant_slot(grant_slot),

@@ -12,6 +12,7 @@ module mcx_cache_tenants
     input  tenant_t query_tenant,
     output logic    occupancy_ok,
     output logic    mshr_ok,
+    input  logic    retry_room,
 
     // Updates from the decision stage
     input  logic    d_done,
@@ -212,7 +213,7 @@ module mcx_cache_tenants
 
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
-      retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] &&
+      retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] && retry_room &&
           mshr_used[t] < mshr_cap[t] && !(retry_held && retry_tenant == tenant_t'(t)) &&
           !(used_add_q && add_tenant_q == tenant_t'(t));
     end

@@ -9,19 +9,31 @@ module mcx_cache_wb
     input logic [AXI_ADDR_W-1:0] ctx_base,
 
     // Victims from the decision stage
-    input  logic  push_valid,
-    output logic  push_ready,
-    output logic  push_room,
-    input  slot_t push_slot,
-    input  sa_t   push_sa,
-    input  logic  push_deleted,
+    input  logic    push_valid,
+    output logic    push_ready,
+    output logic    room_miss,
+    output logic    room_other,
+    input  slot_t   push_slot,
+    input  sa_t     push_sa,
+    input  tenant_t push_tenant,
+    input  logic    push_deleted,
+    input  logic    push_command,
 
-    // Write-backs not yet answered, and victims not yet read out of their slot
+    // Write-backs not yet freed, and victims not yet read out of their slot
     output logic  [WB_DEPTH-1:0] inflight,
     output sa_t   [WB_DEPTH-1:0] inflight_sa,
     output logic  [WB_DEPTH-1:0] uncaptured,
     output slot_t [WB_DEPTH-1:0] entry_slot,
     output logic                 idle,
+    output logic                 free,
+    output logic  [    WB_W-1:0] free_index,
+
+    // Error responses
+    output logic    error_valid,
+    input  logic    error_ready,
+    output sa_t     error_sa,
+    output tenant_t error_tenant,
+    output logic    command_error,
 
     // Crypto array read
     output logic        array_valid,
@@ -44,13 +56,18 @@ module mcx_cache_wb
 
   capture_state_e state;
 
-  sa_t entry_sa[WB_DEPTH];
+  sa_t [WB_DEPTH-1:0] entry_sa;
+  tenant_t entry_tenant[WB_DEPTH];
   logic entry_deleted[WB_DEPTH];
+  logic [WB_DEPTH-1:0] entry_command;
+  logic [WB_DEPTH-1:0] entry_error;
   logic [WB_W-1:0] head;
   logic [WB_W-1:0] capture;
   logic [WB_W-1:0] tail;
   logic [WB_W:0] count;
-  logic [WB_W:0] to_capture;
+  logic [WB_W:0] answered;
+  logic [WB_W-1:0] answer_index;
+  logic answer;
 
   logic array_done;
   logic array_have;
@@ -64,27 +81,27 @@ module mcx_cache_wb
   logic [AXI_ADDR_W-1:0] address_q;
   logic [$clog2(CTX_RECORD_BEATS)-1:0] beat;
   logic push;
-  logic retire;
   logic captured;
 
+  // A new miss leaves the last entries to retries, commands and releases, which are let into
+  // the pipeline only with room for themselves and the item ahead of them
   assign push_ready = count != (WB_W + 1)'(WB_DEPTH);
-  assign push_room = count < (WB_W + 1)'(WB_DEPTH - 1);
+  assign room_miss = count < (WB_W + 1)'(WB_DEPTH - WB_RESERVE);
+  assign room_other = count < (WB_W + 1)'(WB_DEPTH - 2);
   assign push = push_valid && push_ready;
-  assign retire = mem.done_valid;
   assign idle = count == '0;
 
-  // Entry flags
-  always_comb begin
-    for (int e = 0; e < WB_DEPTH; e++) begin
-      logic [WB_W-1:0] from_head;
-      logic [WB_W-1:0] from_capture;
-      from_head = WB_W'(e) - head;
-      from_capture = WB_W'(e) - capture;
-      inflight[e] = (WB_W + 1)'(from_head) < count;
-      uncaptured[e] = (WB_W + 1)'(from_capture) < to_capture;
-      inflight_sa[e] = entry_sa[e];
-    end
-  end
+  // Free an answered entry in order, an erroneous one once its event is taken
+  assign answer = mem.done_valid;
+  assign answer_index = head + WB_W'(answered);
+  assign error_valid = answered != '0 && entry_error[head];
+  assign error_sa = entry_sa[head];
+  assign error_tenant = entry_tenant[head];
+  assign free = answered != '0 && (!entry_error[head] || error_ready);
+  assign free_index = head;
+  assign command_error = free && entry_error[head] && entry_command[head];
+
+  assign inflight_sa = entry_sa;
 
   // Victim queue
   always_ff @(posedge clk) begin
@@ -92,24 +109,44 @@ module mcx_cache_wb
       head <= '0;
       tail <= '0;
       count <= '0;
-      to_capture <= '0;
+      answered <= '0;
+      inflight <= '0;
+      uncaptured <= '0;
     end else begin
       if (push) begin
         tail <= tail + 1'b1;
       end
-      if (retire) begin
+      if (free) begin
         head <= head + 1'b1;
       end
-      count <= count + (WB_W + 1)'(push) - (WB_W + 1)'(retire);
-      to_capture <= to_capture + (WB_W + 1)'(push) - (WB_W + 1)'(captured);
+      count <= count + (WB_W + 1)'(push) - (WB_W + 1)'(free);
+      answered <= answered + (WB_W + 1)'(answer) - (WB_W + 1)'(free);
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        if (push && tail == WB_W'(e)) begin
+          inflight[e]   <= 1'b1;
+          uncaptured[e] <= 1'b1;
+        end else begin
+          if (free && head == WB_W'(e)) begin
+            inflight[e] <= 1'b0;
+          end
+          if (captured && capture == WB_W'(e)) begin
+            uncaptured[e] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (push) begin
       entry_sa[tail] <= push_sa;
+      entry_tenant[tail] <= push_tenant;
       entry_slot[tail] <= push_slot;
       entry_deleted[tail] <= push_deleted;
+      entry_command[tail] <= push_command;
+    end
+    if (answer) begin
+      entry_error[answer_index] <= mem.done_error;
     end
   end
 
@@ -135,7 +172,7 @@ module mcx_cache_wb
     end else begin
       case (state)
         CAPTURE_IDLE: begin
-          if (to_capture != '0) begin
+          if (uncaptured[capture]) begin
             state <= CAPTURE_READ;
           end
         end

@@ -16,7 +16,9 @@ module mcx_mshr
 
     // Free registers, and free ones whose overflow line is free too
     input  logic  [MSHRS-1:0] overflow_busy,
+    output logic              free_found,
     output mshr_t             free_index,
+    output logic  [ MSHR_W:0] free_count,
     output mshr_t             free_overflow_index,
     output logic  [ MSHR_W:0] free_overflow_count,
 
@@ -53,6 +55,8 @@ module mcx_mshr
     // Write-backs still in flight hold the fill of their SA
     input logic  [WB_DEPTH-1:0] wb_inflight,
     input sa_t   [WB_DEPTH-1:0] wb_sa,
+    input logic                 wb_free,
+    input logic  [    WB_W-1:0] wb_free_index,
     input logic  [WB_DEPTH-1:0] wb_uncaptured,
     input slot_t [WB_DEPTH-1:0] wb_slot,
 
@@ -96,6 +100,10 @@ module mcx_mshr
   logic [MSHRS-1:0] read_sent;
   logic [MSHRS-1:0] read_ready;
   logic [MSHRS-1:0] free_overflow;
+  logic [MSHRS-1:0] wb_wait;
+  logic [MSHRS-1:0][WB_W-1:0] wb_wait_index;
+  logic alloc_wait;
+  logic [WB_W-1:0] alloc_wait_index;
 
   logic request_held;
   mshr_t request_id;
@@ -135,12 +143,15 @@ module mcx_mshr
 
   // Free registers
   always_comb begin
+    free_found = 1'b0;
+    free_count = '0;
     free_index = '0;
     free_overflow_index = '0;
     free_overflow_count = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       free_overflow[m] = !valid[m] && !overflow_busy[m];
       if (!valid[m]) begin
+        free_found = 1'b1;
         free_index = mshr_t'(m);
       end
       if (free_overflow[m]) begin
@@ -148,7 +159,21 @@ module mcx_mshr
       end
     end
     for (int m = 0; m < MSHRS; m++) begin
+      free_count = free_count + (MSHR_W + 1)'(!valid[m]);
       free_overflow_count = free_overflow_count + (MSHR_W + 1)'(free_overflow[m]);
+    end
+  end
+
+  // Write-back of the SA being allocated, which its read must wait for. An SA has at most one
+  // write-back in flight, because its line is filled again only after the write response.
+  always_comb begin
+    alloc_wait = 1'b0;
+    alloc_wait_index = '0;
+    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
+      if (wb_inflight[e] && wb_sa[e] == alloc_sa && !(wb_free && wb_free_index == WB_W'(e))) begin
+        alloc_wait = 1'b1;
+        alloc_wait_index = WB_W'(e);
+      end
     end
   end
 
@@ -158,7 +183,13 @@ module mcx_mshr
       valid <= '0;
       locked <= '0;
       read_sent <= '0;
+      wb_wait <= '0;
     end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        if (wb_free && wb_wait_index[m] == wb_free_index) begin
+          wb_wait[m] <= 1'b0;
+        end
+      end
       if (merge) begin
         entry_count[merge_index] <= entry_count[merge_index] + 1'b1;
         entry_dir[merge_index]   <= merge_dir;
@@ -178,6 +209,8 @@ module mcx_mshr
         valid[alloc_index] <= 1'b1;
         locked[alloc_index] <= alloc_locked;
         read_sent[alloc_index] <= 1'b0;
+        wb_wait[alloc_index] <= alloc_wait;
+        wb_wait_index[alloc_index] <= alloc_wait_index;
         entry_sa[alloc_index] <= alloc_sa;
         entry_tenant[alloc_index] <= alloc_tenant;
         entry_dir[alloc_index] <= alloc_dir;
@@ -197,13 +230,8 @@ module mcx_mshr
     request_found = 1'b0;
     request_pick  = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      read_ready[m] = valid[m] && !locked[m] && !read_sent[m] &&
+      read_ready[m] = valid[m] && !locked[m] && !read_sent[m] && !wb_wait[m] &&
           !(request_held && request_id == mshr_t'(m)) && !(port_valid && port_id == mshr_t'(m));
-      for (int e = 0; e < WB_DEPTH; e++) begin
-        if (wb_inflight[e] && wb_sa[e] == entry_sa[m]) begin
-          read_ready[m] = 1'b0;
-        end
-      end
       if (read_ready[m]) begin
         request_found = 1'b1;
         request_pick  = mshr_t'(m);
@@ -269,9 +297,10 @@ module mcx_mshr
       state <= FILL_VICTIM;
     end else if (record_valid) begin
       case (state)
+        // A record read with an error is installed nowhere
         FILL_VICTIM: begin
           if (!victim_pending) begin
-            state <= FILL_ARRAY;
+            state <= fill_error ? FILL_DONE : FILL_ARRAY;
           end
         end
         FILL_ARRAY: begin

@@ -23,6 +23,7 @@ module mcx_sa_cache
     mcx_mem_wr_if.client    wb_mem,
     mcx_slot_fill_if.cache  slot_fill,
     mcx_slot_wb_if.cache    slot_wb,
+    mcx_event_if.source     events,
 
     output logic [TENANTS-1:0][DIRS-1:0][LOOKED_UP_W-1:0] looked_up_count
 );
@@ -31,7 +32,9 @@ module mcx_sa_cache
   logic mshr_hit;
   mshr_t mshr_index;
   logic [MSHRS-1:0] overflow_busy;
+  logic free_found;
   mshr_t free_index;
+  logic [MSHR_W:0] free_count;
   mshr_t free_overflow_index;
   logic [MSHR_W:0] free_overflow_count;
   logic alloc;
@@ -66,14 +69,23 @@ module mcx_sa_cache
 
   // Write-back
   logic wb_push;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read only by the bound checker
   logic wb_push_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  logic wb_room;
+  logic wb_room_miss;
+  logic wb_room_other;
   slot_t wb_push_slot;
   sa_t wb_push_sa;
+  tenant_t wb_push_tenant;
   logic wb_push_deleted;
+  logic wb_free;
+  logic [WB_W-1:0] wb_free_index;
+  logic wb_error_valid;
+  logic wb_error_ready;
+  sa_t wb_error_sa;
+  tenant_t wb_error_tenant;
+  logic wb_command_error;
+
+  // Memory error events
+  logic fill_event_free;
   logic [WB_DEPTH-1:0] wb_inflight;
   sa_t [WB_DEPTH-1:0] wb_sa;
   logic [WB_DEPTH-1:0] wb_uncaptured;
@@ -194,7 +206,9 @@ module mcx_sa_cache
       .search_hit(mshr_hit),
       .search_index(mshr_index),
       .overflow_busy(overflow_busy),
+      .free_found(free_found),
       .free_index(free_index),
+      .free_count(free_count),
       .free_overflow_index(free_overflow_index),
       .free_overflow_count(free_overflow_count),
       .alloc(alloc && d_done),
@@ -225,6 +239,8 @@ module mcx_sa_cache
       .entry_valid(entry_valid),
       .wb_inflight(wb_inflight),
       .wb_sa(wb_sa),
+      .wb_free(wb_free),
+      .wb_free_index(wb_free_index),
       .wb_uncaptured(wb_uncaptured),
       .wb_slot(wb_slot),
       .array_valid(fill_array_valid),
@@ -253,15 +269,25 @@ module mcx_sa_cache
       .ctx_base(ctx_base),
       .push_valid(wb_push),
       .push_ready(wb_push_ready),
-      .push_room(wb_room),
+      .room_miss(wb_room_miss),
+      .room_other(wb_room_other),
       .push_slot(wb_push_slot),
       .push_sa(wb_push_sa),
+      .push_tenant(wb_push_tenant),
       .push_deleted(wb_push_deleted),
+      .push_command(d_item.kind == STAGE_EVICT || d_item.kind == STAGE_FLUSH),
       .inflight(wb_inflight),
       .inflight_sa(wb_sa),
       .uncaptured(wb_uncaptured),
       .entry_slot(wb_slot),
       .idle(wb_idle),
+      .free(wb_free),
+      .free_index(wb_free_index),
+      .error_valid(wb_error_valid),
+      .error_ready(wb_error_ready),
+      .error_sa(wb_error_sa),
+      .error_tenant(wb_error_tenant),
+      .command_error(wb_command_error),
       .array_valid(wb_array_valid),
       .array_ready(wb_array_ready),
       .array_slot(wb_array_slot),
@@ -330,7 +356,22 @@ module mcx_sa_cache
       .old_ctx(cmd_old_ctx),
       .wb_inflight(wb_inflight),
       .wb_sa(wb_sa),
-      .wb_idle(wb_idle)
+      .wb_idle(wb_idle),
+      .wb_error(wb_command_error)
+  );
+
+  mcx_cache_event u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_valid(d_done && d_item.kind == STAGE_FILL && fill_error),
+      .fill_sa(d_item.sa),
+      .fill_tenant(d_item.tenant),
+      .fill_free(fill_event_free),
+      .wb_valid(wb_error_valid),
+      .wb_ready(wb_error_ready),
+      .wb_sa(wb_error_sa),
+      .wb_tenant(wb_error_tenant),
+      .events(events)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -460,7 +501,9 @@ module mcx_sa_cache
       .mshr_hit(mshr_hit),
       .mshr_index(mshr_index),
       .overflow_busy(overflow_busy),
+      .free_found(free_found),
       .free_index(free_index),
+      .free_count(free_count),
       .free_overflow_index(free_overflow_index),
       .free_overflow_count(free_overflow_count),
       .entry_sa(entry_sa),
@@ -475,12 +518,16 @@ module mcx_sa_cache
       .fill_done_index(fill_done_index),
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
+      .fill_error(fill_error),
+      .fill_event_free(fill_event_free),
       .unpin_q(unpin_q),
       .unpin_slot_q(unpin_slot_q),
       .occupancy_ok(occupancy_ok),
       .mshr_ok(mshr_ok),
       .out_room(out_room),
-      .wb_room(wb_room),
+      .wb_room_miss(wb_room_miss),
+      .wb_room_retry(wb_push_ready),
+      .wb_room_other(wb_room_other),
       .old_free(old_free),
       .pending_nonempty(pending_nonempty),
       .versions(versions),
@@ -503,6 +550,7 @@ module mcx_sa_cache
       .wb_push(wb_push),
       .wb_push_slot(wb_push_slot),
       .wb_push_sa(wb_push_sa),
+      .wb_push_tenant(wb_push_tenant),
       .wb_push_deleted(wb_push_deleted),
       .grant_valid(grant_valid),
       .grant_slot(grant_slot),
@@ -532,6 +580,7 @@ module mcx_sa_cache
       .query_tenant(r_item.tenant),
       .occupancy_ok(occupancy_ok),
       .mshr_ok(mshr_ok),
+      .retry_room(wb_room_other && free_overflow_count >= (MSHR_W + 1)'(3)),
       .d_done(d_done),
       .d_tenant(d_item.tenant),
       .d_dir(d_item.desc.pkt.dir),

@@ -45,6 +45,51 @@ bind mcx_sa_cache mcx_valid_ready_chk #(
     .payload(enq.desc)
 );
 
+bind mcx_sa_cache mcx_cache_miss_chk u_cache_miss_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lookup_take(u_read.lookup_take),
+    .retry_take(u_read.retry_take),
+    .d_done(d_done),
+    .d_lookup(d_item.kind == mcx_cache_pkg::STAGE_LOOKUP),
+    .d_retry(d_item.retry),
+    .out_push(out_push),
+    .wb_short(u_read.u_decide.wb_short),
+    .mshr_short(u_read.u_decide.mshr_short),
+    .wb_push(wb_push),
+    .wb_room_miss(wb_room_miss),
+    .retry_pick_valid(u_tenants.retry_found && !u_tenants.retry_held),
+    .retry_pick(u_tenants.retry_pick),
+    .retry_candidates(u_tenants.retry_candidates),
+    .wb_push_valid(wb_push),
+    .wb_push_sa(wb_push_sa),
+    .wb_inflight(wb_inflight),
+    .wb_sa(wb_sa),
+    .wb_answer(u_wb.answer),
+    .wb_count(u_wb.count),
+    .wb_answered(u_wb.answered),
+    .wb_error_valid(wb_error_valid),
+    .wb_error_ready(wb_error_ready),
+    .read_issue(fill_mem.req_valid && fill_mem.req_ready),
+    .read_sa(u_mshr.entry_sa[u_mshr.port_id]),
+    .unlock_unusable(d_done && d_item.kind == mcx_cache_pkg::STAGE_UNLOCK &&
+                     !u_read.u_decide.slot_tag.rec_valid),
+    .unlock_dirty(u_read.u_decide.slot_tag.dirty),
+    .unlock_unpinned(u_read.u_decide.slot_unpinned),
+    .fill_event(u_event.fill_valid),
+    .fill_event_free(u_event.fill_free)
+);
+
+bind mcx_sa_cache mcx_valid_ready_chk #(
+    .WIDTH($bits(mcx_pkg::event_t))
+) u_event_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(events.valid),
+    .ready(events.ready),
+    .payload(events.evt)
+);
+
 bind mcx_fill_buffer mcx_cache_fill_chk u_fill_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -118,6 +118,7 @@ module mcx_top
   mcx_desc_if retry_desc ();
   mcx_event_if classify_event[DIRS] ();
   mcx_event_if classify_events ();
+  mcx_event_if cache_events ();
   mcx_event_if stats_events ();
   mcx_event_if seq_events ();
 
@@ -382,6 +383,7 @@ module mcx_top
       .wb_mem         (wb_wr),
       .slot_fill      (slot_fill),
       .slot_wb        (slot_wb),
+      .events         (cache_events),
       .looked_up_count(looked_up_count)
   );
 
@@ -538,6 +540,7 @@ module mcx_top
       .rst_n   (rst_n),
       .outbound(classify_event[HostSide]),
       .inbound (classify_event[NetSide]),
+      .cache   (cache_events),
       .merged  (classify_events)
   );
 
