@@ -179,7 +179,8 @@ module mcx_cache_decide
   // verilator lint_on UNUSEDSIGNAL
   slot_t victim_slot;
   mshr_t victim_mshr;
-  logic victim_dirty;
+  logic [CACHE_WAYS-1:0] way_dirty;
+  logic victim_maybe_dirty;
   logic wb_short;
   logic mshr_short;
 
@@ -249,7 +250,13 @@ module mcx_cache_decide
       victim_way_found = 1'b0;
     end
     victim_tag = s_tags[victim_way];
-    victim_dirty = victim_way_found && !victim_free_way && victim_tag.dirty;
+
+    // Whether any way of the victim's kind is dirty, known before the oldest is picked
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      way_dirty[w] = s_tags[w].dirty;
+    end
+    victim_maybe_dirty = victim_way_found && !victim_free_way &&
+        (own_found ? |(way_own & way_dirty) : |(way_other_cold & way_dirty));
     victim_mshr = victim_way_found ? free_index : free_overflow_index;
     victim_slot = victim_way_found ? {1'b0, d_item.set, victim_way} :
         SLOT_W'(CACHE_LINES) + SLOT_W'(free_overflow_index);
@@ -277,10 +284,12 @@ module mcx_cache_decide
 
   assign splice_count = entry_count[splice_mshr];
 
-  // A new miss whose victim finds no write-back entry waits on the pending list, as if its tenant
-  // were at its MSHR cap, and so does one that leaves fewer than three MSHRs free. The entries and
-  // MSHRs kept back serve retries and commands, so new misses never lock a parked tenant out.
-  assign wb_short = victim_dirty && !(d_item.retry ? wb_room_retry : wb_room_miss);
+  // A new miss whose victim may need a write-back entry and finds none waits on the pending list,
+  // as if its tenant were at its MSHR cap, and so does one that leaves fewer than three MSHRs free.
+  // The entries and MSHRs kept back serve retries and commands, so new misses never lock a parked
+  // tenant out. The dirty test looks at every way the victim may be, to keep the oldest-way search
+  // off the path to the pending counters.
+  assign wb_short = victim_maybe_dirty && !(d_item.retry ? wb_room_retry : wb_room_miss);
   assign mshr_short = victim_way_found ? !(d_item.retry ? free_found : mshr_spare) :
       !(d_item.retry ? free_overflow_found : overflow_spare);
 

@@ -74,6 +74,7 @@ module mcx_cache_tenants
   logic retry_found;
   logic [TENANT_W-1:0] retry_pick;
   logic retry_sent;
+  logic retry_room_q;
 
   logic [OutCountWidth-1:0] out_count;
 
@@ -213,7 +214,7 @@ module mcx_cache_tenants
 
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
-      retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] && retry_room &&
+      retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] && retry_room_q &&
           mshr_used[t] < mshr_cap[t] && !(retry_held && retry_tenant == tenant_t'(t)) &&
           !(used_add_q && add_tenant_q == tenant_t'(t));
     end
@@ -230,6 +231,15 @@ module mcx_cache_tenants
       .grant_index(retry_pick)
   );
   assign retry_found = |retry_candidates;
+
+  // Room for a retry, a cycle late, since the read stage checks it again before it takes one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retry_room_q <= 1'b0;
+    end else begin
+      retry_room_q <= retry_room;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
