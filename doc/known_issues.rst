@@ -22,10 +22,12 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Cache, "Fills and write-backs overlap their memory latency (28 fills were seen in flight), but each record is finished alone, about 25 cycles a fill and 30 a write-back, and at most eight write-backs wait for responses. At 2,000 cycles of latency the cache writes back at most one line per 250 cycles.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
-   Cache, "A lookup without a hit waits in the read stage while fewer than two write-back entries are free, and holds the lookups behind it.", "Only write-back responses free entries, so under thrashing with long memory latency this can stall hits of other tenants. ``top_isolation_thrash`` did not show it (worst loss 0.06 %)."
-   Cache, A lookup is taken only while at least three MSHRs have a free overflow line., Keeps room for a command and a fill in progress.
-   Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The lock path does not use the drop splice of an unusable fill.
+   Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
+   Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
+   Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
+   Cache and scheduler, "A retry that parks again goes to the tail of the pending list. The scheduler replays a whole pending list per retry, so a pass with more misses than the tenant's MSHR cap allows parks some again, behind later packets of the same SA.", "Retries never park again for want of a write-back entry or an MSHR, since the read stage takes them only with both sure to be free. The unit testbench's scheduler model replays one packet per retry."
+   Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
+   Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
    Cache and dispatch, "Two register arrays over 4,096 bits remain in flops: the cache's pin counts (10,560 bits) and the dispatch check queue (8,888).", "Every cycle can carry a pin, an unpin at another slot and the set and slot reads, which would need four read ports. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."
    Scheduler, A lease-end stall holds all dispatch until the lease write has its response., The stall is per pipeline rather than per SA.
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
