@@ -274,16 +274,18 @@ a retried packet never parks again for want of them, which would put it behind
 later packets of its SA. Retries are picked round robin over the tenants that
 have parked packets and room under their MSHR cap, so such a tenant waits for
 at most one pick of every other tenant, and new misses of other tenants can
-never take the last entries from it.
+never take the last entries from it. A flush or a delete drain takes entries
+only as a new miss may, and holds at most eight at a time, so writing a whole
+tenant back does not park other tenants' dirty misses.
 
 The number of entries follows from the miss rate. With 32 MSHRs and a read
 latency of 2,000 cycles, misses complete at most once every 62.5 cycles. A
 dirty victim holds its entry for the 2,000-cycle write latency plus its capture
 and 16-beat burst, about 2,030 cycles, so 2,030 / 62.5 = 33 entries keep up
-with the MSHRs. The queue holds 64, which covers the entries kept back and a
-write latency up to twice the read latency. The write-back outstanding limit
-is the number of entries, because the AXI master issues every write it is
-given.
+with the MSHRs. The queue holds 64, of which new misses may use 60, so misses
+run at the full MSHR rate for write latencies up to about 3,700 cycles
+(60 x 62.5 cycles, less the capture). The write-back outstanding limit is the
+number of entries, because the AXI master issues every write it is given.
 
 A fill read with an error response installs nothing. The line claimed for the
 miss is freed, the packets parked on the MSHR are moved as drops under

@@ -988,7 +988,7 @@ reference model must accept both.
    "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
    Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
-   "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap. Hits never wait, and other tenants' misses wait only while the same resource is short."
+   "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap, and every later packet of that tenant, hits included, joins the list until it is empty. Hits of other tenants never wait, and their misses wait only while the same resource is short."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.

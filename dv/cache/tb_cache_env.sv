@@ -1752,6 +1752,63 @@ module tb_cache_env
     wait_quiet(20000);
   endtask
 
+  // A flush writes a tenant back a few lines at a time, so another tenant's dirty misses go on
+  task automatic test_flush_isolation();
+    localparam int Flushed = 10;
+    localparam int Other = 11;
+    localparam int FlushSas = 64;
+    cmd_status_e status;
+    slot_t slot;
+    int sent;
+    int served_before;
+    logic flushing;
+    set_way_limit = 4'd8;
+    set_tenant(Flushed, 8, 400);
+    set_tenant(Other, 8, 4);
+    for (int k = 0; k < FlushSas; k++) put_record(6000 + k, Flushed);
+    for (int k = 0; k < 200; k++) put_record(7000 + k, Other);
+
+    $display("tenant %0d dirties %0d lines, tenant %0d fills its cap of four", Flushed, FlushSas,
+             Other);
+    for (int k = 0; k < FlushSas; k++) send(Flushed, 6000 + k);
+    for (int k = 0; k < 4; k++) send(Other, 7000 + k);
+    wait_quiet(40000);
+
+    write_latency_min = 3000;
+    write_latency_max = 3500;
+    latency_min = 200;
+    latency_max = 400;
+    served_before = fills_served[Other];
+    pending_parks[Other] = 0;
+    sent = 0;
+    flushing = 1'b1;
+    $display("flush tenant %0d while tenant %0d misses on dirty victims", Flushed, Other);
+    fork
+      begin
+        command(CACHE_OP_FLUSH, Flushed, 0, '0, status, slot);
+        flushing = 1'b0;
+      end
+      begin
+        while (flushing) begin
+          send(Other, 7004 + sent);
+          sent++;
+          repeat (100) @(posedge clk);
+        end
+      end
+    join
+    $display("%0d misses sent during the flush, %0d served, %0d parked", sent,
+             fills_served[Other] - served_before, pending_parks[Other]);
+    if (status != STATUS_OK) fail($sformatf("flush gives %s", status.name()));
+    if (fills_served[Other] - served_before < sent - 8)
+      fail("dirty misses of another tenant were held up by the flush");
+    if (pending_parks[Other] != 0) fail("dirty misses of another tenant parked during the flush");
+    wait_quiet(100000);
+    for (int k = 0; k < FlushSas; k++) begin
+      if (!write_count.exists(6000 + k) || write_count[6000+k] != 1)
+        fail($sformatf("SA %0d not written back once by the flush", 6000 + k));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
     rst_n = 1'b0;
@@ -1799,6 +1856,7 @@ module tb_cache_env
       "cache_fill_error": test_fill_error();
       "cache_fill_error_command": test_fill_error_command();
       "cache_writeback_error": test_writeback_error();
+      "cache_flush_isolation": test_flush_isolation();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

@@ -18,6 +18,9 @@ package mcx_cache_pkg;
   // Write-back entries that a new miss leaves to retries, commands and overflow releases
   localparam int unsigned WB_RESERVE = 4;
 
+  // Write-backs of a flush or a delete drain in flight at once
+  localparam int unsigned WB_COMMAND_MAX = 8;
+
   // Idle ticks come every COLD_TIME/8 cycles, so a line is cold after between 1 and 9/8 COLD_TIME
   localparam logic [IDLE_W-1:0] COLD_IDLE = IDLE_W'(9);
 

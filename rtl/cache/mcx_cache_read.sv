@@ -57,6 +57,7 @@ module mcx_cache_read
     input logic wb_room_miss,
     input logic wb_room_retry,
     input logic wb_room_other,
+    input logic wb_room_command,
     input logic old_free,
     input logic pending_nonempty,
 
@@ -172,7 +173,7 @@ module mcx_cache_read
   logic r_from_lookup;
   logic r_advance;
   stage_item_t r_next;
-  logic cmd_may_evict;
+  logic cmd_wb_ok;
   logic r_room;
   logic mshr_room;
   logic d_valid;
@@ -284,8 +285,13 @@ module mcx_cache_read
   // Items other than new lookups enter only with a write-back entry and an MSHR sure to be free at
   // their decision, so the read stage never waits for one and a retry never parks again for want
   // of them. Parking again would put the packet behind later packets of its SA.
-  assign cmd_may_evict = cmd_op_item.kind == STAGE_LOCK || cmd_op_item.kind == STAGE_EVICT ||
-      cmd_op_item.kind == STAGE_FLUSH;
+  always_comb begin
+    case (cmd_op_item.kind)
+      STAGE_LOCK: cmd_wb_ok = wb_room_other;
+      STAGE_EVICT, STAGE_FLUSH: cmd_wb_ok = wb_room_command;
+      default: cmd_wb_ok = 1'b1;
+    endcase
+  end
 
   // Choose the next item whether or not the stage opens, so the tag RAM address does not wait
   // for the decision
@@ -305,8 +311,7 @@ module mcx_cache_read
         r_next.set = set_of(entry_sa[fill_done_index]);
         r_next.tenant = entry_tenant[fill_done_index];
         r_next.desc.slot = entry_slot[fill_done_index];
-      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room) &&
-                   (!cmd_may_evict || wb_room_other)) begin
+      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room) && cmd_wb_ok) begin
         r_found = 1'b1;
         r_from_cmd = 1'b1;
         r_next = cmd_op_item;

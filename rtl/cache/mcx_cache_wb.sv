@@ -13,6 +13,7 @@ module mcx_cache_wb
     output logic    push_ready,
     output logic    room_miss,
     output logic    room_other,
+    output logic    room_command,
     input  slot_t   push_slot,
     input  sa_t     push_sa,
     input  tenant_t push_tenant,
@@ -66,6 +67,7 @@ module mcx_cache_wb
   logic [WB_W-1:0] tail;
   logic [WB_W:0] count;
   logic [WB_W:0] answered;
+  logic [WB_W:0] command_count;
   logic [WB_W-1:0] answer_index;
   logic answer;
 
@@ -88,6 +90,10 @@ module mcx_cache_wb
   assign push_ready = count != (WB_W + 1)'(WB_DEPTH);
   assign room_miss = count < (WB_W + 1)'(WB_DEPTH - WB_RESERVE);
   assign room_other = count < (WB_W + 1)'(WB_DEPTH - 2);
+
+  // A flush or drain step takes entries only as a new miss may, and a few at a time, so it cannot
+  // keep every other tenant's dirty misses parked while it writes a whole tenant back
+  assign room_command = room_miss && command_count < (WB_W + 1)'(WB_COMMAND_MAX);
   assign push = push_valid && push_ready;
   assign idle = count == '0;
 
@@ -110,6 +116,7 @@ module mcx_cache_wb
       tail <= '0;
       count <= '0;
       answered <= '0;
+      command_count <= '0;
       inflight <= '0;
       uncaptured <= '0;
     end else begin
@@ -121,6 +128,8 @@ module mcx_cache_wb
       end
       count <= count + (WB_W + 1)'(push) - (WB_W + 1)'(free);
       answered <= answered + (WB_W + 1)'(answer) - (WB_W + 1)'(free);
+      command_count <= command_count + (WB_W + 1)'(push && push_command) -
+          (WB_W + 1)'(free && entry_command[head]);
       for (int e = 0; e < WB_DEPTH; e++) begin
         if (push && tail == WB_W'(e)) begin
           inflight[e]   <= 1'b1;

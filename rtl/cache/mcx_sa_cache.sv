@@ -72,6 +72,7 @@ module mcx_sa_cache
   logic wb_push_ready;
   logic wb_room_miss;
   logic wb_room_other;
+  logic wb_room_command;
   slot_t wb_push_slot;
   sa_t wb_push_sa;
   tenant_t wb_push_tenant;
@@ -271,6 +272,7 @@ module mcx_sa_cache
       .push_ready(wb_push_ready),
       .room_miss(wb_room_miss),
       .room_other(wb_room_other),
+      .room_command(wb_room_command),
       .push_slot(wb_push_slot),
       .push_sa(wb_push_sa),
       .push_tenant(wb_push_tenant),
@@ -528,6 +530,7 @@ module mcx_sa_cache
       .wb_room_miss(wb_room_miss),
       .wb_room_retry(wb_push_ready),
       .wb_room_other(wb_room_other),
+      .wb_room_command(wb_room_command),
       .old_free(old_free),
       .pending_nonempty(pending_nonempty),
       .versions(versions),

@@ -68,6 +68,7 @@ bind mcx_sa_cache mcx_cache_miss_chk u_cache_miss_chk (
     .wb_answer(u_wb.answer),
     .wb_count(u_wb.count),
     .wb_answered(u_wb.answered),
+    .wb_command_count(u_wb.command_count),
     .wb_error_valid(wb_error_valid),
     .wb_error_ready(wb_error_ready),
     .read_issue(fill_mem.req_valid && fill_mem.req_ready),

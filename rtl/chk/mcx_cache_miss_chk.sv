@@ -31,6 +31,7 @@ module mcx_cache_miss_chk
     input logic                wb_answer,
     input logic [      WB_W:0] wb_count,
     input logic [      WB_W:0] wb_answered,
+    input logic [      WB_W:0] wb_command_count,
     input logic                wb_error_valid,
     input logic                wb_error_ready,
 
@@ -133,6 +134,11 @@ module mcx_cache_miss_chk
   a_answer_for_sent_entry :
   assert property (@(posedge clk) disable iff (!rst_n) wb_answer |-> wb_answered < wb_count)
   else $error("write response with no write-back waiting for one");
+
+  a_command_write_backs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_command_count <= (WB_W + 1)'(WB_COMMAND_MAX))
+  else $error("more flush or drain write-backs in flight than allowed");
 
   a_error_held :
   assert property (@(posedge clk) disable iff (!rst_n)
