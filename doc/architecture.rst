@@ -274,7 +274,9 @@ a retried packet never parks again for want of them, which would put it behind
 later packets of its SA. Retries are picked round robin over the tenants that
 have parked packets and room under their MSHR cap, so such a tenant waits for
 at most one pick of every other tenant, and new misses of other tenants can
-never take the last entries from it. A flush or a delete drain takes entries
+never take the last entries from it. An overflow-line release needs only a
+write-back entry and enters ahead of retries and lookups, so overflow lines
+held by unpinned dirty SAs always drain. A flush or a delete drain takes entries
 only as a new miss may, and holds at most eight at a time, so writing a whole
 tenant back does not park other tenants' dirty misses.
 
