@@ -3,8 +3,8 @@ Design review
 
 The architecture was checked against concrete failing cases before design
 work started: operations that meet on the same state, full queues, errors and
-resets in mid-operation, and the budgets. Every row below was shown with its
-failing case and has been fixed in the architecture and in the interface
+resets in mid-operation, and the budgets. Every row of the first table was
+shown with its failing case and has been fixed in the architecture and in the interface
 specification. DR-12 to DR-17 cover cases that needed a rule to be chosen
 before the fix could be written. DR-18 onward were found by the Murphi models
 of the context protocol and the dispatch-to-commit pipeline, either as a
@@ -49,3 +49,27 @@ last column were run with ``make test`` and pass.
    DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, passing"
    DR-27,"SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.",H,A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.,"``make model``, passing"
    DR-28,Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.,H,"A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.","``make model``, passing"
+
+Review of the parking miss path and the memory-error rules
+----------------------------------------------------------
+
+The miss path that parks a miss short of write-back entries and the rules for
+host memory errors were reviewed in the same way before their tests were
+final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
+
+.. csv-table::
+   :header: Id, Failing case, Sev, Fix, Covered by
+   :widths: 6, 38, 5, 33, 18
+
+   DR-29,"Tenant T has an MSHR cap of 1 and pending packets P1 (SA a) and P2 (SA b). A retry pass sends both. P1 takes the MSHR, P4 of SA b joins the list, and P2 parks again behind P4, so SA b leaves out of order. The hitless count can also pass P2 while it waits.",H,Open in this release unless the scheduler row of ``known_issues.rst`` says otherwise.,None
+   DR-30,"Tenant 9 parks a miss for want of MSHRs and its next packet hits. One row of the interface lets the hit go, another makes it wait.",M,The parked tenant's own later packets join its list. Other tenants go on.,"``cache_miss_storm``, passing"
+   DR-31,"Every overflow line is held by an unpinned dirty SA. If a release needs a free overflow-line MSHR, nothing ever frees one and retries and commands stop.",H,An overflow release needs only a write-back entry and enters ahead of retries.,"``cache_miss_storm``, passing"
+   DR-32,"FLUSH of a tenant with 512 dirty ways keeps the write-back entries below five for about 15,000 cycles, so every other tenant's dirty misses park.",H,FLUSH and delete write-backs keep to the new-miss threshold and at most eight are in flight.,"``cache_flush_isolation``, passing"
+   DR-33,"At a write latency of 4,000 cycles new misses need 65 entries, but they may use only 60 of the 64.",M,The architecture states the supported write latency (about 3,700 cycles).,Arithmetic in ``architecture.rst``
+   DR-34,"An inbound SA's write-back fails and its line is freed. A replayed packet misses, the fill reads the older window and the replay is accepted. A failed SA_DELETE write-back leaves a valid record, so a later packet revives the SA.",H,Open. Keeping the line resident needs a change to eviction. The event names the SA and the driver must delete it.,None
+   DR-35,"An SA expires on a lease error and then SA_UPDATE clears its expiry. The sequence number meets the frozen lease end with no write in flight and dispatch stops for good.",H,An expiry on a lease error outlasts SA_UPDATE.,"``life_lease_expire``, passing"
+   DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response.","``seq_lease_error_fill``, ``seq_lease_error_renew``, passing"
+   DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
+   DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The next record in the slot is an ``EVENTS_LOST`` record.,"``evt_mem_errors``, ``evt_ring_refill``, passing"
+   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,None
+   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,Open. Neither has a per-tenant cap or arbiter.,None
