@@ -20,7 +20,7 @@ with behavioral models written as plain SystemVerilog classes:
    MAC client, network ingress, "Frames at 100 Gb/s line rate or at ``+offered_gbps``, counting 24 bytes of preamble, FCS and gap per frame"
    MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
    Host DMA, host egress, "Random backpressure (``+host_stall``)"
-   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset"
+   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset, SLVERR or DECERR on chosen accesses (see `Memory error tests`_)"
    Command driver, AXI4-Lite and memory, "Rings, doorbells, completions, event ring and MSI"
    IPsec peer, network ingress, "ESP frames sealed by scapy with random IVs"
 
@@ -85,6 +85,10 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_events``, "Policy drops and null-SA frames under each tenant default, in groups separated by more than ``EVT_COAL_TIMER`` (count 4, timer 1,000 cycles), including IPv6 and fragments", "Null-SA records with protocol, ports and addresses, drop summaries that split each tenant's drops in order, and the MSI rule"
    ``top_event_ring_full``, "Ten null-SA events into a ring of four records, then two more after the driver empties it, with ``EVT_COAL_COUNT`` of zero", "The ring fills, ``EVENTS_LOST`` counts six, the first record after room is ``EVENTS_LOST`` with a count of six, and every record is signalled on its own"
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
+   ``top_mem_error_fill``, "Tenant 3 warms an outbound and an inbound SA and is flushed. Four packets on each SA then miss while both record fills are answered with an error after 1,500 cycles, and four more packets follow.", "The packets on the failed fills are ``SA_INVALID``, each record is read once, one ``MEM_ERROR`` event (access 1) names each SA, and the later packets fill again and pass"
+   ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
+   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss evicts an SA whose write-back fails, SA_DELETE meets a write-back error, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE completes with ``MEM_ERROR`` and its SA is gone, ``CPL_PROD`` and ``EVT_PROD`` advance past the lost records, which are never written again, and a later MSI arrives"
+   ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
 
 Throughput tests
 ----------------
@@ -192,6 +196,31 @@ signalled within ``EVT_COAL_TIMER`` cycles of its write, or as soon as the
 count is reached, or at once with a count of zero. Each bound allows 64 cycles
 for the write channel and the engine's own pipeline, which the specification
 does not state.
+
+Memory error tests
+------------------
+
+Host memory answers chosen accesses with SLVERR or DECERR. A test sets a rule
+with an address range, reads or writes, a strobe pattern and a number of
+bursts. The strobe pattern is any, full beats only, or partial beats, which
+picks out lease and MSI writes. Every beat of a matching burst carries the
+error, and data of a refused write is not stored. Every other access is
+answered OKAY with the usual latency and order. An error on a context record is
+handed to the reference model as it is answered: a fill read raises a
+``MEM_ERROR`` event with access code 1, a lease write expires the SA and raises
+access code 2, and a full write-back raises access code 3.
+
+In these tests tenants 1 and 2 send good traffic each way throughout, one frame
+every 100 cycles (``+background_gap``), and the model checks every frame.
+Tenant 3 takes the errors in steps. A step sends a group of its frames and waits
+until they have left and the tenant's counters read by STATS_READ equal the
+model's. After each error the test checks that ``STATUS.MEM_ERROR`` is set and
+that a write of one clears it, and at the end that every rule was used.
+
+Host memory places write data by the beat-aligned address, as AXI4 does. In the
+memory error tests, every outbound sequence number on network egress is checked
+against the end of the last lease that host memory acknowledged for its SA, and
+a burst whose address is not aligned to its 64-byte beat fails the test.
 
 Invariants
 ----------

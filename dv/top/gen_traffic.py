@@ -488,6 +488,8 @@ class Scenario:
                     handle.write("EXPECT %d %s\n" % (number, frame.expected.hex()))
                 if frame.expected_alt:
                     handle.write("ALTEXPECT %d %s\n" % (number, frame.expected_alt.hex()))
+                if hasattr(frame, "mem_group"):
+                    handle.write("MEMERR %d %d %d\n" % (number, frame.mem_group, frame.mem_drop))
             handle.write("END\n")
 
 
@@ -990,6 +992,122 @@ SCENARIOS = {
     "event_ring_full": event_ring_full,
     "command_status": command_status,
 }
+
+
+# Memory error scenarios
+# Frames of group 0 are other tenants' traffic, sent beside the steps. The testbench sends each
+# later group at once, in order, between its steps.
+DROP_SA_INVALID = 6
+
+
+def mem_error_background(scenario, count):
+    """Tenants 1 and 2 with a good SA each way, whose frames run beside every step."""
+    rng = scenario.rng
+    pairs = []
+    for tenant in (1, 2):
+        scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
+        pairs.append((scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0),
+                      scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM128, TUNNEL6, 1, 0)))
+    for index in range(count):
+        outbound, inbound = pairs[index % 2]
+        scenario.outbound(outbound, length=rng.randrange(64, 900))
+        scenario.inbound(inbound, length=rng.randrange(64, 900))
+
+
+def mem_group(frame, group, drop=0):
+    frame.mem_group = group
+    frame.mem_drop = drop
+    return frame
+
+
+def mem_outbound(scenario, sa, group, dropped=False, reason=0):
+    """An outbound frame of a step. A dropped one takes no sequence number. A reason makes the
+    model drop the frame at lookup."""
+    frame = scenario.outbound(sa, length=scenario.rng.randrange(64, 600))
+    if dropped:
+        sa.next_seq -= 1
+        frame.expected = b""
+    return mem_group(frame, group, reason)
+
+
+def mem_inbound(scenario, sa, group, reason=0):
+    frame = scenario.inbound(sa, length=scenario.rng.randrange(64, 600))
+    if reason:
+        frame.expected = b""
+    return mem_group(frame, group, reason)
+
+
+def mem_error_fill(scenario):
+    """Tenant 3 warms an SA each way, is flushed, misses on both under a read error, then
+    misses again and passes."""
+    mem_error_background(scenario, 200)
+    scenario.tenant(3, DEFAULT_DROP, 48, 16)
+    outbound = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    inbound = scenario.add_sa(49, 3, DIR_IN, GCM128, TRANSPORT, 0, 0)
+    for group, count, reason in ((1, 3, 0), (2, 4, DROP_SA_INVALID), (3, 4, 0)):
+        for _ in range(count):
+            mem_outbound(scenario, outbound, group, reason != 0, reason)
+            mem_inbound(scenario, inbound, group, reason)
+
+
+def mem_error_command(scenario):
+    """Tenant 3 with an SA each way and one to add. Commands of every opcode meet a fetch error,
+    then SA_DELETE and SA_UPDATE meet a fill error."""
+    mem_error_background(scenario, 300)
+    scenario.tenant(3, DEFAULT_DROP, 48, 16)
+    outbound = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    inbound = scenario.add_sa(49, 3, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    added = scenario.add_sa(50, 3, DIR_OUT, GCM128, TRANSPORT, 0, 0, phase=1)
+    scenario.sas += [outbound.rekeyed(scenario.rng), inbound.rekeyed(scenario.rng)]
+    for group in (1, 2, 3):
+        for _ in range(3):
+            mem_outbound(scenario, outbound, group)
+            mem_inbound(scenario, inbound, group)
+            if group > 1:
+                mem_outbound(scenario, added, group)
+
+
+def mem_error_writes(scenario):
+    """Tenant 3 holds one way. A miss evicts an SA whose write-back fails, SA_DELETE meets a
+    write-back error, and a completion, an event record and an MSI write fail. The evicting SA
+    lies 128 indices from the evicted one, in its set if the set is taken from the low bits."""
+    mem_error_background(scenario, 300)
+    scenario.tenant(3, DEFAULT_EXCEPTION, 48, 256)
+    scenario.tenant_limits(3, mshr_cap=8, occupancy_cap=1, buf_min=96, buf_quota=600)
+    evicted = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    other = scenario.add_sa(176, 3, DIR_OUT, GCM128, TUNNEL6, 1, 0)
+    deleted = scenario.add_sa(50, 3, DIR_OUT, GMAC256, TRANSPORT, 0, 0)
+    for _ in range(2):
+        mem_outbound(scenario, evicted, 1)
+    mem_outbound(scenario, other, 2)
+    for _ in range(2):
+        mem_outbound(scenario, deleted, 3)
+    for _ in range(2):
+        mem_outbound(scenario, deleted, 4, dropped=True)
+        mem_outbound(scenario, other, 4)
+    for group in (5, 6, 7):
+        mem_group(scenario.outbound_plain(3, APPLY, sa_valid=0, length=scenario.rng.randrange(100, 400)),
+                  group)
+
+
+def mem_error_lease(scenario):
+    """Tenant 3 with two outbound SAs under a lease of eight numbers. One meets an error on a
+    renewal, the other on the lease write of a fill after FLUSH."""
+    mem_error_background(scenario, 300)
+    scenario.tenant(3, DEFAULT_DROP, 48, 16)
+    renewed = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    filled = scenario.add_sa(49, 3, DIR_OUT, GCM128, TUNNEL6, 1, 0)
+    mem_outbound(scenario, renewed, 1)
+    for _ in range(13):
+        mem_outbound(scenario, renewed, 5)
+    for group, count in ((2, 2), (3, 1), (4, 2)):
+        for _ in range(count):
+            mem_outbound(scenario, filled, group)
+    mem_outbound(scenario, renewed, 4)
+
+
+SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_command,
+                 mem_error_writes=mem_error_writes, mem_error_lease=mem_error_lease)
 
 
 def main():

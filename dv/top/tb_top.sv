@@ -1129,6 +1129,473 @@ module tb_top;
     if (sent != accepted) fail($sformatf("%0d frames accepted but %0d sent", accepted, sent));
   endtask
 
+  // Memory error tests
+  int mem_errors_handled;
+  int mem_gap = 100;
+  bit mem_background_fast;
+  bit mem_background_done;
+
+  // Shorten the lease and check every number sent against the acknowledged leases
+  task automatic mem_error_setup();
+    int lease;
+    lease_check = 1;
+    memory.trace = $test$plusargs("mem_trace");
+    void'($value$plusargs("background_gap=%d", mem_gap));
+    if ($value$plusargs("seq_lease=%d", lease)) begin
+      wait_ready();
+      registers.write_ok(REG_SEQ_LEASE, lease);
+      $display("[%0d] SEQ_LEASE %0d", tb_top_pkg::cycle, lease);
+    end
+  endtask
+
+  // Hand each error response on an SA record to the model as it is answered
+  task automatic watch_mem_errors();
+    forever begin
+      @(posedge clk);
+      while (mem_errors_handled < memory.errors.size()) begin
+        host_memory_c::error_seen_t seen;
+        int sa;
+        seen = memory.errors[mem_errors_handled++];
+        sa = memory.record_of(seen.addr);
+        if (sa < 0) continue;
+        if (!seen.write) model.mem_error(MEM_ACCESS_FILL, sa);
+        else if (seen.partial) model.mem_error(MEM_ACCESS_LEASE, sa);
+        else model.mem_error(MEM_ACCESS_WRITE_BACK, sa);
+      end
+    end
+  endtask
+
+  // Send other tenants' frames at a steady pace beside the steps
+  task automatic mem_background();
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.mem_group != 0) continue;
+      while (!mem_background_fast && host_dma.queue.size() + mac_rx.queue.size() > 2) cycles(8);
+      push(frame);
+      if (!mem_background_fast) cycles(mem_gap);
+    end
+    $display("[%0d] background frames all sent", tb_top_pkg::cycle);
+    mem_background_done = 1;
+  endtask
+
+  function automatic longint unsigned record_address(int sa);
+    return driver.ctx_base + longint'(sa) * CTX_RECORD_BYTES;
+  endfunction
+
+  // Refuse the next read or write of an SA's record
+  function automatic void fail_record_read(sa_c sa, int resp, int delay = 0);
+    memory.fail_reads(record_address(sa.index), record_address(sa.index) + CTX_RECORD_BYTES, 1, resp,
+                      delay);
+  endfunction
+
+  function automatic void fail_record_write(sa_c sa, int strobes, int resp);
+    memory.fail_writes(record_address(sa.index), record_address(sa.index) + CTX_RECORD_BYTES, strobes,
+                       1, resp);
+  endfunction
+
+  function automatic int tenant_pending(int tenant);
+    int count;
+    count = 0;
+    foreach (board.queues[key])
+      for (int i = 0; i < board.queues[key].size(); i++)
+        if (board.queues[key][i].tenant == tenant) count++;
+    return count;
+  endfunction
+
+  // Wait until a tenant's frames have left and its counters match the model
+  task automatic mem_settle(int tenant);
+    longint start;
+    bit equal;
+    string difference;
+    start = tb_top_pkg::cycle;
+    do begin
+      int status;
+      longint unsigned counters[14];
+      while (tenant_pending(tenant) > 0 && tb_top_pkg::cycle - start < 60000) cycles(64);
+      equal = 1;
+      for (int dir = 0; dir < 2; dir++) begin
+        driver.stats_read(1, tenant, 0, dir, status, counters);
+        if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
+        foreach (counters[i]) begin
+          if (counters[i] != model.tenant_counter(tenant, dir, i) && equal) begin
+            equal = 0;
+            difference = $sformatf("dir %0d counter %0d is %0d, expected %0d", dir, i, counters[i],
+                                   model.tenant_counter(tenant, dir, i));
+          end
+        end
+      end
+      if (!equal) cycles(500);
+    end while (!equal && tb_top_pkg::cycle - start < 60000);
+    if (!equal) fail($sformatf("tenant %0d does not settle: %s, %0d frames pending", tenant,
+                               difference, tenant_pending(tenant)));
+    else $display("[%0d] tenant %0d settled", tb_top_pkg::cycle, tenant);
+  endtask
+
+  // Send a group at once, or one frame at a time with a gap after each
+  task automatic mem_send(int group, int tenant, bit each = 0);
+    frame_c sent[$];
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.mem_group != group) continue;
+      push(frame);
+      sent.push_back(frame);
+      if (each) begin
+        longint start;
+        while (!frame.accepted) cycles(1);
+        start = tb_top_pkg::cycle;
+        while (tenant_pending(tenant) > 0 && tb_top_pkg::cycle - start < 50000) cycles(16);
+        cycles(400);
+      end
+    end
+    if (sent.size() == 0) fail($sformatf("group %0d has no frames", group));
+    $display("[%0d] group %0d: %0d frames sent", tb_top_pkg::cycle, group, sent.size());
+    foreach (sent[i]) while (!sent[i].accepted) cycles(1);
+    mem_settle(tenant);
+  endtask
+
+  // Wait for error responses up to a total
+  task automatic expect_mem_errors(int total, string step);
+    longint start;
+    start = tb_top_pkg::cycle;
+    while (memory.errors.size() < total && tb_top_pkg::cycle - start < 20000) cycles(16);
+    cycles(200);
+    if (memory.errors.size() != total)
+      fail($sformatf("%s: %0d error responses answered, expected %0d", step, memory.errors.size(),
+                     total));
+  endtask
+
+  // STATUS.MEM_ERROR is set, and clears on a write of one
+  task automatic check_mem_status(string step);
+    logic [31:0] status;
+    registers.read_ok(REG_STATUS, status);
+    if (!status[2]) fail($sformatf("%s: STATUS.MEM_ERROR is clear after an error response", step));
+    registers.write_ok(REG_STATUS, 32'h4);
+    registers.read_ok(REG_STATUS, status);
+    if (status[2]) fail($sformatf("%s: STATUS.MEM_ERROR stays set after a write of one", step));
+    $display("[%0d] %s: STATUS.MEM_ERROR set and cleared", tb_top_pkg::cycle, step);
+  endtask
+
+  task automatic mem_command(string name, byte unsigned record[128], int expected);
+    int status;
+    driver.submit_status(record, status);
+    $display("[%0d] %s: status %0d, expected %0d", tb_top_pkg::cycle, name, status, expected);
+    if (status != expected) fail($sformatf("%s: status %0d, expected %0d", name, status, expected));
+  endtask
+
+  function automatic void command_record(int opcode, int tenant, int sa,
+                                         ref byte unsigned record[128]);
+    record = '{default: 0};
+    record[CMD_OFF_OPCODE] = opcode;
+    record[CMD_OFF_TENANT] = tenant;
+    driver.put_bytes(record, CMD_OFF_SA, sa, 2);
+  endfunction
+
+  function automatic void update_record(sa_c sa, ref byte unsigned record[128]);
+    sa_c update;
+    foreach (scenario.sas[i])
+      if (scenario.sas[i].index == sa.index && scenario.sas[i].phase == UPDATE_PHASE)
+        update = scenario.sas[i];
+    driver.sa_record(update, sa.tenant, record);
+    record[CMD_OFF_OPCODE] = OP_SA_UPDATE;
+    record[CMD_OFF_FLAGS] = 0;
+    record[CMD_OFF_SUITE_MODE] = 0;
+    driver.put_bytes(record, CMD_OFF_WINDOW, 0, 2);
+    driver.put_bytes(record, CMD_OFF_SPI, 0, 4);
+  endfunction
+
+  // Fail the fetch of one command, which then changes nothing
+  task automatic fetch_error(string name, byte unsigned record[128]);
+    int total;
+    total = memory.errors.size() + 1;
+    memory.fail_reads(driver.cmd_base, driver.cmd_base + (128 << driver.cmd_log2), 1, 2);
+    driver.fetch_error_armed = 1;
+    mem_command({name, " with a fetch error"}, record, STATUS_MEM_ERROR);
+    driver.fetch_error_armed = 0;
+    expect_mem_errors(total, {name, " fetch"});
+    check_mem_status({name, " fetch"});
+  endtask
+
+  // Fail the record fill of an SA command
+  task automatic command_fill_error(string name, sa_c sa, byte unsigned record[128]);
+    int total;
+    total = memory.errors.size() + 1;
+    fail_record_read(sa, 3);
+    mem_command({name, " with a fill error"}, record, STATUS_MEM_ERROR);
+    expect_mem_errors(total, {name, " fill"});
+    check_mem_status({name, " fill"});
+  endtask
+
+  function automatic sa_c victim(int index);
+    if (!model.sas.exists(index)) begin
+      fail($sformatf("the scenario has no SA %0d", index));
+      return null;
+    end
+    return model.sas[index];
+  endfunction
+
+  // Packets waiting on a failed fill are dropped, and the next packet fills again
+  task automatic mem_error_fill();
+    sa_c outbound;
+    sa_c inbound;
+    int reads[2];
+    int total;
+    outbound = victim(48);
+    inbound = victim(49);
+    mem_send(1, 3);
+    driver.flush(3, total);
+    if (total != STATUS_OK) fail($sformatf("FLUSH tenant 3: status %0d", total));
+    reads[0] = memory.record_reads[outbound.index];
+    reads[1] = memory.record_reads[inbound.index];
+    total = memory.errors.size() + 2;
+
+    // Answer late, so that every packet of the group waits on the fill
+    fail_record_read(outbound, 2, 1500);
+    fail_record_read(inbound, 3, 1500);
+    mem_send(2, 3);
+    expect_mem_errors(total, "fills");
+    if (memory.record_reads[outbound.index] != reads[0] + 1 ||
+        memory.record_reads[inbound.index] != reads[1] + 1)
+      fail($sformatf("%0d and %0d reads of the failed records, expected one each",
+                     memory.record_reads[outbound.index] - reads[0],
+                     memory.record_reads[inbound.index] - reads[1]));
+    check_mem_status("fills");
+    mem_send(3, 3);
+  endtask
+
+  // Fetch errors on every opcode, then fill errors under SA_DELETE and SA_UPDATE
+  task automatic mem_error_command();
+    byte unsigned record[128];
+    sa_c outbound;
+    sa_c inbound;
+    sa_c added;
+    tenant_c moved;
+    int reads[2];
+    int status;
+    outbound = victim(48);
+    inbound = victim(49);
+    foreach (scenario.sas[i]) if (scenario.sas[i].index == 50) added = scenario.sas[i];
+    mem_send(1, 3);
+
+    command_record(OP_NOP, 3, 0, record);
+    fetch_error("NOP", record);
+    driver.sa_record(added, 3, record);
+    fetch_error("SA_ADD", record);
+    update_record(outbound, record);
+    fetch_error("SA_UPDATE", record);
+    command_record(OP_SA_DELETE, 3, outbound.index, record);
+    fetch_error("SA_DELETE", record);
+    moved = new();
+    moved.number = 3;
+    moved.weight = 1;
+    moved.default_action = DEFAULT_DROP;
+    moved.sa_base = 0;
+    moved.sa_count = 1;
+    driver.tenant_record(moved, record);
+    fetch_error("TENANT_SET", record);
+    command_record(OP_STATS_READ, 3, 0, record);
+    record[CMD_OFF_FLAGS] = 1 << CMD_FLAG_BY_TENANT;
+    fetch_error("STATS_READ", record);
+    reads[0] = memory.record_reads[outbound.index];
+    reads[1] = memory.record_reads[inbound.index];
+    command_record(OP_FLUSH, 3, 0, record);
+    fetch_error("FLUSH", record);
+
+    // The SA that SA_ADD failed to add is added now, and everything runs on
+    driver.sa_add(added, 3, status);
+    if (status != model.sa_add(added, 3)) fail($sformatf("SA_ADD %0d: status %0d", added.index, status));
+    mem_send(2, 3);
+    if (memory.record_reads[outbound.index] != reads[0] || memory.record_reads[inbound.index] != reads[1])
+      fail("the SAs were filled again after a FLUSH whose fetch failed");
+
+    // Fill errors for commands on SAs that are not cached
+    driver.flush(3, status);
+    if (status != STATUS_OK) fail($sformatf("FLUSH tenant 3: status %0d", status));
+    command_record(OP_SA_DELETE, 3, outbound.index, record);
+    command_fill_error("SA_DELETE", outbound, record);
+    update_record(inbound, record);
+    command_fill_error("SA_UPDATE", inbound, record);
+    mem_send(3, 3);
+    command_record(OP_NOP, 3, 0, record);
+    mem_command("NOP", record, STATUS_OK);
+  endtask
+
+  // Write-back, completion, event and MSI writes that memory refuses
+  task automatic mem_error_writes();
+    byte unsigned record[128];
+    sa_c evicted;
+    sa_c deleted;
+    int total;
+    int status;
+    int records;
+    int events_before;
+    int msi_before;
+    int lost;
+    logic [31:0] produced;
+    longint start;
+    evicted = victim(48);
+    deleted = victim(50);
+
+    // Evict an SA whose write-back fails, then delete it as a driver should
+    mem_send(1, 3);
+    total = memory.errors.size() + 1;
+    fail_record_write(evicted, STROBES_FULL, 3);
+    mem_send(2, 3);
+    expect_mem_errors(total, "write-back on eviction");
+    check_mem_status("write-back on eviction");
+    command_record(OP_SA_DELETE, 3, evicted.index, record);
+    mem_command("SA_DELETE after a failed write-back", record, model.sa_delete(evicted.index, 3));
+
+    // SA_DELETE takes effect on chip and the driver clears the record
+    mem_send(3, 3);
+    total = memory.errors.size() + 1;
+    fail_record_write(deleted, STROBES_FULL, 2);
+    command_record(OP_SA_DELETE, 3, deleted.index, record);
+    void'(model.sa_delete(deleted.index, 3));
+    mem_command("SA_DELETE with a write-back error", record, STATUS_MEM_ERROR);
+    expect_mem_errors(total, "SA_DELETE write-back");
+    check_mem_status("SA_DELETE write-back");
+    memory.write8(record_address(deleted.index) + CTX_OFF_VALID, 0);
+    mem_send(4, 3);
+
+    // Completion write
+    total = memory.errors.size() + 1;
+    memory.fail_writes(driver.cpl_base, driver.cpl_base + (128 << driver.cpl_log2), STROBES_ANY, 1, 2);
+    driver.completion_error_armed = 1;
+    command_record(OP_NOP, 3, 0, record);
+    driver.submit_status(record, status);
+    driver.completion_error_armed = 0;
+    if (!driver.completion_lost)
+      fail($sformatf("NOP completion written with status %0d despite its error response", status));
+    expect_mem_errors(total, "completion write");
+    check_mem_status("completion write");
+    mem_command("NOP after a failed completion", record, STATUS_OK);
+
+    // Event write, into a ring marked so that a rewrite would show
+    cycles(2 * coal_timer + 2000);
+    driver.collect_events();
+    records = driver.events.size();
+    for (int slot = 0; slot < (1 << driver.evt_log2); slot++)
+      memory.write8(driver.evt_base + 64 * slot + EVT_OFF_TYPE, 8'hee);
+    total = memory.errors.size() + 1;
+    memory.fail_writes(driver.evt_base, driver.evt_base + (64 << driver.evt_log2), STROBES_ANY, 1, 3);
+    events_before = model.events.size();
+    mem_send(5, 3);
+    expect_mem_errors(total, "event write");
+    start = tb_top_pkg::cycle;
+    do begin
+      registers.read_ok(REG_EVT_PROD, produced);
+      if (produced == driver.evt_cons) cycles(64);
+    end while (produced == driver.evt_cons && tb_top_pkg::cycle - start < 20000);
+    cycles(2000);
+    driver.collect_events();
+    lost = 0;
+    for (int i = driver.events.size() - 1; i >= records; i--) begin
+      if (driver.events[i].kind == 8'hee) begin
+        lost++;
+        driver.events.delete(i);
+      end
+    end
+    if (lost != 1 || model.events.size() != events_before + 1 ||
+        model.events[events_before].kind != EVT_NULL_SA)
+      fail($sformatf("event write error: %0d slots left unwritten behind EVT_PROD, %0d events raised, expected one of each",
+                     lost, model.events.size() - events_before));
+    else model.events.delete(events_before);
+    check_mem_status("event write");
+
+    // MSI write, then one that memory accepts
+    total = memory.errors.size() + 1;
+    memory.fail_writes(driver.msi_addr, driver.msi_addr + 4, STROBES_PARTIAL, 1, 2);
+    mem_send(6, 3);
+    expect_mem_errors(total, "MSI write");
+    check_mem_status("MSI write");
+    msi_before = memory.msi_count;
+    mem_send(7, 3);
+    start = tb_top_pkg::cycle;
+    while (memory.msi_count == msi_before && tb_top_pkg::cycle - start < 20000) cycles(64);
+    if (memory.msi_count == msi_before) fail("no MSI follows the one that memory refused");
+  endtask
+
+  // The refused lease write extends the given end by one lease
+  function automatic void check_lease_error(sa_c sa, longint unsigned from);
+    int lease;
+    host_memory_c::error_seen_t seen;
+    seen = memory.errors[$];
+    if (!$value$plusargs("seq_lease=%d", lease)) lease = 65536;
+    if (memory.record_of(seen.addr) != sa.index || !seen.partial)
+      fail($sformatf("the last error response was at %h, not a lease write of SA %0d", seen.addr,
+                     sa.index));
+    else if (seen.lease != from + lease)
+      fail($sformatf("SA %0d: refused lease write of %0d, expected %0d + %0d", sa.index, seen.lease,
+                     from, lease));
+  endfunction
+
+  // Lease write errors at a renewal and at a fill
+  task automatic mem_error_lease();
+    sa_c renewed;
+    sa_c filled;
+    longint unsigned start;
+    int total;
+    int status;
+    renewed = victim(48);
+    filled = victim(49);
+
+    // Renewal, with one packet at a time so that the expiry falls between two packets
+    // The first packet goes before the rule, so that no lease write of SA_ADD meets it.
+    mem_send(1, 3);
+    total = memory.errors.size() + 1;
+    fail_record_write(renewed, STROBES_PARTIAL, 2);
+    mem_send(5, 3, 1);
+    expect_mem_errors(total, "lease renewal");
+    check_lease_error(renewed, lease_acked.exists(renewed.index) ? lease_acked[renewed.index] : 0);
+    $display("[%0d] SA %0d sent %0d packets under leases up to %0d", tb_top_pkg::cycle,
+             renewed.index, renewed.sent_packets,
+             lease_acked.exists(renewed.index) ? lease_acked[renewed.index] : 0);
+    if (renewed.drops[DROP_HARD_LIFE] == 0) fail("no packet followed the failed lease renewal");
+    check_mem_status("lease renewal");
+
+    // Lease write of a fill after FLUSH
+    // The model expires the SA before its packet arrives, because that packet waits on the lease.
+    mem_send(2, 3, 1);
+    driver.flush(3, status);
+    if (status != STATUS_OK) fail($sformatf("FLUSH tenant 3: status %0d", status));
+    total = memory.errors.size() + 1;
+    fail_record_write(filled, STROBES_PARTIAL, 3);
+    start = filled.next_seq;
+    filled.expired = 1;
+    mem_send(3, 3, 1);
+    expect_mem_errors(total, "lease write at fill");
+    check_lease_error(filled, start);
+    check_mem_status("lease write at fill");
+    mem_send(4, 3, 1);
+  endtask
+
+  task automatic drive_mem_error();
+    logic [31:0] status;
+    registers.read_ok(REG_STATUS, status);
+    if (status[2]) fail("STATUS.MEM_ERROR is set before any error response");
+    fork
+      watch_mem_errors();
+      mem_background();
+    join_none
+    case (test_name)
+      "mem_error_fill": mem_error_fill();
+      "mem_error_command": mem_error_command();
+      "mem_error_writes": mem_error_writes();
+      "mem_error_lease": mem_error_lease();
+      default: fail($sformatf("no steps for %s", test_name));
+    endcase
+    $display("[%0d] steps done, %0d error responses answered", tb_top_pkg::cycle,
+             memory.errors.size());
+    mem_background_fast = 1;
+    wait (mem_background_done);
+    foreach (memory.error_rules[i])
+      if (memory.error_rules[i].count > 0)
+        fail($sformatf("no access met the error rule for %h", memory.error_rules[i].low));
+    memory.clear_errors();
+    registers.read_ok(REG_STATUS, status);
+    if (status[2]) fail("STATUS.MEM_ERROR is set after every error was cleared");
+  endtask
+
   // Test sequence
   initial begin
     string python;
@@ -1228,6 +1695,7 @@ module tb_top;
       if (readback != quantum) fail($sformatf("DRR_QUANTUM reads %0d, %0d written", readback, quantum));
       $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
     end
+    if (test_name.substr(0, 8) == "mem_error") mem_error_setup();
     // Shorten memory latency for setup
     if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
       latency_min = memory.latency_min;
@@ -1257,6 +1725,8 @@ module tb_top;
       drive_throughput();
     end else if (test_name == "isolation_thrash") begin
       drive_isolation();
+    end else if (test_name.substr(0, 8) == "mem_error") begin
+      drive_mem_error();
     end else begin
       drive_phase(0, 0);
     end

@@ -14,6 +14,10 @@ package tb_top_pkg;
   longint unsigned cycle = 0;
   int unsigned error_count = 0;
 
+  // Lease ends that host memory acknowledged, by SA index
+  longint unsigned lease_acked[int];
+  bit lease_check;
+
   function automatic void fail(string message);
     error_count++;
     $display("ERROR [%0d] %s", cycle, message);
@@ -167,6 +171,8 @@ package tb_top_pkg;
     longint first_offer;
     longint first_accept;
     longint last_accept;
+    int mem_group;
+    int mem_drop;
   endclass
 
   class sa_c;
@@ -237,12 +243,13 @@ package tb_top_pkg;
     byte unsigned dst[16];
 
     function string text();
-      return $sformatf("type %0d tenant %0d sa %0d proto %0d ports %0d/%0d count %0d", kind, tenant,
-                       sa, proto, src_port, dst_port, count);
+      return $sformatf("type %0d tenant %0d sa %0d proto %0d reason %0d ports %0d/%0d count %0d",
+                       kind, tenant, sa, proto, reason, src_port, dst_port, count);
     endfunction
 
     function bit same(event_c other);
       if (kind != other.kind || tenant != other.tenant || sa != other.sa) return 0;
+      if (kind == EVT_MEM_ERROR) return reason == other.reason;
       return kind != EVT_NULL_SA || (proto == other.proto && src_port == other.src_port &&
                                      dst_port == other.dst_port && src == other.src &&
                                      dst == other.dst);
@@ -458,6 +465,10 @@ package tb_top_pkg;
           int number;
           void'($fscanf(fd, "%d %s", number, text));
           hex_to_bytes(text, frames[number].expected);
+        end else if (tag == "MEMERR") begin
+          int number;
+          void'($fscanf(fd, "%d", number));
+          void'($fscanf(fd, "%d %d", frames[number].mem_group, frames[number].mem_drop));
         end else if (tag == "ALTEXPECT") begin
           int number;
           void'($fscanf(fd, "%d %s", number, text));
@@ -540,6 +551,7 @@ package tb_top_pkg;
         if (seq != ((last + 1) & 'hffff_ffff))
           fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last));
         last_out_seq[spi] = seq;
+        if (lease_check) check_lease(out_sa_by_spi[spi], seq);
       end
 
       if (!queues.exists(key) || queues[key].size() == 0) begin
@@ -617,6 +629,15 @@ package tb_top_pkg;
       loose_frames[tenant]++;
       loose_bytes[tenant] += data.size();
       loose_by_spi[spi]++;
+    endfunction
+
+    // A number sent lies below the end of the last lease that memory acknowledged
+    function void check_lease(int sa, longint unsigned seq);
+      if (!lease_acked.exists(sa))
+        fail($sformatf("SA %0d sent sequence %0d without an acknowledged lease", sa, seq));
+      else if (lease_acked[sa] <= 'hffff_ffff && seq >= lease_acked[sa])
+        fail($sformatf("SA %0d sent sequence %0d, past the acknowledged lease end %0d", sa, seq,
+                       lease_acked[sa]));
     endfunction
 
     function void report_pending();
@@ -838,11 +859,12 @@ package tb_top_pkg;
       count(port == PORT_NET_OUT ? "net_out" : $sformatf("host_out status %0d", status));
     endfunction
 
-    function void raise(int kind, int tenant, int sa, frame_c frame = null);
+    function void raise(int kind, int tenant, int sa, frame_c frame = null, int reason = 0);
       event_c item = new();
       item.kind = kind;
       item.tenant = tenant;
       item.sa = sa;
+      item.reason = reason;
       if (frame != null) begin
         item.proto = frame.proto;
         item.src_port = frame.proto inside {6, 17, 132} && !frame.fragment ? frame.sport : 0;
@@ -851,6 +873,18 @@ package tb_top_pkg;
         item.dst = frame.dst;
       end
       events.push_back(item);
+    endfunction
+
+    // An error response on an access of an SA
+    // A lease write error expires the SA without a HARD_LIFE event.
+    function void mem_error(int access, int sa);
+      if (!sas.exists(sa)) begin
+        fail($sformatf("memory error on the record of SA %0d, which the model does not know", sa));
+        return;
+      end
+      raise(EVT_MEM_ERROR, sas[sa].tenant, sa, null, access);
+      if (access == MEM_ACCESS_LEASE) sas[sa].expired = 1;
+      count($sformatf("memory error access %0d", access));
     endfunction
 
     function void apply_default(frame_c frame, int dir, int status);
@@ -925,6 +959,10 @@ package tb_top_pkg;
       end
 
       // Lookup and dispatch checks
+      if (frame.mem_drop != 0) begin
+        drop(frame, DIR_OUT, frame.mem_drop, sas.exists(frame.sa) ? sas[frame.sa] : null);
+        return;
+      end
       if (!sas.exists(frame.sa) || !sas[frame.sa].installed) begin
         drop(frame, DIR_OUT, DROP_SA_INVALID);
         return;
@@ -1034,6 +1072,10 @@ package tb_top_pkg;
         return;
       end
       sa = sas[spi_table[spi_key(frame.tenant, frame.spi)]];
+      if (frame.mem_drop != 0) begin
+        drop(frame, DIR_IN, frame.mem_drop, sa);
+        return;
+      end
 
       // Dispatch checks
       if (sa.tunnel_dst != frame.dst) begin
@@ -1457,6 +1499,11 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // Strobe patterns an error rule matches
+  localparam int STROBES_ANY = 0;
+  localparam int STROBES_FULL = 1;
+  localparam int STROBES_PARTIAL = 2;
+
   // Host memory: AXI4 slave with long read latency, out of order by ID
   class host_memory_c;
     typedef struct {
@@ -1466,7 +1513,32 @@ package tb_top_pkg;
       longint ready_at;
       longint accepted_at;
       bit event_record;
+      int resp;
+      bit partial;
+      int lease_sa;
+      longint unsigned lease;
     } burst_t;
+
+    // An error response on chosen accesses
+    typedef struct {
+      bit write;
+      longint unsigned low;
+      longint unsigned high;
+      int strobes;
+      int resp;
+      int count;
+      int delay;
+    } error_rule_t;
+
+    typedef struct {
+      bit write;
+      longint unsigned addr;
+      int len;
+      int resp;
+      bit partial;
+      longint unsigned lease;
+      longint at;
+    } error_seen_t;
 
     virtual tb_top_axi_if bus;
     byte unsigned mem[longint unsigned];
@@ -1498,6 +1570,12 @@ package tb_top_pkg;
     longint record_written[$];
     longint record_answered[$];
     longint msi_issued[$];
+    error_rule_t error_rules[$];
+    error_seen_t errors[$];
+    int record_reads[int];
+    int record_writes[int];
+    bit trace;
+    bit unaligned_seen;
 
     function new(virtual tb_top_axi_if bus);
       this.bus = bus;
@@ -1534,9 +1612,71 @@ package tb_top_pkg;
 
     function void check_burst(string kind, longint unsigned addr, int len, int size, int burst);
       if (size != 6) fail($sformatf("AXI %s size %0d, expected 6", kind, size));
+      if (lease_check && addr % 64 != 0 && !unaligned_seen) begin
+        unaligned_seen = 1;
+        fail($sformatf("AXI %s at %h is not aligned to its 64-byte beat (reported once)", kind, addr));
+      end
       if (burst != 1) fail($sformatf("AXI %s burst type %0d, expected INCR", kind, burst));
       if ((addr & 'hfff) + (len + 1) * 64 > 4096)
         fail($sformatf("AXI %s at %h, %0d beats, crosses 4 KiB", kind, addr, len + 1));
+    endfunction
+
+    // Answer the next count bursts that touch [low, high) with resp, all of them when count < 0
+    function void fail_reads(longint unsigned low, longint unsigned high, int count, int resp = 2,
+                             int delay = 0);
+      error_rule_t rule;
+      rule = '{write: 0, low: low, high: high, strobes: STROBES_ANY, resp: resp, count: count,
+               delay: delay};
+      error_rules.push_back(rule);
+    endfunction
+
+    function void fail_writes(longint unsigned low, longint unsigned high, int strobes, int count,
+                              int resp = 2);
+      error_rule_t rule;
+      rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count, delay: 0};
+      error_rules.push_back(rule);
+    endfunction
+
+    function void clear_errors();
+      error_rules.delete();
+    endfunction
+
+    // Pick the response of a burst and use up its rule
+    function int response_for(bit write, longint unsigned addr, int len, bit partial,
+                              output int delay);
+      delay = 0;
+      foreach (error_rules[i]) begin
+        if (error_rules[i].write != write || error_rules[i].count == 0) continue;
+        if (addr + 64 * (len + 1) <= error_rules[i].low || addr >= error_rules[i].high) continue;
+        if (write && error_rules[i].strobes == STROBES_FULL && partial) continue;
+        if (write && error_rules[i].strobes == STROBES_PARTIAL && !partial) continue;
+        if (error_rules[i].count > 0) error_rules[i].count--;
+        delay = error_rules[i].delay;
+        return error_rules[i].resp;
+      end
+      return 0;
+    endfunction
+
+    function void log_error(burst_t request, bit write);
+      error_seen_t seen;
+      seen = '{write: write, addr: request.addr, len: request.len, resp: request.resp,
+               partial: request.partial, lease: request.lease_sa >= 0 ? request.lease : 0, at: cycle};
+      errors.push_back(seen);
+      $display("[%0d] host memory answers %s %s at %h (%0d beats)", cycle,
+               request.resp == 3 ? "DECERR" : "SLVERR", write ? "write" : "read", request.addr,
+               request.len + 1);
+    endfunction
+
+    // Byte lanes follow the address aligned to the beat, as in AXI4
+    function longint unsigned beat_base(longint unsigned addr);
+      return addr & ~64'h3f;
+    endfunction
+
+    // SA index of a context table address, or -1
+    function int record_of(longint unsigned addr);
+      if (ctx_base == 0 || addr < ctx_base || addr >= ctx_base + SA_COUNT * CTX_RECORD_BYTES)
+        return -1;
+      return (addr - ctx_base) / CTX_RECORD_BYTES;
     endfunction
 
     task run();
@@ -1562,6 +1702,7 @@ package tb_top_pkg;
 
     function void step();
       int ids[$];
+      int delay;
 
       // Accept read and write requests
       if (bus.arvalid && bus.arready) begin
@@ -1571,9 +1712,18 @@ package tb_top_pkg;
         request.addr = bus.araddr;
         request.len = bus.arlen;
         request.ready_at = cycle + $urandom_range(latency_max, latency_min);
+        request.resp = response_for(0, request.addr, request.len, 0, delay);
+        if (delay > 0) request.ready_at = cycle + delay;
         reads[request.id].push_back(request);
         reads_seen++;
         if (!request.id[5] && request.addr >= ctx_base) context_fills++;
+        if (record_of(request.addr) >= 0) begin
+          int index = record_of(request.addr);
+          record_reads[index] = record_reads.exists(index) ? record_reads[index] + 1 : 1;
+          if (trace)
+            $display("[%0d] record read SA %0d offset %0d, %0d beats", cycle, index,
+                     request.addr % CTX_RECORD_BYTES, request.len + 1);
+        end
         requests_since_reset = 1;
       end
       if (bus.awvalid && bus.awready) begin
@@ -1599,6 +1749,7 @@ package tb_top_pkg;
         beat++;
         if (beat > current.len) begin
           reading = 0;
+          if (current.resp != 0) log_error(current, 0);
           void'(reads[current.id].pop_front());
         end
       end
@@ -1612,11 +1763,11 @@ package tb_top_pkg;
       end
       if (reading) begin
         logic [511:0] data;
-        for (int i = 0; i < 64; i++) data[8*i+:8] = read8(current.addr + beat * 64 + i);
+        for (int i = 0; i < 64; i++) data[8*i+:8] = read8(beat_base(current.addr) + beat * 64 + i);
         bus.rvalid <= 1;
         bus.rid <= current.id;
         bus.rdata <= data;
-        bus.rresp <= 0;
+        bus.rresp <= current.resp;
         bus.rlast <= beat == current.len;
       end else begin
         bus.rvalid <= 0;
@@ -1628,6 +1779,8 @@ package tb_top_pkg;
         void'(responses[response.id].pop_front());
         responding = 0;
         if (response.event_record) record_answered.push_back(cycle);
+        if (response.resp != 0) log_error(response, 1);
+        else if (response.lease_sa >= 0) lease_acked[response.lease_sa] = response.lease;
       end
       if (!responding) begin
         ids.delete();
@@ -1639,7 +1792,7 @@ package tb_top_pkg;
       end
       bus.bvalid <= responding;
       bus.bid <= response.id;
-      bus.bresp <= 0;
+      bus.bresp <= response.resp;
 
       bus.arready <= $urandom_range(9) != 0;
       bus.awready <= $urandom_range(9) != 0;
@@ -1648,17 +1801,42 @@ package tb_top_pkg;
 
     function void complete_writes();
       int last_index;
+      int delay;
+      bit partial;
       burst_t request;
       while (writes.size() > 0) begin
         request = writes[0];
         if (wdata_q.size() < request.len + 1) return;
+        partial = 0;
+        for (int beat_index = 0; beat_index <= request.len; beat_index++)
+          if (wstrb_q[beat_index] != '1) partial = 1;
+        request.resp = response_for(1, request.addr, request.len, partial, delay);
+        request.partial = partial;
+
+        // Note a lease write, which counts once its OKAY response is taken
+        request.lease_sa = -1;
+        if (request.len == 0 && record_of(request.addr) >= 0 &&
+            beat_base(request.addr) % CTX_RECORD_BYTES == CTX_OFF_SEQ_LEASE - CTX_OFF_SEQ_LEASE % 64 &&
+            wstrb_q[0] == 64'hff << (CTX_OFF_SEQ_LEASE % 64)) begin
+          request.lease_sa = record_of(request.addr);
+          request.lease = wdata_q[0][8*(CTX_OFF_SEQ_LEASE%64)+:64];
+        end
+        if (record_of(request.addr) >= 0) begin
+          int index = record_of(request.addr);
+          record_writes[index] = record_writes.exists(index) ? record_writes[index] + 1 : 1;
+          if (trace)
+            $display("[%0d] record write SA %0d offset %0d, %0d beats, first strobes %h", cycle,
+                     index, request.addr % CTX_RECORD_BYTES, request.len + 1, wstrb_q[0]);
+        end
+
+        // Store nothing that an error response answers
         for (int beat_index = 0; beat_index <= request.len; beat_index++) begin
           if (wlast_q[beat_index] != (beat_index == request.len))
             fail($sformatf("AXI write at %h: wlast on beat %0d of %0d", request.addr, beat_index,
                            request.len + 1));
           for (int i = 0; i < 64; i++)
-            if (wstrb_q[beat_index][i])
-              mem[request.addr+beat_index*64+i] = wdata_q[beat_index][8*i+:8];
+            if (wstrb_q[beat_index][i] && request.resp == 0)
+              mem[beat_base(request.addr)+beat_index*64+i] = wdata_q[beat_index][8*i+:8];
         end
         if (msi_addr != 0 && request.addr <= msi_addr && msi_addr < request.addr + 64) begin
           msi_count++;
@@ -1865,6 +2043,9 @@ package tb_top_pkg;
     int evt_cons;
     int cookie;
     int timeout_cycles = 200000;
+    bit fetch_error_armed;
+    bit completion_error_armed;
+    bit completion_lost;
     event_c events[$];
     std::semaphore ring_lock;
 
@@ -1942,16 +2123,26 @@ package tb_top_pkg;
                        record[0], waited));
         return;
       end
-      coverage.sample_command(record[CMD_OFF_OPCODE], completion[CPL_OFF_STATUS]);
       if (produced != (cpl_cons + 1) % (2 << cpl_log2))
         fail($sformatf("CPL_PROD %0d after completion %0d", produced, cpl_cons + 1));
-      if (completion[CPL_OFF_VALID] != 1)
-        fail($sformatf("CPL_PROD moved to %0d before the completion record was written", produced));
-      if (completion[CPL_OFF_OPCODE] != record[0] ||
-          {completion[7], completion[6], completion[5], completion[4]} != cookie ||
-          completion[CPL_OFF_TENANT] != record[CMD_OFF_TENANT])
-        fail($sformatf("completion %0d copies opcode %0d tenant %0d wrongly", cookie,
-                       completion[0], completion[2]));
+
+      // A completion write that memory refused leaves the entry as the driver left it
+      completion_lost = completion_error_armed && completion[CPL_OFF_VALID] == 0;
+      if (completion_lost) begin
+        completion[CPL_OFF_STATUS] = 8'hff;
+      end else begin
+        coverage.sample_command(record[CMD_OFF_OPCODE], completion[CPL_OFF_STATUS]);
+        if (completion[CPL_OFF_VALID] != 1)
+          fail($sformatf("CPL_PROD moved to %0d before the completion record was written", produced));
+
+        // Only valid and status are defined after a fetch error
+        if (!(fetch_error_armed && completion[CPL_OFF_STATUS] == STATUS_MEM_ERROR) &&
+            (completion[CPL_OFF_OPCODE] != record[0] ||
+             {completion[7], completion[6], completion[5], completion[4]} != cookie ||
+             completion[CPL_OFF_TENANT] != record[CMD_OFF_TENANT]))
+          fail($sformatf("completion %0d copies opcode %0d tenant %0d wrongly", cookie,
+                         completion[0], completion[2]));
+      end
       memory.write8(cpl_base + slot * 128 + CPL_OFF_VALID, 0);
       cpl_cons = (cpl_cons + 1) % (2 << cpl_log2);
       lite.write_ok(REG_CPL_CONS, cpl_cons);
