@@ -1193,6 +1193,18 @@ module tb_top;
                        1, resp);
   endfunction
 
+  function automatic int record_accesses(sa_c sa, bit write);
+    if (write) return memory.record_writes.exists(sa.index) ? memory.record_writes[sa.index] : 0;
+    return memory.record_reads.exists(sa.index) ? memory.record_reads[sa.index] : 0;
+  endfunction
+
+  // An access that met an error is never repeated and a failed fill writes nothing
+  function automatic void check_accesses(string step, sa_c sa, bit write, int expected);
+    if (record_accesses(sa, write) != expected)
+      fail($sformatf("%s: %0d %s of the record of SA %0d, expected %0d", step,
+                     record_accesses(sa, write), write ? "writes" : "reads", sa.index, expected));
+  endfunction
+
   function automatic int tenant_pending(int tenant);
     int count;
     count = 0;
@@ -1338,14 +1350,16 @@ module tb_top;
     sa_c outbound;
     sa_c inbound;
     int reads[2];
+    int writes[2];
     int total;
     outbound = victim(48);
     inbound = victim(49);
     mem_send(1, 3);
     driver.flush(3, total);
     if (total != STATUS_OK) fail($sformatf("FLUSH tenant 3: status %0d", total));
-    reads[0] = memory.record_reads[outbound.index];
-    reads[1] = memory.record_reads[inbound.index];
+    cycles(200);
+    reads = '{record_accesses(outbound, 0), record_accesses(inbound, 0)};
+    writes = '{record_accesses(outbound, 1), record_accesses(inbound, 1)};
     total = memory.errors.size() + 2;
 
     // Answer late, so that every packet of the group waits on the fill
@@ -1353,11 +1367,10 @@ module tb_top;
     fail_record_read(inbound, 3, 1500);
     mem_send(2, 3);
     expect_mem_errors(total, "fills");
-    if (memory.record_reads[outbound.index] != reads[0] + 1 ||
-        memory.record_reads[inbound.index] != reads[1] + 1)
-      fail($sformatf("%0d and %0d reads of the failed records, expected one each",
-                     memory.record_reads[outbound.index] - reads[0],
-                     memory.record_reads[inbound.index] - reads[1]));
+    check_accesses("failed fill", outbound, 0, reads[0] + 1);
+    check_accesses("failed fill", inbound, 0, reads[1] + 1);
+    check_accesses("failed fill", outbound, 1, writes[0]);
+    check_accesses("failed fill", inbound, 1, writes[1]);
     check_mem_status("fills");
     mem_send(3, 3);
   endtask
@@ -1395,8 +1408,7 @@ module tb_top;
     command_record(OP_STATS_READ, 3, 0, record);
     record[CMD_OFF_FLAGS] = 1 << CMD_FLAG_BY_TENANT;
     fetch_error("STATS_READ", record);
-    reads[0] = memory.record_reads[outbound.index];
-    reads[1] = memory.record_reads[inbound.index];
+    reads = '{record_accesses(outbound, 0), record_accesses(inbound, 0)};
     command_record(OP_FLUSH, 3, 0, record);
     fetch_error("FLUSH", record);
 
@@ -1404,8 +1416,8 @@ module tb_top;
     driver.sa_add(added, 3, status);
     if (status != model.sa_add(added, 3)) fail($sformatf("SA_ADD %0d: status %0d", added.index, status));
     mem_send(2, 3);
-    if (memory.record_reads[outbound.index] != reads[0] || memory.record_reads[inbound.index] != reads[1])
-      fail("the SAs were filled again after a FLUSH whose fetch failed");
+    check_accesses("FLUSH with a fetch error", outbound, 0, reads[0]);
+    check_accesses("FLUSH with a fetch error", inbound, 0, reads[1]);
 
     // Fill errors for commands on SAs that are not cached
     driver.flush(3, status);
@@ -1430,6 +1442,7 @@ module tb_top;
     int events_before;
     int msi_before;
     int lost;
+    int writes;
     logic [31:0] produced;
     longint start;
     evicted = victim(48);
@@ -1438,9 +1451,11 @@ module tb_top;
     // Evict an SA whose write-back fails, then delete it as a driver should
     mem_send(1, 3);
     total = memory.errors.size() + 1;
+    writes = record_accesses(evicted, 1);
     fail_record_write(evicted, STROBES_FULL, 3);
     mem_send(2, 3);
     expect_mem_errors(total, "write-back on eviction");
+    check_accesses("write-back on eviction", evicted, 1, writes + 1);
     check_mem_status("write-back on eviction");
     command_record(OP_SA_DELETE, 3, evicted.index, record);
     mem_command("SA_DELETE after a failed write-back", record, model.sa_delete(evicted.index, 3));
