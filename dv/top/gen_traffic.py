@@ -1068,9 +1068,10 @@ def mem_error_command(scenario):
 
 
 def mem_error_writes(scenario):
-    """Tenant 3 holds one way. A miss evicts an SA whose write-back fails, SA_DELETE meets a
-    write-back error, and a completion, an event record and an MSI write fail. The evicting SA
-    lies 128 indices from the evicted one, in its set if the set is taken from the low bits."""
+    """Tenant 3 holds one way. A miss evicts an SA whose write-back fails, SA_DELETE of tenant 3
+    and FLUSH of tenant 4 meet write-back errors, and a completion, an event record and an MSI
+    write fail. The evicting SA lies 128 indices from the evicted one, in its set if the set is
+    taken from the low bits."""
     mem_error_background(scenario, 300)
     scenario.tenant(3, DEFAULT_EXCEPTION, 48, 256)
     scenario.tenant_limits(3, mshr_cap=8, occupancy_cap=1, buf_min=96, buf_quota=600)
@@ -1088,6 +1089,10 @@ def mem_error_writes(scenario):
     for group in (5, 6, 7):
         mem_group(scenario.outbound_plain(3, APPLY, sa_valid=0, length=scenario.rng.randrange(100, 400)),
                   group)
+    scenario.tenant(4, DEFAULT_DROP, 64, 16)
+    flushed = scenario.add_sa(64, 4, DIR_OUT, GCM256, TUNNEL6, 0, 0)
+    for _ in range(2):
+        mem_outbound(scenario, flushed, 8)
 
 
 def mem_error_lease(scenario):

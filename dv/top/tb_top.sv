@@ -1436,6 +1436,7 @@ module tb_top;
     byte unsigned record[128];
     sa_c evicted;
     sa_c deleted;
+    sa_c flushed;
     int total;
     int status;
     int records;
@@ -1447,6 +1448,7 @@ module tb_top;
     longint start;
     evicted = victim(48);
     deleted = victim(50);
+    flushed = victim(64);
 
     // Evict an SA whose write-back fails, then delete it as a driver should
     mem_send(1, 3);
@@ -1471,6 +1473,17 @@ module tb_top;
     check_mem_status("SA_DELETE write-back");
     memory.write8(record_address(deleted.index) + CTX_OFF_VALID, 0);
     mem_send(4, 3);
+
+    // FLUSH of tenant 4, whose caps leave its SA in a way, also completes with the error
+    mem_send(8, 4);
+    total = memory.errors.size() + 1;
+    fail_record_write(flushed, STROBES_FULL, 3);
+    command_record(OP_FLUSH, 4, 0, record);
+    mem_command("FLUSH with a write-back error", record, STATUS_MEM_ERROR);
+    expect_mem_errors(total, "FLUSH write-back");
+    check_mem_status("FLUSH write-back");
+    command_record(OP_SA_DELETE, 4, flushed.index, record);
+    mem_command("SA_DELETE after a failed FLUSH write-back", record, model.sa_delete(flushed.index, 4));
 
     // Completion write
     total = memory.errors.size() + 1;
