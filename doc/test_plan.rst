@@ -217,7 +217,9 @@ until they have left and the tenant's counters read by STATS_READ equal the
 model's. After each error the test checks that ``STATUS.MEM_ERROR`` is set and
 that a write of one clears it, and at the end that every rule was used. The
 eviction step of ``top_mem_error_writes`` assumes that SA indices 128 apart
-share a cache set, which the specification does not state.
+share a cache set, which the specification does not state. After a failed
+write-back the test deletes the SA and takes ``OK`` or ``NO_SA``, because the
+record in host memory holds the SA only if an earlier write-back stored it.
 
 Host memory places write data by the beat-aligned address, as AXI4 does. In the
 memory error tests, every outbound sequence number on network egress is checked

@@ -1431,6 +1431,21 @@ module tb_top;
     mem_command("NOP", record, STATUS_OK);
   endtask
 
+  // Delete an SA whose last write-back failed
+  // Its record holds the SA only if an earlier write-back stored it, which the specification
+  // leaves open, so NO_SA is taken as well as OK.
+  task automatic delete_stale(sa_c sa, string name);
+    byte unsigned record[128];
+    int status;
+    void'(model.sa_delete(sa.index, sa.tenant));
+    command_record(OP_SA_DELETE, sa.tenant, sa.index, record);
+    driver.submit_status(record, status);
+    $display("[%0d] %s: status %0d, expected %0d or %0d", tb_top_pkg::cycle, name, status, STATUS_OK,
+             STATUS_NO_SA);
+    if (status != STATUS_OK && status != STATUS_NO_SA)
+      fail($sformatf("%s: status %0d, expected %0d or %0d", name, status, STATUS_OK, STATUS_NO_SA));
+  endtask
+
   // Write-back, completion, event and MSI writes that memory refuses
   task automatic mem_error_writes();
     byte unsigned record[128];
@@ -1459,8 +1474,7 @@ module tb_top;
     expect_mem_errors(total, "write-back on eviction");
     check_accesses("write-back on eviction", evicted, 1, writes + 1);
     check_mem_status("write-back on eviction");
-    command_record(OP_SA_DELETE, 3, evicted.index, record);
-    mem_command("SA_DELETE after a failed write-back", record, model.sa_delete(evicted.index, 3));
+    delete_stale(evicted, "SA_DELETE after a failed write-back");
 
     // SA_DELETE takes effect on chip and the driver clears the record
     mem_send(3, 3);
@@ -1482,8 +1496,7 @@ module tb_top;
     mem_command("FLUSH with a write-back error", record, STATUS_MEM_ERROR);
     expect_mem_errors(total, "FLUSH write-back");
     check_mem_status("FLUSH write-back");
-    command_record(OP_SA_DELETE, 4, flushed.index, record);
-    mem_command("SA_DELETE after a failed FLUSH write-back", record, model.sa_delete(flushed.index, 4));
+    delete_stale(flushed, "SA_DELETE after a failed FLUSH write-back");
 
     // Completion write
     total = memory.errors.size() + 1;
