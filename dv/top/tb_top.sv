@@ -1183,9 +1183,9 @@ module tb_top;
   endfunction
 
   // Refuse the next read or write of an SA's record
-  function automatic void fail_record_read(sa_c sa, int resp, int delay = 0);
+  function automatic void fail_record_read(sa_c sa, int resp, int delay = 0, int beat = -1);
     memory.fail_reads(record_address(sa.index), record_address(sa.index) + CTX_RECORD_BYTES, 1, resp,
-                      delay);
+                      delay, beat);
   endfunction
 
   function automatic void fail_record_write(sa_c sa, int strobes, int resp);
@@ -1363,8 +1363,9 @@ module tb_top;
     total = memory.errors.size() + 2;
 
     // Answer late, so that every packet of the group waits on the fill
+    // The inbound record carries its error on one middle beat only.
     fail_record_read(outbound, 2, 1500);
-    fail_record_read(inbound, 3, 1500);
+    fail_record_read(inbound, 3, 1500, 9);
     mem_send(2, 3);
     expect_mem_errors(total, "fills");
     check_accesses("failed fill", outbound, 0, reads[0] + 1);

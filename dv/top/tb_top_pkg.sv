@@ -1514,6 +1514,7 @@ package tb_top_pkg;
       longint accepted_at;
       bit event_record;
       int resp;
+      int error_beat;
       bit partial;
       int lease_sa;
       longint unsigned lease;
@@ -1528,6 +1529,7 @@ package tb_top_pkg;
       int resp;
       int count;
       int delay;
+      int beat;
     } error_rule_t;
 
     typedef struct {
@@ -1622,18 +1624,20 @@ package tb_top_pkg;
     endfunction
 
     // Answer the next count bursts that touch [low, high) with resp, all of them when count < 0
+    // A read rule can answer a single beat of the burst with the error and the others OKAY.
     function void fail_reads(longint unsigned low, longint unsigned high, int count, int resp = 2,
-                             int delay = 0);
+                             int delay = 0, int beat = -1);
       error_rule_t rule;
       rule = '{write: 0, low: low, high: high, strobes: STROBES_ANY, resp: resp, count: count,
-               delay: delay};
+               delay: delay, beat: beat};
       error_rules.push_back(rule);
     endfunction
 
     function void fail_writes(longint unsigned low, longint unsigned high, int strobes, int count,
                               int resp = 2);
       error_rule_t rule;
-      rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count, delay: 0};
+      rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count, delay: 0,
+               beat: -1};
       error_rules.push_back(rule);
     endfunction
 
@@ -1643,8 +1647,9 @@ package tb_top_pkg;
 
     // Pick the response of a burst and use up its rule
     function int response_for(bit write, longint unsigned addr, int len, bit partial,
-                              output int delay);
+                              output int delay, output int beat);
       delay = 0;
+      beat = -1;
       foreach (error_rules[i]) begin
         if (error_rules[i].write != write || error_rules[i].count == 0) continue;
         if (addr + 64 * (len + 1) <= error_rules[i].low || addr >= error_rules[i].high) continue;
@@ -1652,6 +1657,7 @@ package tb_top_pkg;
         if (write && error_rules[i].strobes == STROBES_PARTIAL && !partial) continue;
         if (error_rules[i].count > 0) error_rules[i].count--;
         delay = error_rules[i].delay;
+        beat = error_rules[i].beat;
         return error_rules[i].resp;
       end
       return 0;
@@ -1712,7 +1718,7 @@ package tb_top_pkg;
         request.addr = bus.araddr;
         request.len = bus.arlen;
         request.ready_at = cycle + $urandom_range(latency_max, latency_min);
-        request.resp = response_for(0, request.addr, request.len, 0, delay);
+        request.resp = response_for(0, request.addr, request.len, 0, delay, request.error_beat);
         if (delay > 0) request.ready_at = cycle + delay;
         reads[request.id].push_back(request);
         reads_seen++;
@@ -1767,7 +1773,7 @@ package tb_top_pkg;
         bus.rvalid <= 1;
         bus.rid <= current.id;
         bus.rdata <= data;
-        bus.rresp <= current.resp;
+        bus.rresp <= current.error_beat < 0 || current.error_beat == beat ? current.resp : 0;
         bus.rlast <= beat == current.len;
       end else begin
         bus.rvalid <= 0;
@@ -1810,7 +1816,7 @@ package tb_top_pkg;
         partial = 0;
         for (int beat_index = 0; beat_index <= request.len; beat_index++)
           if (wstrb_q[beat_index] != '1) partial = 1;
-        request.resp = response_for(1, request.addr, request.len, partial, delay);
+        request.resp = response_for(1, request.addr, request.len, partial, delay, request.error_beat);
         request.partial = partial;
 
         // Note a lease write, which counts once its OKAY response is taken
