@@ -205,22 +205,23 @@ with an address range, reads or writes, a strobe pattern and a number of
 bursts. The strobe pattern is any, full beats only, or partial beats, which
 picks out lease and MSI writes. Every beat of a matching burst carries the
 error, or a read rule names one beat, and data of a refused write is not
-stored. Every other access is
-answered OKAY with the usual latency and order. An error on a context record is
-handed to the reference model as it is answered: a fill read raises a
-``MEM_ERROR`` event with access code 1, a lease write expires the SA and raises
-access code 2, and a full write-back raises access code 3.
+stored. Every other access is answered OKAY with the usual latency and order.
+An error on a context record is handed to the reference model as it is
+answered: a fill read raises a ``MEM_ERROR`` event with access code 1, a lease
+write expires the SA and raises access code 2, and a full write-back raises
+access code 3.
 
 In these tests tenants 1 and 2 send good traffic each way throughout, one frame
 every 100 cycles (``+background_gap``), and the model checks every frame.
-Tenant 3 takes the errors in steps. A step sends a group of its frames and waits
-until they have left and the tenant's counters read by STATS_READ equal the
-model's. After each error the test checks that ``STATUS.MEM_ERROR`` is set and
-that a write of one clears it, and at the end that every rule was used. The
-eviction step of ``top_mem_error_writes`` assumes that SA indices 128 apart
-share a cache set, which the specification does not state. After a failed
-write-back the test deletes the SA and takes ``OK`` or ``NO_SA``, because the
-record in host memory holds the SA only if an earlier write-back stored it.
+Tenant 3, and tenant 4 for FLUSH, take the errors in steps. A step sends a
+group of its frames and waits until they have left and the tenant's counters
+read by STATS_READ equal the model's. After each error the test checks that
+``STATUS.MEM_ERROR`` is set and that a write of one clears it, and at the end
+that every rule was used. The eviction step of ``top_mem_error_writes`` assumes
+that SA indices 128 apart share a cache set, which the specification does not
+state. After a failed write-back the test deletes the SA and takes ``OK`` or
+``NO_SA``, because the record in host memory holds the SA only if an earlier
+write-back stored it.
 
 Host memory places write data by the beat-aligned address, as AXI4 does. In the
 memory error tests, every outbound sequence number on network egress is checked
