@@ -87,7 +87,7 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
    ``top_mem_error_fill``, "Tenant 3 warms an outbound and an inbound SA and is flushed. Four packets on each SA then miss while both record fills are answered with an error after 1,500 cycles (every beat of one, beat 9 alone of the other), and four more packets follow.", "The packets on the failed fills are ``SA_INVALID``, each record is read once, one ``MEM_ERROR`` event (access 1) names each SA, and the later packets fill again and pass"
    ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
-   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` and ``EVT_PROD`` advance past the lost records, which are never written, and a later MSI arrives"
+   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, ``EVT_PROD`` stops short of the failed event slot while ``EVENTS_LOST`` counts the event and the next ``EVENTS_LOST`` record reports it, and a later MSI arrives"
    ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
 
 Throughput tests

@@ -1455,10 +1455,9 @@ module tb_top;
     sa_c flushed;
     int total;
     int status;
-    int records;
-    int events_before;
     int msi_before;
-    int lost;
+    logic [31:0] lost;
+    logic [31:0] lost_before;
     int writes;
     logic [31:0] produced;
     longint start;
@@ -1512,36 +1511,25 @@ module tb_top;
     check_mem_status("completion write");
     mem_command("NOP after a failed completion", record, STATUS_OK);
 
-    // Event write, into a ring marked so that a rewrite would show
+    // Event write, which leaves EVT_PROD short of its slot and counts the event as lost
+    // The model keeps the event, and the end-of-test check finds it missing and reported by the
+    // EVENTS_LOST record that the next event brings into the slot.
     cycles(2 * coal_timer + 2000);
     driver.collect_events();
-    records = driver.events.size();
-    for (int slot = 0; slot < (1 << driver.evt_log2); slot++)
-      memory.write8(driver.evt_base + 64 * slot + EVT_OFF_TYPE, 8'hee);
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
     total = memory.errors.size() + 1;
     memory.fail_writes(driver.evt_base, driver.evt_base + (64 << driver.evt_log2), STROBES_ANY, 1, 3);
-    events_before = model.events.size();
     mem_send(5, 3);
     expect_mem_errors(total, "event write");
-    start = tb_top_pkg::cycle;
-    do begin
-      registers.read_ok(REG_EVT_PROD, produced);
-      if (produced == driver.evt_cons) cycles(64);
-    end while (produced == driver.evt_cons && tb_top_pkg::cycle - start < 20000);
     cycles(2000);
-    driver.collect_events();
-    lost = 0;
-    for (int i = driver.events.size() - 1; i >= records; i--) begin
-      if (driver.events[i].kind == 8'hee) begin
-        lost++;
-        driver.events.delete(i);
-      end
-    end
-    if (lost != 1 || model.events.size() != events_before + 1 ||
-        model.events[events_before].kind != EVT_NULL_SA)
-      fail($sformatf("event write error: %0d slots left unwritten behind EVT_PROD, %0d events raised, expected one of each",
-                     lost, model.events.size() - events_before));
-    else model.events.delete(events_before);
+    registers.read_ok(REG_EVT_PROD, produced);
+    registers.read_ok(REG_EVENTS_LOST, lost);
+    if (produced != driver.evt_cons)
+      fail($sformatf("EVT_PROD moved from %0d to %0d over a failed event write", driver.evt_cons,
+                     produced));
+    if (lost != lost_before + 1)
+      fail($sformatf("EVENTS_LOST reads %0d after a failed event write, expected %0d", lost,
+                     lost_before + 1));
     check_mem_status("event write");
 
     // MSI write, then one that memory accepts

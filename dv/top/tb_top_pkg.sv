@@ -1850,7 +1850,9 @@ package tb_top_pkg;
           msi_issued.push_back(request.accepted_at);
           check_msi_write(wstrb_q[0], wdata_q[0], msi_addr - request.addr);
         end
-        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes) begin
+        // Only records that memory accepts are signalled
+        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes &&
+            request.resp == 0) begin
           last_event_write_cycle = cycle;
           record_written.push_back(request.accepted_at);
           request.event_record = 1;
