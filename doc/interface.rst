@@ -576,7 +576,7 @@ known and belongs to the tenant.
    3, ``UNKNOWN_SPI``, no, Inbound ESP whose tenant and SPI are in no SPI table. No event.
    4, ``DST_MISMATCH``, yes, Inbound destination differs from the SA
    5, ``OWNERSHIP``, no, Outbound SA outside the tenant's range or owned by another tenant
-   6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction"
+   6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction, or its context fill had an error response"
    7, ``HARD_LIFE``, yes, SA expired or hard limit reached
    8, ``SEQ_OVERFLOW``, yes, Outbound sequence number would wrap
    9, ``REPLAY``, yes, Replay at pre-check or at commit
@@ -622,20 +622,20 @@ Memory errors
 ~~~~~~~~~~~~~
 
 A read beat or a write response of SLVERR or DECERR is an error response.
-Every error response sets ``STATUS.MEM_ERROR``, and the engine never retries
-the access. Beyond that the engine acts as follows for each access. Other
-tenants' traffic is not held up by any of them.
+Every error response sets ``STATUS.MEM_ERROR``. The engine does not repeat a
+failed access, except that a failed event slot is written again by the next
+``EVENTS_LOST`` record. Beyond that the engine acts as follows for each access.
 
 .. csv-table::
    :header: Access, Engine action
    :widths: 22 78
 
    Context fill read, "Nothing is installed and nothing is written back. Every packet waiting on the fill is dropped under ``SA_INVALID``. One ``MEM_ERROR`` event with access code 1 names the SA and the tenant of the packet or command that missed. The next packet of the SA misses again and issues a new fill. A command waiting on the fill completes with ``MEM_ERROR`` and changes nothing."
-   Lease write (at fill or renewal), "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA. No ``HARD_LIFE`` event is written."
+   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry outlasts SA_UPDATE, and only SA_DELETE followed by SA_ADD makes the index usable again."
    Write-back, "The line is freed as after an OKAY response. One ``MEM_ERROR`` event with access code 3 names the SA. The record in memory may now hold an older window, lease end or counters, so you should delete the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. After such an SA_DELETE you must clear the record's valid byte yourself."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
-   Event write, "``EVT_PROD`` advances as after an OKAY response. The record is not written again."
+   Event write, "``EVT_PROD`` does not advance over the record's slot. The event is lost and counted in ``EVENTS_LOST``, and so is every event record issued after it, because ``EVT_PROD`` cannot pass the slot. The next record written to that slot is an ``EVENTS_LOST`` record that includes them. It is written only when a new event is ready to follow it, so a slot that always fails is written once for each new event. If the ``EVENTS_LOST`` record fails too, its count is kept for the next one, and the event that was to follow it is lost and counted as well."
    MSI write, "Nothing beyond ``STATUS.MEM_ERROR``."
 
 A ``MEM_ERROR`` event is written like every other event and is lost and
@@ -798,16 +798,18 @@ Events
    0x03, ``HARD_LIFE``, An SA expires on a hard limit
    0x04, ``SEQ_OVERFLOW``, An outbound SA runs out of sequence numbers
    0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them"
-   0x06, ``EVENTS_LOST``, The ring has room again after events were lost
+   0x06, ``EVENTS_LOST``, "The ring has room again after events were lost, or the slot of a failed event write is written again"
    0x07, ``MEM_ERROR``, "A context fill, lease write or write-back of an SA had an error response, see `Memory errors`_"
 
 The engine writes an event record as soon as the event occurs and the ring has
-room, and advances ``EVT_PROD`` after the write has its response. When the ring
-is full, events are dropped and counted in ``EVENTS_LOST``. The first record
-written once there is room is an ``EVENTS_LOST`` record that holds the number
-dropped since the previous one. ``NULL_SA`` events wait in a queue of four.
-When that queue is full the event is dropped and counted the same way, because
-a packet never waits for its event.
+room, and advances ``EVT_PROD`` after the write has an OKAY response. When the
+ring is full, events are dropped and counted in ``EVENTS_LOST``. The first
+record written once there is room is an ``EVENTS_LOST`` record that holds the
+number dropped since the previous one. ``NULL_SA`` events wait in a queue of
+four. When that queue is full the event is dropped and counted the same way,
+because a packet never waits for its event. An event whose record write has an
+error response is also counted in ``EVENTS_LOST``, and its slot is filled by
+the next ``EVENTS_LOST`` record, as described in `Memory errors`_.
 
 MSI rule
 ~~~~~~~~
@@ -906,7 +908,7 @@ Access: RW read and write, RO read only, W1C write one to clear.
    0x0B4, ``SET_WAY_LIMIT``, RW, 4, "Bits 3:0, ways of one set a tenant may hold, 1 to 8"
    0x0B8, ``RESERVE_OUT``, RW, 32, "Bits 10:0, outbound reserve in pages"
    0x0BC, ``RESERVE_IN``, RW, 32, "Bits 10:0, inbound reserve in pages"
-   0x100, ``EVENTS_LOST``, RO, 0, Events dropped on a full ring since reset
+   0x100, ``EVENTS_LOST``, RO, 0, "Events dropped since reset on a full ring, on a full ``NULL_SA`` queue or by a failed event write"
    0x200, ``INGRESS_COUNT_OUT``, RO, 0, "Seven 64-bit counters at 0x200 + 8 x reason, host ingress"
    0x240, ``INGRESS_COUNT_IN``, RO, 0, "Seven 64-bit counters at 0x240 + 8 x reason, network ingress"
    0x300, ``ACCESS_COUNT``, RO, 0, "32-bit RAM access counters at 0x300 + 4 x index, see below"
@@ -973,7 +975,7 @@ reference model must accept both.
    :widths: 36 64
 
    SA_ADD and packets on the same SA, "A packet looked up before the command locks the line sees no SA (``SA_INVALID`` outbound, ``UNKNOWN_SPI`` inbound). Which side of the lock a packet falls on is free."
-   Packets that meet a line locked by a command, "They park on the command's MSHR and are looked up again at unlock. After SA_ADD they use the new SA. After SA_DELETE, or an SA_ADD that failed, they are dropped under ``SA_INVALID``. During SA_UPDATE, whether they finish with the old or the new context is free, and the completion waits for every one that uses the old context."
+   Packets that meet a line locked by a command, "They park on the command's MSHR and are looked up again at unlock. After SA_ADD they use the new SA. After SA_DELETE, an SA_ADD that failed, or a command whose fill had an error response, they are dropped under ``SA_INVALID``. During SA_UPDATE, whether they finish with the old or the new context is free, and the completion waits for every one that uses the old context."
    A command on an SA whose fill is in flight, "The command joins that MSHR. At fill, the packets parked on the miss are released first with the filled record, and only then is the line locked for the command."
    SA_ADD into a set whose ways are all pinned, The SA is installed in the overflow line of the command's MSHR and the command completes. It never waits for a way.
    "SA_ADD of an SPI already held by the tenant, or with the table full", "``DUP_SPI`` or ``TABLE_FULL``, nothing changed"
@@ -988,6 +990,7 @@ reference model must accept both.
    "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
    Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
+   "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap, and every later packet of that tenant, hits included, joins the list until it is empty. Hits of other tenants never wait, and their misses wait only while the same resource is short."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.

@@ -271,10 +271,12 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
+   "Memory errors on command fetches, completions, events and MSIs", none, "``cmd_mem_errors``, ``evt_mem_errors``, ``axi_master_errors``, ``axi_regs``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
-   "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
+   "Memory errors on context fills and write-backs", none, "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
@@ -426,10 +428,15 @@ generator seed from it, and that seed names the case file (seed 1 gives case
 
 ``make coverage`` runs ``top_smoke_outbound`` and ``top_smoke_inbound`` in
 Verilator as well, for line and branch coverage. The other top-level tests run
-in the simulator only, so their line coverage is not measured. Every top-level
-test that is not marked ``known-fail`` writes its cover points with
-``+cover_out`` (see `Cover points`_). Each throughput test has run on seed 1
-only.
+in the simulator only, so their line coverage is not measured. ``make test``
+gives every run of a top-level test ``+cover_out`` (see `Cover points`_), and
+the run writes its cover points to ``cover.txt`` in its folder under
+``build/test``. ``make coverage`` merges those of every seed of every test that
+is not marked ``known-fail``, so in ``make ci`` the top-level tests run once.
+A run that is missing, or older than its file list, testbench folder or test
+list, is run again by ``make coverage`` itself. A run that failed, or that
+passed without its cover output, fails ``make coverage``. Each throughput test
+has run on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)
    :header: Test, Offered (Gb/s), Outbound (Gb/s), Inbound (Gb/s), Target (Gb/s)

@@ -40,6 +40,7 @@ module tb;
   logic [16:0] evt_prod;
   logic [31:0] events_lost;
   logic stats_lost;
+  logic classify_lost = 1'b0;
   logic [DIRS-1:0][INGRESS_REASONS-1:0][63:0] ingress_counts;
   logic life_access;
   logic sa_stats_access;
@@ -51,6 +52,9 @@ module tb;
   logic net_drop_valid = 1'b0;
   ingress_reason_e net_drop_reason = INGRESS_OK;
 
+  // Lease write errors, as the sequencing unit raises them
+  mcx_expire_if lease_expire ();
+
   mcx_stats dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -60,6 +64,7 @@ module tb;
       .stat            (stat.sink),
       .fill            (fill.stats_unit),
       .wb              (wb.stats_unit),
+      .expire          (lease_expire.sink),
       .rd              (rd.server),
       .events          (stats_events.source),
       .host_accept     (host_accept),
@@ -89,7 +94,7 @@ module tb;
       .classify_events(classify_events.sink),
       .stats_events   (stats_events.sink),
       .seq_events     (seq_events.sink),
-      .classify_lost  (1'b0),
+      .classify_lost  (classify_lost),
       .stats_lost     (stats_lost),
       .mem            (mem.client),
       .evt_prod       (evt_prod),
@@ -104,16 +109,33 @@ module tb;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     longint due;
+    logic error;
   } write_t;
 
   longint unsigned aw_queue[$];
   write_t resp_queue[$];
   write_t records[$];
   int msi_count = 0;
-  int records_answered = 0;
-  int answered_at_msi[$];
   int ready_percent = 70;
   int max_delay = 40;
+
+  // Writes answered with an error response: every fail_every-th record from the first, every other
+  // MSI when fail_msis is set, and the next fail_slot_times record writes to fail_slot (all when
+  // negative)
+  int fail_every = 0;
+  logic fail_msis = 1'b0;
+  int fail_slot = -1;
+  int fail_slot_times = 0;
+  int records_taken = 0;
+  int msis_taken = 0;
+  int msi_failures = 0;
+  int slot_writes[int];
+
+  // Driver's view: EVT_PROD may step over a slot only on an OKAY answer to a write of that slot,
+  // in ring order, and the records it steps over are those the driver reads
+  write_t covered[$];
+  int model_prod = 0;
+  int covered_at_msi[$];
 
   logic data_ready_draw;
   int addresses_waiting = 0;
@@ -128,6 +150,7 @@ module tb;
 
   always @(posedge clk) begin
     write_t w;
+    int slot;
     mem.done_valid <= 1'b0;
     mem.done_error <= 1'b0;
     if (!rst_n) begin
@@ -135,7 +158,8 @@ module tb;
       resp_queue.delete();
       addresses_waiting = 0;
       records.delete();
-      records_answered = 0;
+      covered.delete();
+      model_prod = 0;
     end else begin
       if (mem.req_valid && mem.req_ready) begin
         if (mem.req_beats != 1) error($sformatf("event write of %0d beats", mem.req_beats));
@@ -144,16 +168,29 @@ module tb;
       if (mem.data_valid && mem.data_ready) begin
         if (aw_queue.size() == 0) error("write data before its address");
         else begin
-          w.addr = aw_queue.pop_front();
-          w.data = mem.data;
-          w.strb = mem.data_strb;
-          w.due  = cycle + $urandom_range(max_delay);
+          w.addr  = aw_queue.pop_front();
+          w.data  = mem.data;
+          w.strb  = mem.data_strb;
+          w.due   = cycle + $urandom_range(max_delay);
+          w.error = 1'b0;
           if (w.addr == (MSI_ADDR & ~64'h3f)) begin
             // An MSI must follow the answers of every record it covers
             msi_count++;
-            answered_at_msi.push_back(records_answered);
+            covered_at_msi.push_back(model_prod);
             if (w.strb != (64'hf << (MSI_ADDR & 64'h3c))) error("MSI strobe");
             if (w.data[8*(MSI_ADDR&64'h3c)+:32] != MSI_VALUE) error("MSI data");
+            w.error = fail_msis && msis_taken % 2 == 0;
+            msis_taken++;
+          end else begin
+            slot = int'((w.addr - EVT_BASE) >> 6);
+            w.error = fail_every != 0 && records_taken % fail_every == 0;
+            if (slot == fail_slot && fail_slot_times != 0) begin
+              w.error = 1'b1;
+              if (fail_slot_times > 0) fail_slot_times--;
+            end
+            records_taken++;
+            if (slot_writes.exists(slot)) slot_writes[slot]++;
+            else slot_writes[slot] = 1;
           end
           resp_queue.push_back(w);
         end
@@ -162,21 +199,32 @@ module tb;
       if (resp_queue.size() != 0 && resp_queue[0].due <= cycle) begin
         w = resp_queue.pop_front();
         mem.done_valid <= 1'b1;
+        mem.done_error <= w.error;
+        if (w.addr == (MSI_ADDR & ~64'h3f) && w.error) msi_failures++;
         if (w.addr != (MSI_ADDR & ~64'h3f)) begin
           records.push_back(w);
-          records_answered++;
+          if (!w.error && w.addr == EVT_BASE + 64 * (model_prod % (1 << evt_size_log2))) begin
+            covered.push_back(w);
+            model_prod++;
+          end
         end
       end
     end
   end
 
-  // EVT_PROD follows the answered records
+  // EVT_PROD follows the driver's view
   always @(posedge clk) begin
     // The writer sees a response one cycle after this model sends it, and counts it a cycle later
-    if (rst_n && (records_answered - int'(evt_prod) < 0 || records_answered - int'(evt_prod) > 2))
-    begin
-      error($sformatf("EVT_PROD %0d with %0d records answered", evt_prod, records_answered));
+    if (rst_n && (model_prod - int'(evt_prod) < 0 || model_prod - int'(evt_prod) > 2)) begin
+      error($sformatf("EVT_PROD %0d with %0d records covered", evt_prod, model_prod));
     end
+  end
+
+  // A driver that reads every record as soon as EVT_PROD covers it
+  logic consume_all = 1'b0;
+
+  always @(negedge clk) begin
+    if (consume_all) evt_cons = evt_prod;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -201,6 +249,8 @@ module tb;
     rd.req_valid = 1'b0;
     classify_events.valid = 1'b0;
     seq_events.valid = 1'b0;
+    lease_expire.valid = 1'b0;
+    lease_expire.slot = '0;
   endtask
 
   task automatic reset_engine(int cycles);
@@ -609,7 +659,8 @@ module tb;
         fill_slot(slot_t'(i + 16), sa_t'(i), '0, '0);
       end
       // Access in the first cycle after reset
-      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100), pkt_len_t'(100));
+      send_update(tenant_t'(1), DIR_OUT, 1'b1, slot_t'(17), 1'b1, DROP_NONE, pkt_len_t'(100),
+                  pkt_len_t'(100));
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_PACKETS] += 1;
       tenant_model[{tenant_t'(1), DIR_OUT}][COUNTER_BYTES] += 100;
       sa_model[1][COUNTER_PACKETS] += 1;
@@ -655,7 +706,8 @@ module tb;
       if ((n < 400 || n > 700) && $urandom_range(99) < 30) begin
         tenant = $urandom_range(3);
         reason = drop_reason_e'($urandom_range(1, 12));
-        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64), pkt_len_t'(64));
+        send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64),
+                    pkt_len_t'(64));
         drops[tenant].push_back(reason);
         total++;
       end
@@ -691,7 +743,7 @@ module tb;
   // -----------------------------------------------------------------------------------------
   // Event ring: full ring, lost events, MSI coalescing
 
-  task automatic push_classify_event(int index);
+  function automatic event_t classify_event(int index);
     event_t e;
     e = '0;
     e.kind = EVT_NULL_SA;
@@ -701,11 +753,35 @@ module tb;
     e.dst_port = 16'(index * 5);
     e.src_addr = {$urandom, $urandom, $urandom, $urandom};
     e.dst_addr = {$urandom, $urandom, $urandom, 32'(index)};
+    return e;
+  endfunction
+
+  task automatic push_classify_event(int index);
+    offer_event(1'b0, classify_event(index));
+  endtask
+
+  // Events offered in order, with the classifier losses counted before each
+  event_t offered[$];
+  int upstream_at_offer[$];
+  int upstream_lost = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && classify_lost) upstream_lost++;
+  end
+
+  // Offer one event on the classifier or the sequencing source until it is taken
+  task automatic offer_event(logic from_seq, event_t e);
+    offered.push_back(e);
+    upstream_at_offer.push_back(upstream_lost);
     @(negedge clk);
-    classify_events.valid = 1'b1;
-    classify_events.evt   = e;
-    do @(posedge clk); while (!classify_events.ready);
-    #0.5 classify_events.valid = 1'b0;
+    classify_events.valid = !from_seq;
+    classify_events.evt = e;
+    seq_events.valid = from_seq;
+    seq_events.evt = e;
+    do @(posedge clk); while (!(from_seq ? seq_events.ready : classify_events.ready));
+    #0.5;
+    classify_events.valid = 1'b0;
+    seq_events.valid = 1'b0;
   endtask
 
   function automatic int record_field(logic [AXI_DATA_W-1:0] data, int offset, int bytes);
@@ -745,8 +821,8 @@ module tb;
     foreach (records[i]) begin
       if (records[i].addr != EVT_BASE + 64 * (i % 4)) error($sformatf("record %0d address", i));
     end
-    foreach (answered_at_msi[i]) begin
-      if (answered_at_msi[i] < 2 * (i + 1))
+    foreach (covered_at_msi[i]) begin
+      if (covered_at_msi[i] < 2 * (i + 1))
         error($sformatf("MSI %0d before its records were answered", i));
     end
     if (evt_prod != 6) error($sformatf("EVT_PROD %0d", evt_prod));
@@ -774,6 +850,305 @@ module tb;
       if (record_field(records[i].data, EVT_OFF_TENANT, 1) != i) error("record tenant");
     end
     $display("evt_coalesce: %0d records, %0d MSIs", records.size(), msi_count);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Write errors: a failed record leaves EVT_PROD short of its slot and its event counts as lost
+
+  task automatic push_mem_error_event(int index, output event_t e);
+    e = '0;
+    e.kind = EVT_MEM_ERROR;
+    e.tenant = tenant_t'($urandom_range(63));
+    e.sa = sa_t'($urandom_range(SA_COUNT - 1));
+    e.access = mem_access_e'($urandom_range(3, 1));
+    e.reason = drop_reason_e'(8'($urandom_range(12, 1)));
+    e.count = 32'(index);
+    offer_event(1'b1, e);
+  endtask
+
+  // Offer the next event of the run, NULL_SA and memory error in turn, then wait gap cycles
+  task automatic push_next_event(int gap);
+    event_t e;
+    if (offered.size() % 2 == 0) push_classify_event(offered.size());
+    else push_mem_error_event(offered.size(), e);
+    repeat (gap) @(posedge clk);
+  endtask
+
+  // Position in offered of the event a record holds
+  function automatic int record_event_index(logic [AXI_DATA_W-1:0] data);
+    if (record_field(data, EVT_OFF_TYPE, 1) == EVT_MEM_ERROR) begin
+      return record_field(data, EVT_OFF_COUNT, 4);
+    end
+    return record_field(
+        data, EVT_OFF_DST_ADDR + 12, 1
+    ) << 24 | record_field(
+        data, EVT_OFF_DST_ADDR + 13, 1
+    ) << 16 | record_field(
+        data, EVT_OFF_DST_ADDR + 14, 1
+    ) << 8 | record_field(
+        data, EVT_OFF_DST_ADDR + 15, 1
+    );
+  endfunction
+
+  function automatic void check_record_fields(int position, logic [AXI_DATA_W-1:0] data, event_t e);
+    logic same;
+    same = record_field(data, EVT_OFF_TYPE, 1) == e.kind &&
+        record_field(data, EVT_OFF_TENANT, 1) == e.tenant;
+    if (e.kind == EVT_MEM_ERROR) begin
+      same &= record_field(data, EVT_OFF_SA, 2) == e.sa &&
+          record_field(data, EVT_OFF_REASON, 1) == e.access;
+    end else begin
+      same &= record_field(data, EVT_OFF_PROTO, 1) == e.l4_proto &&
+          record_field(data, EVT_OFF_SRC_PORT, 2) == e.src_port &&
+          record_field(data, EVT_OFF_DST_PORT, 2) == e.dst_port;
+    end
+    if (!same) error($sformatf("record %0d fields differ from event %0d", position, e.count));
+  endfunction
+
+  // Walk the records EVT_PROD covers. Events appear once and in order, and the EVENTS_LOST
+  // records ahead of each event add up to the events missing before it.
+  function automatic void check_driver_view(string what);
+    logic [AXI_DATA_W-1:0] data;
+    int next;
+    int index;
+    int reported;
+    int missing;
+    int lost_records;
+
+    next = 0;
+    reported = 0;
+    missing = 0;
+    lost_records = 0;
+    foreach (covered[i]) begin
+      data = covered[i].data;
+      if (record_field(data, EVT_OFF_TYPE, 1) == EVT_EVENTS_LOST) begin
+        if (record_field(data, EVT_OFF_COUNT, 4) == 0) error($sformatf("record %0d: no loss", i));
+        reported += record_field(data, EVT_OFF_COUNT, 4);
+        lost_records++;
+        continue;
+      end
+      index = record_event_index(data);
+      if (index < next || index >= offered.size()) begin
+        error($sformatf("record %0d holds event %0d, next expected %0d", i, index, next));
+        continue;
+      end
+      missing += index - next;
+      if (reported != missing + upstream_at_offer[index]) begin
+        error($sformatf(
+              "%s: before event %0d, %0d events reported lost, %0d missing and %0d lost upstream",
+              what,
+              index,
+              reported,
+              missing,
+              upstream_at_offer[index]
+              ));
+      end
+      check_record_fields(i, data, offered[index]);
+      next = index + 1;
+    end
+    missing += offered.size() - next;
+    if (reported != missing + upstream_lost)
+      error($sformatf(
+            "%s: %0d events reported lost, %0d missing and %0d lost upstream",
+            what,
+            reported,
+            missing,
+            upstream_lost
+            ));
+    if (events_lost != 32'(missing + upstream_lost))
+      error($sformatf(
+            "%s: EVENTS_LOST %0d, %0d events missing and %0d lost upstream",
+            what,
+            events_lost,
+            missing,
+            upstream_lost
+            ));
+    if (int'(evt_prod) != model_prod)
+      error($sformatf("%s: EVT_PROD %0d, %0d records covered", what, evt_prod, model_prod));
+    $display("%s: %0d of %0d events in %0d records, %0d lost and %0d lost upstream in %0d %s",
+             what, offered.size() - missing, offered.size(), covered.size(), missing,
+             upstream_lost, lost_records, "EVENTS_LOST records");
+  endfunction
+
+  function automatic int writes_to(int slot);
+    return slot_writes.exists(slot) ? slot_writes[slot] : 0;
+  endfunction
+
+  // Count of the EVENTS_LOST record that EVT_PROD covers at a given ring position
+  function automatic int covered_lost_count(int position);
+    if (position >= covered.size() || record_field(
+            covered[position].data, EVT_OFF_TYPE, 1
+        ) != EVT_EVENTS_LOST)
+      return -1;
+    return record_field(covered[position].data, EVT_OFF_COUNT, 4);
+  endfunction
+
+  task automatic evt_mem_errors();
+    localparam int Slots = 64;
+    int slot;
+    int position;
+    int writes_before;
+    int writes_idle;
+    int lost_before;
+    int failed;
+    int failed_lost_count;
+
+    msi_enable  = 1'b1;
+    coal_count  = 16'd4;
+    coal_timer  = 24'd2000;
+    consume_all = 1'b1;
+
+    $display("evt_mem_errors: 40 events, every fourth record write and every other MSI fail");
+    fail_every = 4;
+    fail_msis  = 1'b1;
+    for (int i = 0; i < 40; i++) push_next_event($urandom_range(30));
+    repeat (300) @(posedge clk);
+    fail_every = 0;
+    failed = 0;
+    foreach (records[i]) if (records[i].error) failed++;
+    if (failed == 0) error("no record write failed");
+    $display("evt_mem_errors: %0d record writes, %0d failed", records.size(), failed);
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("every fourth write failing");
+
+    $display("evt_mem_errors: two failures in a row on one slot, the second an EVENTS_LOST record");
+    position = model_prod;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    fail_slot = slot;
+    fail_slot_times = 2;
+    for (int i = 0; i < 4; i++) push_next_event(100);
+    check_driver_view("two failures on one slot");
+    if (writes_to(slot) - writes_before != 3)
+      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
+    failed_lost_count = -1;
+    foreach (records[i]) begin
+      if (records[i].error && records[i].addr == EVT_BASE + 64 * slot && record_field(
+              records[i].data, EVT_OFF_TYPE, 1
+          ) == EVT_EVENTS_LOST)
+        failed_lost_count = record_field(records[i].data, EVT_OFF_COUNT, 4);
+    end
+    if (failed_lost_count != 1)
+      error($sformatf(
+            "failed EVENTS_LOST record on slot %0d counts %0d, expected 1", slot, failed_lost_count
+            ));
+    if (covered_lost_count(position) != 2)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected 2", slot, covered_lost_count(position)));
+
+    // A classifier loss keeps the carrier waiting behind the EVENTS_LOST record, which then fails
+    $display("evt_mem_errors: carrier held back by a new loss while its EVENTS_LOST record fails");
+    position = model_prod;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    lost_before = upstream_lost;
+    fail_slot = slot;
+    fail_slot_times = 2;
+    push_next_event(100);
+    @(negedge clk);
+    classify_lost = 1'b1;
+    push_next_event(0);
+    classify_lost = 1'b0;
+    lost_before   = upstream_lost - lost_before;
+    repeat (100) @(posedge clk);
+    push_next_event(100);
+    check_driver_view("carrier held back");
+    if (writes_to(slot) - writes_before != 3)
+      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
+    if (covered_lost_count(position) != 2 + lost_before)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected %0d",
+            slot,
+            covered_lost_count(
+                position
+            ),
+            2 + lost_before
+            ));
+
+    $display("evt_mem_errors: every write to one slot fails, 10 events, then the slot heals");
+    position = model_prod + 2;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    lost_before = int'(events_lost);
+    fail_slot = slot;
+    fail_slot_times = -1;
+    for (int i = 0; i < 10; i++) push_next_event(100);
+    repeat (200) @(posedge clk);
+    if (model_prod != position)
+      error($sformatf("%0d records covered with slot %0d failing", model_prod, slot));
+    if (int'(events_lost) - lost_before != 8)
+      error($sformatf("EVENTS_LOST rose by %0d, expected 8", int'(events_lost) - lost_before));
+    if (writes_to(slot) - writes_before != 8)
+      error($sformatf("%0d writes to slot %0d for 8 events", writes_to(slot) - writes_before, slot
+            ));
+    writes_idle = records_taken;
+    repeat (3000) @(posedge clk);
+    if (records_taken != writes_idle)
+      error($sformatf("%0d record writes with no new event", records_taken - writes_idle));
+    $display("evt_mem_errors: %0d writes to the failing slot, none while idle", writes_to(slot
+             ) - writes_before);
+    fail_slot_times = 0;
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("one slot always failing");
+    if (covered_lost_count(position) != 8)
+      error($sformatf(
+            "slot %0d holds EVENTS_LOST of %0d, expected 8", slot, covered_lost_count(position)));
+
+    // Each MSI follows one more covered record at least, and the last follows them all
+    repeat (2500) @(posedge clk);
+    foreach (covered_at_msi[i]) begin
+      if (covered_at_msi[i] < i + 1)
+        error($sformatf("MSI %0d with %0d records covered", i, covered_at_msi[i]));
+    end
+    if (msi_count == 0 || covered_at_msi[msi_count-1] != model_prod)
+      error("no MSI after the timer for the last records");
+    if (msi_failures == 0) error("no MSI write failed");
+    $display("evt_mem_errors: %0d records covered, %0d MSIs, %0d failed", model_prod, msi_count,
+             msi_failures);
+  endtask
+
+  // Offer classifier events back to back, each in the cycle after the one before is taken
+  task automatic stream_classify_events(int count);
+    event_t e;
+    @(negedge clk);
+    for (int i = 0; i < count; i++) begin
+      e = classify_event(offered.size());
+      offered.push_back(e);
+      upstream_at_offer.push_back(upstream_lost);
+      classify_events.valid = 1'b1;
+      classify_events.evt   = e;
+      do @(posedge clk); while (!classify_events.ready);
+      @(negedge clk);
+    end
+    classify_events.valid = 1'b0;
+  endtask
+
+  // A full ring of four, freed in the cycle after the first event that it drops, while events
+  // keep coming. The EVENTS_LOST record must still come before the next event.
+  task automatic evt_ring_refill();
+    $display("evt_ring_refill: ring of 4, freed right after its first drop, 20 rounds");
+    evt_size_log2 = 5'd2;
+    for (int round = 0; round < 20; round++) begin
+      // Fill the ring exactly, with nothing lost since the last EVENTS_LOST record
+      @(negedge clk);
+      evt_cons = evt_prod;
+      push_next_event(60);
+      while (model_prod - int'(evt_cons) < 4) push_next_event(60);
+
+      // Stream events and free the ring right after the first is dropped
+      fork
+        stream_classify_events(6);
+        begin
+          do @(posedge clk); while (!(classify_events.ready || seq_events.ready));
+          @(negedge clk);
+          evt_cons = evt_prod;
+        end
+      join
+      repeat (100) @(posedge clk);
+    end
+    consume_all = 1'b1;
+    for (int i = 0; i < 2; i++) push_next_event(100);
+    check_driver_view("evt_ring_refill");
   endtask
 
   // -----------------------------------------------------------------------------------------
@@ -822,8 +1197,8 @@ module tb;
       fill_slot(slot, sa_t'(r), '0, '0);
       for (int n = 0; n < 1 + $urandom_range(3); n++) begin
         @(negedge clk);
-        send_update(tenant_t'(1), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE,
-                    pkt_len_t'($urandom_range(64, 1500)), pkt_len_t'(100));
+        send_update(tenant_t'(1), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE, pkt_len_t'($urandom_range(
+                    64, 1500)), pkt_len_t'(100));
       end
       @(negedge clk);
       stat.valid = 1'b0;
@@ -839,12 +1214,99 @@ module tb;
       loaded_stats[COUNTER_PACKETS] = 64'($urandom());
       refill_and_read(slot, sa_t'(r + 1000), loaded_stats, loaded, count, stats);
       if (count != loaded) begin
-        error($sformatf("slot %0d: read after refill gave %0d bytes %0d packets, loaded %0d %0d",
-                        slot, count.bytes, count.packets, loaded.bytes, loaded.packets));
+        error($sformatf(
+              "slot %0d: read after refill gave %0d bytes %0d packets, loaded %0d %0d",
+              slot,
+              count.bytes,
+              count.packets,
+              loaded.bytes,
+              loaded.packets
+              ));
       end
       if (stats != loaded_stats) error($sformatf("slot %0d: counters after refill differ", slot));
     end
     $display("life_refill_read: done");
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Lease write errors: the slot reads as hard-expired at dispatch and in its write-back, through
+  // an update of the SA, until a fill of the slot
+
+  task automatic life_read(input slot_t slot, output life_count_t count);
+    @(negedge clk);
+    life.req_valid = 1'b1;
+    life.req_slot = slot;
+    @(posedge clk);
+    #0.5 life.req_valid = 1'b0;
+    if (!life.resp_valid) error("lifetime read without response");
+    count = life.resp_count;
+  endtask
+
+  task automatic update_slot(slot_t slot, sa_t sa, dir_e dir);
+    @(negedge clk);
+    fill.stats_valid = 1'b1;
+    fill.slot = slot;
+    fill.sa = sa;
+    fill.dir = dir;
+    fill.life_only = 1'b1;
+    fill.life = '0;
+    fill.stats = '0;
+    fill.limits = '0;
+    do @(posedge clk); while (!fill.stats_ready);
+    #0.5 fill.stats_valid = 1'b0;
+    fill.life_only = 1'b0;
+  endtask
+
+  task automatic check_expired(input string step, input slot_t slot, input logic want);
+    life_count_t count;
+    counters_t stats;
+    life_read(slot, count);
+    if (count.hard_expired !== want)
+      error($sformatf("%s: slot %0d reads hard-expired %0b at dispatch", step, slot,
+                      count.hard_expired));
+    read_back(slot, count, stats);
+    if (count.hard_expired !== want)
+      error($sformatf("%s: slot %0d writes back hard-expired %0b", step, slot, count.hard_expired));
+  endtask
+
+  task automatic life_lease_expire();
+    slot_t slot;
+    slot_t other;
+    life_count_t count;
+    int rounds;
+
+    rounds = 20;
+    $display("life_lease_expire: %0d rounds of lease error, update and refill", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      slot  = slot_t'($urandom_range(SLOTS - 1));
+      other = slot_t'((int'(slot) + 1 + $urandom_range(SLOTS - 2)) % SLOTS);
+      fill.dir = DIR_OUT;
+      fill_slot(slot, sa_t'(r), '0, '0);
+      fill_slot(other, sa_t'(r + 100), '0, '0);
+      check_expired("after fill", slot, 1'b0);
+
+      // The error pulse, with a dispatch read of the slot in the same cycle
+      @(negedge clk);
+      lease_expire.valid = 1'b1;
+      lease_expire.slot = slot;
+      life.req_valid = 1'b1;
+      life.req_slot = slot;
+      @(posedge clk);
+      #0.5 lease_expire.valid = 1'b0;
+      life.req_valid = 1'b0;
+      count = life.resp_count;
+      if (!count.hard_expired) error($sformatf("slot %0d: read beside the error not expired", slot));
+      repeat ($urandom_range(3)) @(posedge clk);
+      check_expired("after error", slot, 1'b1);
+      check_expired("other slot", other, 1'b0);
+
+      // An update writes no lease, so the SA stays expired; a fill starts a new SA
+      update_slot(slot, sa_t'(r), DIR_OUT);
+      check_expired("after update", slot, 1'b1);
+      fill_slot(slot, sa_t'(r + 200), '0, '0);
+      check_expired("after refill", slot, 1'b0);
+    end
+    $display("life_lease_expire: done");
   endtask
 
   // -----------------------------------------------------------------------------------------
@@ -859,12 +1321,15 @@ module tb;
       "life_hard_exact": life_hard_exact();
       "life_inbound_forged": life_inbound_forged();
       "life_refill_read": life_refill_read();
+      "life_lease_expire": life_lease_expire();
       "stats_counters": counters_random(3000, 1'b0);
       "stats_reset_mid_traffic": counters_random(2000, 1'b1);
       "drop_summary": drop_summary();
       "evt_ring_full": evt_ring_full();
       "evt_coal_count": evt_coalesce(1'b0);
       "evt_coal_timer": evt_coalesce(1'b1);
+      "evt_mem_errors": evt_mem_errors();
+      "evt_ring_refill": evt_ring_refill();
       default: error({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

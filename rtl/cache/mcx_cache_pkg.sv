@@ -12,8 +12,14 @@ package mcx_cache_pkg;
   localparam int unsigned PEND_W = PAGE_W + 1;
   localparam int unsigned LIST_COUNT_W = PAGE_W + 1;
   localparam int unsigned OCC_W = 11;
-  localparam int unsigned WB_DEPTH = 8;
-  localparam int unsigned WB_W = 3;
+  localparam int unsigned WB_DEPTH = 64;
+  localparam int unsigned WB_W = 6;
+
+  // Write-back entries that a new miss leaves to retries, commands and overflow releases
+  localparam int unsigned WB_RESERVE = 4;
+
+  // Write-backs of a flush or a delete drain in flight at once
+  localparam int unsigned WB_COMMAND_MAX = 8;
 
   // Idle ticks come every COLD_TIME/8 cycles, so a line is cold after between 1 and 9/8 COLD_TIME
   localparam logic [IDLE_W-1:0] COLD_IDLE = IDLE_W'(9);
@@ -76,6 +82,7 @@ package mcx_cache_pkg;
 
   // Fields that live in the sequencing and statistics units
   typedef struct packed {
+    tenant_t        tenant;
     seq_t           seq;
     replay_window_t window;
     life_count_t    life;
@@ -180,6 +187,7 @@ package mcx_cache_pkg;
     slot_fields_t fields;
     logic [7:0] flags;
     flags = record[8*CTX_OFF_FLAGS+:8];
+    fields.tenant = record[8*CTX_OFF_TENANT+:TENANT_W];
     fields.seq = record[8*CTX_OFF_SEQ_LEASE+:64];
     fields.window.top = record[8*CTX_OFF_WINDOW_TOP+:64];
     fields.window.bitmap = record[8*CTX_OFF_WINDOW_BITMAP+:WINDOW_MAX];

@@ -118,8 +118,10 @@ module mcx_top
   mcx_desc_if retry_desc ();
   mcx_event_if classify_event[DIRS] ();
   mcx_event_if classify_events ();
+  mcx_event_if cache_events ();
   mcx_event_if stats_events ();
   mcx_event_if seq_events ();
+  mcx_expire_if lease_expire ();
 
   mcx_tenant_cfg_if tenant_cfg ();
   mcx_cache_cmd_if cache_cmd ();
@@ -382,6 +384,7 @@ module mcx_top
       .wb_mem         (wb_wr),
       .slot_fill      (slot_fill),
       .slot_wb        (slot_wb),
+      .events         (cache_events),
       .looked_up_count(looked_up_count)
   );
 
@@ -449,6 +452,8 @@ module mcx_top
       .fill           (slot_fill),
       .wb             (slot_wb),
       .lease_mem      (lease_wr),
+      .expire         (lease_expire),
+      .events         (seq_events),
       .count_window   (count_window),
       .count_seq_read (count_seq_read),
       .count_seq_write(count_seq_write)
@@ -518,6 +523,7 @@ module mcx_top
       .stat            (stat),
       .fill            (slot_fill),
       .wb              (slot_wb),
+      .expire          (lease_expire),
       .rd              (stats_rd),
       .events          (stats_events),
       .host_accept     (admit_valid[HostSide]),
@@ -538,12 +544,9 @@ module mcx_top
       .rst_n   (rst_n),
       .outbound(classify_event[HostSide]),
       .inbound (classify_event[NetSide]),
+      .cache   (cache_events),
       .merged  (classify_events)
   );
-
-  // Leave the sequencing event input idle, since the statistics unit raises sequence overflow
-  assign seq_events.valid = 1'b0;
-  assign seq_events.evt   = '0;
 
   mcx_event_wr u_event_wr (
       .clk            (clk),
