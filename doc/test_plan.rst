@@ -271,12 +271,13 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
-   "Memory errors on command fetches, completions, events and MSIs", none, "``cmd_mem_errors``, ``evt_mem_errors``, ``axi_master_errors``, ``axi_regs``"
+   "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``", "``cmd_mem_errors``, ``evt_mem_errors``, ``axi_master_errors``, ``axi_regs``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
    "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
-   "Memory errors on context fills and write-backs", none, "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
+   "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
+   "Memory errors on lease writes", ``top_mem_error_lease``, "``seq_lease_error_fill``, ``seq_lease_error_renew``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
@@ -336,14 +337,14 @@ packet can have, and ``drop_in`` leaves out ``policy``, ``ownership`` and
 ``UNSUPPORTED`` has no bin, because this build names no request that it
 leaves out.
 
-The first seed of every test in ``dv/top/tests.list`` hits 116 of the 135
-bins. These stay unhit:
+Before the memory error tests, the first seed of every test in
+``dv/top/tests.list`` hit 116 of the 135 bins. ``top_mem_error_command`` now
+hits every ``mem_error`` bin and ``top_mem_error_fill`` hits
+``drop_in.reason.sa_invalid``. These stay unhit:
 
-* every ``mem_error`` bin and ``sa_add_table_full``, because host memory
-  always answers OKAY and no test fills both buckets of an SPI,
-* ``delivered_in.vlan_tags.two``, ``host_status.status.exc_ike`` and
-  ``drop_in.reason.sa_invalid``, which ``top_mixed`` reaches on some seeds only
-  or not at all,
+* ``sa_add_table_full``, because no test fills both buckets of an SPI,
+* ``delivered_in.vlan_tags.two`` and ``host_status.status.exc_ike``, which
+  ``top_mixed`` reaches on some seeds only or not at all,
 * ``drop_out.reason.flushed`` and ``drop_in.reason.flushed``, because no test
   flushes a tenant with packets queued,
 * ``ingress_out.reason.window``, ``ingress_in.reason.window``,
