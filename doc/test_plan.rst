@@ -20,7 +20,7 @@ with behavioral models written as plain SystemVerilog classes:
    MAC client, network ingress, "Frames at 100 Gb/s line rate or at ``+offered_gbps``, counting 24 bytes of preamble, FCS and gap per frame"
    MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
    Host DMA, host egress, "Random backpressure (``+host_stall``)"
-   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset"
+   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset, SLVERR or DECERR on chosen accesses (see `Memory error tests`_)"
    Command driver, AXI4-Lite and memory, "Rings, doorbells, completions, event ring and MSI"
    IPsec peer, network ingress, "ESP frames sealed by scapy with random IVs"
 
@@ -85,6 +85,10 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_events``, "Policy drops and null-SA frames under each tenant default, in groups separated by more than ``EVT_COAL_TIMER`` (count 4, timer 1,000 cycles), including IPv6 and fragments", "Null-SA records with protocol, ports and addresses, drop summaries that split each tenant's drops in order, and the MSI rule"
    ``top_event_ring_full``, "Ten null-SA events into a ring of four records, then two more after the driver empties it, with ``EVT_COAL_COUNT`` of zero", "The ring fills, ``EVENTS_LOST`` counts six, the first record after room is ``EVENTS_LOST`` with a count of six, and every record is signalled on its own"
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
+   ``top_mem_error_fill``, "Tenant 3 warms an outbound and an inbound SA and is flushed. Four packets on each SA then miss while both record fills are answered with an error after 1,500 cycles (every beat of one, beat 9 alone of the other), and four more packets follow.", "The packets on the failed fills are ``SA_INVALID``, each record is read once, one ``MEM_ERROR`` event (access 1) names each SA, and the later packets fill again and pass"
+   ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
+   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, ``EVT_PROD`` stops short of the failed event slot while ``EVENTS_LOST`` counts the event and the next ``EVENTS_LOST`` record reports it, and a later MSI arrives"
+   ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
 
 Throughput tests
 ----------------
@@ -193,6 +197,37 @@ count is reached, or at once with a count of zero. Each bound allows 64 cycles
 for the write channel and the engine's own pipeline, which the specification
 does not state.
 
+Memory error tests
+------------------
+
+Host memory answers chosen accesses with SLVERR or DECERR. A test sets a rule
+with an address range, reads or writes, a strobe pattern and a number of
+bursts. The strobe pattern is any, full beats only, or partial beats, which
+picks out lease and MSI writes. Every beat of a matching burst carries the
+error, or a read rule names one beat, and data of a refused write is not
+stored. Every other access is answered OKAY with the usual latency and order.
+An error on a context record is handed to the reference model as it is
+answered: a fill read raises a ``MEM_ERROR`` event with access code 1, a lease
+write expires the SA and raises access code 2, and a full write-back raises
+access code 3.
+
+In these tests tenants 1 and 2 send good traffic each way throughout, one frame
+every 100 cycles (``+background_gap``), and the model checks every frame.
+Tenant 3, and tenant 4 for FLUSH, take the errors in steps. A step sends a
+group of its frames and waits until they have left and the tenant's counters
+read by STATS_READ equal the model's. After each error the test checks that
+``STATUS.MEM_ERROR`` is set and that a write of one clears it, and at the end
+that every rule was used. The eviction step of ``top_mem_error_writes`` assumes
+that SA indices 128 apart share a cache set, which the specification does not
+state. After a failed write-back the test deletes the SA and takes ``OK`` or
+``NO_SA``, because the record in host memory holds the SA only if an earlier
+write-back stored it.
+
+Host memory places write data by the beat-aligned address, as AXI4 does. In the
+memory error tests, every outbound sequence number on network egress is checked
+against the end of the last lease that host memory acknowledged for its SA, and
+a burst whose address is not aligned to its 64-byte beat fails the test.
+
 Invariants
 ----------
 
@@ -236,12 +271,13 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
-   "Memory errors on command fetches, completions, events and MSIs", none, "``cmd_mem_errors``, ``evt_mem_errors``, ``axi_master_errors``, ``axi_regs``"
+   "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``", "``cmd_mem_errors``, ``evt_mem_errors``, ``axi_master_errors``, ``axi_regs``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
    "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
-   "Memory errors on context fills and write-backs", none, "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
+   "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
+   "Memory errors on lease writes", ``top_mem_error_lease``, "``seq_lease_error_fill``, ``seq_lease_error_renew``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
@@ -301,14 +337,14 @@ packet can have, and ``drop_in`` leaves out ``policy``, ``ownership`` and
 ``UNSUPPORTED`` has no bin, because this build names no request that it
 leaves out.
 
-The first seed of every test in ``dv/top/tests.list`` hits 116 of the 135
-bins. These stay unhit:
+Before the memory error tests, the first seed of every test in
+``dv/top/tests.list`` hit 116 of the 135 bins. ``top_mem_error_command`` now
+hits every ``mem_error`` bin and ``top_mem_error_fill`` hits
+``drop_in.reason.sa_invalid``. These stay unhit:
 
-* every ``mem_error`` bin and ``sa_add_table_full``, because host memory
-  always answers OKAY and no test fills both buckets of an SPI,
-* ``delivered_in.vlan_tags.two``, ``host_status.status.exc_ike`` and
-  ``drop_in.reason.sa_invalid``, which ``top_mixed`` reaches on some seeds only
-  or not at all,
+* ``sa_add_table_full``, because no test fills both buckets of an SPI,
+* ``delivered_in.vlan_tags.two`` and ``host_status.status.exc_ike``, which
+  ``top_mixed`` reaches on some seeds only or not at all,
 * ``drop_out.reason.flushed`` and ``drop_in.reason.flushed``, because no test
   flushes a tenant with packets queued,
 * ``ingress_out.reason.window``, ``ingress_in.reason.window``,
