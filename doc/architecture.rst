@@ -345,6 +345,13 @@ between the directions takes the single dispatch slot per cycle. DRR picks among
 gives a queue a quantum of its weight times the base quantum. A queue whose
 token bucket is empty is not eligible.
 
+A retry of a pending list sends only the packet at its head back to the cache.
+The cache asks for a retry only while the tenant has room under its MSHR cap,
+so that packet never parks again, and it asks for the next one once the
+decision on this one leaves room. A longer replay could park a packet a second
+time at the tail, behind later packets of its SA that joined the list
+meanwhile.
+
 The classifier checks an outbound sideband SA index against the tenant's range
 before lookup, so a packet never pins another tenant's line. Dispatch reads the
 crypto context (or the old-context entry) and runs every drop check before it

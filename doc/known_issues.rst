@@ -25,7 +25,7 @@ Weaknesses found in the design
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
    Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
-   Cache and scheduler, "A retry that parks again goes to the tail of the pending list. The scheduler replays a whole pending list per retry, so a pass with more misses than the tenant's MSHR cap allows parks some again, behind later packets of the same SA.", "Retries never park again for want of a write-back entry or an MSHR, since the read stage takes them only with both sure to be free. The unit testbench's scheduler model replays one packet per retry."
+   Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``). Retries never park again for want of a write-back entry or an MSHR, since the read stage takes them only with both sure to be free."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
    Cache and dispatch, "Two register arrays over 4,096 bits remain in flops: the cache's pin counts (10,560 bits) and the dispatch check queue (8,888).", "Every cycle can carry a pin, an unpin at another slot and the set and slot reads, which would need four read ports. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."

@@ -225,7 +225,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Unknown SPI, destination mismatch, ICV, padding, replay", ``top_mixed``, "``spi_directed``, ``esp_in_errors``, ``seq_replay_never_dup``, ``dispatch_drops``"
    "Malformed, truncated and bad-checksum frames", ``top_mixed``, "``parser_mix``, ``parser_abort_reset``"
    "Ownership error changes nothing", "``top_mixed``, ``top_command_status``", ``cmd_ownership``
-   "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``"
+   "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``, ``pending_retry_cap``"
    "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
    "Rekey or delete while three lanes hold the SA", "``top_rekey_three_lanes``, ``top_delete_inflight``", "``cmd_hitless``, ``cache_update_drain``"
    "ESN low half wrapping with the window across the wrap", ``top_esn_wrap``, ``seq_esn_wrap_window_straddle``

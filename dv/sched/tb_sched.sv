@@ -119,6 +119,7 @@ module tb;
   int unsigned handed = 0;
   int unsigned enqueued = 0;
   int unsigned retried = 0;
+  logic cap_model = 1'b0;
 
   // Expected order per queue, per MSHR list and per pending list
   int unsigned queue_order[QUEUES][$];
@@ -508,6 +509,7 @@ module tb;
     end
     p = packets[tag.head];
     queue = {p.tenant, p.dir};
+    if (cap_model) sa_order_check(p);
     from_pending = 1'b0;
     if (tag.drop_reason == DROP_FLUSHED && pending_order[p.tenant].size() != 0 &&
         pending_order[p.tenant][0] == p.id) begin
@@ -587,6 +589,10 @@ module tb;
   task automatic retried_one();
     packet_t p;
     p = packets[retry.desc.pkt.head];
+    if (cap_model) begin
+      looked_up_one(p);
+      return;
+    end
     if (pending_order[p.tenant].size() == 0 || pending_order[p.tenant][0] != p.id) begin
       fail($sformatf("retry of packet %0d out of order", p.id));
     end else begin
@@ -1157,6 +1163,199 @@ module tb;
     $display("%0d packets retried, %0d dispatched", retried, handed);
   endtask
 
+  // Cache model behind the retry port, with per-tenant MSHR caps and re-parking at the tail
+  localparam int unsigned LOOKUP_DELAY = 8;
+  localparam int unsigned MODEL_SAS = 6;
+
+  int unsigned model_sa[int unsigned];
+  int unsigned sa_input_order[MODEL_SAS][$];
+  int unsigned sa_checked = 0;
+  int unsigned reparked = 0;
+  packet_t lookup_packets[$];
+  longint lookup_due[$];
+  int model_cap[TENANTS];
+  int model_used[TENANTS];
+  int model_pending[TENANTS];
+  logic model_retry_busy[TENANTS];
+  logic sa_cached[MODEL_SAS];
+  int sa_mshr[MODEL_SAS];
+  longint mshr_fill_due[MSHRS];
+  int mshr_sa[MSHRS];
+
+  function automatic void sa_order_check(packet_t p);
+    int unsigned sa;
+    sa = model_sa[p.id];
+    if (sa_input_order[sa].size() == 0 || sa_input_order[sa][0] != p.id) begin
+      fail($sformatf(
+           "packet %0d of SA %0d dispatched out of SA order (expected %0d)",
+           p.id,
+           sa,
+           sa_input_order[sa].size() ? sa_input_order[sa][0] : -1
+           ));
+      for (int k = 0; k < sa_input_order[sa].size(); k++) begin
+        if (sa_input_order[sa][k] == p.id) begin
+          sa_input_order[sa].delete(k);
+          break;
+        end
+      end
+    end else begin
+      void'(sa_input_order[sa].pop_front());
+      sa_checked++;
+    end
+  endfunction
+
+  // Start the lookup of a retried packet, which the model decides a few cycles later
+  function automatic void looked_up_one(packet_t p);
+    for (int k = 0; k < pending_order[p.tenant].size(); k++) begin
+      if (pending_order[p.tenant][k] == p.id) begin
+        pending_order[p.tenant].delete(k);
+        break;
+      end
+    end
+    retried++;
+    lookup_packets.push_back(p);
+    lookup_due.push_back(cycle + LOOKUP_DELAY);
+  endfunction
+
+  function automatic int free_mshr();
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr_sa[m] < 0) return m;
+    end
+    return -1;
+  endfunction
+
+  // Decide a lookup as the cache does: hit, merge, miss under the cap, or park
+  task automatic model_decide(packet_t p, logic from_retry);
+    int unsigned sa;
+    int m;
+    sa = model_sa[p.id];
+    if (from_retry) begin
+      model_pending[p.tenant]--;
+      model_retry_busy[p.tenant] = 1'b0;
+    end
+    if (!from_retry && model_pending[p.tenant] != 0) begin
+      model_pending[p.tenant]++;
+      enqueue(p, LIST_PENDING, 0);
+    end else if (sa_cached[sa]) begin
+      enqueue(p, LIST_QUEUE, 0);
+    end else if (sa_mshr[sa] >= 0) begin
+      enqueue(p, LIST_MSHR, sa_mshr[sa]);
+    end else if (model_used[p.tenant] < model_cap[p.tenant] && free_mshr() >= 0) begin
+      m = free_mshr();
+      model_used[p.tenant]++;
+      sa_mshr[sa] = m;
+      mshr_sa[m] = sa;
+      mshr_fill_due[m] = cycle + 20 + $urandom % 60;
+      enqueue(p, LIST_MSHR, m);
+    end else begin
+      if (from_retry) reparked++;
+      model_pending[p.tenant]++;
+      enqueue(p, LIST_PENDING, 0);
+    end
+  endtask
+
+  // Run one cycle of the model: decisions that are due, fills, then retries
+  task automatic model_step();
+    int unsigned sa;
+    while (lookup_packets.size() != 0 && lookup_due[0] <= cycle) begin
+      packet_t p;
+      p = lookup_packets.pop_front();
+      void'(lookup_due.pop_front());
+      model_decide(p, 1'b1);
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr_sa[m] >= 0 && mshr_fill_due[m] <= cycle) begin
+        sa = mshr_sa[m];
+        list_move(LIST_OP_SPLICE_MSHR, m, sa % 2, DIR_OUT);
+        sa_cached[sa] = 1'b1;
+        sa_mshr[sa] = -1;
+        mshr_sa[m] = -1;
+        model_used[sa%2]--;
+      end
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (model_pending[t] != 0 && !model_retry_busy[t] && model_used[t] < model_cap[t]) begin
+        model_retry_busy[t] = 1'b1;
+        list_move(LIST_OP_PENDING_RETRY, 0, t, DIR_OUT);
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  // Admit a new packet of model SA sa, owned by tenant sa % 2
+  task automatic model_admit(int unsigned sa, output packet_t p);
+    while (!new_packet(p, sa % 2, DIR_OUT, 64 + $urandom % 1500, ACTION_BYPASS, 0)) model_step();
+    model_sa[p.id] = sa;
+    sa_input_order[sa].push_back(p.id);
+    model_decide(p, 1'b0);
+  endtask
+
+  function automatic logic model_idle();
+    logic idle;
+    idle = lookup_packets.size() == 0;
+    for (int t = 0; t < 2; t++) if (model_pending[t] != 0) idle = 1'b0;
+    for (int m = 0; m < MSHRS; m++) if (mshr_sa[m] >= 0) idle = 1'b0;
+    return idle;
+  endfunction
+
+  task automatic test_pending_retry_cap();
+    packet_t p;
+    longint start;
+    int unsigned first_id;
+    cap_model = 1'b1;
+    for (int t = 0; t < 4; t++) set_tenant(t, 1, 0, 0);
+    for (int t = 0; t < TENANTS; t++) begin
+      model_cap[t] = 1;
+      model_used[t] = 0;
+      model_pending[t] = 0;
+      model_retry_busy[t] = 1'b0;
+    end
+    for (int s = 0; s < MODEL_SAS; s++) begin
+      sa_cached[s] = 1'b0;
+      sa_mshr[s]   = -1;
+    end
+    for (int m = 0; m < MSHRS; m++) mshr_sa[m] = -1;
+
+    // Tenant 0 at its cap of one, with packets of SAs 2 and 4 waiting on its pending list
+    model_admit(0, p);
+    model_admit(2, p);
+    model_admit(4, p);
+
+    // Admit a packet of SA 4 once the retry has started, ahead of the decision on the older one
+    while (lookup_packets.size() == 0) model_step();
+    first_id = lookup_packets[0].id;
+    if (sa_input_order[4].size() == 0) fail("no packet of SA 4 waits ahead of the new one");
+    model_admit(4, p);
+    $display("cycle %0d: packet %0d of SA 4 admitted behind retried packet %0d", cycle, p.id,
+             first_id);
+
+    // Drain the case, then run a random mix on two tenants with caps of one and two
+    start = cycle;
+    while (!model_idle() && cycle - start < 20000) model_step();
+    $display("cycle %0d: case done, %0d parked again", cycle, reparked);
+    model_cap[1] = 2;
+    for (int k = 0; k < 400; k++) begin
+      if ($urandom % 3 == 0) begin
+        model_admit($urandom % MODEL_SAS, p);
+      end else begin
+        model_step();
+      end
+      if ($urandom % 50 == 0) begin
+        // Age one SA out, so it misses again
+        sa_cached[$urandom%MODEL_SAS] = 1'b0;
+      end
+    end
+    start = cycle;
+    while (!model_idle() && cycle - start < 50000) model_step();
+    if (!model_idle()) fail("the cache model did not drain");
+    wait_drained(50000);
+    for (int s = 0; s < MODEL_SAS; s++) begin
+      if (sa_input_order[s].size() != 0) fail($sformatf("SA %0d has packets left", s));
+    end
+    $display("%0d packets checked in SA order, %0d parked again", sa_checked, reparked);
+    if (sa_checked == 0) fail("no packet was checked in SA order");
+  endtask
+
   // One tenant's packets meet every dispatch check, some back to back on one SA
   task automatic test_dispatch_drops();
     set_tenant(1, 1, 0, 0);
@@ -1513,6 +1712,7 @@ module tb;
       "mshr_splice_order": test_mshr_splice_order();
       "mshr_splice_drop": test_mshr_splice_drop();
       "pending_retry_order": test_pending_retry_order();
+      "pending_retry_cap": test_pending_retry_cap();
       "dispatch_drops": test_dispatch_drops();
       "lease_wait": test_lease_wait();
       "dispatch_templates": test_dispatch_templates();

@@ -47,8 +47,6 @@ module mcx_sched
   mark_t splice_mark;
   logic retry_start;
   list_t [CANDIDATES-1:0] candidate_list;
-  page_t [CANDIDATES-1:0] candidate_head;
-  page_t [CANDIDATES-1:0] candidate_tail;
   logic pop_valid;
   logic [CAND_W-1:0] pop_select;
   pkt_len_t pop_length;
@@ -110,8 +108,6 @@ module mcx_sched
       .splice_mark   (splice_mark),
       .splice_queue  (queue_t'(queue_list(list_op.tenant, list_op.dir))),
       .candidate_list(candidate_list),
-      .candidate_head(candidate_head),
-      .candidate_tail(candidate_tail),
       .pop_valid     (pop_valid),
       .pop_select    (pop_select),
       .pop_length    (pop_length),
@@ -179,8 +175,6 @@ module mcx_sched
       .start_tenant    (list_op.tenant),
       .pending_list    (candidate_list[RETRY_CANDIDATE]),
       .pending_nonempty(nonempty[candidate_list[RETRY_CANDIDATE]]),
-      .pending_head    (candidate_head[RETRY_CANDIDATE]),
-      .pending_tail    (candidate_tail[RETRY_CANDIDATE]),
       .want            (retry_want),
       .granted         (retry_grant),
       .read_desc       (read_desc),

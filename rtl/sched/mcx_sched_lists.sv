@@ -15,9 +15,7 @@ module mcx_sched_lists
     input mark_t  splice_mark,
     input queue_t splice_queue,
 
-    input  list_t [CANDIDATES-1:0] candidate_list,
-    output page_t [CANDIDATES-1:0] candidate_head,
-    output page_t [CANDIDATES-1:0] candidate_tail,
+    input list_t [CANDIDATES-1:0] candidate_list,
 
     input  logic                   pop_valid,
     input  logic      [CAND_W-1:0] pop_select,
@@ -29,6 +27,7 @@ module mcx_sched_lists
   page_t head[LISTS];
   mark_t head_mark[LISTS];
   page_t tail[LISTS];
+  page_t [CANDIDATES-1:0] candidate_head;
   pkt_len_t [CANDIDATES-1:0] candidate_length;
   mark_t [CANDIDATES-1:0] candidate_mark;
   page_t pop_page;
@@ -63,7 +62,6 @@ module mcx_sched_lists
     assign candidate_head[c] = fixing ? link_read.next : head[candidate_list[c]];
     assign candidate_length[c] = fixing ? link_read.length : head_length[candidate_list[c]];
     assign candidate_mark[c] = fixing ? fix_mark : head_mark[candidate_list[c]];
-    assign candidate_tail[c] = tail[candidate_list[c]];
   end
 
   // Pop

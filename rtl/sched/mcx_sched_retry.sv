@@ -12,8 +12,6 @@ module mcx_sched_retry
 
     output list_t pending_list,
     input  logic  pending_nonempty,
-    input  page_t pending_head,
-    input  page_t pending_tail,
 
     output logic      want,
     input  logic      granted,
@@ -27,7 +25,6 @@ module mcx_sched_retry
 
   logic active;
   tenant_t tenant;
-  page_t stop;
   logic read_pending;
   logic [OutCountWidth-1:0] out_count;
   // Credits keep the output from filling, and the checker sees the ready
@@ -35,7 +32,9 @@ module mcx_sched_retry
   logic out_ready;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Send the list as it stood at the request, so packets parked again wait for the next one
+  // Send only the head packet of the list on each request. The cache asks once its tenant has
+  // room under the MSHR cap, so that packet can never park again, and a second one could park
+  // behind packets that joined the list meanwhile, out of the order of its SA.
   assign start_ready = !active;
   assign pending_list = list_t'(PENDING_BASE) + list_t'(tenant_t'(active ? tenant : start_tenant));
   assign want = active && pending_nonempty &&
@@ -45,7 +44,6 @@ module mcx_sched_retry
     if (!rst_n) begin
       active <= 1'b0;
       tenant <= '0;
-      stop <= '0;
       read_pending <= 1'b0;
     end else begin
       read_pending <= granted;
@@ -53,9 +51,8 @@ module mcx_sched_retry
         if (start_valid && pending_nonempty) begin
           active <= 1'b1;
           tenant <= start_tenant;
-          stop   <= pending_tail;
         end
-      end else if (!pending_nonempty || (granted && pending_head == stop)) begin
+      end else if (!pending_nonempty || granted) begin
         active <= 1'b0;
       end
     end
