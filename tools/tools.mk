@@ -58,3 +58,32 @@ synth-units:
 	done <<< "$$builds"; \
 	echo "synth-units: $$count tops, $$failed failures"; \
 	test $$failed = 0
+
+# Equivalence and gate-level simulation, part of the layout sign-off
+EQCHECK_DIR ?= $(BUILD)/pnr
+EQCHECK_NETLIST ?= routed
+EQCHECK_BLOCKS ?=
+EQCHECK_WALL ?= 1800
+EQCHECK_THREADS ?= 3
+GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
+GLS_TEST ?= top_smoke_outbound
+GLS_SEED ?= 1
+GLS_THREADS ?= 3
+
+# Prove every block netlist under EQCHECK_DIR equal to its RTL
+.PHONY: eqcheck
+eqcheck:
+	tools/eqcheck_blocks.sh --dir $(EQCHECK_DIR) --out $(BUILD)/eqcheck --netlist $(EQCHECK_NETLIST) \
+	  --blocks "$(EQCHECK_BLOCKS)" --wall $(EQCHECK_WALL) --threads $(EQCHECK_THREADS)
+
+# Run a top-level test on the netlist of mcx_top from unknown state
+.PHONY: gls
+gls:
+	tools/gls.sh --netlist $(GLS_NETLIST) --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
+	  --out $(BUILD)/gls/$(GLS_TEST)_s$(GLS_SEED)
+
+# The same test and port check on the RTL, for comparison
+.PHONY: gls-rtl
+gls-rtl:
+	tools/gls.sh --rtl --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
+	  --out $(BUILD)/gls/$(GLS_TEST)_rtl_s$(GLS_SEED)

@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# Prove every laid out block equal to its RTL
+set -uo pipefail
+
+usage() {
+  echo "usage: tools/eqcheck_blocks.sh --dir BLOCKS_DIR --out DIR [--netlist routed|synthesized] [--blocks \"a b\"]" >&2
+  echo "       [--wall SECONDS] [--threads N]" >&2
+  exit 2
+}
+
+dir=""
+out=""
+kind=routed
+blocks=""
+wall=1800
+threads=3
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --dir) dir="$2"; shift 2 ;;
+    --out) out="$2"; shift 2 ;;
+    --netlist) kind="$2"; shift 2 ;;
+    --blocks) blocks="$2"; shift 2 ;;
+    --wall) wall="$2"; shift 2 ;;
+    --threads) threads="$2"; shift 2 ;;
+    *) usage ;;
+  esac
+done
+[ -n "$dir" ] && [ -n "$out" ] || usage
+case "$kind" in routed|synthesized) ;; *) usage ;; esac
+tools=$(dirname "$0")
+
+# Each block folder holds rtl.txt: block, top, parameters, lists, macros, and netlists relative to it
+field() {
+  awk -v key="$2" '$1 == key {$1 = ""; sub(/^ /, ""); print; exit}' "$1"
+}
+
+manifests=()
+for manifest in "$dir"/*/rtl.txt; do
+  [ -f "$manifest" ] || continue
+  block=$(field "$manifest" block)
+  case " $blocks " in "  "|*" $block "*) manifests+=("$manifest") ;; esac
+done
+if [ ${#manifests[@]} = 0 ]; then
+  echo "eqcheck: no block with rtl.txt under $dir${blocks:+ among $blocks}"
+  exit 1
+fi
+
+mkdir -p "$out"
+failed=0
+rows=()
+smallest=""
+smallest_cells=""
+for manifest in "${manifests[@]}"; do
+  folder=$(dirname "$manifest")
+  block=$(field "$manifest" block)
+  top=$(field "$manifest" top)
+  params=$(field "$manifest" parameters)
+  lists=$(field "$manifest" lists)
+  macros=$(field "$manifest" macros)
+  netlist=$(field "$manifest" "$kind")
+  stages=$(field "$manifest" stages)
+  if [ -z "$block" ] || [ -z "$top" ] || [ -z "$lists" ] || [ -z "$netlist" ]; then
+    echo "eqcheck: FAIL, $manifest lacks block, top, lists or $kind"
+    rows+=("${block:-?} - - unreadable 0")
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # Hand the block to the single check
+  args=(--top "$top" --netlist "$folder/$netlist" --out "$out/$block" --params "${params:--}"
+    --macros "${macros:-rtl/macros.f}" --wall "$wall" --threads "$threads")
+  [ -n "$stages" ] && [ -d "$folder/$stages" ] && args+=(--stages "$folder/$stages")
+  # shellcheck disable=SC2086
+  "$tools/eqcheck.sh" "${args[@]}" $lists
+  status=$?
+  result=$(field "$out/$block/result.txt" result 2>/dev/null)
+  cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
+  seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
+  golden_x=$(field "$out/$block/result.txt" golden_x 2>/dev/null)
+  rows+=("$block $top ${cells:--} ${result:-failed}${golden_x:+ (x $golden_x)} ${seconds:-0}")
+  if [ $status != 0 ]; then
+    failed=$((failed + 1))
+  elif [ -z "$smallest" ] || [ "$cells" -lt "$smallest_cells" ]; then
+    smallest=$manifest
+    smallest_cells=$cells
+  fi
+done
+
+# Show that a changed gate is found, on the smallest block that passed
+mutant="not run, no block passed"
+if [ -n "$smallest" ]; then
+  folder=$(dirname "$smallest")
+  block=$(field "$smallest" block)
+  args=(--top "$(field "$smallest" top)" --netlist "$folder/$(field "$smallest" "$kind")"
+    --out "$out/mutant_$block" --params "$(field "$smallest" parameters)" --wall "$wall" --threads "$threads" --mutate)
+  # shellcheck disable=SC2086
+  if "$tools/eqcheck.sh" "${args[@]}" $(field "$smallest" lists); then
+    mutant="found in $block"
+  else
+    mutant="NOT found in $block"
+    failed=$((failed + 1))
+  fi
+fi
+
+# Table of results
+echo
+echo "eqcheck of the $kind netlists under $dir"
+printf '%-24s %-18s %10s %8s  %s\n' Block Top Cells Seconds Result
+for row in "${rows[@]}"; do
+  read -r block top cells rest <<< "$row"
+  seconds=${rest##* }
+  result=${rest% *}
+  printf '%-24s %-18s %10s %8s  %s\n' "$block" "$top" "$cells" "$seconds" "$result"
+done
+echo "eqcheck: ${#manifests[@]} blocks, $failed failures, mutant $mutant"
+[ $failed = 0 ]
