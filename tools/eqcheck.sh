@@ -141,7 +141,7 @@ quote_list() {
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  grep -qE '^ *input +clk *;' "$inputs/ref.v" && echo "clock: ['clk']"
   [ -n "$stages" ] && echo "hints: ['in/stages']"
   echo "budget_wall_s: $wall"
   echo "threads: $threads"
@@ -161,7 +161,7 @@ case $code in
   1) result=different ;;
   2) result="no answer" ;;
   124) result="timed out" ;;
-  *) result="did not run (exit $code)" ;;
+  *) result="did not run" ;;
 esac
 {
   echo "top $top"
