@@ -40,6 +40,7 @@ module tb_gls_reset_chk (
   logic [CONTROLS-1:0] controls;
   logic sampled_rst_n = 1'bx;
   bit reset_seen;
+  bit in_reset;
   longint unsigned edges;
   longint unsigned edges_in_reset;
   longint unsigned edges_after_reset;
@@ -76,18 +77,21 @@ module tb_gls_reset_chk (
     reports++;
   endfunction
 
-  // Check between edges, once the outputs of the last edge have settled
+  // Check between edges, once the outputs of the last edge have settled. Outputs must be low
+  // only while rst_n is low after an edge has sampled it, because the first cycle after rst_n
+  // rises already accepts AXI4-Lite writes and reads.
   always @(negedge clk) begin
+    in_reset = rst_n === 1'b0 && sampled_rst_n === 1'b0;
     if (sampled_rst_n === 1'b0) reset_seen = 1;
     if (reset_seen) begin
-      if (sampled_rst_n === 1'b0) edges_in_reset++;
+      if (in_reset) edges_in_reset++;
       else edges_after_reset++;
       for (int i = 0; i < CONTROLS; i++) begin
         if ($isunknown(controls[i])) begin
           unknown_count++;
           report($sformatf("%s is %b at edge %0d, %s", NAMES[i], controls[i], edges,
-                           sampled_rst_n === 1'b0 ? "in reset" : "after reset"));
-        end else if (sampled_rst_n === 1'b0 && controls[i]) begin
+                           in_reset ? "in reset" : "after reset"));
+        end else if (in_reset && controls[i]) begin
           high_count++;
           report($sformatf("%s is high in reset at edge %0d", NAMES[i], edges));
         end
