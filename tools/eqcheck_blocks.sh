@@ -61,7 +61,7 @@ for manifest in "${manifests[@]}"; do
   stages=$(field "$manifest" stages)
   if [ -z "$block" ] || [ -z "$top" ] || [ -z "$lists" ] || [ -z "$netlist" ]; then
     echo "eqcheck: FAIL, $manifest lacks block, top, lists or $kind"
-    rows+=("${block:-?} - - unreadable 0")
+    rows+=("${block:-?} - - 0 - unreadable")
     failed=$((failed + 1))
     continue
   fi
@@ -77,7 +77,7 @@ for manifest in "${manifests[@]}"; do
   cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
   seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
   golden_x=$(field "$out/$block/result.txt" golden_x 2>/dev/null)
-  rows+=("$block $top ${cells:--} ${result:-failed}${golden_x:+ (x $golden_x)} ${seconds:-0}")
+  rows+=("$block $top ${cells:--} ${seconds:-0} ${golden_x:--} ${result:-failed}")
   if [ $status != 0 ]; then
     failed=$((failed + 1))
   elif [ -z "$smallest" ] || [ "$cells" -lt "$smallest_cells" ]; then
@@ -105,12 +105,10 @@ fi
 # Table of results
 echo
 echo "eqcheck of the $kind netlists under $dir"
-printf '%-24s %-18s %10s %8s  %s\n' Block Top Cells Seconds Result
+printf '%-24s %-20s %10s %8s  %-10s %s\n' Block Top Cells Seconds "RTL x" Result
 for row in "${rows[@]}"; do
-  read -r block top cells rest <<< "$row"
-  seconds=${rest##* }
-  result=${rest% *}
-  printf '%-24s %-18s %10s %8s  %s\n' "$block" "$top" "$cells" "$seconds" "$result"
+  read -r block top cells seconds golden_x result <<< "$row"
+  printf '%-24s %-20s %10s %8s  %-10s %s\n' "$block" "$top" "$cells" "$seconds" "$golden_x" "$result"
 done
 echo "eqcheck: ${#manifests[@]} blocks, $failed failures, mutant $mutant"
 [ $failed = 0 ]
