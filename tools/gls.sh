@@ -3,7 +3,8 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: tools/gls.sh --netlist NET.v --test NAME --out DIR [--seed N] [--threads N] [--rtl]" >&2
+  echo "usage: tools/gls.sh --netlist NET.v --test NAME --out DIR [--seed N] [--threads N]" >&2
+  echo "       tools/gls.sh --rtl [--unit UNIT.v ..] --test NAME --out DIR [--seed N] [--threads N]" >&2
   echo "exit: 0 when the test passes and every port control is known from the first reset on" >&2
   exit 2
 }
@@ -14,6 +15,7 @@ out=""
 seed=1
 threads=3
 rtl=0
+units=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --netlist) netlist="$2"; shift 2 ;;
@@ -22,6 +24,7 @@ while [ $# -gt 0 ]; do
     --seed) seed="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
     --rtl) rtl=1; shift ;;
+    --unit) units+=("$2"); shift 2 ;;
     *) usage ;;
   esac
 done
@@ -42,20 +45,44 @@ for word in $(cut -d' ' -f5- <<< "$(tr -s ' ' <<< "$line")"); do
   case "$word" in +*) plusargs+=("$word") ;; esac
 done
 
-# Design: the netlist with the kit's cell models last, or the RTL
+# Expand a file list, paths relative to the repository root
+list_files() {
+  local line
+  while read -r line; do
+    line=${line%%//*}
+    line=${line%%#*}
+    set -- $line
+    [ $# -gt 0 ] || continue
+    if [ "$1" = "-f" ]; then
+      list_files "$2"
+    else
+      echo "$1"
+    fi
+  done < "$1"
+}
+
+# Design: the netlist, or the RTL with the modules of each --unit netlist taken from it
 rm -rf "$out"
 mkdir -p "$out"
 files=$out/files.f
+gates=0
+[ $rtl = 0 ] || [ ${#units[@]} -gt 0 ] && gates=1
 {
   echo "--timescale 1ps/1ps"
+  [ $gates = 1 ] && echo "-nospecify"
   if [ $rtl = 1 ]; then
-    echo "-f rtl/mcx_top.f"
+    replaced=$(cat "${units[@]}" /dev/null | sed -n 's/^ *module \([A-Za-z0-9_]*\).*/\1/p')
+    for source in $(list_files rtl/mcx_top.f); do
+      grep -qx "$(basename "$source" .sv)" <<< "$replaced" || echo "$source"
+    done
+    for unit in "${units[@]}"; do
+      echo "$unit"
+    done
   else
-    echo "-nospecify"
     echo "$netlist"
   fi
   echo "-f dv/gls/tb.f"
-  if [ $rtl = 0 ]; then
+  if [ $gates = 1 ]; then
     cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
     for model in "$cells"/asap7sc7p5t_*_RVT_*.v "$cells"/empty.v; do
       echo "-v $model"
@@ -65,7 +92,7 @@ files=$out/files.f
 
 # Run with every register unknown at the start
 log=$out/sim.log
-echo "gls $test_name: ${netlist:-RTL} seed $seed, $threads threads, log in $log"
+echo "gls $test_name: ${netlist:-RTL${units[*]:+ with ${units[*]}}} seed $seed, $threads threads, log in $log"
 echo "poppy sim -f $files --top tb_top --seed $seed --threads $threads ${plusargs[*]}" > "$log"
 start=$(date +%s)
 /usr/bin/time -v -o "$out/time.txt" poppy sim -f "$files" --top tb_top --seed "$seed" --threads "$threads" \
@@ -84,7 +111,7 @@ if [ $code = 0 ] && grep -q "^TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$l
 fi
 {
   echo "test $test_name"
-  echo "design ${netlist:-rtl}"
+  echo "design ${netlist:-rtl ${units[*]}}"
   echo "exit $code"
   echo "seconds $seconds"
   echo "memory_mib $(( ${memory_kb:-0} / 1024 ))"

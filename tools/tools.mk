@@ -69,6 +69,7 @@ GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
 GLS_TEST ?= top_smoke_outbound
 GLS_SEED ?= 1
 GLS_THREADS ?= 3
+GLS_UNITS ?=
 
 # Prove every block netlist under EQCHECK_DIR equal to its RTL
 .PHONY: eqcheck
@@ -82,8 +83,8 @@ gls:
 	tools/gls.sh --netlist $(GLS_NETLIST) --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
 	  --out $(BUILD)/gls/$(GLS_TEST)_s$(GLS_SEED)
 
-# The same test and port check on the RTL, for comparison
+# The same test and port check on the RTL, with the modules of the GLS_UNITS netlists in gates
 .PHONY: gls-rtl
 gls-rtl:
-	tools/gls.sh --rtl --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
-	  --out $(BUILD)/gls/$(GLS_TEST)_rtl_s$(GLS_SEED)
+	tools/gls.sh --rtl $(foreach unit,$(GLS_UNITS),--unit $(unit)) --test $(GLS_TEST) --seed $(GLS_SEED) \
+	  --threads $(GLS_THREADS) --out $(BUILD)/gls/$(GLS_TEST)_rtl$(if $(GLS_UNITS),_units)_s$(GLS_SEED)
