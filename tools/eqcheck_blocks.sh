@@ -66,6 +66,13 @@ for manifest in "${manifests[@]}"; do
     continue
   fi
 
+  if [ ! -s "$folder/$netlist" ]; then
+    echo "eqcheck $block: FAIL, $folder/$netlist is missing"
+    rows+=("$block $top - 0 - no-$kind-netlist")
+    failed=$((failed + 1))
+    continue
+  fi
+
   # Hand the block to the single check
   args=(--top "$top" --netlist "$folder/$netlist" --out "$out/$block" --params "${params:--}"
     --macros "${macros:-rtl/macros.f}" --wall "$wall" --threads "$threads")
