@@ -58,3 +58,33 @@ synth-units:
 	done <<< "$$builds"; \
 	echo "synth-units: $$count tops, $$failed failures"; \
 	test $$failed = 0
+
+# Equivalence and gate-level simulation, part of the layout sign-off
+EQCHECK_DIR ?= $(BUILD)/pnr
+EQCHECK_NETLIST ?= routed
+EQCHECK_BLOCKS ?=
+EQCHECK_WALL ?= 1800
+EQCHECK_THREADS ?= 3
+GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
+GLS_TEST ?= top_smoke_outbound
+GLS_SEED ?= 1
+GLS_THREADS ?= 3
+GLS_UNITS ?=
+
+# Prove every block netlist under EQCHECK_DIR equal to its RTL
+.PHONY: eqcheck
+eqcheck:
+	tools/eqcheck_blocks.sh --dir $(EQCHECK_DIR) --out $(BUILD)/eqcheck --netlist $(EQCHECK_NETLIST) \
+	  --blocks "$(EQCHECK_BLOCKS)" --wall $(EQCHECK_WALL) --threads $(EQCHECK_THREADS)
+
+# Run a top-level test on the netlist of mcx_top from unknown state
+.PHONY: gls
+gls:
+	tools/gls.sh --netlist $(GLS_NETLIST) --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
+	  --out $(BUILD)/gls/$(GLS_TEST)_s$(GLS_SEED)
+
+# The same test and port check on the RTL, with the modules of the GLS_UNITS netlists in gates
+.PHONY: gls-rtl
+gls-rtl:
+	tools/gls.sh --rtl $(foreach unit,$(GLS_UNITS),--unit $(unit)) --test $(GLS_TEST) --seed $(GLS_SEED) \
+	  --threads $(GLS_THREADS) --out $(BUILD)/gls/$(GLS_TEST)_rtl$(if $(GLS_UNITS),_units)_s$(GLS_SEED)
