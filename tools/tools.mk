@@ -28,6 +28,7 @@ tool-versions:
 	@gatesyn --version
 	@verilator --version
 	@slang --version
+	@laypnr -version
 
 SYNTH := tools/synth.sh
 SYNTH_SDC ?= syn/mcx.sdc
@@ -58,3 +59,27 @@ synth-units:
 	done <<< "$$builds"; \
 	echo "synth-units: $$count tops, $$failed failures"; \
 	test $$failed = 0
+
+PNR := tools/pnr.sh
+PNR_BLOCKS ?=
+PNR_CORES ?= 4
+
+# Synthesize and lay out every block of pnr/blocks, or those of PNR_BLOCKS
+.PHONY: pnr
+pnr:
+	@blocks=$$(sed 's/#.*//' pnr/blocks | awk 'NF'); \
+	test -n "$$blocks" || { echo "pnr: no blocks in pnr/blocks"; exit 1; }; \
+	for name in $(PNR_BLOCKS); do \
+	  awk -v name=$$name '$$1 == name {found = 1} END {exit !found}' <<< "$$blocks" \
+	    || { echo "pnr: block $$name is not in pnr/blocks"; exit 1; }; \
+	done; \
+	failed=0; names=""; \
+	while read -r block top params lists; do \
+	  case " $(PNR_BLOCKS) " in "  "|*" $$block "*) ;; *) continue ;; esac; \
+	  names="$$names $$block"; \
+	  $(PNR) --block $$block --top $$top --params $$params --cores $(PNR_CORES) \
+	    --out $(BUILD)/pnr/$$block $$lists || failed=$$((failed + 1)); \
+	done <<< "$$blocks"; \
+	$(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr $$names; report=$$?; \
+	echo "pnr: $$failed blocks failed in the flow"; \
+	test $$failed = 0 && test $$report = 0
