@@ -77,7 +77,8 @@ fi
   echo "routed 6_final.v"
 } > "$out/rtl.txt"
 
-# Layout by the stock flow, with the netlist in place of its own synthesis
+# Layout by the stock flow, with the netlist in place of its own synthesis, up to the routed
+# netlist and final reports; the GDS merge is left to a make call of its own
 work=$out/flow
 results=$work/results/asap7/$block/base
 mkdir -p "$results"
@@ -86,7 +87,7 @@ cp syn/mcx.sdc "$results/1_2_yosys.sdc"
 echo "pnr $block: layout with the router on $cores cores, log in $out/flow.log"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$work" \
   PNR_BLOCK="$block" PNR_TOP="$top" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$out/flow.log" 2>&1
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$results/6_final.v" > "$out/flow.log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
 
