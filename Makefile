@@ -32,6 +32,7 @@ help:
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
+	@echo "make pnr           synthesize and lay out every block of pnr/blocks (PNR_BLOCKS=\"a b\" for a subset, outside CI)"
 	@echo "make ci            lint, elab, test, mutants-ci, formal and coverage, as CI runs them"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 

@@ -1,0 +1,37 @@
+# Maceio-IPsec block layout on ASAP7
+
+# Block and its synthesized netlist, given by the caller
+PNR_BLOCK ?= $(error PNR_BLOCK is not set)
+PNR_TOP ?= $(error PNR_TOP is not set)
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_BLOCK)
+export SDC_FILE = $(PNR_ROOT)/syn/mcx.sdc
+
+# Slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+
+# Every RAM macro that the wrappers can place
+MACRO_NAMES := $(basename $(filter fakeram7_% fakeregfile_%,$(notdir $(shell cat $(PNR_ROOT)/rtl/macros.f))))
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(name).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Reset stays out of timing until placement buffers it
+export PRE_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_post.tcl
+
+# Summary by corner for the report script
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_summary.tcl
