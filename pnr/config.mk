@@ -35,3 +35,7 @@ export POST_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_post.tcl
 
 # Summary by corner for the report script
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_summary.tcl
+
+# Hold repair without the flow's buffer limit
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_post.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/global_route_post.tcl

@@ -1,8 +1,9 @@
 # Floorplan size and reset before placement
 
-# Give a small block a fixed core, because the power grid needs room for its straps and a macro
-# must fit with its halo and a few rows beside it
-set minimum_core 16.0
+# Give a small block a fixed core, because the power grid needs room for its straps, a macro must
+# fit with its halo and a few rows beside it, and the pins need about 30 per um of core side
+set pin_count [llength [[ord::get_db_block] getBTerms]]
+set minimum_core [expr {max(16.0, $pin_count / 30.0)}]
 set cell_area 0.0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]

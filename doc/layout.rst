@@ -1,0 +1,119 @@
+Layout
+======
+
+The engine is laid out on ASAP7 block by block, because the full design of
+about four million cells is far beyond what the router completes in minutes.
+Each block is synthesized at the slow corner and then placed, given its clock
+tree and routed by the router under the stock OpenROAD-flow-scripts. Every
+block is taken through one configuration, ``pnr/config.mk``, and the
+constraints of synthesis, ``syn/mcx.sdc``, so a block passes or fails on its
+own logic and not on settings of its own.
+
+A block passes when all of the following hold after detailed routing:
+
+* every signal net is routed,
+* the router reports no DRC violation,
+* setup and hold slack are zero or more at the slow (WC, SS at 0.63 V and
+  100 °C) and the fast (BC, FF at 0.77 V and 25 °C) corner, with wires
+  extracted from the routed layout and a clock of 2,353 ps.
+
+Every data port has its own minimum and maximum input or output delay from
+``syn/mcx.sdc`` (see ``doc/synthesis.rst``), so that hold is checked at the
+ports as well as between registers.
+
+Running it
+----------
+
+You run the layout of every block with ``make pnr`` and of a subset with, for
+example, ``make pnr PNR_BLOCKS="mcx_parser mcx_aes_round"``. Each block runs on
+``PNR_CORES`` cores (4 by default). ``$FLOW_HOME`` must point at the
+flow scripts (``/opt/orfs/flow`` on the team's machines). The blocks, their
+tops, parameters and file lists are listed in ``pnr/blocks`` in the order in
+which they run, smallest first.
+
+Each block gets a folder of its own, ``build/pnr/<block>``, which holds the
+following files:
+
+.. csv-table::
+   :header: File, Contents
+   :widths: 25, 75
+
+   ``synth/<top>.v``, "The synthesized netlist, with its log and the inner stages that guide the equivalence checker."
+   ``flow/``, "The flow's own results, logs and reports."
+   ``6_final.v``, The routed netlist.
+   ``rtl.txt``, "The top, its parameters and its RTL file lists, for the equivalence check of the routed netlist."
+   ``summary.txt``, "The worst setup and hold path at each corner, with start and end, and the count of unrouted signal nets."
+   ``route.log``, ``route_drc.rpt``, "The router's log and its list of DRC violations."
+
+Once every block has run, ``scripts/pnr_report.py`` reads these files and
+prints one line per block and corner with the worst setup and hold slack, the
+DRC count and the unrouted nets, followed by every failing path. A missing
+file or section, or a line it does not understand, counts as a failure, and
+``make pnr`` fails when any block misses.
+
+Settings
+--------
+
+The settings of ``pnr/config.mk`` are the platform's defaults but for the
+following:
+
+.. csv-table::
+   :header: Variable, Value, Reason
+   :widths: 25, 20, 55
+
+   ``CORNER``, ``WC``, Setup is repaired and reported at the slow corner.
+   ``CORNERS``, ``WC BC``, Both corners are timed at every step.
+   ``WC_LIB_FILES``, "``$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)``", "The macros are timed at both corners with their only Liberty model."
+   ``ADDITIONAL_LEFS``, "every ``fakeram7_*`` and ``fakeregfile_*`` of ``rtl/macros.f``", The RAM macros that the wrappers can place.
+   ``ADDITIONAL_LIBS``, "the same macros", "Their timing models."
+   ``MACRO_PLACE_HALO``, ``2 2``, Keeps the rows beside a macro usable.
+   ``GDS_ALLOW_EMPTY``, ``fake.*``, The fake macros have no GDS.
+   ``CORE_UTILIZATION``, 40 %, Leaves room for the clock tree and timing repair.
+   ``PLACE_DENSITY``, 0.60, The platform's default.
+
+Two hooks change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
+whose core would be under 16 um, or too small for its largest macro and a
+halo, a square core of that size instead, because the power grid needs room
+for its straps. It also takes the reset port ``rst_n`` out of timing until the
+end of the floorplan step (``set_false_path -from``), because the reset net
+reaches every register unbuffered until placement repairs it, and the repair
+of the floorplan step would otherwise size cells for it. ``pnr/floorplan_post.tcl``
+removes that exception again before the constraints are written, so placement,
+the clock tree, routing and the final report time the reset like any other
+input. These are the only timing exceptions of the layout.
+
+``pnr/final_summary.tcl`` runs after the flow's final report and writes
+``summary.txt``.
+
+The flow stops at the routed netlist and its reports. The GDS merge is not
+part of ``make pnr``.
+
+Blocks
+------
+
+The blocks stand for the whole engine in three groups. The primitives of
+``rtl/common`` and the units below 40,000 cells are laid out whole, at their
+full size. The larger units are laid out as their sub-units, because their
+sizes come from the constants of ``mcx_pkg`` (tenants, SAs, cache sets and
+lanes), which no parameter of the unit reduces. The sub-units chosen are those
+that carry the engine's longest logic per stage and its largest shares of
+cells:
+
+* the AES round and the GF(2^128) multiplier, which hold the deepest logic
+  of the design and which every lane repeats (two blocks of 14 rounds and
+  three multipliers a lane, six lanes). At the cell counts of the synthesis
+  step of ``make pnr`` they make up about 1.7 million of the engine's cells,
+* the reader of the ESP framer, the key expansion and the H-power unit of the
+  command manager, which hold the same kinds of logic in their own context,
+* the large counter, window and summary blocks of the statistics and
+  sequence units, the pool and finish stages of the commit unit, and the
+  admission and ingress writer of the packet buffer, which hold the wide
+  selects and counters found throughout the control path.
+
+Sub-units past 40,000 cells that have no size parameter are not laid out.
+They are listed under Results below.
+
+Results
+-------
+
+The results below were measured with ``make pnr``.
