@@ -71,7 +71,8 @@ following:
    ``CORE_UTILIZATION``, 40 %, Leaves room for the clock tree and timing repair.
    ``PLACE_DENSITY``, 0.60, The platform's default.
 
-Two hooks change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
+Five hooks add to the flow's steps, all in OpenROAD's own commands. Two of
+them change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
 whose core would be under 16 um, or too small for its largest macro and a
 halo, a square core of that size instead, because the power grid needs room
 for its straps. It also takes the reset port ``rst_n`` out of timing until the
@@ -82,8 +83,31 @@ removes that exception again before the constraints are written, so placement,
 the clock tree, routing and the final report time the reset like any other
 input. These are the only timing exceptions of the layout.
 
-``pnr/final_summary.tcl`` runs after the flow's final report and writes
-``summary.txt``.
+``pnr/cts_post.tcl`` and ``pnr/global_route_post.tcl`` repair hold once more
+after the clock tree and after global routing, without the flow's limit of
+hold buffers (a fifth of the cell count). A block with many ports reaches that
+limit, because every path from an input to a register needs hold buffers (see
+below). ``pnr/final_summary.tcl`` runs after the flow's final report and
+writes ``summary.txt``.
+
+The macro placer keeps 6 um on each side of a macro (``RTLMP_ARGS``), so
+neighbouring macros are 12 um apart, while the keep-out for standard cells
+stays at the 2 um of ``MACRO_PLACE_HALO``. Every pin of the ``fakeram7_*`` and
+``fakeregfile_*`` macros sits on one edge, about 210 of them on 34 um for a
+``fakeregfile_128x64``, and with the placer's own spacing of 4 um the router
+could not bring them out between two macros.
+
+Hold at the ports
+-----------------
+
+The constraints give the clock no latency, so an input changes 47 ps after the
+ideal clock edge (the minimum input delay of 2 %) while the registers of a
+block see the edge 70 to 110 ps later, after the clock tree. Every path from an
+input to a register therefore needs hold buffers of about the insertion delay,
+which the layout adds. In ``mcx_parser`` they take the 2,864 cells of synthesis
+to 9,385 after routing. In the engine the launching register also sits behind
+a clock tree, so this padding is only needed at the block borders of the
+layout.
 
 The flow stops at the routed netlist and its reports. The GDS merge is not
 part of ``make pnr``.

@@ -21,6 +21,10 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(FLOW_HOME)/platforms/as
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+
+# Every macro pin sits on one edge, so the macro placer keeps 12 um between neighbouring macros
+# for their pin wires, while the cell keep-out stays at the halo above
+export RTLMP_ARGS = -halo_width 6 -halo_height 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
