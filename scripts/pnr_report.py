@@ -104,7 +104,11 @@ def main():
             if not (block_dir / "6_final.v").is_file():
                 raise ReportError(f"{block_dir / '6_final.v'} is missing")
         except (ReportError, OSError) as error:
-            print(f"{block:<24} {'-':<6} {'-':>11} {'-':>10} {'-':>5} {'-':>9}  FAIL")
+            try:
+                drc_text = str(read_drc(block_dir))
+            except (ReportError, OSError):
+                drc_text = "-"
+            print(f"{block:<24} {'-':<6} {'-':>11} {'-':>10} {drc_text:>5} {'-':>9}  FAIL")
             failures.append(f"{block}: {error}")
             continue
         block_ok = drc == 0 and summary["unrouted_nets"] == 0
