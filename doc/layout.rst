@@ -119,23 +119,59 @@ The blocks stand for the whole engine in three groups. The primitives of
 ``rtl/common`` and the units below 40,000 cells are laid out whole, at their
 full size. The larger units are laid out as their sub-units, because their
 sizes come from the constants of ``mcx_pkg`` (tenants, SAs, cache sets and
-lanes), which no parameter of the unit reduces. The sub-units chosen are those
-that carry the engine's longest logic per stage and its largest shares of
-cells:
+lanes), which no parameter of the unit reduces. The sub-units are chosen for
+the engine's longest logic per stage and its largest shares of cells:
 
-* the AES round and the GF(2^128) multiplier, which hold the deepest logic
-  of the design and which every lane repeats (two blocks of 14 rounds and
-  three multipliers a lane, six lanes). At the cell counts of the synthesis
-  step of ``make pnr`` they make up about 1.7 million of the engine's cells,
-* the reader of the ESP framer, the key expansion and the H-power unit of the
-  command manager, which hold the same kinds of logic in their own context,
-* the large counter, window and summary blocks of the statistics and
-  sequence units, the pool and finish stages of the commit unit, and the
-  admission and ingress writer of the packet buffer, which hold the wide
-  selects and counters found throughout the control path.
+* the AES round and the GF(2^128) multiplier, which hold the deepest logic of
+  the design and which every lane repeats (two blocks of 14 rounds and three
+  multipliers a lane, six lanes, and one of each in the command manager's
+  H-power unit). By the cell counts of the synthesis step of ``make pnr``
+  they make up about 1.7 million of the engine's cells,
+* the ESP reader, the key expansion and the H-power unit, which use the same
+  logic in their own context,
+* the decision stage, MSHRs and context array of the cache, the dispatch
+  decision, DRR and token buckets of the scheduler, the pool and finish stages
+  of commit, the counters and summary of the statistics, the window and output
+  stage of sequencing, and the admission and ingress writer of the packet
+  buffer, which hold the wide selects, counters and RAM-backed tables found
+  throughout the control path.
 
-Sub-units past 40,000 cells that have no size parameter are not laid out.
-They are listed under Results below.
+A sub-unit is timed with the same port budgets as a unit (20 % of the period
+at each port). Where the engine joins two sub-units by a register this is
+stricter than the design needs, and where it joins them by logic it is looser.
+
+.. csv-table::
+   :header: Unit, Cells (``make synth-units``), Laid out as
+   :widths: 20, 15, 65
+
+   ``mcx_gcm_lane`` (six), "not in the table", "``mcx_aes_round``, ``mcx_gf128_mul``, ``mcx_esp_reader``, ``mcx_esp_hdr``"
+   ``mcx_sa_cache``, "276,327", "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``"
+   ``mcx_cmd_mgr``, "89,754", "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``"
+   ``mcx_esp_frame``, "146,971", ``mcx_esp_reader``
+   ``mcx_commit``, "83,899", "``mcx_commit_pool``, ``mcx_commit_finish``"
+   ``mcx_buf``, "60,932", "``mcx_admission``, ``mcx_ingress_wr``"
+   ``mcx_stats``, "56,569", "``mcx_stats_counters``, ``mcx_stats_summary``"
+   ``mcx_seq_replay``, "43,450", "``mcx_seq_window``, ``mcx_seq_out``"
+   ``mcx_sched``, "not in the table", "``mcx_dispatch_decide``, ``mcx_drr_dir``, ``mcx_token_bucket``"
+
+The following sub-units are past 40,000 cells, have no size parameter and are
+not split further in the RTL, so they are not laid out. Each needs a split or a
+size parameter before it can be.
+
+.. csv-table::
+   :header: Sub-unit, Unit, Contents
+   :widths: 25, 20, 55
+
+   ``mcx_cache_tags``, ``mcx_sa_cache``, "Line tags, pin counts, ages and idle times of 1,024 lines, read by ``mcx_cache_read``."
+   ``mcx_esp_writer``, ``mcx_esp_frame``, The writer of the framed packet into the buffer.
+   ``mcx_dispatch``, ``mcx_sched``, "The dispatch stage around ``mcx_dispatch_decide``."
+   ``mcx_sched_lists``, ``mcx_sched``, The per-tenant lists of the scheduler.
+   ``mcx_ghash``, ``mcx_gcm_lane``, "GHASH with its three multipliers, which are laid out as ``mcx_gf128_mul``."
+   ``mcx_cmd_exec``, ``mcx_cmd_mgr``, "The command executor, whose key expansion and H-power unit are laid out."
+   ``mcx_pkt_buf``, ``mcx_buf``, The page store and crossbar of the packet buffer.
+
+The logic that ``mcx_commit`` holds itself, outside its sub-units, is not laid
+out either.
 
 Results
 -------
