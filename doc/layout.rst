@@ -69,7 +69,8 @@ following:
    ``MACRO_PLACE_HALO``, ``2 2``, Keeps the rows beside a macro usable.
    ``GDS_ALLOW_EMPTY``, ``fake.*``, The fake macros have no GDS.
    ``CORE_UTILIZATION``, 40 %, Leaves room for the clock tree and timing repair.
-   ``PLACE_DENSITY``, 0.60, The platform's default.
+   ``CORE_MARGIN``, 2 um, Room for the power ring and the pins.
+   ``RTLMP_ARGS``, ``-halo_width 6 -halo_height 2``, "Spacing of the macro placer, see below."
 
 Five hooks add to the flow's steps, all in OpenROAD's own commands. Two of
 them change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
@@ -97,6 +98,9 @@ stays at the 2 um of ``MACRO_PLACE_HALO``. Every pin of the ``fakeram7_*`` and
 ``fakeregfile_128x64``, and with the placer's own spacing of 4 um the router
 could not bring them out between two macros.
 
+The flow stops at the routed netlist and its reports. The GDS merge is not
+part of ``make pnr``.
+
 Hold at the ports
 -----------------
 
@@ -108,9 +112,6 @@ which the layout adds. In ``mcx_parser`` they take the 2,864 cells of synthesis
 to 9,385 after routing. In the engine the launching register also sits behind
 a clock tree, so this padding is only needed at the block borders of the
 layout.
-
-The flow stops at the routed netlist and its reports. The GDS merge is not
-part of ``make pnr``.
 
 Blocks
 ------
@@ -125,8 +126,9 @@ the engine's longest logic per stage and its largest shares of cells:
 * the AES round and the GF(2^128) multiplier, which hold the deepest logic of
   the design and which every lane repeats (two blocks of 14 rounds and three
   multipliers a lane, six lanes, and one of each in the command manager's
-  H-power unit). By the cell counts of the synthesis step of ``make pnr``
-  they make up about 1.7 million of the engine's cells,
+  H-power unit). At the cell counts of the synthesis step of ``make pnr``
+  (5,622 and 30,770) their 169 and 19 copies make up about 1.5 million of the
+  engine's 4.3 million cells,
 * the ESP reader, the key expansion and the H-power unit, which use the same
   logic in their own context,
 * the decision stage, MSHRs and context array of the cache, the dispatch
@@ -144,7 +146,7 @@ stricter than the design needs, and where it joins them by logic it is looser.
    :header: Unit, Cells (``make synth-units``), Laid out as
    :widths: 20, 15, 65
 
-   ``mcx_gcm_lane`` (six), "not in the table", "``mcx_aes_round``, ``mcx_gf128_mul``, ``mcx_esp_reader``, ``mcx_esp_hdr``"
+   ``mcx_gcm_lane`` (six), "not in the table", "``mcx_aes_round``, ``mcx_gf128_mul``, and ``mcx_esp_reader`` of its ``mcx_esp_frame``"
    ``mcx_sa_cache``, "276,327", "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``"
    ``mcx_cmd_mgr``, "89,754", "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``"
    ``mcx_esp_frame``, "146,971", ``mcx_esp_reader``
@@ -171,9 +173,69 @@ size parameter before it can be.
    ``mcx_pkt_buf``, ``mcx_buf``, The page store and crossbar of the packet buffer.
 
 The logic that ``mcx_commit`` holds itself, outside its sub-units, is not laid
-out either.
+out either. Smaller sub-units of the same kinds as those above (the key slots
+of a lane, the write-back and command stages of the cache, the retry and flush
+stages of the scheduler) are left out to keep the run short.
 
 Results
 -------
 
-The results below were measured with ``make pnr``.
+The results below were measured with ``make pnr``, block by block, on one core
+each. Slack is in picoseconds, the worst of all paths at the corner, with wires
+extracted from the routed layout. Cells are the standard cells and macros of
+the synthesized and of the routed netlist, without fill and tap cells. Every
+block whose final report was written has every signal net routed.
+
+.. csv-table::
+   :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
+   :widths: 20, 10, 10, 9, 9, 9, 9, 7, 9
+
+   ``mcx_ram_sp``, "4", "194", 1573.0, 63.7, 1591.9, 3.6, 0, met
+   ``mcx_arb_prio``, "6", "13", 1187.1, 60.7, 1276.1, 28.3, 0, met
+   ``mcx_arb_rr``, "21", "36", 930.8, 19.3, 1152.9, 4.3, 0, met
+   ``mcx_ram_1r1w``, "45", "-", -, -, -, -, 658, missed
+   ``mcx_reg_slice``, "59", "101", 1523.1, 26.6, 1688.4, 7.4, 0, met
+   ``mcx_fifo``, "156", "222", 1456.2, 40.8, 1646.4, 7.9, 0, met
+   ``mcx_crc32``, "268", "344", 267.1, 185.6, 838.8, 90.0, 0, met
+   ``mcx_ffs_from``, "714", "858", 511.3, 142.8, 951.4, 68.8, 0, met
+   ``mcx_fifo_ram``, "1,181", "2,953", 927.1, 74.3, 1399.3, 7.7, 0, met
+   ``mcx_cache_decide``, "2,773", "4,196", 260.8, 3.7, 831.4, 0.2, 0, met
+   ``mcx_parser``, "2,864", "9,385", 1279.0, 71.0, 1322.3, 6.2, 0, met
+   ``mcx_regs``, "3,474", "7,099", 1252.5, 63.7, 1308.1, 5.7, 0, met
+   ``mcx_commit_finish``, "4,332", "6,996", 1393.3, 67.3, 1627.1, 6.3, 0, met
+   ``mcx_drr_dir``, "4,607", "6,383", 427.6, 51.4, 1180.5, 7.6, 0, met
+   ``mcx_aes_round``, "5,622", "6,047", 220.3, 86.0, 809.1, 39.2, 0, met
+   ``mcx_axi_master``, "6,933", "24,900", 640.9, 72.6, 1022.5, 7.3, 0, met
+   ``mcx_commit_pool``, "7,947", "10,851", 1049.2, 62.8, 1434.4, 7.7, 0, met
+   ``mcx_esp_hdr``, "8,111", "17,045", 302.6, 69.0, 1107.3, 4.4, 0, met
+   ``mcx_dispatch_decide``, "8,344", "23,132", 127.9, 72.1, 846.3, 6.9, 0, met
+   ``mcx_key_expand``, "8,696", "16,021", 914.1, 70.8, 1397.7, 5.8, 0, met
+   ``mcx_event_wr``, "9,873", "17,807", 203.5, 54.1, 878.6, 6.7, 0, met
+   ``mcx_stats_counters``, "12,839", "-", -, -, -, -, -, missed
+   ``mcx_egress``, "13,956", "42,322", 445.0, 17.0, 1195.8, 4.5, 0, met
+   ``mcx_cmd_fetch``, "-", -, -, -, -, -, -, not run
+   ``mcx_classify``, "15,822", "28,544", 508.6, 69.5, 1341.0, 6.8, 0, met
+   ``mcx_seq_out``, "-", -, -, -, -, -, -, not run
+   ``mcx_esp_reader``, "15,778", "-", -, -, -, -, -, missed
+   ``mcx_admission``, "16,769", "-", -, -, -, -, -, missed
+   ``mcx_ctx_array``, "-", -, -, -, -, -, -, not run
+   ``mcx_spi_lookup``, "19,210", "34,215", 218.0, 76.7, 929.4, 8.2, 0, met
+   ``mcx_stats_summary``, "17,582", "-", -, -, -, -, -, missed
+   ``mcx_token_bucket``, "-", -, -, -, -, -, -, not run
+   ``mcx_seq_window``, "-", -, -, -, -, -, -, not run
+   ``mcx_gf128_mul``, "30,770", "34,305", 867.3, 70.8, 1382.7, 6.3, 0, met
+   ``mcx_mshr``, "-", -, -, -, -, -, -, not run
+   ``mcx_ingress_wr``, "-", -, -, -, -, -, -, not run
+   ``mcx_hpow``, "38,304", "46,286", 807.3, 71.1, 1498.3, 7.0, 0, met
+
+``mcx_ram_1r1w`` was laid out twice. The first layout, before the hold repair
+without the buffer limit and before the wider macro spacing, routed with no DRC
+violation but missed hold by 93.6 ps at WC (from ``ren`` to
+``g_macro.read_row_q``) and by 72.2 ps at BC (from ``waddr[3]`` to the
+``waddr_in[3]`` pin of a ``fakeregfile_128x64``). The second left 658 DRC
+violations at the pin edge of one of its two macros, between pin wires and the
+macro's supply pins. ``mcx_fifo_ram`` routed cleanly with the same settings
+and eight macros of the same kind.
+
+The blocks marked "not run" are part of ``make pnr`` but have not been laid out
+yet. The layouts of this table took 10 to 45 minutes each on a shared machine.
