@@ -211,16 +211,16 @@ block whose final report was written has every signal net routed.
    ``mcx_dispatch_decide``, "8,344", "23,132", 127.9, 72.1, 846.3, 6.9, 0, met
    ``mcx_key_expand``, "8,696", "16,021", 914.1, 70.8, 1397.7, 5.8, 0, met
    ``mcx_event_wr``, "9,873", "17,807", 203.5, 54.1, 878.6, 6.7, 0, met
-   ``mcx_stats_counters``, "12,839", "-", -, -, -, -, -, missed
+   ``mcx_stats_counters``, "12,839", -, -, -, -, -, -, not finished
    ``mcx_egress``, "13,956", "42,322", 445.0, 17.0, 1195.8, 4.5, 0, met
-   ``mcx_cmd_fetch``, "-", -, -, -, -, -, -, not run
+   ``mcx_cmd_fetch``, "15,090", "26,934", 60.1, 63.2, 980.3, 7.4, 0, met
    ``mcx_classify``, "15,822", "28,544", 508.6, 69.5, 1341.0, 6.8, 0, met
-   ``mcx_seq_out``, "-", -, -, -, -, -, -, not run
-   ``mcx_esp_reader``, "15,778", "-", -, -, -, -, -, missed
-   ``mcx_admission``, "16,769", "-", -, -, -, -, -, missed
+   ``mcx_seq_out``, "16,456", "-", -, -, -, -, "3,632", missed
+   ``mcx_esp_reader``, "15,778", "33,497", 993.1, 66.5, 1302.4, 6.9, 0, met
+   ``mcx_admission``, "16,769", "24,130", 158.8, 9.6, 810.9, 3.1, 0, met
    ``mcx_ctx_array``, "-", -, -, -, -, -, -, not run
    ``mcx_spi_lookup``, "19,210", "34,215", 218.0, 76.7, 929.4, 8.2, 0, met
-   ``mcx_stats_summary``, "17,582", "-", -, -, -, -, -, missed
+   ``mcx_stats_summary``, "17,582", "22,893", 396.5, 76.0, 1159.3, 8.5, 0, met
    ``mcx_token_bucket``, "-", -, -, -, -, -, -, not run
    ``mcx_seq_window``, "-", -, -, -, -, -, -, not run
    ``mcx_gf128_mul``, "30,770", "34,305", 867.3, 70.8, 1382.7, 6.3, 0, met
@@ -237,5 +237,12 @@ violations at the pin edge of one of its two macros, between pin wires and the
 macro's supply pins. ``mcx_fifo_ram`` routed cleanly with the same settings
 and eight macros of the same kind.
 
-The blocks marked "not run" are part of ``make pnr`` but have not been laid out
-yet. The layouts of this table took 10 to 45 minutes each on a shared machine.
+``mcx_seq_out`` was laid out once and left 3,632 DRC violations, most of them
+on M4 at the pin edges of its macros ("more nets than tracks" and pins hemmed
+in by supply wires). Its RAM macros need more room at their pin edges than the
+macro spacing above gives.
+
+The blocks marked "not run" are part of ``make pnr`` but have not been laid
+out yet, and ``mcx_stats_counters`` was still in detailed routing (15,486 DRC
+violations at its last pass) when this table was taken. The layouts in the
+table took 4 to 45 minutes each on a shared machine.

@@ -1,6 +1,6 @@
 # Maceio-IPsec block layout on ASAP7
 
-# Block and its synthesized netlist, given by the caller
+# Block and top, given by the caller
 PNR_BLOCK ?= $(error PNR_BLOCK is not set)
 PNR_TOP ?= $(error PNR_TOP is not set)
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -21,11 +21,11 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(FLOW_HOME)/platforms/as
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
 
 # Every macro pin sits on one edge, so the macro placer keeps 12 um between neighbouring macros
 # for their pin wires, while the cell keep-out stays at the halo above
 export RTLMP_ARGS = -halo_width 6 -halo_height 2
-export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
@@ -33,7 +33,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Reset stays out of timing until placement buffers it
+# Floorplan size, and reset out of timing until placement buffers it
 export PRE_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_post.tcl
 
