@@ -32,6 +32,7 @@ help:
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
+	@echo "make pnr           lay out every block of pnr/blocks, prove each equal to its RTL, run the netlist test (outside CI)"
 	@echo "make ci            lint, elab, test, mutants-ci, formal and coverage, with a table of their wall times"
 	@echo "make venv          Python venv with scapy and cryptography for the test generators"
 

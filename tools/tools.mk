@@ -28,6 +28,8 @@ tool-versions:
 	@gatesyn --version
 	@verilator --version
 	@slang --version
+	@eqcheck --version
+	@laypnr -version
 
 SYNTH := tools/synth.sh
 SYNTH_SDC ?= syn/mcx.sdc
@@ -59,6 +61,30 @@ synth-units:
 	echo "synth-units: $$count tops, $$failed failures"; \
 	test $$failed = 0
 
+PNR := tools/pnr.sh
+PNR_BLOCKS ?=
+PNR_CORES ?= 4
+
+# Synthesize and lay out every block of pnr/blocks, or those of PNR_BLOCKS
+.PHONY: pnr-layout
+pnr-layout:
+	@blocks=$$(sed 's/#.*//' pnr/blocks | awk 'NF'); \
+	test -n "$$blocks" || { echo "pnr: no blocks in pnr/blocks"; exit 1; }; \
+	for name in $(PNR_BLOCKS); do \
+	  awk -v name=$$name '$$1 == name {found = 1} END {exit !found}' <<< "$$blocks" \
+	    || { echo "pnr: block $$name is not in pnr/blocks"; exit 1; }; \
+	done; \
+	failed=0; names=""; \
+	while read -r block top params lists; do \
+	  case " $(PNR_BLOCKS) " in "  "|*" $$block "*) ;; *) continue ;; esac; \
+	  names="$$names $$block"; \
+	  $(PNR) --block $$block --top $$top --params $$params --cores $(PNR_CORES) \
+	    --out $(BUILD)/pnr/$$block $$lists || failed=$$((failed + 1)); \
+	done <<< "$$blocks"; \
+	$(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr $$names; report=$$?; \
+	echo "pnr: $$failed blocks failed in the flow"; \
+	test $$failed = 0 && test $$report = 0
+
 # Equivalence and gate-level simulation, part of the layout sign-off
 EQCHECK_DIR ?= $(BUILD)/pnr
 EQCHECK_NETLIST ?= routed
@@ -88,3 +114,10 @@ gls:
 gls-rtl:
 	tools/gls.sh --rtl $(foreach unit,$(GLS_UNITS),--unit $(unit)) --test $(GLS_TEST) --seed $(GLS_SEED) \
 	  --threads $(GLS_THREADS) --out $(BUILD)/gls/$(GLS_TEST)_rtl$(if $(GLS_UNITS),_units)_s$(GLS_SEED)
+
+# Layout sign-off: every block laid out and proved equal to its RTL, then the netlist test of make synth
+.PHONY: pnr
+pnr:
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory eqcheck EQCHECK_BLOCKS="$(PNR_BLOCKS)"
+	$(MAKE) --no-print-directory gls

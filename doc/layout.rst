@@ -1,0 +1,248 @@
+Layout
+======
+
+The engine is laid out on ASAP7 block by block, because the full design of
+about four million cells is far beyond what the router completes in minutes.
+Each block is synthesized at the slow corner and then placed, given its clock
+tree and routed by the router under the stock OpenROAD-flow-scripts. Every
+block is taken through one configuration, ``pnr/config.mk``, and the
+constraints of synthesis, ``syn/mcx.sdc``, so a block passes or fails on its
+own logic and not on settings of its own.
+
+A block passes when all of the following hold after detailed routing:
+
+* every signal net is routed,
+* the router reports no DRC violation,
+* setup and hold slack are zero or more at the slow (WC, SS at 0.63 V and
+  100 °C) and the fast (BC, FF at 0.77 V and 25 °C) corner, with wires
+  extracted from the routed layout and a clock of 2,353 ps.
+
+Every data port has its own minimum and maximum input or output delay from
+``syn/mcx.sdc`` (see ``doc/synthesis.rst``), so that hold is checked at the
+ports as well as between registers.
+
+Running it
+----------
+
+You run the layout of every block with ``make pnr`` and of a subset with, for
+example, ``make pnr PNR_BLOCKS="mcx_parser mcx_aes_round"``. Each block runs on
+``PNR_CORES`` cores (4 by default). ``$FLOW_HOME`` must point at the
+flow scripts (``/opt/orfs/flow`` on the team's machines). The blocks, their
+tops, parameters and file lists are listed in ``pnr/blocks`` in the order in
+which they run, smallest first.
+
+Each block gets a folder of its own, ``build/pnr/<block>``, which holds the
+following files:
+
+.. csv-table::
+   :header: File, Contents
+   :widths: 25, 75
+
+   ``synth/<top>.v``, "The synthesized netlist, with its log and the inner stages that guide the equivalence checker."
+   ``flow/``, "The flow's own results, logs and reports."
+   ``6_final.v``, The routed netlist.
+   ``rtl.txt``, "The top, its parameters and its RTL file lists, for the equivalence check of the routed netlist."
+   ``summary.txt``, "The worst setup and hold path at each corner, with start and end, and the count of unrouted signal nets."
+   ``route.log``, ``route_drc.rpt``, "The router's log and its list of DRC violations."
+
+Once every block has run, ``scripts/pnr_report.py`` reads these files and
+prints one line per block and corner with the worst setup and hold slack, the
+DRC count and the unrouted nets, followed by every failing path. A missing
+file or section, or a line it does not understand, counts as a failure, and
+``make pnr`` fails when any block misses.
+
+Settings
+--------
+
+The settings of ``pnr/config.mk`` are the platform's defaults but for the
+following:
+
+.. csv-table::
+   :header: Variable, Value, Reason
+   :widths: 25, 20, 55
+
+   ``CORNER``, ``WC``, Setup is repaired and reported at the slow corner.
+   ``CORNERS``, ``WC BC``, Both corners are timed at every step.
+   ``WC_LIB_FILES``, "``$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)``", "The macros are timed at both corners with their only Liberty model."
+   ``ADDITIONAL_LEFS``, "every ``fakeram7_*`` and ``fakeregfile_*`` of ``rtl/macros.f``", The RAM macros that the wrappers can place.
+   ``ADDITIONAL_LIBS``, "the same macros", "Their timing models."
+   ``MACRO_PLACE_HALO``, ``2 2``, Keeps the rows beside a macro usable.
+   ``GDS_ALLOW_EMPTY``, ``fake.*``, The fake macros have no GDS.
+   ``CORE_UTILIZATION``, 40 %, Leaves room for the clock tree and timing repair.
+   ``CORE_MARGIN``, 2 um, Room for the power ring and the pins.
+   ``RTLMP_ARGS``, ``-halo_width 6 -halo_height 2``, "Spacing of the macro placer, see below."
+
+Five hooks add to the flow's steps, all in OpenROAD's own commands. Two of
+them change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
+whose core would be under 16 um, or too small for its largest macro and a
+halo, a square core of that size instead, because the power grid needs room
+for its straps. It also takes the reset port ``rst_n`` out of timing until the
+end of the floorplan step (``set_false_path -from``), because the reset net
+reaches every register unbuffered until placement repairs it, and the repair
+of the floorplan step would otherwise size cells for it. ``pnr/floorplan_post.tcl``
+removes that exception again before the constraints are written, so placement,
+the clock tree, routing and the final report time the reset like any other
+input. These are the only timing exceptions of the layout.
+
+``pnr/cts_post.tcl`` and ``pnr/global_route_post.tcl`` repair hold once more
+after the clock tree and after global routing, without the flow's limit of
+hold buffers (a fifth of the cell count). A block with many ports reaches that
+limit, because every path from an input to a register needs hold buffers (see
+below). ``pnr/final_summary.tcl`` runs after the flow's final report and
+writes ``summary.txt``.
+
+The macro placer keeps 6 um on each side of a macro (``RTLMP_ARGS``), so
+neighbouring macros are 12 um apart, while the keep-out for standard cells
+stays at the 2 um of ``MACRO_PLACE_HALO``. Every pin of the ``fakeram7_*`` and
+``fakeregfile_*`` macros sits on one edge, about 210 of them on 34 um for a
+``fakeregfile_128x64``, and with the placer's own spacing of 4 um the router
+could not bring them out between two macros.
+
+The flow stops at the routed netlist and its reports. The GDS merge is not
+part of ``make pnr``.
+
+Hold at the ports
+-----------------
+
+The constraints give the clock no latency, so an input changes 47 ps after the
+ideal clock edge (the minimum input delay of 2 %) while the registers of a
+block see the edge 70 to 110 ps later, after the clock tree. Every path from an
+input to a register therefore needs hold buffers of about the insertion delay,
+which the layout adds. In ``mcx_parser`` they take the 2,864 cells of synthesis
+to 9,385 after routing. In the engine the launching register also sits behind
+a clock tree, so this padding is only needed at the block borders of the
+layout.
+
+Blocks
+------
+
+The blocks stand for the whole engine in three groups. The primitives of
+``rtl/common`` and the units below 40,000 cells are laid out whole, at their
+full size. The larger units are laid out as their sub-units, because their
+sizes come from the constants of ``mcx_pkg`` (tenants, SAs, cache sets and
+lanes), which no parameter of the unit reduces. The sub-units are chosen for
+the engine's longest logic per stage and its largest shares of cells:
+
+* the AES round and the GF(2^128) multiplier, which hold the deepest logic of
+  the design and which every lane repeats (two blocks of 14 rounds and three
+  multipliers a lane, six lanes, and one of each in the command manager's
+  H-power unit). At the cell counts of the synthesis step of ``make pnr``
+  (5,622 and 30,770) their 169 and 19 copies make up about 1.5 million of the
+  engine's 4.3 million cells,
+* the ESP reader, the key expansion and the H-power unit, which use the same
+  logic in their own context,
+* the decision stage, MSHRs and context array of the cache, the dispatch
+  decision, DRR and token buckets of the scheduler, the pool and finish stages
+  of commit, the counters and summary of the statistics, the window and output
+  stage of sequencing, and the admission and ingress writer of the packet
+  buffer, which hold the wide selects, counters and RAM-backed tables found
+  throughout the control path.
+
+A sub-unit is timed with the same port budgets as a unit (20 % of the period
+at each port). Where the engine joins two sub-units by a register this is
+stricter than the design needs, and where it joins them by logic it is looser.
+
+.. csv-table::
+   :header: Unit, Cells (``make synth-units``), Laid out as
+   :widths: 20, 15, 65
+
+   ``mcx_gcm_lane`` (six), "not in the table", "``mcx_aes_round``, ``mcx_gf128_mul``, and ``mcx_esp_reader`` of its ``mcx_esp_frame``"
+   ``mcx_sa_cache``, "276,327", "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``"
+   ``mcx_cmd_mgr``, "89,754", "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``"
+   ``mcx_esp_frame``, "146,971", ``mcx_esp_reader``
+   ``mcx_commit``, "83,899", "``mcx_commit_pool``, ``mcx_commit_finish``"
+   ``mcx_buf``, "60,932", "``mcx_admission``, ``mcx_ingress_wr``"
+   ``mcx_stats``, "56,569", "``mcx_stats_counters``, ``mcx_stats_summary``"
+   ``mcx_seq_replay``, "43,450", "``mcx_seq_window``, ``mcx_seq_out``"
+   ``mcx_sched``, "not in the table", "``mcx_dispatch_decide``, ``mcx_drr_dir``, ``mcx_token_bucket``"
+
+The following sub-units are past 40,000 cells, have no size parameter and are
+not split further in the RTL, so they are not laid out. Each needs a split or a
+size parameter before it can be.
+
+.. csv-table::
+   :header: Sub-unit, Unit, Contents
+   :widths: 25, 20, 55
+
+   ``mcx_cache_tags``, ``mcx_sa_cache``, "Line tags, pin counts, ages and idle times of 1,024 lines, read by ``mcx_cache_read``."
+   ``mcx_esp_writer``, ``mcx_esp_frame``, The writer of the framed packet into the buffer.
+   ``mcx_dispatch``, ``mcx_sched``, "The dispatch stage around ``mcx_dispatch_decide``."
+   ``mcx_sched_lists``, ``mcx_sched``, The per-tenant lists of the scheduler.
+   ``mcx_ghash``, ``mcx_gcm_lane``, "GHASH with its three multipliers, which are laid out as ``mcx_gf128_mul``."
+   ``mcx_cmd_exec``, ``mcx_cmd_mgr``, "The command executor, whose key expansion and H-power unit are laid out."
+   ``mcx_pkt_buf``, ``mcx_buf``, The page store and crossbar of the packet buffer.
+
+The logic that ``mcx_commit`` holds itself, outside its sub-units, is not laid
+out either. Smaller sub-units of the same kinds as those above (the key slots
+of a lane, the write-back and command stages of the cache, the retry and flush
+stages of the scheduler) are left out to keep the run short.
+
+Results
+-------
+
+The results below were measured with ``make pnr``, block by block, on one core
+each. Slack is in picoseconds, the worst of all paths at the corner, with wires
+extracted from the routed layout. Cells are the standard cells and macros of
+the synthesized and of the routed netlist, without fill and tap cells. Every
+block whose final report was written has every signal net routed.
+
+.. csv-table::
+   :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
+   :widths: 20, 10, 10, 9, 9, 9, 9, 7, 9
+
+   ``mcx_ram_sp``, "4", "194", 1573.0, 63.7, 1591.9, 3.6, 0, met
+   ``mcx_arb_prio``, "6", "13", 1187.1, 60.7, 1276.1, 28.3, 0, met
+   ``mcx_arb_rr``, "21", "36", 930.8, 19.3, 1152.9, 4.3, 0, met
+   ``mcx_ram_1r1w``, "45", "-", -, -, -, -, 658, missed
+   ``mcx_reg_slice``, "59", "101", 1523.1, 26.6, 1688.4, 7.4, 0, met
+   ``mcx_fifo``, "156", "222", 1456.2, 40.8, 1646.4, 7.9, 0, met
+   ``mcx_crc32``, "268", "344", 267.1, 185.6, 838.8, 90.0, 0, met
+   ``mcx_ffs_from``, "714", "858", 511.3, 142.8, 951.4, 68.8, 0, met
+   ``mcx_fifo_ram``, "1,181", "2,953", 927.1, 74.3, 1399.3, 7.7, 0, met
+   ``mcx_cache_decide``, "2,773", "4,196", 260.8, 3.7, 831.4, 0.2, 0, met
+   ``mcx_parser``, "2,864", "9,385", 1279.0, 71.0, 1322.3, 6.2, 0, met
+   ``mcx_regs``, "3,474", "7,099", 1252.5, 63.7, 1308.1, 5.7, 0, met
+   ``mcx_commit_finish``, "4,332", "6,996", 1393.3, 67.3, 1627.1, 6.3, 0, met
+   ``mcx_drr_dir``, "4,607", "6,383", 427.6, 51.4, 1180.5, 7.6, 0, met
+   ``mcx_aes_round``, "5,622", "6,047", 220.3, 86.0, 809.1, 39.2, 0, met
+   ``mcx_axi_master``, "6,933", "24,900", 640.9, 72.6, 1022.5, 7.3, 0, met
+   ``mcx_commit_pool``, "7,947", "10,851", 1049.2, 62.8, 1434.4, 7.7, 0, met
+   ``mcx_esp_hdr``, "8,111", "17,045", 302.6, 69.0, 1107.3, 4.4, 0, met
+   ``mcx_dispatch_decide``, "8,344", "23,132", 127.9, 72.1, 846.3, 6.9, 0, met
+   ``mcx_key_expand``, "8,696", "16,021", 914.1, 70.8, 1397.7, 5.8, 0, met
+   ``mcx_event_wr``, "9,873", "17,807", 203.5, 54.1, 878.6, 6.7, 0, met
+   ``mcx_stats_counters``, "12,839", -, -, -, -, -, -, not finished
+   ``mcx_egress``, "13,956", "42,322", 445.0, 17.0, 1195.8, 4.5, 0, met
+   ``mcx_cmd_fetch``, "15,090", "26,934", 60.1, 63.2, 980.3, 7.4, 0, met
+   ``mcx_classify``, "15,822", "28,544", 508.6, 69.5, 1341.0, 6.8, 0, met
+   ``mcx_seq_out``, "16,456", "-", -, -, -, -, "3,632", missed
+   ``mcx_esp_reader``, "15,778", "33,497", 993.1, 66.5, 1302.4, 6.9, 0, met
+   ``mcx_admission``, "16,769", "24,130", 158.8, 9.6, 810.9, 3.1, 0, met
+   ``mcx_ctx_array``, "-", -, -, -, -, -, -, not run
+   ``mcx_spi_lookup``, "19,210", "34,215", 218.0, 76.7, 929.4, 8.2, 0, met
+   ``mcx_stats_summary``, "17,582", "22,893", 396.5, 76.0, 1159.3, 8.5, 0, met
+   ``mcx_token_bucket``, "-", -, -, -, -, -, -, not run
+   ``mcx_seq_window``, "-", -, -, -, -, -, -, not run
+   ``mcx_gf128_mul``, "30,770", "34,305", 867.3, 70.8, 1382.7, 6.3, 0, met
+   ``mcx_mshr``, "-", -, -, -, -, -, -, not run
+   ``mcx_ingress_wr``, "-", -, -, -, -, -, -, not run
+   ``mcx_hpow``, "38,304", "46,286", 807.3, 71.1, 1498.3, 7.0, 0, met
+
+``mcx_ram_1r1w`` was laid out twice. The first layout, before the hold repair
+without the buffer limit and before the wider macro spacing, routed with no DRC
+violation but missed hold by 93.6 ps at WC (from ``ren`` to
+``g_macro.read_row_q``) and by 72.2 ps at BC (from ``waddr[3]`` to the
+``waddr_in[3]`` pin of a ``fakeregfile_128x64``). The second left 658 DRC
+violations at the pin edge of one of its two macros, between pin wires and the
+macro's supply pins. ``mcx_fifo_ram`` routed cleanly with the same settings
+and eight macros of the same kind.
+
+``mcx_seq_out`` was laid out once and left 3,632 DRC violations, most of them
+on M4 at the pin edges of its macros ("more nets than tracks" and pins hemmed
+in by supply wires). Its RAM macros need more room at their pin edges than the
+macro spacing above gives.
+
+The blocks marked "not run" are part of ``make pnr`` but have not been laid
+out yet, and ``mcx_stats_counters`` was still in detailed routing (15,486 DRC
+violations at its last pass) when this table was taken. The layouts in the
+table took 4 to 45 minutes each on a shared machine.
