@@ -200,7 +200,7 @@ block whose final report was written has every signal net routed.
    ``mcx_ffs_from``, "714", "858", 511.3, 142.8, 951.4, 68.8, 0, met
    ``mcx_fifo_ram``, "1,181", "2,953", 927.1, 74.3, 1399.3, 7.7, 0, met
    ``mcx_cache_decide``, "2,773", "4,196", 260.8, 3.7, 831.4, 0.2, 0, met
-   ``mcx_parser``, "2,864", "9,385", 1279.0, 71.0, 1322.3, 6.2, 0, met
+   ``mcx_parser``, "2,864", "9,385", 1279.0, 71.0, 1322.3, 6.2, 0, "met, of a partial netlist"
    ``mcx_regs``, "3,474", "7,099", 1252.5, 63.7, 1308.1, 5.7, 0, met
    ``mcx_commit_finish``, "4,332", "6,996", 1393.3, 67.3, 1627.1, 6.3, 0, met
    ``mcx_drr_dir``, "4,607", "6,383", 427.6, 51.4, 1180.5, 7.6, 0, met
@@ -246,3 +246,108 @@ The blocks marked "not run" are part of ``make pnr`` but have not been laid
 out yet, and ``mcx_stats_counters`` was still in detailed routing (15,486 DRC
 violations at its last pass) when this table was taken. The layouts in the
 table took 4 to 45 minutes each on a shared machine.
+
+The ``mcx_parser`` row is of a partial netlist. The unit top was laid out
+before its stream interface took the ingress sideband width by default, so its
+start-of-frame bit was held at zero and synthesis removed most of the parser
+and the macros of its result buffer. The block must be laid out again.
+
+Equivalence and gate-level simulation
+-------------------------------------
+
+Every routed block is proved equal to its RTL by the equivalence checker, and
+the synthesized netlist of the whole engine runs a top-level test in the
+simulator. Both are part of ``make pnr`` and run outside CI. The tools and
+their settings are described in ``tools/README.rst``.
+
+You prove the routed blocks with ``make eqcheck`` once the layouts exist. It
+reads ``rtl.txt`` in every folder under ``build/pnr``, builds a reference from
+the RTL file lists, the top and the parameters given there, and checks
+``6_final.v`` against it with the synthesis stages of the block as hints.
+``EQCHECK_NETLIST=synthesized`` checks the synthesized netlist instead, and
+``EQCHECK_BLOCKS="a b"`` a subset. The claim is that every power-up state of
+the netlist behaves as some power-up state of the RTL under every input
+sequence, with the single clock ``clk``. The RAM macros are black boxes, so
+their pins are compared but not their contents. Where the RTL itself leaves a
+value unknown (a read past the end of an array, for example), the netlist may
+hold any value there, and the run lists these places. Only a proof passes. A
+difference, a run that gives no answer within ``EQCHECK_WALL`` seconds, or a
+block whose files are missing fails ``make eqcheck``. After the blocks, one
+gate of the smallest block is changed in a copy of its netlist, and the run
+fails unless that change is found.
+
+The results below were measured with ``make eqcheck`` on the routed netlists
+of the table above. Cells are counted in the routed netlist, macros included.
+A block marked ``listed`` holds values that its RTL leaves unknown, and is
+proved with those values free.
+
+.. csv-table::
+   :header: Block, Cells, RTL unknowns, Result, Time (s)
+   :widths: 30, 15, 15, 25, 15
+
+   ``mcx_admission``, "24,130", none, Equal, 50
+   ``mcx_aes_round``, "6,047", none, Equal, 25
+   ``mcx_arb_prio``, 13, none, Equal, 5
+   ``mcx_arb_rr``, 36, none, Equal, 6
+   ``mcx_axi_master``, "24,900", none, Equal, 20
+   ``mcx_cache_decide``, "4,196", none, Equal, 16
+   ``mcx_classify``, "28,544", none, Equal, 30
+   ``mcx_cmd_fetch``, "26,934", none, Equal, 12
+   ``mcx_commit_finish``, "6,996", none, Equal, 13
+   ``mcx_commit_pool``, "10,851", none, Equal, 19
+   ``mcx_crc32``, 344, none, Equal, 8
+   ``mcx_dispatch_decide``, "23,132", listed, Equal, 19
+   ``mcx_drr_dir``, "6,383", none, Equal, 12
+   ``mcx_egress``, "42,322", listed, Equal, 36
+   ``mcx_esp_hdr``, "17,045", none, Equal, 77
+   ``mcx_esp_reader``, "33,497", listed, Equal, 17
+   ``mcx_event_wr``, "17,807", none, Equal, 14
+   ``mcx_ffs_from``, 858, none, Equal, 4
+   ``mcx_fifo``, 222, none, Equal, 3
+   ``mcx_fifo_ram``, "2,953", listed, Equal, 4
+   ``mcx_gf128_mul``, "34,305", none, Equal, 15
+   ``mcx_hpow``, "46,286", listed, Equal, 32
+   ``mcx_key_expand``, "16,021", listed, Equal, 9
+   ``mcx_parser``, "9,385", listed, No answer, 3
+   ``mcx_ram_1r1w``, 766, none, Equal, 2
+   ``mcx_ram_sp``, 194, listed, Equal, 2
+   ``mcx_reg_slice``, 101, none, Equal, 3
+   ``mcx_regs``, "7,099", none, Equal, 14
+   ``mcx_seq_out``, "31,235", listed, Equal, 22
+   ``mcx_spi_lookup``, "34,215", listed, Equal, 33
+   ``mcx_stats_summary``, "22,893", none, Equal, 26
+
+Every routed block but ``mcx_parser`` is proved equal to its RTL. The
+``mcx_parser`` netlist is the partial one described above, and the checker
+finds no partner for the macros that the RTL still holds, so it gives no
+answer. The changed gate was found in every run.
+
+You run the gate-level test with ``make gls`` after ``make synth``. It
+compiles the top-level testbench against ``build/synth/mcx_top/mcx_top.v``
+(``GLS_NETLIST``) in place of the RTL, with the behavioral models of the RAM
+macros and the ASAP7 cell models without timing, and runs
+``top_smoke_outbound`` (``GLS_TEST``) from an unknown state. The bound RTL
+checkers are left out, because they name signals inside the RTL. In their
+place a port check in ``dv/gls`` watches the engine's control outputs: every
+``tvalid`` and ``tready``, every AXI4 ``valid`` and ``ready`` and every
+AXI4-Lite ``valid`` and ``ready``. The engine has no interrupt output. From
+the first clock edge that samples ``rst_n`` low, each of them must be known
+at every cycle, and low while ``rst_n`` stays low. ``make gls-rtl`` runs the
+same test and check on the RTL, also from an unknown state, with the units of
+``GLS_UNITS`` taken from their netlists.
+
+.. csv-table::
+   :header: Design, Cells, Result, Cycles in and out of reset, Time, Memory
+   :widths: 30, 12, 18, 16, 12, 12
+
+   "RTL, ``make gls-rtl``", -, Pass, "18, 8,160", 76 s, 897 MiB
+   "RTL with four units in gates, ``make gls-rtl GLS_UNITS=...``", "12,060", Pass, "18, 8,160", 82 s, 862 MiB
+   "Full netlist, ``make gls``", about 4.3 million, Not run, -, -, -
+
+The full ``mcx_top`` netlist has not run, because no synthesis of the full
+design has finished. The largest netlist that ran is the RTL of the engine
+with ``mcx_regs``, ``mcx_esp_hdr``, ``mcx_inflight_return`` and
+``mcx_engine_status`` taken from their synthesized netlists, 12,060 cells in
+all. ``mcx_regs`` drives the AXI4-Lite port, so its ``ready`` and ``valid``
+outputs come from gates. Only units with plain ports and default parameters
+can be swapped this way.
