@@ -61,7 +61,7 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    :header: Id, Failing case, Sev, Fix, Covered by
    :widths: 6, 38, 5, 33, 18
 
-   DR-29,"Tenant T has an MSHR cap of 1 and pending packets P1 (SA a) and P2 (SA b). A retry pass sends both. P1 takes the MSHR, P4 of SA b joins the list, and P2 parks again behind P4, so SA b leaves out of order. The hitless count can also pass P2 while it waits.",H,Open in this release unless the scheduler row of ``known_issues.rst`` says otherwise.,None
+   DR-29,"Tenant T has an MSHR cap of 1 and pending packets P1 (SA a) and P2 (SA b). A retry pass sends both. P1 takes the MSHR, P4 of SA b joins the list, and P2 parks again behind P4, so SA b leaves out of order. The hitless count can also pass P2 while it waits.",H,"A retry sends only the head packet of a pending list, and the cache asks for the next only after its decision, so a retried packet never parks again.","``pending_retry_cap``, passing"
    DR-30,"Tenant 9 parks a miss for want of MSHRs and its next packet hits. One row of the interface lets the hit go, another makes it wait.",M,The parked tenant's own later packets join its list. Other tenants go on.,"``cache_miss_storm``, passing"
    DR-31,"Every overflow line is held by an unpinned dirty SA. If a release needs a free overflow-line MSHR, nothing ever frees one and retries and commands stop.",H,An overflow release needs only a write-back entry and enters ahead of retries.,"``cache_miss_storm``, passing"
    DR-32,"FLUSH of a tenant with 512 dirty ways keeps the write-back entries below five for about 15,000 cycles, so every other tenant's dirty misses park.",H,FLUSH and delete write-backs keep to the new-miss threshold and at most eight are in flight.,"``cache_flush_isolation``, passing"
