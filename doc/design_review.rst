@@ -15,7 +15,8 @@ Severity H means data corruption, loss, a security hole, a deadlock or a missed
 requirement. Severity M means a real defect with a workaround. A test marked
 planned does not exist yet. ``make model`` has been run and both models pass,
 which covers DR-09 and DR-18 onward at the model sizes. The tests named in the
-last column were run with ``make test`` and pass.
+last column were run with ``make test`` and pass, except where a row says
+failing.
 
 .. csv-table::
    :header: Id, Failing case, Sev, Fix, Covered by
@@ -23,21 +24,21 @@ last column were run with ``make test`` and pass.
 
    DR-01,"An inbound peer sends random IVs. A lane that builds the nonce from the sequence number gets every keystream block and the tag wrong, so all such traffic fails ICV.",H,"The parser extracts the IV, and the inbound nonce is the salt and the packet IV. Only outbound takes the IV from the sequence number.","``top_smoke_inbound`` and ``esp_in_all`` (peer IVs random), passing"
    DR-02,"A 1,500-byte outbound packet on an idle engine is released only when its lane is done, near cycle 157, so its first beat leaves near cycle 165 against 96.",H,"Release is split from commit. An outbound packet is released when its predecessor is done and its first output cell is written, and commit follows at lane done. The cut-through beat profile is specified.","``top_latency_1500``, passing (94 cycles)"
-   DR-03,"An outbound tunnel6 SA with UDP encapsulation needs the IPv6 UDP checksum over ciphertext and ICV, which do not exist when dispatch builds the header.",H,"IPv4 sends zero. For IPv6 the framer sums the UDP payload, holds the first page and patches it last, and such packets never cut through. Inbound nonzero checksums are checked at ingress.","``esp_out_all`` and ``esp_in_all`` (checksums from scapy), ``parser_mix`` (inbound check), passing"
+   DR-03,"An outbound tunnel6 SA with UDP encapsulation needs the IPv6 UDP checksum over ciphertext and ICV, which do not exist when dispatch builds the header.",H,"IPv4 sends zero. For IPv6 the framer sums the UDP payload, holds the first page and patches it last, and such packets never cut through. Inbound nonzero checksums are checked at ingress.","``esp_out_all`` and ``esp_in_all`` (checksums from scapy), ``parser_mix`` and ``top_parser_edges`` (inbound check), passing"
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"
    DR-06,"Back-to-back dispatches on one SA run a 64-bit add, a 64-bit compare and a select in one loop, about 2.6 ns against 2.35 ns.",H,"The count is compared with the limit minus the length formed a stage earlier, so the loop is one add and a select.","``make synth-units``: ``mcx_sched`` meets 2,353 ps at the slow corner"
-   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, passing. The thrashing-tenant target test is planned"
-   DR-08,"SA_UPDATE with 40 packets queued, 2 parked on a miss and 3 in lanes swaps at dispatch, sends 42 with the new key and completes while they are inside. A delete then re-add lets a packet on the pending list use the new SA.",H,"Version stamped at lookup, old crypto fields in a four-entry old-context table, the pin count at the swap as the old count. Completion waits for the old count to reach zero.","``cmd_hitless`` and ``cache_update_drain``, passing. ``top_rekey_three_lanes`` and ``top_delete_inflight``, passing"
+   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` (four thrashers with dirty victims), passing"
+   DR-08,"SA_UPDATE with 40 packets queued, 2 parked on a miss and 3 in lanes swaps at dispatch, sends 42 with the new key and completes while they are inside. A delete then re-add lets a packet on the pending list use the new SA.",H,"Version stamped at lookup, old crypto fields in a four-entry old-context table, the pin count at the swap as the old count. Completion waits for the old count to reach zero.","``cmd_hitless`` and ``cache_update_drain``, passing. ``top_rekey_three_lanes``, ``top_delete_inflight`` and ``top_inbound_commands_lanes``, passing"
    DR-09,"P1 commits and frees tag 17, P3 of the same SA takes tag 17 while P2 still names 17 as predecessor, and P2 and P3 wait on each other until every tag is held.",H,"Forward links with a successor per tag, a sticky predecessor-done bit with a same-cycle bypass, and tail references with a generation number.","``make model`` pipeline model and ``commit_tag_reuse_empty_pool``, passing"
    DR-10,"Tenant 5 sends outbound packets naming tenant 9's SA, which pins the line and consumes its sequence numbers and lifetime before the drop. Forged inbound packets with a visible SPI charge and expire the SA before failing ICV.",H,"The sideband SA index is checked against the tenant's range at classification. Dispatch runs every drop check before any state change. Inbound lifetimes are charged at commit, with the overrun bound specified.","``dispatch_drops`` (no sequence number or lifetime taken by a dropped packet) and ``classify_random`` (range checked before lookup), passing"
    DR-11,A reset with a fill outstanding on one ARID and a write-back half sent delivers the old record to a new fill on that ID and completes the old burst with new data. A reset before a lease write is accepted reissues sequence numbers.,H,The memory interconnect resets with the engine and the memory model drops outstanding transactions. No sequence number is issued from a filled line before its lease write has its response.,"``top_reset_mid_traffic`` and ``seq_lease_before_issue``, passing"
    DR-12,"P1 of an SA is released for cut-through while network egress is busy, and P2 of the same SA is released behind it. P2's output is fully written first and goes out before P1.",H,An outbound packet is done for its successor only once egress has started it or its output is fully written. Fully written packets are sent in release order.,"``commit_short_overtake``, passing"
    DR-13,An inbound window lives only in a dirty cache line when the engine is reset. A later fill reads the stale record under the same key and accepts a replay of a packet accepted before the reset.,H,``CTX_EPOCH`` register. Every record carries its epoch and a fill that finds another epoch treats the SA as invalid. The driver changes the epoch and re-adds every SA with fresh keys after reset.,"``top_reset_mid_traffic`` (epoch rule) and ``cache_wrong_epoch``, passing"
    DR-14,"An inbound packet sealed with the old key is admitted but not yet looked up when SA_UPDATE swaps the context. It looks up after the swap, fails ICV, and the completion can return before it commits.",H,"Admitted and looked-up counts per tenant and direction. The command waits until the looked-up count reaches the admitted count taken at its start, then swaps or deletes.","``cmd_hitless`` (snapshot wait before the swap), passing"
-   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing"
+   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing. ``top_fairness_two_way`` (both directions at once), failing: tenants of 9,216-byte frames fall short of their share because their queues run dry"
    DR-16,"A tenant at its occupancy cap still takes invalid ways and fills all 8 ways of a set, so it exceeds its cap and another tenant's SA in that set lives in overflow lines.",H,"The occupancy cap is checked before an invalid way is taken, and ``SET_WAY_LIMIT`` (default 4) bounds a tenant's ways per set.","``cache_occupancy_cap`` and ``cache_set_way_limit``, passing"
-   DR-17,"The engine is reset while a 9,216-byte frame is arriving. After reset the port takes the rest of the frame as a new one and parses payload as headers. A sender that abandons a frame merges it with the next.",H,"Every stream carries ``tuser.sof``. After reset an ingress port discards beats until ``sof``, and ``sof`` inside an open frame ends it as malformed.","``parser_abort_reset`` and ``top_reset_mid_traffic``, passing"
+   DR-17,"The engine is reset while a 9,216-byte frame is arriving. After reset the port takes the rest of the frame as a new one and parses payload as headers. A sender that abandons a frame merges it with the next.",H,"Every stream carries ``tuser.sof``. After reset an ingress port discards beats until ``sof``, and ``sof`` inside an open frame ends it as malformed.","``parser_abort_reset``, ``top_reset_mid_traffic`` and ``top_reset_open_frames``, passing"
    DR-18,"An SA sits in an overflow line whose MSHR has been freed. A new packet of the SA misses in its set and a second line is filled, so two lines of one SA hold different windows.",H,"A lookup also compares the tags of the overflow lines, so one SA never has two lines.","``make model``, passing"
    DR-19,"A miss with no free way takes an MSHR whose overflow line is still pinned and refills that line, so a lane reads a replaced context.",H,An MSHR whose overflow line is occupied takes a miss only if the miss gets a way. Otherwise the miss waits as at the MSHR cap.,"``make model``, passing"
    DR-20,"SA_UPDATE locks an SA whose fill is in flight with packets parked on it. The fill completes into a line that was never locked, the unlock finds no lock, and with a late release the parked packets use the new key.",H,"A lock during a fill joins that MSHR. At fill the parked packets are released first, then the line is locked and granted.","``make model``, passing"
@@ -45,7 +46,7 @@ last column were run with ``make test`` and pass.
    DR-22,"Packets of an SA not yet added miss, fill from the invalid record and pin the line. SA_ADD then installs into a line that those packets still hold.",H,A lookup or fill that finds an invalid or deleted record drops its packets at once and pins nothing.,"``make model``, passing"
    DR-23,"A packet held on its tenant's pending list is counted as looked up. SA_UPDATE swaps before the packet's lookup, and the packet uses the new key or finds no SA.",H,"A packet has passed lookup only when it hits, parks on an MSHR or is dropped at lookup. A packet on the pending list has not.","``make model``, passing"
    DR-24,"A second SA_UPDATE of one SA starts while old-version packets of the first are pinned, and the two old-version counts are mixed.",H,Commands run one at a time. SA_UPDATE frees its old-context entry when the old count reaches zero and completes after that.,"``make model``, passing"
-   DR-25,"SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.",H,SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.,"``make model``, passing"
+   DR-25,"SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.",H,SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.,"``make model`` and ``top_flush_two_way`` (FLUSH with packets queued both ways), passing"
    DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, passing"
    DR-27,"SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.",H,A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.,"``make model``, passing"
    DR-28,Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.,H,"A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.","``make model``, passing"

@@ -85,6 +85,15 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_events``, "Policy drops and null-SA frames under each tenant default, in groups separated by more than ``EVT_COAL_TIMER`` (count 4, timer 1,000 cycles), including IPv6 and fragments", "Null-SA records with protocol, ports and addresses, drop summaries that split each tenant's drops in order, and the MSI rule"
    ``top_event_ring_full``, "Ten null-SA events into a ring of four records, then two more after the driver empties it, with ``EVT_COAL_COUNT`` of zero", "The ring fills, ``EVENTS_LOST`` counts six, the first record after room is ``EVENTS_LOST`` with a count of six, and every record is signalled on its own"
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
+   ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
+   ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
+   ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
+   ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
+   ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
+   ``top_flush_two_way``, "A tenant whose token buckets (rate 1, burst 0) let one packet per direction leave while five more wait in each queue, then FLUSH, TENANT_SET without a rate limit and more packets on both SAs. A second tenant sends throughout.", "The waiting packets are ``FLUSHED`` in the tenant and SA counters, numbers and windows carry on after the flush, and the other tenant is untouched"
+   ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
+   ``top_buf_full_in``, "Network ingress at one beat per cycle with host egress stalled in 90 % of cycles. A tenant with a quota of eight pages sends 40 inbound frames of 1,500 bytes, and a tenant with the default quota sends beside it.", "Some frames of the small-quota tenant are ``BUF_FULL``, every accepted frame is delivered byte for byte, and the other tenant loses nothing"
+   ``top_reset_open_frames``, "A reset while a 9,000-byte frame is half received on network ingress, with the rest of that frame offered without ``sof`` from the first cycle after the reset. Then a reset while a decrypted 9,000-byte frame is half sent on host egress, stalled in 95 % of cycles. A register read in the first cycle after each reset.", "Outputs are quiet in reset, egress ``tvalid`` is low and ingress is closed in the first cycle after it, the read returns the reset value, the tail beats are discarded and not counted, and no frame from before a reset leaves after it"
 
 Throughput tests
 ----------------
@@ -165,6 +174,39 @@ The limits are a loss of 2 % and a rise of 256 cycles. The thrasher carried
 means that a frame more ended inside the window. Inbound rates are lower
 because the inbound frames are shorter.
 
+``top_isolation_thrash_in`` moves the thrasher to network ingress. It sends
+one ESP frame beside each frame pair of the others, so network ingress carries
+twice the baseline load. Far fewer of its frames pass ingress, so it has 360
+inbound SAs 32 indices apart, which keeps the return of an SA far beyond the
+lines the thrasher can hold, in its four ways and in overflow lines.
+Frames of the thrasher that are dropped at ingress leave gaps in its sequence
+numbers but change no output bytes, so each decrypted frame of the thrasher
+must equal a later frame of its SA, in order, byte for byte.
+
+``top_isolation_miss_storm`` runs four thrashers beside the four cached
+tenants, so all eight tenants have equal weight and a share of 12.5 Gb/s
+each way. The cached tenants offer 12 Gb/s each per port, below their share.
+Each thrasher offers 25 Gb/s outbound, twice its share: two frames of 534
+bytes go beside each frame pair of the others, taking the thrashers in turn
+and each thrasher's 120 SAs in turn. The SAs of every thrasher are 32 indices
+apart, so with a set taken from the low bits of the index all four thrashers
+meet in four sets. Each thrasher holds at most four ways and four MSHRs, and
+an SA returns only after about 35 other packets of its thrasher have passed,
+so every packet misses, and its victims are its own lines, which its outbound
+packets have written. The test also fails unless host memory sees a write-back of a
+context record during the storm. Host ingress and network ingress are each
+paced at the baseline rate times the phase's bytes over the cached tenants'
+bytes. ``top_isolation_miss_storm_deep`` gives each thrasher the default
+buffer quota of 600 pages instead of 24, so that far more of its packets wait
+on misses in the shared buffer.
+
+.. csv-table:: Measured isolation of the other tests (seed 1)
+   :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
+   :widths: 30, 14, 16, 14, 12, 14
+
+   ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
+   ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
+
 Lifetime and event tests
 ------------------------
 
@@ -223,30 +265,36 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Random inbound IVs", "``top_smoke_inbound``, ``top_mixed``", "``esp_in_all``"
    "Policy, bypass, null SA event, tenant defaults", "``top_mixed``, ``top_events``", "``classify_random``, ``classify_event_loss``"
    "Unknown SPI, destination mismatch, ICV, padding, replay", ``top_mixed``, "``spi_directed``, ``esp_in_errors``, ``seq_replay_never_dup``, ``dispatch_drops``"
-   "Malformed, truncated and bad-checksum frames", ``top_mixed``, "``parser_mix``, ``parser_abort_reset``"
+   "Malformed, truncated and bad-checksum frames", "``top_mixed``, ``top_parser_edges``", "``parser_mix``, ``parser_abort_reset``"
    "Ownership error changes nothing", "``top_mixed``, ``top_command_status``", ``cmd_ownership``
    "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``"
    "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
-   "Rekey or delete while three lanes hold the SA", "``top_rekey_three_lanes``, ``top_delete_inflight``", "``cmd_hitless``, ``cache_update_drain``"
+   "Rekey or delete while three lanes hold the SA", "``top_rekey_three_lanes``, ``top_delete_inflight``, ``top_inbound_commands_lanes``", "``cmd_hitless``, ``cache_update_drain``"
    "ESN low half wrapping with the window across the wrap", ``top_esn_wrap``, ``seq_esn_wrap_window_straddle``
    "Sequence overflow on a non-ESN SA forces hard expiry", ``top_seq_overflow``, ``seq_overflow_non_esn``
    "Payloads 0 to 15 bytes past a block boundary, 9,216-byte jumbos", ``top_lengths``, "``lane_gcm_lengths``, ``lane_jumbo``, ``esp_out_lengths``, ``esp_in_jumbo``, ``parser_jumbo``"
    "ICV failure after a later packet verified", ``top_icv_fail_after_later``, ``commit_icv_fail_after_later_verified``
-   "Reset in mid-traffic and an access in the first cycle after", ``top_reset_mid_traffic``, "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``reset_mid_traffic``, ``lane_reset_traffic``"
+   "Reset in mid-traffic and an access in the first cycle after", "``top_reset_mid_traffic``, ``top_reset_open_frames``", "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``reset_mid_traffic``, ``lane_reset_traffic``"
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
-   "Thrashing tenant isolation", ``top_isolation_thrash``, "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
+   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``", "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
+   "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
 DR-02 (``top_latency_1500``), DR-03 (``top_mixed`` seals IPv6 UDP-encapsulated
-frames both ways and scapy checks the UDP checksum), DR-11 and DR-13
-(``top_reset_mid_traffic``) and DR-17 (``top_reset_mid_traffic`` resets inside
-frames, ``top_mixed`` truncates frames with ``sof``).
+frames both ways and scapy checks the UDP checksum, ``top_parser_edges`` sends
+wrong and zero inbound checksums), DR-07 (``top_isolation_thrash``,
+``top_isolation_thrash_in`` and the two miss storms), DR-08
+(``top_inbound_commands_lanes``), DR-11 and DR-13 (``top_reset_mid_traffic``),
+DR-15 (``top_fairness_two_way``), DR-17 (``top_reset_mid_traffic`` and
+``top_reset_open_frames`` reset inside frames, ``top_mixed`` truncates frames
+with ``sof``) and DR-25 (``top_flush_two_way``).
 
 Cover points
 ------------
@@ -272,14 +320,14 @@ planned bin to ``PATH`` at the end of the test, hit or not, for example::
    , ``mode``, "``tunnel4``, ``tunnel6``, ``transport``", As above, As above
    , ``outer``, "``ipv4``, ``ipv6``", As above, As above
    , ``udp``, "``off``, ``on``", As above, As above
-   , ``vlan_tags``, "``zero``, ``one``, ``two``", As above, ``top_mixed``
+   , ``vlan_tags``, "``zero``, ``one``, ``two``", As above, "``top_mixed``, ``top_parser_edges``"
    , ``inner_mod16``, "``r0`` to ``r15``, the bytes the lane encrypts before padding modulo 16 (the inner IP packet in tunnel mode, the IP payload in transport mode)", As above, ``top_lengths``
-   ``ingress_out``, ``reason``, "``ok``, ``mac_error``, ``malformed``, ``window``, ``ipv4_csum``, ``buf_full``", Every frame that ends on host ingress, "``top_mixed``, ``top_isolation_thrash`` (``buf_full``)"
-   ``ingress_in``, ``reason``, "The same and ``udp_csum``", Every frame that ends on network ingress, ``top_mixed``
-   ``drop_out``, ``reason``, "``policy``, ``default``, ``ownership``, ``sa_invalid``, ``hard_life``, ``seq_overflow``, ``flushed``", Every outbound drop, "``top_mixed``, ``top_delete_inflight``, ``top_lifetimes``, ``top_seq_overflow``"
-   ``drop_in``, ``reason``, "``default``, ``unknown_spi``, ``dst_mismatch``, ``sa_invalid``, ``hard_life``, ``replay``, ``icv``, ``padding``, ``flushed``", Every inbound drop, "``top_mixed``, ``top_lifetimes``"
-   ``host_status``, ``status``, "``decrypted``, ``bypass``, ``exc_null_sa``, ``exc_non_esp``, ``exc_ike``, ``exc_outbound``", Every frame on host egress, "``top_mixed``, ``top_events``"
-   ``reset_open``, ``port``, "``host_in``, ``net_in``, ``net_out``, ``host_out``", A port with a frame open when ``rst_n`` falls, ``top_reset_mid_traffic``
+   ``ingress_out``, ``reason``, "``ok``, ``mac_error``, ``malformed``, ``window``, ``ipv4_csum``, ``buf_full``", Every frame that ends on host ingress, "``top_mixed``, ``top_isolation_thrash`` (``buf_full``), ``top_parser_edges`` (``window``)"
+   ``ingress_in``, ``reason``, "The same and ``udp_csum``", Every frame that ends on network ingress, "``top_mixed``, ``top_parser_edges``, ``top_buf_full_in``"
+   ``drop_out``, ``reason``, "``policy``, ``default``, ``ownership``, ``sa_invalid``, ``hard_life``, ``seq_overflow``, ``flushed``", Every outbound drop, "``top_mixed``, ``top_delete_inflight``, ``top_lifetimes``, ``top_seq_overflow``, ``top_flush_two_way``"
+   ``drop_in``, ``reason``, "``default``, ``unknown_spi``, ``dst_mismatch``, ``sa_invalid``, ``hard_life``, ``replay``, ``icv``, ``padding``, ``flushed``", Every inbound drop, "``top_mixed``, ``top_lifetimes``, ``top_flush_two_way``"
+   ``host_status``, ``status``, "``decrypted``, ``bypass``, ``exc_null_sa``, ``exc_non_esp``, ``exc_ike``, ``exc_outbound``", Every frame on host egress, "``top_mixed``, ``top_events``, ``top_parser_edges`` (``exc_ike``)"
+   ``reset_open``, ``port``, "``host_in``, ``net_in``, ``net_out``, ``host_out``", A port with a frame open when ``rst_n`` falls, "``top_reset_mid_traffic``, ``top_reset_open_frames``"
    ``net_out_frame``, ``kind``, "``stored_free``, ``stored_held``, ``cut_through_free``, ``cut_through_held``", "Every frame on network egress. It is cut-through when ``tvalid`` drops inside it, and held when ``tready`` is low on a valid beat.", "``top_mixed``, ``top_lengths``"
    ``command``, ``opcode_status``, "``<opcode>_<status>`` for each status the opcode can return (listed below), and ``other_bad_opcode``", Every completion, "``top_command_status``, and every test for ``sa_add_ok``, ``tenant_set_ok`` and ``stats_read_ok``"
 
@@ -299,21 +347,14 @@ packet can have, and ``drop_in`` leaves out ``policy``, ``ownership`` and
 ``UNSUPPORTED`` has no bin, because this build names no request that it
 leaves out.
 
-The first seed of every test in ``dv/top/tests.list`` hits 116 of the 135
+The first seed of every test in ``dv/top/tests.list`` hits 126 of the 135
 bins. These stay unhit:
 
 * every ``mem_error`` bin and ``sa_add_table_full``, because host memory
   always answers OKAY and no test fills both buckets of an SPI,
-* ``delivered_in.vlan_tags.two``, ``host_status.status.exc_ike`` and
-  ``drop_in.reason.sa_invalid``, which ``top_mixed`` reaches on some seeds only
-  or not at all,
-* ``drop_out.reason.flushed`` and ``drop_in.reason.flushed``, because no test
-  flushes a tenant with packets queued,
-* ``ingress_out.reason.window``, ``ingress_in.reason.window``,
-  ``ingress_in.reason.udp_csum`` and ``ingress_in.reason.buf_full``, which no
-  generator produces,
-* ``reset_open.port.net_in`` and ``reset_open.port.host_out``, which depend on
-  where ``top_reset_mid_traffic`` places its reset.
+* ``drop_in.reason.sa_invalid``, because an inbound packet meets a deleted SA
+  after its SPI lookup only when it is admitted while SA_DELETE runs, and the
+  specification leaves that outcome free.
 
 Readings of the specification
 -----------------------------
@@ -352,6 +393,20 @@ reading.
 * Every ESN case waits for the first commit of its SA, because the high half
   is inferred at dispatch and a packet near 2^32 dispatched against a window
   top of 0 is a replay.
+* Inbound fairness is metered in ESP frame bytes, because inbound DRR charges
+  the frame length. The testbench charges each decrypted beat as it leaves
+  host egress and adds the bytes that decryption removed at ``tlast``.
+* A token bucket that holds exactly zero is not negative, so a queue with a
+  burst of zero dispatches one packet and then waits. Packets waiting in a
+  DRR queue have passed lookup, so FLUSH counts them per SA as well.
+* An inbound SA_DELETE or SA_UPDATE is issued only once at least three
+  packets of the SA are accepted and not yet delivered. The ports cannot show
+  whether they sit in lanes or in the queue, so long packets (7,000 to 8,800
+  bytes, over 400 cycles in a lane) at 200 Gb/s are used, against an inbound
+  in-flight limit of 32 KiB.
+* The bytes of a frame cut by reset that a sender still offers afterwards
+  carry no ``sof``. They are discarded once ``CONTROL.ENABLE`` is set, and no
+  ingress counter counts them.
 
 State
 -----
@@ -388,6 +443,16 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_events``, "1, 2", passing,
    ``top_event_ring_full``, "1, 2", passing,
    ``top_command_status``, 1, passing,
+   ``top_isolation_thrash_in``, 1, passing,
+   ``top_isolation_miss_storm``, 1, passing,
+   ``top_isolation_miss_storm_deep``, 1, not yet run,
+   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
+   ``top_fairness_two_way_held``, 1, not yet run,
+   ``top_inbound_commands_lanes``, "1, 2", passing,
+   ``top_flush_two_way``, "1, 2", passing,
+   ``top_parser_edges``, "1, 2", passing,
+   ``top_buf_full_in``, "1, 2", passing,
+   ``top_reset_open_frames``, "1, 2", passing,
 
 ``make coverage`` runs ``top_smoke_outbound`` and ``top_smoke_inbound`` in
 Verilator as well, for line and branch coverage. The other top-level tests run
@@ -436,6 +501,25 @@ eight queues are backlogged. It passes because DRR charges each outbound packet
 the bytes that ESP adds (9.5 % on the 594-byte frames of tenant 7) and because
 the in-flight limit of 32 KiB at reset keeps tenant 7 from holding its buffer
 quota in packets that wait for egress, which had emptied its queue at 64 KiB.
+
+``top_fairness_two_way`` loads both directions at once. Each tenant also has
+an inbound AES-256-GCM tunnel SA, network ingress offers the peer's frames at
+150 Gb/s in proportion to the weights, with the same frame size per tenant as
+outbound (as ESP frames), and host egress is drained at 100 Gb/s. Each
+direction is metered on its own egress port against its own total. Inbound
+frames are checked on host egress by SA, tenant, status and length, and are
+charged their ESP frame length. A two-way run simulates at about a third of
+the speed of a one-way run, so the test measures one window, opened 16,384
+cycles after the warm-up has left, and offers no frame after that window
+closes. Commands run at a memory latency of 20 to 80 cycles while the SAs are
+added and the counters read back.
+
+With the default buffer minimum of 96 pages, a tenant of 9,216-byte frames can
+hold only two frames for both directions once the shared pages are taken, so
+its frames meet ``BUF_FULL`` and its queue runs dry. The specification promises
+the bound only while a queue stays backlogged, so
+``top_fairness_two_way_held`` sets the buffer minimums by frame size, which
+lets every queue stay backlogged, and checks DRR itself.
 
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)

@@ -7,7 +7,7 @@ import socket
 import sys
 
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
-from scapy.all import IP, TCP, UDP, Dot1Q, Ether, IPv6, Raw, conf
+from scapy.all import IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, PadN, Raw, conf
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
 conf.verb = 0
@@ -230,6 +230,8 @@ class Scenario:
         self.peer_seq = {}
         self.limits = {}
         self.seq_starts = {}
+        self.rates = {}
+        self.flushed = []
 
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
@@ -367,7 +369,7 @@ class Scenario:
         return layer(bytes(packet))
 
     def inbound(self, sa, length=None, seq=None, v6=None, vlans=(), icv_bad=False, bad_pad=False,
-                wrong_dst=False, phase=0):
+                wrong_dst=False, phase=0, l2=None):
         rng = self.rng
         length = length or rng.randrange(64, 1400)
         if seq is None:
@@ -389,7 +391,8 @@ class Scenario:
             protected = self.redirect(protected)
         if icv_bad:
             protected = self.spoil_icv(protected)
-        frame = Frame(PORT_NET_IN, sa.tenant, bytes(l2_header(vlans) / protected))
+        header = l2 if l2 is not None else l2_header(vlans)
+        frame = Frame(PORT_NET_IN, sa.tenant, bytes(header / protected))
         frame.phase = phase
         frame.describe()
         frame.icv_bad = int(icv_bad)
@@ -397,7 +400,7 @@ class Scenario:
         frame.gen_seq = seq
         if not icv_bad and not bad_pad:
             plain = sa.scapy_sa(ecn).decrypt(protected, esn=seq >> 32)
-            frame.expected = bytes(l2_header(vlans) / plain)
+            frame.expected = bytes(header / plain)
         self.frames.append(frame)
         return frame
 
@@ -476,6 +479,8 @@ class Scenario:
                                                              sa_count))
             for (phase, number), values in sorted(self.limits.items()):
                 handle.write("LIMITS %d %d %d %d %d %d %d\n" % (phase, number, *values))
+            for (phase, number), (rate, burst) in sorted(self.rates.items()):
+                handle.write("RATE %d %d %d %d\n" % (phase, number, rate, burst))
             for sa in self.sas:
                 handle.write(sa.line() + "\n")
             for index, start in sorted(self.seq_starts.items()):
@@ -488,6 +493,8 @@ class Scenario:
                     handle.write("EXPECT %d %s\n" % (number, frame.expected.hex()))
                 if frame.expected_alt:
                     handle.write("ALTEXPECT %d %s\n" % (number, frame.expected_alt.hex()))
+            for frame in self.flushed:
+                handle.write("FLUSHED %d\n" % self.frames.index(frame))
             handle.write("END\n")
 
 
@@ -834,28 +841,22 @@ def esn_wrap(scenario):
             scenario.inbound(sa, seq=seq)
 
 
-def isolation_thrash(scenario):
-    """Four tenants with one cached GCM-256 tunnel SA each way, then the same frames again beside a
-    fifth tenant that sends one frame for each of theirs, round robin over 120 SAs 128 apart with a
-    cap of four ways. An SA comes back only after far more than four of its packets were accepted,
-    so every one of its packets misses even though most of them are dropped at ingress."""
+def cached_pairs(scenario):
+    """Four tenants with one GCM-256 tunnel SA each way."""
     good = []
     for tenant in range(1, 5):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 128, 128)
         good.append((scenario.add_sa(tenant * 128, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0),
                      scenario.add_sa(tenant * 128 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)))
-    thrasher = 5
-    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
-    scenario.tenant_limits(thrasher, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=24, loose=1)
-    misses = [scenario.add_sa(1024 + 128 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-              for k in range(120)]
+    return good
 
-    # Warm up the well-behaved SAs
+
+def isolation_phases(scenario, good, beside):
+    """Warm up the cached SAs, then send the baseline and the same load again with beside(index,
+    number, size) called after each pair of frames."""
     for outbound, inbound in good:
         scenario.outbound(outbound, length=200, v6=False)
         scenario.inbound(inbound, length=200, v6=False)
-
-    # Send the baseline, then the same load with the thrasher
     count = int(os.environ.get("TOP_FRAMES", 240))
     size = 512 - 14
     for hold in (HOLD_DRAIN, HOLD_PHASE):
@@ -865,8 +866,30 @@ def isolation_thrash(scenario):
                 frame.hold = hold if index == 0 and number == 0 else 0
                 scenario.inbound(inbound, length=size - 56, v6=False)
                 if hold == HOLD_PHASE:
-                    scenario.outbound(misses[(index * 4 + number) % len(misses)], length=size,
-                                      v6=False)
+                    beside(index, number, size)
+
+
+def isolation_thrash(scenario, direction=DIR_OUT):
+    """Four tenants with one cached GCM-256 tunnel SA each way, then the same frames again beside a
+    fifth tenant that sends one frame for each of theirs, round robin over 120 SAs 128 apart with a
+    cap of four ways. An SA comes back only after far more than four of its packets were accepted,
+    so every one of its packets misses even though most of them are dropped at ingress."""
+    good = cached_pairs(scenario)
+    thrasher = 5
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=24, loose=1)
+    # Inbound frames are dropped at ingress more often, so more SAs keep each return far apart
+    count, stride = (120, 128) if direction == DIR_OUT else (360, 32)
+    misses = [scenario.add_sa(1024 + direction + stride * k, thrasher, direction, GCM256, TUNNEL4,
+                              0, 0) for k in range(count)]
+
+    def beside(index, number, size):
+        sa = misses[(index * 4 + number) % len(misses)]
+        if direction == DIR_OUT:
+            scenario.outbound(sa, length=size, v6=False)
+        else:
+            scenario.inbound(sa, length=size - 56, v6=False)
+    isolation_phases(scenario, good, beside)
 
 
 def seq_overflow(scenario):
@@ -966,6 +989,313 @@ def command_status(scenario):
         scenario.outbound(other)
 
 
+def isolation_miss_storm(scenario, quota=24):
+    """Four tenants with one cached GCM-256 tunnel SA each way, alone and then beside four
+    thrashers. Each thrasher has 120 outbound SAs 32 indices apart, caps of four ways and four MSHRs,
+    and offers twice its share of host ingress round robin over its SAs. Between two packets of one
+    SA the thrasher carries far more SAs than its ways and every overflow line can hold, so every
+    packet misses and every victim is a line its own outbound traffic has written."""
+    good = cached_pairs(scenario)
+    storm = []
+    for number, tenant in enumerate(range(5, 9)):
+        base = 1024 + number * 3840
+        scenario.tenant(tenant, DEFAULT_DROP, base, 3840)
+        scenario.tenant_limits(tenant, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=quota, loose=1)
+        storm.append([scenario.add_sa(base + 32 * k, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+                      for k in range(120)])
+
+    # Two storm frames beside each pair, 22 bytes longer for twice the share
+    turns = [0]
+
+    def beside(index, number, size):
+        for _ in range(2):
+            sas = storm[turns[0] % 4]
+            scenario.outbound(sas[(turns[0] // 4) % len(sas)], length=size + 22, v6=False)
+            turns[0] += 1
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_miss_storm_deep(scenario):
+    """The miss storm with the default buffer quota of 600 pages for each thrasher, so that far more
+    of its packets wait on misses in the shared buffer."""
+    isolation_miss_storm(scenario, quota=600)
+
+
+def isolation_thrash_in(scenario):
+    """As isolation_thrash, with the fifth tenant sending inbound ESP on 120 inbound SAs."""
+    isolation_thrash(scenario, DIR_IN)
+
+
+def fairness_two_way(scenario, buf_min=None):
+    """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
+    SA, and network ingress offers the peer's frames in proportion to the weights."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    sizes = [1518, 594, 594, 9216, 1518, 9216, 594, 1518]
+    outbound, inbound = [], []
+    for tenant, weight in enumerate(weights, start=1):
+        scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16, weight=weight)
+        if buf_min:
+            scenario.tenant_limits(tenant, mshr_cap=8, occupancy_cap=256, buf_min=buf_min[tenant - 1],
+                                   buf_quota=600)
+        outbound.append(scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0))
+        inbound.append(scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0))
+
+    # Warm up every SA so that all contexts are cached
+    for sa in outbound:
+        scenario.outbound(sa, length=200, v6=False)
+    for sa in inbound:
+        scenario.inbound(sa, length=200, v6=False)
+
+    # Offer each direction in proportion to the weights, enough to outlast one window
+    limit = int(os.environ.get("TOP_FAIR_BYTES", 4_000_000))
+    offered = {DIR_OUT: [0] * len(weights), DIR_IN: [0] * len(weights)}
+    first = True
+    while sum(offered[DIR_OUT]) < limit or sum(offered[DIR_IN]) < limit:
+        for direction in (DIR_OUT, DIR_IN):
+            share = offered[direction]
+            index = min(range(len(weights)), key=lambda i: (share[i] / weights[i], i))
+            size = sizes[index] - 4
+            if direction == DIR_OUT:
+                frame = scenario.outbound(outbound[index], length=size - 14, v6=False)
+            else:
+                frame = scenario.inbound(inbound[index], length=esp_frame_inner(size), v6=False)
+            frame.hold = HOLD_DRAIN if first else 0
+            first = False
+            share[index] += len(frame.data) + 24
+
+
+def fairness_two_way_held(scenario):
+    """fairness_two_way with buffer minimums by frame size (280 pages for the 9,216-byte tenants,
+    80 for 1,518 and 40 for 594), so that every queue can stay backlogged in both directions."""
+    fairness_two_way(scenario, buf_min=[80, 40, 40, 280, 80, 280, 40, 80])
+
+
+def inbound_commands_lanes(scenario):
+    """SA_DELETE of one inbound SA and SA_UPDATE of another, each issued once eight long packets of
+    the SA are in, so that several lanes hold its packets. Packets after each completion show the
+    outcome: UNKNOWN_SPI for the deleted SA, the new key for the updated one."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    doomed = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    rekeyed = scenario.add_sa(3, 1, DIR_IN, GCM128, TUNNEL6, 1, 1)
+    rekeyed_new = rekeyed.rekeyed(rng)
+    scenario.sas.append(rekeyed_new)
+
+    for sa, kind in ((doomed, "SA_DELETE"), (rekeyed, "SA_UPDATE")):
+        for index in range(8):
+            frame = scenario.inbound(sa, length=rng.randrange(7000, 8800), v6=False)
+            frame.hold = HOLD_COMMANDS if index == 0 and kind == "SA_UPDATE" else 0
+        scenario.commands.append((kind, 0, 1, sa.index, len(scenario.frames) - 1))
+
+    # After both completions
+    for index in range(4):
+        frame = scenario.inbound(doomed, length=rng.randrange(64, 2000))
+        frame.expected = b""
+        frame.hold = HOLD_COMMANDS if index == 0 else 0
+        scenario.inbound(rekeyed_new, length=rng.randrange(64, 2000))
+
+
+def flush_two_way(scenario):
+    """A tenant whose token buckets allow one packet per queue, so that the rest of its frames stay
+    queued in both directions until FLUSH drops them. TENANT_SET then lifts the limit, and later
+    frames of both SAs pass with sequence numbers and windows carried on."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    scenario.rates[(0, 1)] = (1, 0)
+    scenario.tenant(1, DEFAULT_DROP, 0, 16, phase=UPDATE_PHASE)
+    scenario.tenant(2, DEFAULT_DROP, 16, 16)
+    outbound = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    inbound = scenario.add_sa(2, 1, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    other = scenario.add_sa(17, 2, DIR_OUT, GCM256, TUNNEL6, 0, 0)
+
+    # One packet per queue leaves, the rest wait for tokens
+    for index in range(6):
+        frame = scenario.outbound(outbound, length=rng.randrange(200, 1400), v6=False)
+        if index > 0:
+            frame.expected = b""
+            outbound.next_seq -= 1
+            scenario.flushed.append(frame)
+        frame = scenario.inbound(inbound, length=rng.randrange(200, 1400))
+        if index > 0:
+            frame.expected = b""
+            scenario.flushed.append(frame)
+        scenario.outbound(other)
+    scenario.commands.append(("FLUSH", 0, 1, 0, len(scenario.frames) - 1))
+
+    # Both directions after the flush and the new setting
+    for index in range(4):
+        frame = scenario.outbound(outbound, length=rng.randrange(64, 1400))
+        frame.hold = HOLD_COMMANDS if index == 0 else 0
+        scenario.inbound(inbound, length=rng.randrange(64, 1400))
+        scenario.outbound(other)
+
+
+def dest_options(length, next_header):
+    """An IPv6 destination options header of length bytes padded with PadN."""
+    return IPv6ExtHdrDestOpt(nh=next_header, options=[PadN(optdata=bytes(length - 4))])
+
+
+def window_outbound(scenario, sa, ext_length):
+    """An outbound IPv6 UDP packet whose ports end 14 + 40 + ext_length + 4 bytes into the frame."""
+    rng = scenario.rng
+    ip = IPv6(src="2001:db8:a:%x::%x" % (sa.tenant, rng.randrange(1, 0xFFFF)),
+              dst="2001:db8:b:%x::%x" % (sa.tenant, rng.randrange(1, 0xFFFF)), hlim=64)
+    inner = ip / dest_options(ext_length, 17) / UDP(sport=rng.randrange(1024, 65535), dport=53) / \
+        Raw(rng.randbytes(300))
+    inner = IPv6(bytes(inner))
+    frame = Frame(PORT_HOST_IN, sa.tenant, l2_header(()) / inner)
+    frame.sa, frame.sa_valid = sa.index, 1
+    frame.describe()
+    if 14 + 40 + ext_length + 4 > 256:
+        frame.window = 1
+    else:
+        frame.gen_seq = sa.next_seq
+        sa.next_seq += 1
+        protected = sa.scapy_sa(0).encrypt(inner, seq_num=frame.gen_seq,
+                                           iv=frame.gen_seq.to_bytes(8, "big"), esn=0)
+        frame.expected = bytes(l2_header(()) / protected)
+    scenario.frames.append(frame)
+    return frame
+
+
+def window_inbound(scenario, sa, ext_length):
+    """An inbound ESP packet of an IPv6 tunnel SA with a destination options header before ESP, so
+    its IV ends 14 + 40 + ext_length + 16 bytes into the frame."""
+    rng = scenario.rng
+    seq = scenario.peer_seq.get(sa.index, 0) + 1
+    inner, ecn = inner_packet(rng, rng.randrange(200, 600), False, sa.tenant)
+    protected = scenario.peer_packet(sa, seq, inner, ecn)
+    wire = bytes(protected)
+    header = bytearray(wire[:40])
+    header[6] = 60
+    header[4:6] = (len(wire) - 40 + ext_length).to_bytes(2, "big")
+    data = bytes(Ether(type=0x86DD, **MAC)) + bytes(header) + bytes(dest_options(ext_length, 50)) + wire[40:]
+    frame = Frame(PORT_NET_IN, sa.tenant, data)
+    frame.describe()
+    frame.esp, frame.spi, frame.seq, frame.gen_seq = 1, sa.spi, seq, seq
+    if 14 + 40 + ext_length + 16 > 256:
+        frame.window = 1
+    else:
+        scenario.peer_seq[sa.index] = seq
+        plain = sa.scapy_sa(ecn).decrypt(protected)
+        frame.expected = bytes(l2_header(()) / plain)
+    scenario.frames.append(frame)
+    return frame
+
+
+def spoil_udp_checksum(scenario, frame, value=None):
+    """Write a wrong (or the given) UDP checksum into an inbound frame."""
+    packet = Ether(frame.data)
+    right = packet[UDP].chksum
+    packet[UDP].chksum = value if value is not None else (right ^ (1 << scenario.rng.randrange(16))) or 1
+    frame.data = bytes(packet)
+    frame.udp_bad = 1
+    frame.expected = b""
+    return frame
+
+
+def parser_edges(scenario):
+    """Headers at the edges of what the parser accepts: two VLAN tags in both TPID orders, IKE and
+    NAT keepalives under the exception default, headers just inside and just past the 256-byte
+    parse window in each direction, and UDP checksums that are wrong, zero or right."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 32)
+    tunnel4 = scenario.add_sa(1, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    tunnel6 = scenario.add_sa(2, 1, DIR_IN, GCM128, TUNNEL6, 0, 0)
+    natt6 = scenario.add_sa(3, 1, DIR_IN, GCM256, TUNNEL6, 1, 0)
+    natt4 = scenario.add_sa(4, 1, DIR_IN, GMAC128, TUNNEL4, 1, 0)
+    outbound = scenario.add_sa(5, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+
+    # Two VLAN tags
+    stacks = [Ether(**MAC) / Dot1Q(vlan=5) / Dot1Q(vlan=7),
+              Ether(**MAC) / Dot1AD(vlan=11) / Dot1Q(vlan=12),
+              Ether(**MAC) / Dot1Q(vlan=13) / Dot1AD(vlan=14)]
+    for header in stacks:
+        scenario.inbound(tunnel4, l2=header)
+        scenario.inbound(natt6, l2=header)
+    scenario.outbound(outbound, vlans=(21, 22))
+
+    # IKE and NAT keepalives
+    scenario.inbound_plain(1, ike=True)
+    keepalive = IP(src="10.9.9.9", dst="10.1.1.1") / UDP(sport=NATT_PORT, dport=NATT_PORT) / Raw(b"\xff")
+    frame = Frame(PORT_NET_IN, 1, bytes(Ether(**MAC) / IP(bytes(keepalive))) + bytes(17))
+    frame.describe()
+    frame.ike, frame.esp = 1, 0
+    frame.expected = frame.data
+    scenario.frames.append(frame)
+    ike6 = IPv6(src="2001:db8:9::9", dst="2001:db8:1::1") / UDP(sport=NATT_PORT, dport=NATT_PORT) / \
+        Raw(bytes(4) + rng.randbytes(120))
+    frame = Frame(PORT_NET_IN, 1, bytes(Ether(**MAC) / IPv6(bytes(ike6))))
+    frame.describe()
+    frame.expected = frame.data
+    scenario.frames.append(frame)
+
+    # Parse window edges
+    window_outbound(scenario, outbound, 192)
+    window_outbound(scenario, outbound, 200)
+    window_inbound(scenario, tunnel6, 184)
+    window_inbound(scenario, tunnel6, 192)
+
+    # UDP checksums on network ingress
+    spoil_udp_checksum(scenario, scenario.inbound(natt6, seq=scenario.peer_seq[natt6.index] + 1))
+    spoil_udp_checksum(scenario, scenario.inbound(natt6, seq=scenario.peer_seq[natt6.index] + 1), 0)
+    frame = scenario.inbound(natt4, seq=1)
+    spoil_udp_checksum(scenario, frame, 0x1234 if Ether(frame.data)[UDP].chksum != 0x1234 else 0x4321)
+    frame = scenario.inbound(natt4, seq=1)
+    packet = Ether(frame.data)
+    packet[UDP].chksum = None
+    frame.data = bytes(Ether(bytes(packet)))
+    plain, _ = inner_packet(rng, 300, False, 1, "udp")
+    frame = Frame(PORT_NET_IN, 1, bytes(Ether(**MAC) / plain))
+    frame.describe()
+    spoil_udp_checksum(scenario, frame)
+    scenario.frames.append(frame)
+
+    # Close with ordinary traffic
+    scenario.inbound(tunnel4)
+    scenario.inbound(tunnel6)
+    scenario.outbound(outbound)
+
+
+def buf_full_in(scenario):
+    """Network ingress at one beat per cycle with host egress mostly stalled. Tenant 2 has a quota
+    of eight pages, so its 1,500-byte frames meet BUF_FULL, while tenant 1 keeps its defaults and
+    loses nothing."""
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    scenario.tenant(2, DEFAULT_DROP, 16, 16)
+    scenario.tenant_limits(2, mshr_cap=8, occupancy_cap=256, buf_min=8, buf_quota=8, loose=1)
+    steady = scenario.add_sa(1, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    crowded = scenario.add_sa(17, 2, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    scenario.inbound(steady, length=200, v6=False)
+    scenario.inbound(crowded, length=200, v6=False)
+    for index in range(40):
+        frame = scenario.inbound(crowded, length=esp_frame_inner(1500 - 4), v6=False)
+        frame.hold = HOLD_DRAIN if index == 0 else 0
+        if index % 4 == 0:
+            scenario.inbound(steady, length=rng_length(scenario), v6=False)
+
+
+def rng_length(scenario):
+    return scenario.rng.randrange(64, 1400)
+
+
+def reset_open_frames(scenario):
+    """Three phases of one tenant, with a reset while a 9,000-byte frame is half received on network
+    ingress and another while a decrypted 9,000-byte frame is half sent on host egress. Every phase
+    re-adds the SAs with fresh keys."""
+    rng = scenario.rng
+    for phase in range(3):
+        scenario.tenant(1, DEFAULT_DROP, 0, 16, phase=phase)
+        outbound = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0, phase=phase)
+        inbound = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0, phase=phase)
+        for _ in range(4 if phase else 0):
+            scenario.outbound(outbound, phase=phase)
+            scenario.inbound(inbound, phase=phase)
+        if phase < 2:
+            frame = scenario.inbound(inbound, length=9000, v6=False, phase=phase)
+            frame.hold = HOLD_PHASE
+
+
 SCENARIOS = {
     "smoke_outbound": smoke_outbound,
     "smoke_inbound": smoke_inbound,
@@ -989,6 +1319,16 @@ SCENARIOS = {
     "events": events,
     "event_ring_full": event_ring_full,
     "command_status": command_status,
+    "isolation_miss_storm": isolation_miss_storm,
+    "isolation_miss_storm_deep": isolation_miss_storm_deep,
+    "isolation_thrash_in": isolation_thrash_in,
+    "fairness_two_way": fairness_two_way,
+    "fairness_two_way_held": fairness_two_way_held,
+    "inbound_commands_lanes": inbound_commands_lanes,
+    "flush_two_way": flush_two_way,
+    "parser_edges": parser_edges,
+    "buf_full_in": buf_full_in,
+    "reset_open_frames": reset_open_frames,
 }
 
 

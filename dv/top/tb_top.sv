@@ -147,6 +147,27 @@ module tb_top;
   int phase_fills[int];
   real carried[string][int];
   longint p99[string][int];
+  bit isolation_test;
+
+  // Two-way fairness, write-backs and resets with frames open
+  fairness_meter_c meter_in;
+  bit two_way;
+  int writebacks;
+  int phase_writebacks[int];
+  int out_of_reset;
+
+  // Count context write-backs
+  always @(posedge clk)
+    if (rst_n && driver != null && axi.awvalid && axi.awready && axi.awlen > 0 &&
+        axi.awaddr >= driver.ctx_base)
+      writebacks++;
+
+  // Egress offers nothing in the first cycle after reset
+  always @(posedge clk) begin
+    out_of_reset <= rst_n ? out_of_reset + 1 : 0;
+    if (rst_n && out_of_reset < 2 && (net_out.tvalid || host_out.tvalid))
+      fail("an egress tvalid is high in the first cycle after reset");
+  end
 
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
@@ -306,6 +327,8 @@ module tb_top;
     end else if (command.kind == "OWNERSHIP_DELETE") begin
       driver.sa_delete(command.sa, command.tenant, status);
       expected = model.sa_delete(command.sa, command.tenant);
+    end else if (command.kind == "FLUSH") begin
+      run_flush(command, status, expected);
     end else begin
       // Issue the command only once every frame up to its own is in, on both ports
       for (int i = 0; i <= command.after_frame; i++)
@@ -313,6 +336,7 @@ module tb_top;
       for (int dir = 0; dir < 2; dir++) sent_before[dir] = model.tenant_sent(command.tenant, dir);
       $display("[%0d] %s on SA %0d with %0d outbound and %0d inbound packets sent or pending",
                tb_top_pkg::cycle, command.kind, command.sa, sent_before[0], sent_before[1]);
+      count_inside(command);
       if (command.kind == "SA_UPDATE") begin
         sa_c update;
         foreach (scenario.sas[i])
@@ -333,6 +357,49 @@ module tb_top;
     if (status != expected)
       fail($sformatf("%s: status %0d, expected %0d", command.kind, status, expected));
     commands_running--;
+  endtask
+
+  // Count the SA's packets inside the engine when its command is issued
+  function automatic void count_inside(command_c command);
+    sa_c sa;
+    int held;
+    sa = model.sas[command.sa];
+    held = 0;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (!frame.accepted || frame.expected.size() == 0 || board.first_beat.exists(i)) continue;
+      if (sa.dir == DIR_OUT ? frame.port == PORT_HOST_IN && frame.sa == sa.index :
+          frame.port == PORT_NET_IN && frame.spi == sa.spi && frame.tenant == sa.tenant)
+        held++;
+    end
+    $display("[%0d] %s: %0d packets of SA %0d inside the engine", tb_top_pkg::cycle, command.kind,
+             held, command.sa);
+    if (test_name == "inbound_commands_lanes" && held < 3)
+      fail($sformatf("%s on SA %0d issued with %0d of its packets inside, expected at least 3",
+                     command.kind, command.sa, held));
+  endfunction
+
+  // Flush once the tenant's first packets have left, then lift its rate limit
+  task automatic run_flush(command_c command, output int status, output int expected);
+    int set_status;
+    for (int i = 0; i <= command.after_frame; i++)
+      while (!scenario.frames[i].accepted) cycles(1);
+    while (board.pending > 0) cycles(16);
+    cycles(500);
+    $display("[%0d] FLUSH of tenant %0d with %0d outbound and %0d inbound packets sent",
+             tb_top_pkg::cycle, command.tenant, model.tenant_sent(command.tenant, DIR_OUT),
+             model.tenant_sent(command.tenant, DIR_IN));
+    driver.flush(command.tenant, status);
+    expected = STATUS_OK;
+    foreach (scenario.tenants[i]) begin
+      tenant_c tenant = scenario.tenants[i];
+      if (tenant.number != command.tenant || tenant.phase != UPDATE_PHASE) continue;
+      driver.tenant_set(tenant, set_status);
+      $display("[%0d] TENANT_SET of tenant %0d after FLUSH: status %0d", tb_top_pkg::cycle,
+               tenant.number, set_status);
+      if (set_status != model.tenant_set(tenant))
+        fail($sformatf("TENANT_SET after FLUSH: status %0d", set_status));
+    end
   endtask
 
   // Every packet admitted before a hitless command commits, with its statistics, before the
@@ -471,7 +538,12 @@ module tb_top;
   // Compare counters, events and MSI with the model
   // Expect loose counters from egress
   function automatic longint unsigned loose_counter(int tenant, int dir, int index);
-    if (dir == DIR_IN || index > 1 || !board.loose_frames.exists(tenant)) return 0;
+    if (index > 1) return 0;
+    if (dir == DIR_IN) begin
+      if (!board.loose_frames_in.exists(tenant)) return 0;
+      return index == 0 ? board.loose_frames_in[tenant] : board.loose_bytes_in[tenant];
+    end
+    if (!board.loose_frames.exists(tenant)) return 0;
     return index == 0 ? board.loose_frames[tenant] : board.loose_bytes[tenant];
   endfunction
 
@@ -551,7 +623,8 @@ module tb_top;
         if (board.loose_length.exists(sa.spi)) begin
           longint unsigned frames;
           frames = board.loose_by_spi.exists(sa.spi) ? board.loose_by_spi[sa.spi] : 0;
-          expected = i == 0 ? frames : i == 1 ? frames * board.loose_length[sa.spi] : 0;
+          expected = i == 0 ? frames : 0;
+          if (i == 1 && board.loose_sa_bytes.exists(sa.spi)) expected = board.loose_sa_bytes[sa.spi];
         end
         if (counters[i] != expected)
           fail($sformatf("SA %0d counter %0d: %0d, expected %0d", index, i, counters[i], expected));
@@ -944,14 +1017,26 @@ module tb_top;
         host_dma.unmodelled = 1;
         mac_tx.meter = meter;
         meter.window_start = tb_top_pkg::cycle + lead_cycles;
+        if (two_way) begin
+          mac_rx.unmodelled = 1;
+          host_rx.meter = meter_in;
+          meter_in.window_start = meter.window_start;
+        end
         $display("[%0d] warm-up drained, %0d frames offered from frame %0d, windows from cycle %0d",
                  tb_top_pkg::cycle, scenario.frames.size() - i, i, meter.window_start);
       end
-      if (measure_start >= 0) begin
+      if (measure_start >= 0 && frame.port == PORT_HOST_IN) begin
         sa_c sa = model.sas[frame.sa];
         meter.tenant_of_spi[sa.spi] = frame.tenant;
         meter.length_of_spi[sa.spi] = frame.expected.size();
         meter.last_seq[sa.spi] = 1;
+      end
+      if (measure_start >= 0 && frame.port == PORT_NET_IN) begin
+        int index;
+        index = model.spi_table[spi_key(frame.tenant, frame.spi)];
+        meter_in.tenant_of_sa[index] = frame.tenant;
+        meter_in.length_of_sa[index] = frame.expected.size();
+        meter_in.esp_length_of_sa[index] = frame.data.size();
       end
       push(frame);
     end
@@ -960,6 +1045,7 @@ module tb_top;
     fork
       while (tb_top_pkg::cycle < meter.window_start + meter.windows * meter.WINDOW_CYCLES) begin
         meter.sample(tb_top_pkg::cycle, host_dma.accepted_by_tenant);
+        if (two_way) meter_in.sample(tb_top_pkg::cycle, mac_rx.accepted_by_tenant);
         cycles(16);
       end
     join_none
@@ -972,6 +1058,14 @@ module tb_top;
     end
     if (host_dma.queue.size() == 0)
       fail("the offered frames ran out before the last window closed");
+    if (two_way && mac_rx.queue.size() == 0)
+      fail("the offered inbound frames ran out before the last window closed");
+
+    // Offer no frame after the last window, to keep the run within its time limit
+    if (two_way) begin
+      while (host_dma.queue.size() > 1) void'(host_dma.queue.pop_back());
+      while (mac_rx.queue.size() > 1) void'(mac_rx.queue.pop_back());
+    end
   endtask
 
   // Drive baseline, then thrashing phase
@@ -981,14 +1075,7 @@ module tb_top;
     phase = -1;
     rate = offered_gbps / 8.0 / CLOCK_GHZ;
     mac_rx.bytes_per_cycle = rate;
-    foreach (scenario.frames[i]) begin
-      frame_c frame = scenario.frames[i];
-      if (model.loose_tenant.exists(frame.tenant)) begin
-        sa_c sa = model.sas[frame.sa];
-        board.loose_length[sa.spi] = frame.expected.size();
-        board.loose_tenant[sa.spi] = frame.tenant;
-      end
-    end
+    prepare_loose();
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) begin
@@ -996,10 +1083,12 @@ module tb_top;
         if (phase >= 0) report_isolation_phase(phase);
         phase++;
         phase_fills[phase] = memory.context_fills;
-        host_dma.bytes_per_cycle = frame.hold == HOLD_PHASE ? 2 * rate : rate;
+        phase_writebacks[phase] = writebacks;
+        host_dma.bytes_per_cycle = rate * port_load(i, PORT_HOST_IN);
+        mac_rx.bytes_per_cycle = rate * port_load(i, PORT_NET_IN);
         $display("[%0d] %s phase from frame %0d: host ingress at %0.1f Gb/s, network ingress at %0.1f Gb/s",
                  tb_top_pkg::cycle, phase ? "thrashing" : "baseline", i,
-                 host_dma.bytes_per_cycle * 8.0 * CLOCK_GHZ, offered_gbps);
+                 host_dma.bytes_per_cycle * 8.0 * CLOCK_GHZ, mac_rx.bytes_per_cycle * 8.0 * CLOCK_GHZ);
       end
       if (phase >= 0) frame_phase[i] = phase;
       push(frame);
@@ -1007,7 +1096,44 @@ module tb_top;
     wait_drained(400000);
     report_isolation_phase(phase);
     phase_fills[phase + 1] = memory.context_fills;
+    phase_writebacks[phase + 1] = writebacks;
   endtask
+
+  // Wire bytes of a phase on one port over those of its well-behaved tenants
+  function automatic real port_load(int start, int port);
+    longint all_bytes;
+    longint good_bytes;
+    all_bytes = 0;
+    good_bytes = 0;
+    for (int i = start; i < scenario.frames.size(); i++) begin
+      frame_c frame = scenario.frames[i];
+      if (i > start && (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE)) break;
+      if (frame.port != port) continue;
+      all_bytes += frame.data.size() + WIRE_OVERHEAD;
+      if (!model.loose_tenant.exists(frame.tenant)) good_bytes += frame.data.size() + WIRE_OVERHEAD;
+    end
+    return good_bytes > 0 ? real'(all_bytes) / real'(good_bytes) : 1.0;
+  endfunction
+
+  // Name the frames of loose tenants for the scoreboard
+  function automatic void prepare_loose();
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (!model.loose_tenant.exists(frame.tenant)) continue;
+      if (frame.port == PORT_HOST_IN) begin
+        sa_c sa = model.sas[frame.sa];
+        board.loose_length[sa.spi] = frame.expected.size();
+        board.loose_tenant[sa.spi] = frame.tenant;
+      end else begin
+        int index;
+        index = model.spi_table[spi_key(frame.tenant, frame.spi)];
+        board.loose_in[index].push_back(frame.expected);
+        board.loose_in_spi[index] = frame.spi;
+        board.loose_length[frame.spi] = frame.expected.size();
+        board.loose_tenant[frame.spi] = frame.tenant;
+      end
+    end
+  endfunction
 
   // Report one isolation phase
   function automatic void report_isolation_phase(int phase);
@@ -1079,54 +1205,178 @@ module tb_top;
                        ISOLATION_P99_RISE));
     end
     // Require one fill per thrashing packet
-    foreach (board.loose_frames[tenant]) begin
+    begin
       int fills;
+      int frames;
+      int stored;
       fills = phase_fills[2] - phase_fills[1];
-      $display("isolation: thrashing tenant %0d carried %0d frames with %0d context fills in its phase",
-               tenant, board.loose_frames[tenant], fills);
-      if (fills < board.loose_frames[tenant])
+      stored = phase_writebacks[2] - phase_writebacks[1];
+      frames = 0;
+      foreach (board.loose_frames[tenant]) frames += board.loose_frames[tenant];
+      foreach (board.loose_frames_in[tenant]) frames += board.loose_frames_in[tenant];
+      $display("isolation: thrashing tenants carried %0d frames with %0d context fills and %0d write-backs in their phase",
+               frames, fills, stored);
+      if (fills < frames)
         fail($sformatf("%0d thrashing frames left with only %0d fills, so some hit the cache",
-                       board.loose_frames[tenant], fills));
+                       frames, fills));
+      if (frames == 0) fail("no frame of a thrashing tenant left the engine");
+      if (test_name.substr(0, 19) == "isolation_miss_storm" && stored == 0)
+        fail("no dirty victim was written back in the storm phase");
     end
-    if (board.loose_frames.size() == 0) fail("no frame of the thrashing tenant left the engine");
     $display("isolation: largest loss %0.2f %%, largest p99 rise %0d cycles", worst_loss, worst_rise);
   endfunction
 
   // Ingress, egress and tenant counts agree once the engine is idle
-  task automatic fairness_checks();
+  task automatic fairness_checks(int dir, fairness_meter_c counted);
     int status;
+    int frames_sent;
     longint unsigned counters[14];
     longint unsigned value;
     longint unsigned frames_in;
     longint unsigned accepted;
     longint unsigned sent;
     frames_in = 0;
+    frames_sent = 0;
+    foreach (scenario.frames[i])
+      if ((scenario.frames[i].port == PORT_NET_IN) == dir && scenario.frames[i].accepted) frames_sent++;
     for (int reason = 0; reason < INGRESS_REASONS; reason++) begin
-      registers.read64(REG_INGRESS_COUNT_OUT + 8 * reason, value);
+      registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * reason, value);
       frames_in += value;
       if (reason == 0) accepted = value;
-      if (value != 0) $display("ingress %s: %0d frames", ingress_name(reason), value);
+      if (value != 0) $display("%s ingress %s: %0d frames", counted.name, ingress_name(reason), value);
       if (value != 0 && reason != 0 && reason != INGRESS_BUF_FULL)
-        fail($sformatf("ingress counter %s: %0d, expected 0", ingress_name(reason), value));
+        fail($sformatf("%s ingress counter %s: %0d, expected 0", counted.name, ingress_name(reason),
+                       value));
     end
-    if (frames_in != scenario.frames.size())
-      fail($sformatf("ingress counters hold %0d frames, %0d were sent", frames_in,
-                     scenario.frames.size()));
+    if (frames_in != frames_sent)
+      fail($sformatf("%s ingress counters hold %0d frames, %0d were sent", counted.name, frames_in,
+                     frames_sent));
     sent = 0;
-    foreach (meter.weights[tenant]) begin
+    foreach (counted.weights[tenant]) begin
       longint unsigned seen;
-      seen = 1 + (meter.frames_seen.exists(tenant) ? meter.frames_seen[tenant] : 0);
-      driver.stats_read(1, tenant, 0, DIR_OUT, status, counters);
+      seen = 1 + (counted.frames_seen.exists(tenant) ? counted.frames_seen[tenant] : 0);
+      driver.stats_read(1, tenant, 0, dir, status, counters);
       if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
       if (counters[0] != seen)
-        fail($sformatf("tenant %0d counts %0d sent, %0d left on net_out", tenant, counters[0], seen));
+        fail($sformatf("tenant %0d counts %0d %s sent, %0d left the engine", tenant, counters[0],
+                       counted.name, seen));
       for (int i = 2; i < 14; i++)
         if (counters[i] != 0)
-          fail($sformatf("tenant %0d drop counter %0d: %0d, expected 0", tenant, i, counters[i]));
+          fail($sformatf("tenant %0d %s drop counter %0d: %0d, expected 0", tenant, counted.name, i,
+                         counters[i]));
       sent += counters[0];
     end
-    $display("accounting: %0d frames in, %0d accepted, %0d sent", frames_in, accepted, sent);
-    if (sent != accepted) fail($sformatf("%0d frames accepted but %0d sent", accepted, sent));
+    $display("%s accounting: %0d frames in, %0d accepted, %0d sent", counted.name, frames_in,
+             accepted, sent);
+    if (sent != accepted)
+      fail($sformatf("%0d %s frames accepted but %0d sent", accepted, counted.name, sent));
+  endtask
+
+  // Compare the ingress counters with the model
+  task automatic check_ingress_counts(string when);
+    longint unsigned value;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int reason = 0; reason < INGRESS_REASONS; reason++) begin
+        registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * reason, value);
+        if (value != model.ingress[dir][reason])
+          fail($sformatf("%s: ingress counter dir %0d %s: %0d, expected %0d", when, dir,
+                         ingress_name(reason), value, model.ingress[dir][reason]));
+      end
+    end
+    $display("[%0d] %s: ingress counters match the model", tb_top_pkg::cycle, when);
+  endtask
+
+  // Offer the rest of a frame without sof, as a sender that saw no reset would
+  task automatic send_tail(frame_c frame, int first_beat);
+    int beats;
+    beats = (frame.data.size() + 63) / 64;
+    for (int beat = first_beat; beat < beats; beat++) begin
+      logic [511:0] data;
+      logic [63:0] keep;
+      pack_beat(frame.data, beat, data, keep);
+      net_in.tdata <= data;
+      net_in.tkeep <= keep;
+      net_in.tlast <= beat == beats - 1;
+      net_in.tuser <= 32'(frame.tenant << 1);
+      net_in.tvalid <= 1;
+      do @(posedge clk); while (!net_in.tready);
+    end
+    net_in.tvalid <= 0;
+    net_in.tlast <= 0;
+    $display("[%0d] tail of frame %0d offered from beat %0d without sof", tb_top_pkg::cycle,
+             frame.number, first_beat);
+  endtask
+
+  // Read CTX_EPOCH in the first cycle after reset
+  task automatic first_cycle_read();
+    logic [31:0] read_data;
+    lite.araddr <= REG_CTX_EPOCH;
+    lite.arvalid <= 1;
+    do @(posedge clk); while (!lite.arready);
+    lite.arvalid <= 0;
+    while (!lite.rvalid) @(posedge clk);
+    read_data = lite.rdata;
+    $display("[%0d] first-cycle read of CTX_EPOCH: %h", tb_top_pkg::cycle, read_data);
+    if (read_data != 0) fail($sformatf("CTX_EPOCH reads %h after reset, reset value 0", read_data));
+  endtask
+
+  // Frames of one phase, the one held for a reset left out
+  task automatic push_phase(int phase, output frame_c victim);
+    victim = null;
+    foreach (scenario.frames[i]) begin
+      if (scenario.frames[i].phase != phase) continue;
+      if (scenario.frames[i].hold == HOLD_PHASE) victim = scenario.frames[i];
+      else push(scenario.frames[i]);
+    end
+  endtask
+
+  // Reset with a frame open on network ingress, then with one open on host egress
+  task automatic drive_reset_open();
+    frame_c victim;
+    frame_c cut;
+    int stall;
+    bit tail_done;
+
+    // Cut a long frame on network ingress
+    push_phase(0, victim);
+    push(victim);
+    while (!frame_open[PORT_NET_IN]) @(posedge clk);
+    cycles($urandom_range(40, 4));
+    if (!frame_open[PORT_NET_IN]) fail("the network ingress frame closed before the reset");
+    $display("[%0d] reset with frame %0d open on network ingress", tb_top_pkg::cycle, victim.number);
+    cut = victim;
+    reset_engine($urandom_range(8, 1));
+    tail_done = 0;
+    fork
+      begin
+        send_tail(cut, 2);
+        tail_done = 1;
+      end
+    join_none
+    first_cycle_read();
+
+    // The tail is discarded once the port opens
+    bring_up(1);
+    wait (tail_done);
+    cycles(100);
+    push_phase(1, victim);
+    wait_drained(200000);
+    check_ingress_counts("after the tail");
+
+    // Reset while a decrypted frame leaves slowly on host egress
+    stall = host_rx.stall_percent;
+    host_rx.stall_percent = 95;
+    push(victim);
+    while (!frame_open[PORT_HOST_OUT]) @(posedge clk);
+    cycles($urandom_range(40, 4));
+    if (!frame_open[PORT_HOST_OUT]) fail("the host egress frame closed before the reset");
+    $display("[%0d] reset with frame %0d open on host egress", tb_top_pkg::cycle, victim.number);
+    reset_engine($urandom_range(8, 1));
+    host_rx.stall_percent = stall;
+    first_cycle_read();
+    bring_up(2);
+    push_phase(2, victim);
+    $display("[%0d] %0d frames lost at reset", tb_top_pkg::cycle, board.lost_at_reset);
   endtask
 
   // Test sequence
@@ -1179,7 +1429,10 @@ module tb_top;
     void'($value$plusargs("evt_log2=%d", driver.evt_log2));
     event_order = $test$plusargs("event_order");
     throughput_test = test_name.substr(0, 9) == "throughput";
-    fairness_test = test_name == "fairness_weights";
+    two_way = test_name inside {"fairness_two_way", "fairness_two_way_held"};
+    fairness_test = test_name == "fairness_weights" || two_way;
+    isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
+                                       "isolation_miss_storm_deep"};
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
     if (fairness_test) begin
@@ -1189,19 +1442,29 @@ module tb_top;
       if (!$value$plusargs("windows=%d", windows)) windows = 2;
       if (!$value$plusargs("lead_cycles=%d", lead_cycles)) lead_cycles = 32768;
       meter = new(windows);
-      if ($value$plusargs("egress_gbps=%f", egress_gbps))
+      meter_in = new(windows);
+      meter_in.name = "inbound";
+      if ($value$plusargs("egress_gbps=%f", egress_gbps)) begin
         mac_tx.bytes_per_cycle = egress_gbps / 8.0 / CLOCK_GHZ;
-      foreach (scenario.tenants[i])
+        if (two_way) host_rx.bytes_per_cycle = egress_gbps / 8.0 / CLOCK_GHZ;
+      end
+      foreach (scenario.tenants[i]) begin
         meter.weights[scenario.tenants[i].number] = scenario.tenants[i].weight;
+        meter_in.weights[scenario.tenants[i].number] = scenario.tenants[i].weight;
+      end
       host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
+      if (two_way) mac_rx.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
     end else if (throughput_test) begin
       host_dma.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
       mac_rx.bytes_per_cycle = offered_gbps / 8.0 / CLOCK_GHZ;
     end else begin
       real host_gbps;
+      real net_gbps;
       mac_rx.bytes_per_cycle = test_name == "latency_1500" ? 0.0 : 100.0e9 / 8.0 / 425.0e6;
       if ($value$plusargs("host_gbps=%f", host_gbps))
         host_dma.bytes_per_cycle = host_gbps / 8.0 / CLOCK_GHZ;
+      if ($value$plusargs("net_gbps=%f", net_gbps))
+        mac_rx.bytes_per_cycle = net_gbps / 8.0 / CLOCK_GHZ;
     end
     registers.idle();
     host_dma.idle();
@@ -1255,9 +1518,12 @@ module tb_top;
       drive_fairness();
     end else if (throughput_test) begin
       drive_throughput();
-    end else if (test_name == "isolation_thrash") begin
+    end else if (isolation_test) begin
       drive_isolation();
+    end else if (test_name == "reset_open_frames") begin
+      drive_reset_open();
     end else begin
+      if (test_name == "buf_full_in") prepare_loose();
       drive_phase(0, 0);
     end
 
@@ -1266,12 +1532,28 @@ module tb_top;
     model.summary();
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
-    if (test_name == "isolation_thrash") report_isolation();
+    if (isolation_test) report_isolation();
+
+    // Read the counters back at the setup latency
+    if (setup_latency > 0 && (isolation_test || fairness_test)) begin
+      memory.latency_min = setup_latency / 4;
+      memory.latency_max = setup_latency;
+    end
     if (fairness_test) begin
       meter.report(quantum);
-      fairness_checks();
+      fairness_checks(DIR_OUT, meter);
+      if (two_way) begin
+        meter_in.report(quantum);
+        fairness_checks(DIR_IN, meter_in);
+      end
     end else begin
       final_checks();
+    end
+    if (test_name == "buf_full_in") begin
+      $display("buf_full_in: %0d of %0d frames of the crowded tenant accepted", loose_accepted[DIR_IN],
+               model.loose_count[DIR_IN]);
+      if (loose_accepted[DIR_IN] >= model.loose_count[DIR_IN])
+        fail("no frame of the crowded tenant was counted under BUF_FULL");
     end
     finish();
   end

@@ -70,6 +70,17 @@ package tb_top_pkg;
     );
   endfunction
 
+  // Place one beat of a frame on the bus lanes
+  function automatic void pack_beat(const ref byte_q_t bytes, input int beat,
+                                    output logic [511:0] data, output logic [63:0] keep);
+    data = '0;
+    keep = '0;
+    for (int i = 0; i < 64 && beat * 64 + i < bytes.size(); i++) begin
+      data[8*i+:8] = bytes[beat*64+i];
+      keep[i] = 1;
+    end
+  endfunction
+
   // Skip Ethernet and VLAN tags
   function automatic int l3_offset(const ref byte_q_t data, output int ether_type, output int tags);
     int offset;
@@ -164,6 +175,7 @@ package tb_top_pkg;
     byte_q_t expected;
     byte_q_t expected_alt;
     bit accepted;
+    bit flushed;
     longint first_offer;
     longint first_accept;
     longint last_accept;
@@ -267,6 +279,9 @@ package tb_top_pkg;
     int buf_min = 96;
     int buf_quota = 600;
     bit loose;
+    int rate_enable;
+    int rate;
+    int burst;
   endclass
 
   localparam int UPDATE_PHASE = -1;
@@ -352,6 +367,23 @@ package tb_top_pkg;
               tenants[i].loose = loose;
             end
           end
+        end else if (tag == "RATE") begin
+          int phase;
+          int number;
+          int rate;
+          int burst;
+          void'($fscanf(fd, "%d %d %d %d", phase, number, rate, burst));
+          foreach (tenants[i]) begin
+            if (tenants[i].phase == phase && tenants[i].number == number) begin
+              tenants[i].rate_enable = 1;
+              tenants[i].rate = rate;
+              tenants[i].burst = burst;
+            end
+          end
+        end else if (tag == "FLUSHED") begin
+          int number;
+          void'($fscanf(fd, "%d", number));
+          frames[number].flushed = 1;
         end else if (tag == "SA") begin
           sa_c sa = new();
           string key;
@@ -490,6 +522,11 @@ package tb_top_pkg;
     int loose_frames[int];
     longint unsigned loose_bytes[int];
     int loose_by_spi[longint unsigned];
+    byte_q_t loose_in[int][$];
+    longint unsigned loose_in_spi[int];
+    int loose_frames_in[int];
+    longint unsigned loose_bytes_in[int];
+    longint unsigned loose_sa_bytes[longint unsigned];
 
     function void expect_frame(expect_c entry);
       queues[entry.key].push_back(entry);
@@ -530,6 +567,10 @@ package tb_top_pkg;
 
       if (port == PORT_NET_OUT && is_esp && loose_length.exists(spi)) begin
         observe_loose(data, tenant, spi, seq);
+        return;
+      end
+      if (port == PORT_HOST_OUT && status == HOST_STATUS_DECRYPTED && loose_in.exists(sa)) begin
+        observe_loose_in(data, tenant, sa, sa_valid);
         return;
       end
 
@@ -617,6 +658,36 @@ package tb_top_pkg;
       loose_frames[tenant]++;
       loose_bytes[tenant] += data.size();
       loose_by_spi[spi]++;
+      if (!loose_sa_bytes.exists(spi)) loose_sa_bytes[spi] = 0;
+      loose_sa_bytes[spi] += data.size();
+    endfunction
+
+    // Match a loose inbound frame with a later frame of its SA, skipping those lost at ingress
+    function void observe_loose_in(const ref byte_q_t data, input int tenant, input int sa,
+                                   input int sa_valid);
+      longint unsigned spi;
+      spi = loose_in_spi[sa];
+      while (loose_in[sa].size() > 0 && bytes_diff(data, loose_in[sa][0]) != "equal")
+        void'(loose_in[sa].pop_front());
+      if (loose_in[sa].size() == 0) begin
+        fail($sformatf("host_out SA %0d: %0d-byte frame matches no later frame of the SA", sa,
+                       data.size()));
+        return;
+      end
+      void'(loose_in[sa].pop_front());
+      if (tenant != loose_tenant[spi] || !sa_valid)
+        fail($sformatf("host_out SA %0d: tenant %0d sa_valid %0d, expected tenant %0d", sa, tenant,
+                       sa_valid, loose_tenant[spi]));
+      if (!loose_frames_in.exists(tenant)) begin
+        loose_frames_in[tenant] = 0;
+        loose_bytes_in[tenant] = 0;
+      end
+      if (!loose_by_spi.exists(spi)) loose_by_spi[spi] = 0;
+      if (!loose_sa_bytes.exists(spi)) loose_sa_bytes[spi] = 0;
+      loose_frames_in[tenant]++;
+      loose_bytes_in[tenant] += data.size();
+      loose_by_spi[spi]++;
+      loose_sa_bytes[spi] += data.size();
     endfunction
 
     function void report_pending();
@@ -1082,8 +1153,20 @@ package tb_top_pkg;
         return;
       end
       accepted[dir]++;
-      if (dir == DIR_OUT) outbound(frame);
+      if (frame.flushed) flushed(frame, dir);
+      else if (dir == DIR_OUT) outbound(frame);
       else inbound(frame);
+    endfunction
+
+    // A frame queued behind its tenant's token bucket when FLUSH runs
+    function void flushed(frame_c frame, int dir);
+      sa_c sa;
+      if (dir == DIR_OUT && sas.exists(frame.sa)) sa = sas[frame.sa];
+      if (dir == DIR_IN && spi_table.exists(spi_key(frame.tenant, frame.spi)))
+        sa = sas[spi_table[spi_key(frame.tenant, frame.spi)]];
+      if (sa == null || !sa.installed)
+        fail($sformatf("frame %0d: flushed frame without an installed SA", frame.number));
+      drop(frame, dir, DROP_FLUSHED, sa);
     endfunction
 
     function longint unsigned tenant_counter(int tenant, int dir, int index);
@@ -1194,12 +1277,7 @@ package tb_top_pkg;
           @(posedge bus.clk);
           continue;
         end
-        data = '0;
-        keep = '0;
-        for (int i = 0; i < 64 && beat * 64 + i < frame.data.size(); i++) begin
-          data[8*i+:8] = frame.data[beat*64+i];
-          keep[i] = 1;
-        end
+        pack_beat(frame.data, beat, data, keep);
         last = beat == beats - 1 && frame.truncate_beats == 0;
         bus.tdata <= data;
         bus.tkeep <= keep;
@@ -1244,6 +1322,10 @@ package tb_top_pkg;
     int frames_seen[int];
     int fewest_inside[][int];
     longint largest;
+    string name = "outbound";
+    int tenant_of_sa[int];
+    int length_of_sa[int];
+    int esp_length_of_sa[int];
 
     function new(int windows);
       this.windows = windows;
@@ -1298,6 +1380,24 @@ package tb_top_pkg;
       frames_seen[tenant]++;
     endfunction
 
+    // Check a decrypted frame by SA, then charge the bytes decryption removed, because inbound
+    // DRR charges the ESP frame length
+    function void frame_in(const ref byte_q_t data, input int tenant, input int sa, input int sa_valid,
+                           input int status, input longint at);
+      if (status != HOST_STATUS_DECRYPTED || !sa_valid || !tenant_of_sa.exists(sa)) begin
+        fail($sformatf("host_out: %0d-byte frame of tenant %0d, status %0d, SA %0d, is not of a known SA",
+                       data.size(), tenant, status, sa));
+        return;
+      end
+      if (tenant_of_sa[sa] != tenant)
+        fail($sformatf("host_out SA %0d: tenant %0d, expected %0d", sa, tenant, tenant_of_sa[sa]));
+      if (data.size() != length_of_sa[sa])
+        fail($sformatf("host_out SA %0d: %0d bytes, expected %0d", sa, data.size(), length_of_sa[sa]));
+      beat(at, tenant, esp_length_of_sa[sa] - data.size());
+      if (!frames_seen.exists(tenant)) frames_seen[tenant] = 0;
+      frames_seen[tenant]++;
+    endfunction
+
     // Compare every tenant with its weighted share of each window
     function void report(int quantum);
       int weight_sum;
@@ -1308,8 +1408,8 @@ package tb_top_pkg;
         longint total;
         total = 0;
         foreach (weights[tenant]) total += bytes[window].exists(tenant) ? bytes[window][tenant] : 0;
-        $display("fairness window %0d: %0d bytes left in %0d cycles (%0.2f Gb/s)", window, total,
-                 WINDOW_CYCLES, real'(total) * 8.0 * 0.425 / WINDOW_CYCLES);
+        $display("fairness %s window %0d: %0d bytes left in %0d cycles (%0.2f Gb/s)", name, window,
+                 total, WINDOW_CYCLES, real'(total) * 8.0 * 0.425 / WINDOW_CYCLES);
         foreach (weights[tenant]) begin
           longint left;
           real share;
@@ -1328,11 +1428,11 @@ package tb_top_pkg;
           if ((deviation < 0 ? -deviation : deviation) > largest)
             largest = longint'(deviation < 0 ? -deviation : deviation);
           if (deviation > bound || deviation < -bound)
-            fail($sformatf("window %0d tenant %0d: %0d bytes differ from the share of %0.1f by more than %0d",
-                           window, tenant, left, share, bound));
+            fail($sformatf("%s window %0d tenant %0d: %0d bytes differ from the share of %0.1f by more than %0d",
+                           name, window, tenant, left, share, bound));
         end
       end
-      $display("fairness: largest deviation %0d bytes over %0d windows", largest, windows);
+      $display("fairness %s: largest deviation %0d bytes over %0d windows", name, largest, windows);
     endfunction
   endclass
 
@@ -1422,7 +1522,9 @@ package tb_top_pkg;
                    (frame_user & ~(32'h1 << (port == PORT_NET_OUT ? 6 : 25)))) begin
         fail($sformatf("%s: tuser changes inside a frame", name()));
       end
-      if (meter != null) meter.beat(cycle, frame_user[5:0], $countones(bus.tkeep));
+      if (meter != null)
+        meter.beat(cycle, port == PORT_NET_OUT ? frame_user[5:0] : frame_user[24:19],
+                   $countones(bus.tkeep));
       for (int i = 0; i < 64; i++) begin
         if (bus.tkeep[i]) begin
           if (i > 0 && !bus.tkeep[i-1]) fail($sformatf("%s: tkeep not contiguous", name()));
@@ -1437,8 +1539,11 @@ package tb_top_pkg;
         bytes += data.size();
         if (start_cycle < 0) start_cycle = first_cycle;
         end_cycle = cycle;
-        if (meter != null)
+        if (meter != null && port == PORT_NET_OUT)
           meter.frame(data, frame_user[5:0]);
+        else if (meter != null)
+          meter.frame_in(data, frame_user[24:19], frame_user[18:5], frame_user[4], frame_user[3:0],
+                         cycle);
         else if (port == PORT_NET_OUT)
           board.observe(port, data, frame_user[5:0], 0, 0, 0, first_cycle);
         else
@@ -1981,6 +2086,9 @@ package tb_top_pkg;
       put_bytes(record, TCMD_OFF_SA_BASE, tenant.sa_base, 2);
       put_bytes(record, TCMD_OFF_SA_COUNT, tenant.sa_count, 2);
       put_bytes(record, TCMD_OFF_OCCUPANCY_CAP, tenant.occupancy_cap, 2);
+      record[TCMD_OFF_RATE_ENABLE] = tenant.rate_enable;
+      put_bytes(record, TCMD_OFF_RATE, tenant.rate, 4);
+      put_bytes(record, TCMD_OFF_BURST, tenant.burst, 4);
     endfunction
 
     function void sa_record(sa_c sa, int tenant, ref byte unsigned record[128]);
