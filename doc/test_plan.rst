@@ -87,6 +87,7 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
+   ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
@@ -191,10 +192,10 @@ bytes go beside each frame pair of the others, taking the thrashers in turn
 and each thrasher's 120 SAs in turn. The SAs of every thrasher are 32 indices
 apart, so with a set taken from the low bits of the index all four thrashers
 meet in four sets. Each thrasher holds at most four ways and four MSHRs, and
-an SA returns only after about 35 other packets of its thrasher have passed,
+an SA returns only after about 30 other packets of its thrasher have passed,
 so every packet misses, and its victims are its own lines, which its outbound
-packets have written. The test also fails unless host memory sees a write-back of a
-context record during the storm. Host ingress and network ingress are each
+packets have written. The test also fails unless host memory sees a
+write-back of a context record during the storm. Host ingress and network ingress are each
 paced at the baseline rate times the phase's bytes over the cached tenants'
 bytes. ``top_isolation_miss_storm_deep`` gives each thrasher the default
 buffer quota of 600 pages instead of 24, so that far more of its packets wait
@@ -206,6 +207,7 @@ on misses in the shared buffer.
 
    ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
    ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
+   ``top_isolation_miss_storm_deep``, 0.07, 73, 778, 632, 632
 
 Lifetime and event tests
 ------------------------
@@ -280,8 +282,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
-   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``", "``cache_occupancy_cap``, ``cache_pinned_set_add``"
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``"
+   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``", "``cache_occupancy_cap``, ``cache_pinned_set_add``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
@@ -445,7 +447,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_command_status``, 1, passing,
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
-   ``top_isolation_miss_storm_deep``, 1, not yet run,
+   ``top_isolation_miss_storm_deep``, 1, known-fail, "The isolation limits hold (largest loss 0.07 %, largest p99 rise 73 cycles), but the 778 storm frames that left had only 632 context fills. With hundreds of packets of a thrasher waiting, two packets of one SA can share a fill, which the ports cannot tell from a hit."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, not yet run,
    ``top_inbound_commands_lanes``, "1, 2", passing,
@@ -527,3 +529,5 @@ lets every queue stay backlogged, and checks DRR itself.
 
    ``top_fairness_weights``, "153.99, 154.87", "20,525 (tenant 7)", "19,143 (tenant 7)", "17,408"
    ``top_fairness_weights_paced``, "97.96, 97.97", "7,677 (tenant 6)", "3,832 (tenant 4)", "17,408"
+   ``top_fairness_two_way`` (outbound), 97.80, "66,029 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way`` (inbound), 102.99, "34,447 (tenant 6)", not measured, "17,408"
