@@ -14,6 +14,7 @@ Top-level tests that do not pass
    :widths: 35, 65
 
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
+   ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes and tenant 8 by 106,188 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 80,233). Seen at the ports, the debt of a queue that empties after a 9,216-byte packet seems not to carry to its next turn."
    ``top_isolation_miss_storm_deep``, "The cached tenants stay within the isolation limits (0.07 % and 73 cycles), but the check that every storm packet has its own context fill fails, with 632 fills for 778 frames. Each thrasher may hold 600 pages of waiting packets, more than its 120 SAs, so packets of one SA can wait together and share a fill, which is a merged miss and not a hit. The ports cannot tell the two apart. The test needs more SAs per thrasher than packets it can hold."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured: tenant 6 by 66,029 bytes outbound and 34,447 bytes inbound, tenant 4 by 33,015 and 33,087, against bounds of 13,312 and 11,264. Tenant 7 (594-byte frames) exceeds its outbound share by 62,552 bytes (bound 17,408). The short tenants keep their queues full, while the jumbo tenants had as few as three to six frames inside the engine, because the shared buffer is full and their frames meet ``BUF_FULL`` (991 frames outbound, 761 inbound). On a loaded machine the run also passed the 900-second limit of ``make test`` while reading the counters back."
 

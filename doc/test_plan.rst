@@ -449,7 +449,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, known-fail, "The isolation limits hold (largest loss 0.07 %, largest p99 rise 73 cycles), but the 778 storm frames that left had only 632 context fills. With hundreds of packets of a thrasher waiting, two packets of one SA can share a fill, which the ports cannot tell from a hit."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
-   ``top_fairness_two_way_held``, 1, not yet run,
+   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312)."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
    ``top_parser_edges``, "1, 2", passing,
@@ -521,7 +521,9 @@ hold only two frames for both directions once the shared pages are taken, so
 its frames meet ``BUF_FULL`` and its queue runs dry. The specification promises
 the bound only while a queue stays backlogged, so
 ``top_fairness_two_way_held`` sets the buffer minimums by frame size, which
-lets every queue stay backlogged, and checks DRR itself.
+lets more of their frames in, and checks DRR itself. It fails too: the
+tenants of 9,216-byte frames, whose queues still empty at times, take far more
+than their share, and the backlogged tenants of weight 8 far less.
 
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
@@ -531,3 +533,5 @@ lets every queue stay backlogged, and checks DRR itself.
    ``top_fairness_weights_paced``, "97.96, 97.97", "7,677 (tenant 6)", "3,832 (tenant 4)", "17,408"
    ``top_fairness_two_way`` (outbound), 97.80, "66,029 (tenant 6)", not measured, "17,408"
    ``top_fairness_two_way`` (inbound), 102.99, "34,447 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (outbound), 98.19, "142,243 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (inbound), 102.73, "80,233 (tenant 7)", not measured, "17,408"
