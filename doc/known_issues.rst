@@ -2,9 +2,10 @@ Known issues
 ============
 
 Every unit has RTL and its own testbench, and the units run together as
-``mcx_top``. Every test in ``dv/*/tests.list`` passes except the unheld
-fairness test below. The other points are weaknesses found in the design and
-checks that have not run or not met their target. Each line gives the reason.
+``mcx_top``. Every test in ``dv/*/tests.list`` passes except the tests
+below, which are marked ``known-fail`` there. The other points are weaknesses
+found in the design and checks that have not run or not met their target.
+Each line gives the reason.
 
 Top-level tests that do not pass
 --------------------------------
@@ -14,6 +15,9 @@ Top-level tests that do not pass
    :widths: 35, 65
 
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
+   ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured: tenant 6 by 66,029 bytes outbound and 34,447 bytes inbound, tenant 4 by 33,015 and 33,087, against bounds of 13,312 and 11,264. Tenant 7 (594-byte frames) exceeds its outbound share by 62,552 bytes (bound 17,408). The jumbo tenants had as few as three to six frames inside the engine, because the shared buffer is full and their frames meet ``BUF_FULL`` (991 frames outbound, 761 inbound), so their queues run dry."
+   ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes and tenant 8 by 106,188 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 80,233). Seen at the ports, the debt of a queue that empties after a 9,216-byte packet seems not to carry to its next turn, which the specification requires. The cause has not been found in the RTL."
+   ``top_isolation_miss_storm_deep``, "The cached tenants stay within the isolation limits (0.07 % and 73 cycles), but the check that every storm packet has its own context fill fails, with 632 fills for 778 frames. Each thrasher may hold 600 pages of waiting packets, more than its 120 SAs, so packets of one SA can wait together and share a fill, which is a merged miss and not a hit. The ports cannot tell the two apart. The test needs more SAs per thrasher than packets it can hold."
 
 Weaknesses found in the design
 ------------------------------
@@ -22,18 +26,23 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
+   Cache, "A failed write-back frees the line. The record in memory keeps an older window, lease end and counters, so a later fill can accept a replayed inbound packet, and a failed SA_DELETE write-back leaves a valid record that a later packet fills again.", "Keeping the line resident until a good write-back needs a change to eviction, which replaces the line at the decision. The ``MEM_ERROR`` event names the SA, and the driver must delete it and clear the record's valid byte. This is data corruption under host memory write errors, so it blocks a release."
+   Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order, so sending only that queue back needs an in-order replay of the packets behind it. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
+   Sequencing and cache, "The cache reads an SA's statistics fields beside its sequencing read at write-back. If the statistics were read before a renewal's error response, the record misses the hard-expired bit and a later fill revives the SA, which then writes and waits for a fresh lease.", No unacknowledged number is issued. Reading the statistics after the sequencing answer would close it.
+   Sequencing, "An expiry on a lease error outlasts SA_UPDATE of the cached line, but not an eviction followed by a fill and SA_UPDATE.", The record has no flag of its own for a lease error.
+   Event writer, "One failed event write loses every event record issued after it, up to seven, even when their writes succeed. They are counted in ``EVENTS_LOST``. The event that follows a failed ``EVENTS_LOST`` record is lost and counted too.", Keeping copies to write again would cost area. Until a new event arrives the count is seen only in the ``EVENTS_LOST`` register.
+   Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
-   Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
-   Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``). Retries never park again for want of a write-back entry or an MSHR, since the read stage takes them only with both sure to be free."
+   Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap or the occupancy cap, so the occupancy cap does not bound a tenant's cached footprint. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
+   Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
-   Cache and dispatch, "Two register arrays over 4,096 bits remain in flops: the cache's pin counts (10,560 bits) and the dispatch check queue (8,888).", "Every cycle can carry a pin, an unpin at another slot and the set and slot reads, which would need four read ports. The check queue on a RAM failed ``reset_mid_traffic`` and added two cycles of latency."
-   Scheduler, A lease-end stall holds all dispatch until the lease write has its response., The stall is per pipeline rather than per SA.
+   Buffer, "Under two-way overload with the default buffer settings, the frames of tenants with 9,216-byte frames meet ``BUF_FULL`` more often than short frames, so their queues run dry and they lose up to 26 % of their weighted share (``top_fairness_two_way``).", "Seen at the ports. A 9,216-byte frame is lost if any of its 36 pages is refused, and a tenant's minimum of 96 pages holds only two such frames for both directions."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
-   Sequencing, An error response to a lease write is ignored and the slot is released., No policy is specified. The AXI master still sets ``STATUS.MEM_ERROR``.
+   Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
    Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
+   "Buffer, egress, sequencing, RAM wrappers", "Reads that can run past the end of an array: ``rtl/buf/mcx_pkt_buf.sv`` (``link_wr_page_in[link_index]`` and ``link_wr_next_in[link_index]`` of a three-entry array), ``rtl/commit/mcx_egress.sv``, ``rtl/seq/mcx_seq_out.sv``, and the single-row case of ``mcx_ram_sp`` and ``mcx_ram_1r1w``.", "Found by synthesis warnings and the equivalence checker, which proves those blocks with the values free. No test has shown an out-of-range index, but simulation gives unknown values there."
 
 Weaknesses of the testbench
 ---------------------------
@@ -45,7 +54,11 @@ Weaknesses of the testbench
    ``top_seq_overflow``, The testbench writes the next sequence number into ``seq_lease`` of each record in host memory after a FLUSH., This stands in for 2^32 packets. A driver never writes a record behind the engine.
    ``top_events``, Every MSI bound allows 64 cycles for the write channel and the engine's pipeline., The specification states no delay for them.
    ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.
-   ``top_isolation_thrash``, The thrasher runs outbound only and its SAs collide only if the cache set is taken from the low SA bits., The check that every thrasher packet needs its own fill does not depend on the set function.
+   ``top_isolation_thrash``, "Its SAs collide only if the cache set is taken from the low SA bits, and an SA returns after only about 14 carried packets of the thrasher.", "The check that every thrasher packet needs its own fill does not depend on the set function. Overflow lines can keep a thrasher's SA cached past its four ways, so ``top_isolation_thrash_in`` and the miss storms use 360 and 120 SAs."
+   ``top_fairness_two_way``, "One 65,536-cycle window is measured, not every window.", A two-way run simulates too slowly for more within the 900-second limit of ``make test``.
+   ``top_inbound_commands_lanes``, "At least three packets of the SA are accepted and not delivered when each command is issued, but the ports cannot show that they sit in lanes rather than in the queue.", Long packets and a 32 KiB in-flight limit make it likely.
+   Every top-level test, "The testbench's check of outputs in reset uses logical operators, so an unknown output passes it.", "The gate-level port check in ``dv/gls`` uses ``$isunknown`` and covers the same outputs."
+   ``make coverage``, "Run alone, it takes a top-level run as current from the dates of the test's file list and test list only.", Inside ``make ci`` every run is fresh.
 
 Checks not run or not complete
 ------------------------------
@@ -55,9 +68,10 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator. The other top-level tests run in the simulator, which counts no lines, and give only cover points. At ``-O0`` a longer top-level test such as ``top_mixed`` takes over four minutes in Verilator, and compiling at ``-O1`` takes several minutes more, which the CI budget does not allow."
-   ``dispatch_drops`` and ``mshr_splice_drop`` in Verilator, "The dispatch tag checker's ``a_payload_stable`` fired on seed 2 in some Verilator builds at ``-O1`` and never at ``-O0`` or in the simulator. In the one trace taken it followed a drop packet that waited with no lane chosen. No payload change was shown, and the cause is not known."
-   Test plan cover points, "The first seeds of the top-level tests hit 116 of 135 bins. No test reaches a ``mem_error`` status (host memory always answers OKAY), ``sa_add_table_full``, two VLAN tags inbound, ``exc_ike``, inbound ``sa_invalid``, ``flushed`` in either direction, the ``window``, ``udp_csum`` and ``buf_full`` ingress reasons of network ingress and the ``window`` reason of host ingress, or a reset with a frame open on network ingress or host egress."
+   Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design misses 2,353 ps by 20 ps (third run; 540 ps and 418 ps before the cache decision and tenant counters were pipelined). The three failing paths cross the borders of modules built once (``u_lookup_merge`` into ``u_cache/lookup.desc``, ``lane_done.done``, ``dispatch.resp_ctx``), where synthesis reports its estimate as uncertain. ``make synth`` also needs ``SYNTH_MEMORY_MAX_BITS=32768`` until the two register arrays above move behind RAM wrappers."
-   ``make pnr``, Not run. The full design is 3.8 million cells and must be laid out unit by unit.
-   Equivalence and gate-level simulation, Not run.
+   ``make synth``, "The full design has not been synthesized since the arrays over 4,096 bits were moved and the border registers were added. Runs on the shared machine stopped without a netlist (29 and 41 minutes, 11.5 GB) or at the array limit. The last complete run missed 2,353 ps by 20 ps with the limit raised (``doc/synthesis.rst``)."
+   ``make pnr``, "29 of the 37 layout blocks meet every target. ``mcx_ram_1r1w`` (658 DRC violations at a macro pin edge after two attempts; the first attempt missed hold by 93.6 ps) and ``mcx_seq_out`` (3,632 DRC violations, one attempt) miss. ``mcx_stats_counters`` did not finish routing, five blocks were not run, and the ``mcx_parser`` layout is of a partial netlist (``doc/layout.rst``). Sub-units over 40,000 cells without a size parameter (cache tags, ESP writer, dispatch, scheduler lists, GHASH, command executor, packet store) need an RTL split before they can be laid out."
+   ``make pnr`` constraints, "``syn/mcx.sdc`` gives the clock no latency, so the 47 ps minimum input delay is below the 70 to 110 ps of clock-tree delay and every input-to-register path gets hold buffers. ``mcx_egress`` grows from 13,956 to 42,322 cells in layout."
+   Equivalence, "Every routed block but ``mcx_parser`` is proved equal to its RTL (``make eqcheck``). ``mcx_parser`` gives no answer because its netlist is partial."
+   Gate-level simulation, "The full ``mcx_top`` netlist has not run, because no full synthesis finished. ``top_smoke_outbound`` and the reset check pass on the RTL with four units in gates (``make gls-rtl``, 12,060 cells)."
