@@ -1,4 +1,4 @@
-// Descriptor skid register
+// Descriptor input register
 module mcx_cache_skid
   import mcx_pkg::*;
 (
@@ -12,26 +12,23 @@ module mcx_cache_skid
     output pkt_desc_t out_desc
 );
 
-  logic held;
-  pkt_desc_t held_desc;
+  logic slice_ready;
 
-  // Ready comes from a flop, and a descriptor that the read stage cannot take waits here
-  assign in.ready  = rst_n && !held;
-  assign out_valid = held || in.valid;
-  assign out_desc  = held ? held_desc : in.desc;
+  // Register the descriptor at the cache border, so no path from outside runs on into the set
+  // hash and the tag RAM address. Ready comes from a flop.
+  mcx_reg_slice #(
+      .WIDTH($bits(pkt_desc_t))
+  ) u_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rst_n && in.valid),
+      .in_ready (slice_ready),
+      .in_data  (in.desc),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_desc)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= 1'b0;
-    end else begin
-      held <= out_valid && !out_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!held) begin
-      held_desc <= in.desc;
-    end
-  end
+  assign in.ready = rst_n && slice_ready;
 
 endmodule

@@ -17,13 +17,32 @@ module mcx_commit_lanes
   logic [LANES-1:0] request;
   logic [LANES-1:0] grant;
   logic [LANE_W-1:0] grant_index;
+  logic [LANES-1:0] held_valid;
   lane_done_t results[LANES];
 
-  // Take one lane result per cycle, round robin
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign request[lane] = running && lane_done[lane].done_valid;
-    assign lane_done[lane].done_ready = grant[lane];
-    assign results[lane] = lane_done[lane].done;
+    // Register each lane result at the lane border, with ready from a flop, so neither the
+    // result nor its ready crosses the border and the arbiter in one cycle
+    assign lane_done[lane].done_ready = rst_n && running && !held_valid[lane];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_valid[lane] <= 1'b0;
+      end else if (lane_done[lane].done_ready) begin
+        held_valid[lane] <= lane_done[lane].done_valid;
+      end else if (grant[lane]) begin
+        held_valid[lane] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_done[lane].done_ready) begin
+        results[lane] <= lane_done[lane].done;
+      end
+    end
+
+    // Take one held result per cycle, round robin
+    assign request[lane] = held_valid[lane];
 
     // Latch write progress
     always_ff @(posedge clk) begin
