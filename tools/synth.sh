@@ -59,6 +59,7 @@ registers=$(awk '$1 == "registers" {print $2; exit}' "$log")
 echo "synth $top: done in ${seconds}s, $registers registers"
 echo "synth $top: $result"
 echo "synth $top: worst path $worst"
+echo "synth $top: netlist $out/$top.v"
 {
   echo "top $top"
   echo "seconds $seconds"
@@ -66,6 +67,7 @@ echo "synth $top: worst path $worst"
        $1 == "worst" && $2 == "slack" {print "ideal_slack", $3}' "$log"
   echo "estimate $result"
   echo "worst_path $worst"
+  echo "netlist $out/$top.v"
 } > "$out/summary.txt"
 
 # A missed clock fails the run
