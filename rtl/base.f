@@ -42,6 +42,7 @@ rtl/common/mcx_ram_1r1w_tile.sv
 rtl/common/mcx_ram_sp.sv
 rtl/common/mcx_ram_sp_tile.sv
 rtl/common/mcx_reg_slice.sv
+rtl/common/mcx_regfile.sv
 rtl/lane/mcx_aes_sbox.sv
 rtl/lane/mcx_aes_round.sv
 rtl/lane/mcx_gf128_mul.sv

@@ -9,6 +9,7 @@ dv/common/tb_mcx_ram_1r1w.sv
 dv/common/tb_mcx_fifo.sv
 dv/common/tb_mcx_fifo_ram.sv
 dv/common/tb_mcx_reg_slice.sv
+dv/common/tb_mcx_regfile.sv
 dv/common/tb_mcx_arb_rr.sv
 dv/common/tb_mcx_arb_prio.sv
 dv/common/tb_mcx_ffs_from.sv

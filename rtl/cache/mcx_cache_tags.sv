@@ -52,11 +52,22 @@ module mcx_cache_tags
 );
 
   localparam int unsigned RowWidth = CACHE_WAYS * $bits(line_tag_t);
+  localparam int unsigned PinReads = 3;
+  localparam int unsigned PinWrites = 2;
+  localparam int unsigned PinRowWidth = $clog2((SLOTS + CACHE_WAYS - 1) / CACHE_WAYS);
 
   line_tag_t overflow_tags[MSHRS];
   logic [CACHE_LINES-1:0] line_valid;
   logic [SLOTS-1:0] version_bits;
-  logic [PIN_W-1:0] pins[SLOTS];
+  logic [CACHE_WAYS-1:0][PIN_W-1:0] set_pins;
+  slot_t [PinReads-1:0] pin_read_slot;
+  logic [PinReads-1:0][PIN_W-1:0] pin_read_count;
+  logic [PIN_W-1:0] pins_at_slot;
+  logic [PIN_W-1:0] pins_at_add;
+  logic [PIN_W-1:0] pins_at_drop;
+  logic [PinWrites-1:0] pin_write;
+  slot_t [PinWrites-1:0] pin_write_slot;
+  logic [PinWrites-1:0][PIN_W-1:0] pin_write_count;
   logic [CACHE_WAYS-1:0][LRU_W-1:0] ages[CACHE_SETS];
   logic [IDLE_W-1:0] idle[CACHE_LINES];
 
@@ -124,8 +135,7 @@ module mcx_cache_tags
       set_tags[w] = line_valid[{read_set, way_t'(w)}] ? read_row[w] : '0;
       set_tags[w].valid = line_valid[{read_set, way_t'(w)}];
       set_tags[w].version = version_bits[{1'b0, read_set, way_t'(w)}];
-      set_pinned[w] = pins[{1'b0, read_set, way_t'(w)}] != '0 ||
-          (pin_add && pin_add_slot == {1'b0, read_set, way_t'(w)});
+      set_pinned[w] = set_pins[w] != '0 || (pin_add && pin_add_slot == {1'b0, read_set, way_t'(w)});
       set_cold[w] = idle[{read_set, way_t'(w)}] >= COLD_IDLE;
     end
     set_ages = ages[read_set];
@@ -150,8 +160,8 @@ module mcx_cache_tags
 
   // Count the add still on its way into the pins that the decision reads
   assign overflow_tag = overflow_tags[overflow_line];
-  assign slot_pins = pins[pins_slot] + (pin_add && pin_add_slot == pins_slot ? pin_add_count : '0);
-  assign slot_unpinned = pins[pins_slot] == '0 && !(pin_add && pin_add_slot == pins_slot);
+  assign slot_pins = pins_at_slot + (pin_add && pin_add_slot == pins_slot ? pin_add_count : '0);
+  assign slot_unpinned = pins_at_slot == '0 && !(pin_add && pin_add_slot == pins_slot);
   assign versions = version_bits;
 
   // Write tags
@@ -175,25 +185,40 @@ module mcx_cache_tags
     end
   end
 
+  // Pin counts
+
+  // Keep the counts in flops, because the set read, the decision read and both updates each need
+  // a port in every cycle, which two-port RAMs would serve only as six copies
+  assign pin_read_slot = {pin_drop_slot, pin_add_slot, pins_slot};
+  assign pins_at_slot  = pin_read_count[0];
+  assign pins_at_add   = pin_read_count[1];
+  assign pins_at_drop  = pin_read_count[2];
+
+  mcx_regfile #(
+      .DEPTH    (SLOTS),
+      .WIDTH    (PIN_W),
+      .ROW_WORDS(CACHE_WAYS),
+      .READS    (PinReads),
+      .WRITES   (PinWrites)
+  ) u_pins (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .row_addr  (PinRowWidth'(read_set)),
+      .row_data  (set_pins),
+      .read_addr (pin_read_slot),
+      .read_data (pin_read_count),
+      .write_en  (pin_write),
+      .write_addr(pin_write_slot),
+      .write_data(pin_write_count)
+  );
+
   // Count pins, with an add and a drop on one slot cancelling
   assign same_slot = pin_add && pin_drop && pin_add_slot == pin_drop_slot;
-  assign pins_after_add = pins[pin_add_slot] + pin_add_count - PIN_W'(same_slot);
-  assign pins_after_drop = pins[pin_drop_slot] - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        pins[s] <= '0;
-      end
-    end else begin
-      if (pin_drop && !same_slot) begin
-        pins[pin_drop_slot] <= pins_after_drop;
-      end
-      if (pin_add) begin
-        pins[pin_add_slot] <= pins_after_add;
-      end
-    end
-  end
+  assign pins_after_add = pins_at_add + pin_add_count - PIN_W'(same_slot);
+  assign pins_after_drop = pins_at_drop - 1'b1;
+  assign pin_write = {pin_add, pin_drop && !same_slot};
+  assign pin_write_slot = {pin_add_slot, pin_drop_slot};
+  assign pin_write_count = {pins_after_add, pins_after_drop};
 
   // Age order and idle time
   always_ff @(posedge clk) begin

@@ -4,7 +4,7 @@ bind mcx_sa_cache mcx_cache_chk u_cache_chk (
     .clk(clk),
     .rst_n(rst_n),
     .unpin_valid(unpin_q),
-    .unpin_pins(u_read.u_tags.pins[unpin_slot_q]),
+    .unpin_pins(u_read.u_tags.u_pins.words[unpin_slot_q]),
     .pin_add(u_read.pin_add_q),
     .pin_same_slot(u_read.pin_add_slot_q == unpin_slot_q),
     .mshr_valid(entry_valid),
@@ -15,7 +15,7 @@ bind mcx_sa_cache mcx_cache_chk u_cache_chk (
     .tag_slot(u_read.tag_slot),
     .tag_data(u_read.tag_data),
     .tag_row(u_read.tag_row),
-    .tag_slot_pins(u_read.u_tags.pins[u_read.tag_slot] +
+    .tag_slot_pins(u_read.u_tags.u_pins.words[u_read.tag_slot] +
         (u_read.pin_add_q && u_read.pin_add_slot_q == u_read.tag_slot ?
          u_read.pin_add_count_q : '0)),
     .tag_slot_unpin(unpin_q && unpin_slot_q == u_read.tag_slot),
