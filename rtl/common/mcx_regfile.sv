@@ -1,10 +1,10 @@
 // Flop register file, several reads and writes a cycle
 module mcx_regfile #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned ROW_WORDS = 4,
-    parameter int unsigned READS = 1,
-    parameter int unsigned WRITES = 1,
+    parameter int unsigned DEPTH = 1056,
+    parameter int unsigned WIDTH = 10,
+    parameter int unsigned ROW_WORDS = 8,
+    parameter int unsigned READS = 3,
+    parameter int unsigned WRITES = 2,
     localparam int unsigned AddrWidth = DEPTH > 1 ? $clog2(DEPTH) : 1,
     localparam int unsigned Rows = (DEPTH + ROW_WORDS - 1) / ROW_WORDS,
     localparam int unsigned RowAddrWidth = Rows > 1 ? $clog2(Rows) : 1
