@@ -37,6 +37,45 @@ it belong behind the RAM wrappers of ``rtl/common``. To time a unit that still
 holds a larger register array, raise the limit on the command line, for
 example ``make synth-units SYNTH_MEMORY_MAX_BITS=32768``.
 
+Register file exception
+-----------------------
+
+One array above the limit stays in flops: the pin counts of the context cache,
+1,056 words of 10 bits (10,560 bits) in ``u_cache/u_read.u_tags.u_pins``. They
+sit behind the register file wrapper ``mcx_regfile`` of ``rtl/common``, whose
+words are registers of their own, so synthesis does not count the file against
+the limit. No other array may use this wrapper without an entry in this
+section.
+
+The counts take four accesses in every cycle, each at an address of its own.
+
+.. csv-table::
+   :header: Access, Stage, Address, Port of ``mcx_regfile``
+   :widths: 30, 25, 20, 25
+
+   Read of the eight counts of a set, Read stage, ``read_set``, ``row_addr``
+   Read of one count, Decision stage, ``pins_slot``, ``read_addr[0]``
+   Add of a decision (read and write), One cycle after the decision, ``pin_add_slot``, ``read_addr[1]`` and ``write_addr[1]``
+   Unpin (read and write), One cycle after the unpin arrives, ``pin_drop_slot``, ``read_addr[2]`` and ``write_addr[0]``
+
+The RAM macros have one read and one write port, so one array of counts cannot
+take the two writes. If each count is split into a sum of adds and a sum of
+unpins, held in two arrays whose difference is the count, each array has a
+single writer. Each array still has three readers in every cycle (the set row,
+the decision slot and the read of its own update), so it must be held three
+times. The six copies come to 128 rows of 80 bits each, twelve
+``fakeregfile_128x64`` tiles of 275 µm² (3,302 µm²), for 10,560 bits of
+state. A RAM has no reset, so each array also needs a flag per row that marks
+it cleared, and every copy needs a bypass of the write made on the edge of its
+read. The flop file, whose default parameters are those of the cache, takes
+8,671 µm² as a unit top (the table below), so the split form would save about
+5,000 µm², 0.5 % of the engine.
+
+Two copies would be enough if the read stage handed the counts of its set to
+the decision stage, which would then fold every add and unpin in flight into
+them. That moves the pin bookkeeping into the cache pipeline, where the cache
+checkers read the counts by slot, so the counts stay in flops for now.
+
 Constraints
 -----------
 
@@ -78,16 +117,22 @@ SYNTH_MEMORY_MAX_BITS=32768``. Area is in square micrometres and includes the
 macros. The worst path is given by the names of its start and end in the
 netlist, where ``/`` separates a module that is built once.
 
+The rows of ``mcx_parser`` and ``mcx_buf`` were measured again once the stream
+interface took the width of the ingress sideband by default. Their earlier rows
+(2,848 and 60,932 cells) were of a stub, because the unit tops then kept a
+single ``tuser`` bit, so the start-of-frame bit was constant and synthesis
+removed most of the parser.
+
 .. csv-table::
    :header: Top, Cells, Registers, Area, Worst slack (ps), Worst path start, Worst path end, Target
    :widths: 12, 8, 8, 8, 8, 22, 22, 12
 
-   ``mcx_parser``, 2848, 1158, 427, 1254, ``enable``, ``s_beat.tready``, ``make synth-units``
+   ``mcx_parser``, 100467, 35134, 17148, 20, ``u_hdr.u_l3.net_hdr[1]``, ``u_hdr.u_ipv4_sum.g_level[2].node[2][16]``, ``make synth-units``
    ``mcx_classify``, 15687, 4581, 2335, 310, ``held_pkt[17]``, ``u_desc_slice.skid_data[343]``, ``make synth-units``
    ``mcx_spi_lookup``, 19134, 3781, 43052, 55, ``u_table.g_table[0].u_ram.g_macro.g_row[0].g_col[4].u_tile.g_2048x39.u_macro/rd_out[18]``, ``u_insert.group_bucket[0][35]``, ``make synth-units``
    ``mcx_sa_cache``, 276327, 61187, 233948, 17, ``d_item[17]``, ``u_tenants.pending_nonzero[51]``, ``make synth-units``
    ``mcx_cmd_mgr``, 89754, 14407, 11983, 18, ``cpl_cons[0]``, ``u_exec.status[6]``, ``make synth-units``
-   ``mcx_buf``, 60932, 15101, 102088, 13, ``lane_wr[0].page[1]``, ``lane_wr[3].ready``, ``make synth-units``
+   ``mcx_buf``, 159732, 37873, 116444, 50, ``release_in[2].valid``, ``u_admission.above_min[10]``, ``make synth-units``
    ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
    ``mcx_esp_frame``, 146971, 26140, 20003, 78, ``run_pointer[0]``, ``u_writer.block_sum_q[17]``, ``make synth-units``
    ``mcx_seq_replay``, 43450, 7160, 84526, 40, ``fill.seq[0]``, ``u_out.write_1_word[42]``, ``make synth-units``
@@ -102,6 +147,7 @@ netlist, where ``/`` separates a module that is built once.
    ``mcx_fifo``, 156, 39, 21, 1320, ``read_pointer[1]``, ``out_data[2]``, ``make synth-units``
    ``mcx_fifo_ram``, 1181, 244, 2368, 880, ``in_valid``, ``stored[10]``, ``make synth-units``
    ``mcx_reg_slice``, 59, 18, 8, 1517, ``out_ready``, ``skid_data[4]``, ``make synth-units``
+   ``mcx_regfile``, 57809, 10560, 8671, 223, ``read_addr[25]``, ``read_data[28]``, ``make synth-units``
    ``mcx_arb_rr``, 21, 2, 2, 913, ``req[0]``, ``grant[1]``, ``make synth-units``
    ``mcx_arb_prio``, 6, 0, 0, 1169, ``req[0]``, ``grant[3]``, ``make synth-units``
    ``mcx_ffs_from``, 714, 0, 63, 356, ``start[3]``, ``index[1]``, ``make synth-units``
@@ -143,3 +189,5 @@ within its estimate error, so these paths need a layout to settle.
    Cache LRU update (540 ps), "MSHR index register read in ``rtl/cache/mcx_cache_decide.sv``", "``ages`` write in ``rtl/cache/mcx_cache_tags.sv``", "Done: ``touch`` and ``touch_slot`` are registered, so the age update runs one cycle after the decision."
    Cache fill to lifetime table, "Read pointer of the MSHR done queue in ``u_mshr.u_buffer`` (``rtl/common/mcx_fifo.sv``)", "``ram_waddr = load_addr`` in ``rtl/stats/mcx_stats_rmw.sv``, which fans out to 63 macro pins", "Done: a ``mcx_reg_slice`` sits on the load port of ``u_rmw`` in ``rtl/stats/mcx_stats_life_in.sv``."
    Dispatch key slot to lane, "``key_slot`` register in ``rtl/sched/mcx_dispatch.sv``, put on the job", "Key slot bits of ``lane_job.job`` (1047 and 1048) inside every ``mcx_gcm_lane``", "Done: the lane registers its whole job input, so the slot check and the framer's queued-block count start from lane flops. The miss was 46 ps at the lane border."
+   Lookup merge into the cache, "``u_lookup_merge.u_slice.out_data`` in ``rtl/top/mcx_desc_merge.sv``", "``u_cache/lookup.desc``, on into the set hash and the tag RAM address in ``rtl/cache/mcx_cache_read.sv``", "Done: ``mcx_cache_skid`` registers the lookup and retry descriptors at the cache border in a ``mcx_reg_slice``, with ready from a flop. The miss was 20 ps."
+   Lane result to commit, "``lane_done.done`` at the border of every ``mcx_gcm_lane``", "Result register behind the round-robin arbiter of ``rtl/commit/mcx_commit_lanes.sv``, whose grant went back into the lane as ``done_ready``", "Done: commit holds each lane result in a register of its own, with ready from a flop, and arbitrates among the held results."
