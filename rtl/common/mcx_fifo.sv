@@ -1,5 +1,7 @@
 // Flop FIFO
-module mcx_fifo #(
+module mcx_fifo
+  import mcx_ram_macro_pkg::*;
+#(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
     localparam int unsigned CountWidth = $clog2(DEPTH + 1)
@@ -17,8 +19,9 @@ module mcx_fifo #(
 
   localparam int unsigned PointerWidth = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(DEPTH - 1);
+  localparam int unsigned SliceWidth = FlopBitsMax / DEPTH > 0 ? FlopBitsMax / DEPTH : 1;
+  localparam int unsigned Slices = ceil_div(WIDTH, SliceWidth);
 
-  logic [WIDTH-1:0] slots[DEPTH];
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
   logic push;
@@ -29,7 +32,6 @@ module mcx_fifo #(
   assign out_valid = count != '0;
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
-  assign out_data = slots[read_pointer];
 
   // Pointers and count
   always_ff @(posedge clk) begin
@@ -48,11 +50,21 @@ module mcx_fifo #(
     end
   end
 
-  // Storage
-  always_ff @(posedge clk) begin
-    if (push) begin
-      slots[write_pointer] <= in_data;
+  // Storage in column slices that share the pointers, so that a wide FIFO keeps every array
+  // under the flop array limit
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    localparam int unsigned Low = s * SliceWidth;
+    localparam int unsigned Width = WIDTH - Low < SliceWidth ? WIDTH - Low : SliceWidth;
+
+    logic [Width-1:0] slots[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        slots[write_pointer] <= in_data[Low+:Width];
+      end
     end
+
+    assign out_data[Low+:Width] = slots[read_pointer];
   end
 
 endmodule
