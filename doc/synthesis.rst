@@ -159,28 +159,31 @@ removed most of the parser.
 Findings
 --------
 
-At the default limit of 4,096 bits, ``mcx_sa_cache`` and ``mcx_top`` stop
-because of the register arrays below. Each should move behind a RAM wrapper, or
-be split so that only the part that is searched in parallel stays in registers.
+The full design holds no register array above the default limit of 4,096
+bits, apart from the pin count file described above, so ``make synth`` runs
+without raising it. The arrays that stopped it before were placed as follows.
 
 .. csv-table::
-   :header: Array, Source, Size (bits)
-   :widths: 40, 40, 20
+   :header: Array, Size (bits), Placement
+   :widths: 40, 20, 40
 
-   ``u_tags.pins``, ``rtl/cache/mcx_cache_tags.sv`` line 59, "10,560"
-   ``u_dispatch.u_check_queue``, ``rtl/sched/mcx_dispatch.sv`` line 222, "8,888"
+   ``u_cache/u_read.u_tags.pins``, "10,560", "Flop register file ``mcx_regfile``, the exception above"
+   ``u_sched.u_dispatch.u_check_queue``, "8,888", "RAM FIFO ``mcx_fifo_ram``"
+   ``u_sched.u_dispatch.u_key_queue`` prefetch buffer, "7,299", "Slices under the limit inside ``mcx_fifo_ram``"
+   ``u_buf.g_writer[*].u_writer.u_cells``, "8,216 each", "Column slices under the limit inside ``mcx_fifo``"
 
-The full design misses the clock, so ``make synth`` fails. The first run found
-the paths below, and each has since been given the register stage listed. The
-second run missed by 418 ps on the path from the cache's MSHR index register to
-the per-tenant occupancy counters. The cache then stopped stalling its decision
-stage, precomputes the victim and slot in its read stage, registers its tenant
-counter and pin updates and takes lookup ready from a skid register. The third
-run misses by 20 ps on three paths that cross the border of a module built once
-(``u_lookup_merge`` into ``u_cache/lookup.desc``, ``lane_done.done`` and
-``dispatch.resp_ctx`` at about 13 to 20 ps each). Inside the cache the worst
-slack is 9 ps. Synthesis reports the slack across such borders as unknown,
-within its estimate error, so these paths need a layout to settle.
+The first run found the paths below, and each has since been given the
+register stage listed. The second run missed by 418 ps on the path from the
+cache's MSHR index register to the per-tenant occupancy counters. The cache
+then stopped stalling its decision stage, precomputes the victim and slot in
+its read stage, registers its tenant counter and pin updates and takes lookup
+ready from a skid register. The third run missed by 20 ps on three paths that
+cross the border of a module built once (``u_lookup_merge`` into
+``u_cache/lookup.desc``, ``lane_done.done`` and ``dispatch.resp_ctx``). Each
+of them now starts or ends in a register at that border, which leaves the
+first-beat latency of a 1,500-byte outbound frame at 96 cycles
+(``top_latency_1500``). The table above holds no run of the full design with
+these registers yet.
 
 .. csv-table::
    :header: Path, Start, End, Fix
