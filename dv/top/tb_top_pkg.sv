@@ -678,9 +678,14 @@ package tb_top_pkg;
     function void observe_loose_in(const ref byte_q_t data, input int tenant, input int sa,
                                    input int sa_valid);
       longint unsigned spi;
+      byte_q_t candidate;
       spi = loose_in_spi[sa];
-      while (loose_in[sa].size() > 0 && bytes_diff(data, loose_in[sa][0]) != "equal")
+      // Copy each candidate, because an element of a nested queue cannot pass by reference
+      while (loose_in[sa].size() > 0) begin
+        candidate = loose_in[sa][0];
+        if (bytes_diff(data, candidate) == "equal") break;
         void'(loose_in[sa].pop_front());
+      end
       if (loose_in[sa].size() == 0) begin
         fail($sformatf("host_out SA %0d: %0d-byte frame matches no later frame of the SA", sa,
                        data.size()));
