@@ -485,6 +485,14 @@ module tb_cache_env
   task automatic expect_events(input mem_access_e access, input int sa, input int tenant,
                                input int number);
     int found;
+
+    // The event may follow the command response by a few cycles, since its order is free
+    for (int wait_cycles = 0; wait_cycles < 256; wait_cycles++) begin
+      found = 0;
+      foreach (seen_events[i]) if (seen_events[i].access == access && seen_events[i].sa == sa) found++;
+      if (found >= number) break;
+      @(posedge clk);
+    end
     found = 0;
     for (int i = seen_events.size() - 1; i >= 0; i--) begin
       if (seen_events[i].access == access && seen_events[i].sa == sa) begin
