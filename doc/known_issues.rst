@@ -67,10 +67,12 @@ Checks not run or not complete
    :header: Check, Reason
    :widths: 35, 65
 
-   Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator. The other top-level tests run in the simulator, which counts no lines, and give only cover points. At ``-O0`` a longer top-level test such as ``top_mixed`` takes over four minutes in Verilator, and compiling at ``-O1`` takes several minutes more, which the CI budget does not allow."
+   Top-level line coverage, "The top-level testbench no longer builds in Verilator since its host memory model gained error responses. The C++ that Verilator writes for the model's class names the AXI interface type before it is declared, and the compiler stops. No top-level test runs in Verilator, so ``rtl/top`` is excluded from line and branch coverage with that reason, and ``top_smoke_outbound`` and ``top_smoke_inbound``, which ran there before, now run in the simulator only. Every top-level test still gives its cover points from the simulator."
+   ``make ci`` run time, "The last run took 32 minutes up to the formal stage on an eight-core machine (lint 1:18, elab 0:10, test 22:36, mutants 2:54), over the half-hour aim. Four known-fail top-level tests of six to ten minutes each start late in the test stage. Coverage was then measured apart, so the whole of ``make ci`` has not been timed in one run."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design has not been synthesized since the arrays over 4,096 bits were moved and the border registers were added. Runs on the shared machine stopped without a netlist (29 and 41 minutes, 11.5 GB) or at the array limit. The last complete run missed 2,353 ps by 20 ps with the limit raised (``doc/synthesis.rst``)."
+   ``make synth``, "The full design now passes the array limit of 4,096 bits, but its timing after the border registers has not been measured. The one integrated run was stopped by the machine's out-of-memory handler after 2,546 seconds in technology mapping at 11.5 GB, on a shared 23 GB machine. The last complete run missed 2,353 ps by 20 ps with the limit raised (``doc/synthesis.rst``)."
+   Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 5,000 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "29 of the 37 layout blocks meet every target. ``mcx_ram_1r1w`` (658 DRC violations at a macro pin edge after two attempts; the first attempt missed hold by 93.6 ps) and ``mcx_seq_out`` (3,632 DRC violations, one attempt) miss. ``mcx_stats_counters`` did not finish routing, five blocks were not run, and the ``mcx_parser`` layout is of a partial netlist (``doc/layout.rst``). Sub-units over 40,000 cells without a size parameter (cache tags, ESP writer, dispatch, scheduler lists, GHASH, command executor, packet store) need an RTL split before they can be laid out."
    ``make pnr`` constraints, "``syn/mcx.sdc`` gives the clock no latency, so the 47 ps minimum input delay is below the 70 to 110 ps of clock-tree delay and every input-to-register path gets hold buffers. ``mcx_egress`` grows from 13,956 to 42,322 cells in layout."
    Equivalence, "Every routed block but ``mcx_parser`` is proved equal to its RTL (``make eqcheck``). ``mcx_parser`` gives no answer because its netlist is partial."

@@ -41,7 +41,8 @@ the units:
 - Classification by sideband policy and tenant default, with the SA range checked before lookup.
 - SPI lookup in two CRC-32 and CRC-32C hashed tables with cuckoo insertion beside lookups.
 - A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps and an
-  old-context table for hitless SA_UPDATE and SA_DELETE.
+  old-context table for hitless SA_UPDATE and SA_DELETE. A miss that finds no write-back entry or
+  spare MSHR parks on its tenant's pending list, so hits of other tenants never wait for it.
 - A 256 KiB shared packet buffer with per-tenant minimum and quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
 - Six AES-GCM lanes with ESP encapsulation and decapsulation, written in place.
@@ -50,6 +51,9 @@ the units:
 - Per-SA order restored at commit, every packet sent or counted under exactly one drop reason.
 - The command ring (SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ, FLUSH) with completions,
   lifetimes, counters, a coalescing event ring and MSI.
+- A specified response to SLVERR and DECERR on every host memory access: failed context fills,
+  lease writes and write-backs raise a `MEM_ERROR` event, failed commands complete with
+  `MEM_ERROR`, and a failed event write is counted as lost.
 
 Open points, missed targets and checks not yet run are listed in `doc/known_issues.rst`.
 
@@ -61,30 +65,38 @@ are offered 105 Gb/s at once.
 
 | Result | Outbound | Inbound | Target | Measured by |
 |---|---|---|---|---|
-| 128-byte frames | 104.82 Gb/s | 104.61 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
-| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
-| 9,216-byte frames | 103.99 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.66 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
-| 64-byte frames, outbound only | 99.78 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
-| First output beat of a 1,500-byte outbound packet, idle engine | 94 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
+| 128-byte frames | 104.96 Gb/s | 104.74 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
+| 1,500-byte frames | 104.99 Gb/s | 104.99 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
+| 9,216-byte frames | 103.92 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.83 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
+| 64-byte frames, outbound only | 99.83 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
+| First output beat of a 1,500-byte outbound packet, idle engine | 96 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
 
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
-| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 7,677 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 5,426 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
 | Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant | 0.06 % | 2 % | `make test TESTS=top_isolation_thrash` |
-| The same: largest rise of another tenant's 99th-percentile latency | 40 cycles | 256 cycles | `make test TESTS=top_isolation_thrash` |
+| The same: largest rise of another tenant's 99th-percentile latency | 36 cycles | 256 cycles | `make test TESTS=top_isolation_thrash` |
+| The same with an inbound thrasher: largest loss, largest p99 rise | 0.00 %, 6 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
+| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles: largest loss and p99 rise of the four cached tenants | 0.07 %, 64 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
-queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue).
+queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). With both directions
+backlogged at once (`top_fairness_two_way`) the tenants of 9,216-byte frames fall short of their share by up
+to 66,029 bytes, because their frames meet a full buffer. This misses the target and is listed in
+`doc/known_issues.rst`. The first-beat latency meets its target with no cycle to spare.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 303 of 304 runs of 151 tests pass; `top_fairness_weights` fails as a listed known issue | `make test` |
-| Coverage | 99.3 % of the RTL's lines and 98.0 % of its branches; 116 of 135 planned cover bins hit, 19 excused with their reasons | `make coverage` |
+| Tests | 369 of 373 runs of 184 tests pass; the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
+| Coverage | the last full measurement (99.3 % of lines, 98.0 % of branches) predates this release's changes; every unit testbench runs in Verilator, but the top-level testbench no longer builds there, so `rtl/top` is excluded with that reason (`doc/known_issues.rst`) | `make coverage` |
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
-| Synthesis | every unit top met 2,353 ps at the slow corner when last synthesized; the full design misses it by 20 ps on three paths across module borders (`doc/synthesis.rst`) | `make synth-units`, `make synth` |
+| Synthesis | every unit top met 2,353 ps at the slow corner when last synthesized; the full design now builds within the 4,096-bit array limit, but its timing after the new border registers has not been measured, because the run ran out of memory on a shared machine (`doc/synthesis.rst`) | `make synth-units`, `make synth` |
+| Layout | 29 of 37 blocks meet every target at both corners (all nets routed, no DRC violation, no negative slack); two miss on DRC at RAM macro pin edges, six have not finished (`doc/layout.rst`) | `make pnr` |
+| Equivalence | 30 of 31 routed blocks proved equal to their RTL; the partial `mcx_parser` netlist gives no answer | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and the reset check of every control output pass on the RTL with four units in gates (12,060 cells); the full netlist has not run | `make gls-rtl` |
 
 ## Building and testing
 
@@ -102,20 +114,34 @@ cryptography, in a venv under `build/`).
 | `make formal` | SymbiYosys proofs of commit order, DRR progress and buffer page conservation |
 | `make coverage` | line and branch coverage of the RTL in Verilator and the test plan's cover points |
 | `make synth`, `make synth-units` | synthesis and timing of the full design or of each unit (outside CI) |
-| `make ci` | lint, elab, test, mutants, formal and coverage, as CI runs them |
+| `make pnr` | layout of every block of `pnr/blocks` by the router, then `make eqcheck` and `make gls` (outside CI) |
+| `make eqcheck` | the equivalence checker on every routed block netlist against its RTL |
+| `make gls`, `make gls-rtl` | `top_smoke_outbound` and a reset check of the control outputs on the synthesized netlist, or on the RTL with chosen units in gates |
+| `make ci` | lint, elab, test, mutants, formal and coverage, as CI runs them, with the wall time of each stage |
 
 The RTL file lists are `rtl/mcx_top.f` for the whole engine and `rtl/<unit>/<unit>.f` for each unit
-(with `rtl/base.f` first). The simulator, synthesis and layout tools and their versions are described in
-`tools/README.rst`.
+(with `rtl/base.f` first). The simulator, synthesis, router and equivalence tools and their versions are
+described in `tools/README.rst`.
 
-## Layout
+## Physical layout
+
+`make pnr` synthesizes each layout block and lays it out with the router under the stock OpenROAD flow
+scripts on ASAP7, from one configuration (`pnr/config.mk`) and `syn/mcx.sdc`, at the slow and fast
+corners. The full engine is about four million cells, so it is laid out block by block (`doc/layout.rst`).
+The `rtl/common` primitives and every unit below 40,000 cells are laid out whole. The larger units are
+laid out as their sub-units, among them the AES round and the GF(2^128) multiplier, whose copies make up
+about 1.5 million of the engine's cells. Sub-units past 40,000 cells without a size parameter (cache tags,
+ESP writer, dispatch, scheduler lists, GHASH, command executor, packet store) are not laid out yet.
+
+## Repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL, one folder per unit, shared package `rtl/pkg`, interfaces `rtl/if`, primitives `rtl/common`, bound checkers `rtl/chk` |
 | `dv/` | unit testbenches and the top-level testbench with its reference model, test lists, mutant table |
-| `doc/` | specification, architecture, design review, test plan, models, known issues |
+| `doc/` | specification, architecture, design review, test plan, models, synthesis, layout, known issues |
 | `model/` | Murphi models |
 | `include/` | C register header |
-| `syn/` | synthesis constraints |
-| `tools/` | wrappers of the simulator and synthesis tools |
+| `syn/` | synthesis and layout constraints |
+| `pnr/` | layout configuration, hooks and the list of layout blocks |
+| `tools/` | wrappers of the simulator, synthesis, router and equivalence tools |
