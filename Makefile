@@ -63,7 +63,7 @@ mutants-ci:
 coverage:
 	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --test-runs $(BUILD)/test \
 	  $(if $(TESTS),--tests $(TESTS)) \
-	  --top-in-verilator $(COVERAGE_TOP_TESTS)
+	  $(if $(COVERAGE_TOP_TESTS),--top-in-verilator $(COVERAGE_TOP_TESTS))
 
 .PHONY: formal
 formal:
