@@ -84,9 +84,10 @@ does not build still fails it.
 The top-level testbench
 -----------------------
 
-``tb_top`` is built in Verilator once, and the tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile``
-(``top_smoke_outbound`` and ``top_smoke_inbound``) run in it on their first seed, so the files that only the top
-builds (``rtl/top/``) are measured. You choose other tests with, for example::
+``tb_top`` is built in Verilator once, and the tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` run in
+it on their first seed, so the files that only the top builds (``rtl/top/``) are measured. The list is empty at
+present, because the top-level testbench does not build in Verilator, and ``rtl/top/`` is excluded with that
+reason (``known_issues.rst``). You choose tests with, for example::
 
     make coverage COVERAGE_TOP_TESTS=top_smoke_outbound,top_mixed
 
@@ -175,9 +176,9 @@ the checkers clear of them:
 Results
 -------
 
-In the last full run (``make coverage``) every testbench built and every run passed, and the target was met.
-The figures below are from that run, with the top-level testbench running ``top_smoke_outbound`` and
-``top_smoke_inbound`` in Verilator.
+The figures below are from the last full run before the memory-error and miss-path changes, in which every
+testbench built, every run passed and the target was met, with the top-level testbench running
+``top_smoke_outbound`` and ``top_smoke_inbound`` in Verilator. They have not been measured again since.
 
 ======  =======================  =======================
 Unit    Lines                    Branches

@@ -491,8 +491,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_buf_full_in``, "1, 2", passing,
    ``top_reset_open_frames``, "1, 2", passing,
 
-``make coverage`` runs ``top_smoke_outbound`` and ``top_smoke_inbound`` in
-Verilator as well, for line and branch coverage. The other top-level tests run
+No top-level test runs in Verilator at present, because the top-level
+testbench does not build there (``known_issues.rst``). The top-level tests run
 in the simulator only, so their line coverage is not measured. ``make test``
 gives every run of a top-level test ``+cover_out`` (see `Cover points`_), and
 the run writes its cover points to ``cover.txt`` in its folder under
