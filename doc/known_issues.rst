@@ -68,7 +68,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "The top-level testbench no longer builds in Verilator since its host memory model gained error responses. The C++ that Verilator writes for the model's class names the AXI interface type before it is declared, and the compiler stops. No top-level test runs in Verilator, so ``rtl/top`` is excluded from line and branch coverage with that reason, and ``top_smoke_outbound`` and ``top_smoke_inbound``, which ran there before, now run in the simulator only. Every top-level test still gives its cover points from the simulator."
-   ``make ci`` run time, "The last run took 32 minutes up to the formal stage on an eight-core machine (lint 1:18, elab 0:10, test 22:36, mutants 2:54), over the half-hour aim. Four known-fail top-level tests of six to ten minutes each start late in the test stage. Coverage was then measured apart, so the whole of ``make ci`` has not been timed in one run."
+   ``make ci`` run time, "The last run took 32 minutes up to the formal stage on an eight-core machine (lint 1:18, elab 0:10, test 22:36, mutants 2:54), over the half-hour aim. Four known-fail top-level tests of six to ten minutes each start late in the test stage. Coverage was then measured apart (99.5 % of lines, 98.5 % of branches, 134 of 135 planned bins), so the whole of ``make ci`` has not been timed in one run."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
    ``make synth``, "The full design now passes the array limit of 4,096 bits, but its timing after the border registers has not been measured. The one integrated run was stopped by the machine's out-of-memory handler after 2,546 seconds in technology mapping at 11.5 GB, on a shared 23 GB machine. The last complete run missed 2,353 ps by 20 ps with the limit raised (``doc/synthesis.rst``)."

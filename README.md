@@ -89,7 +89,7 @@ to 66,029 bytes, because their frames meet a full buffer. This misses the target
 | Check | Result | Measured by |
 |---|---|---|
 | Tests | 369 of 373 runs of 184 tests pass; the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
-| Coverage | the last full measurement (99.3 % of lines, 98.0 % of branches) predates this release's changes; every unit testbench runs in Verilator, but the top-level testbench no longer builds there, so `rtl/top` is excluded with that reason (`doc/known_issues.rst`) | `make coverage` |
+| Coverage | 99.5 % of the lines and 98.5 % of the branches of the unit testbenches' RTL; `rtl/top` is excluded because the top-level testbench no longer builds in Verilator (`doc/known_issues.rst`); 134 of 135 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
