@@ -631,8 +631,8 @@ failed access, except that a failed event slot is written again by the next
    :widths: 22 78
 
    Context fill read, "Nothing is installed and nothing is written back. Every packet waiting on the fill is dropped under ``SA_INVALID``. One ``MEM_ERROR`` event with access code 1 names the SA and the tenant of the packet or command that missed. The next packet of the SA misses again and issues a new fill. A command waiting on the fill completes with ``MEM_ERROR`` and changes nothing."
-   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry outlasts SA_UPDATE, and only SA_DELETE followed by SA_ADD makes the index usable again."
-   Write-back, "The line is freed as after an OKAY response. One ``MEM_ERROR`` event with access code 3 names the SA. The record in memory may now hold an older window, lease end or counters, so you should delete the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. After such an SA_DELETE you must clear the record's valid byte yourself."
+   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry is kept in the record (flags bit 6), so it outlasts SA_UPDATE and eviction, and only SA_DELETE followed by SA_ADD makes the index usable again."
+   Write-back, "The line is freed and the SA index is blocked. One ``MEM_ERROR`` event with access code 3 names the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. See `Blocked SAs`_."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
    Event write, "``EVT_PROD`` does not advance over the record's slot. The event is lost and counted in ``EVENTS_LOST``, and so is every event record issued after it, because ``EVT_PROD`` cannot pass the slot. The next record written to that slot is an ``EVENTS_LOST`` record that includes them. It is written only when a new event is ready to follow it, so a slot that always fails is written once for each new event. If the ``EVENTS_LOST`` record fails too, its count is kept for the next one, and the event that was to follow it is lost and counted as well."
@@ -640,6 +640,29 @@ failed access, except that a failed event slot is written again by the next
 
 A ``MEM_ERROR`` event is written like every other event and is lost and
 counted in the same way when the ring is full.
+
+Blocked SAs
+~~~~~~~~~~~
+
+A failed write-back leaves a record in memory that may hold an older window,
+lease end or counters, or the valid byte of a deleted SA. The engine keeps one
+bit per SA index to stop such a record from being read again. The bit is set
+by the failed write-back and cleared only by SA_ADD of the index or by an
+SA_DELETE whose own write-back has an OKAY response. While it is set the
+engine acts as follows.
+
+.. csv-table::
+   :header: Request, Engine action
+   :widths: 22 78
+
+   Packet, "Dropped under ``SA_INVALID`` when it misses in the cache. No fill is issued for it."
+   SA_DELETE, "Runs as usual. Its fill reads the old record, which holds the tenant, SPI and direction that the delete needs."
+   SA_ADD, "Runs as usual, so it completes with ``BAD_CONFIG`` while the record in memory is still valid. After a failed SA_DELETE write-back you must clear the record's valid byte yourself before SA_ADD of the index."
+   "SA_UPDATE, STATS_READ by SA", "Complete with ``MEM_ERROR`` and change nothing."
+   FLUSH, Leaves the bit as it is.
+
+To recover an SA after a ``MEM_ERROR`` event with access code 3, you delete it
+and add it again. Reset clears every bit.
 
 Commands
 ~~~~~~~~
@@ -834,7 +857,7 @@ and never writes it afterwards.
 
    0, 1, ``valid``, Nonzero for a valid SA
    1, 1, ``tenant``, Owning tenant
-   2, 1, ``flags``, "Bit 0 inbound, 1 UDP encapsulation, 2 ESN, 3 deleted, 4 hard expired, 5 soft event raised"
+   2, 1, ``flags``, "Bit 0 inbound, 1 UDP encapsulation, 2 ESN, 3 deleted, 4 hard expired, 5 soft event raised, 6 expired on a lease error"
    3, 1, ``suite_mode``, As in the command
    4, 4, ``epoch``, ``CTX_EPOCH`` when written
    8, 4, ``spi``,
