@@ -51,10 +51,14 @@ if [ $status != 0 ] || [ ! -s "$out/$top.v" ]; then
 fi
 
 # Summarize the estimate of the layout
-result=$(grep -m1 "FLOW-040" "$log" | sed 's/^.*FLOW-040\] //')
-worst=$(grep -m1 "FLOW-046" "$log" \
+result=$(grep -m1 "\[FLOW-040\]" "$log" | sed 's/^.*FLOW-040\] //')
+worst=$(grep -m1 "\[FLOW-046\]" "$log" \
   | sed -n 's/^.*latest path runs from \(.*\) to \(.*\); report_estimate.*$/\1 -> \2/p' \
   | sed 's/\$_[A-Z0-9_]*_//g')
+if [ -z "$result" ] || [ -z "$worst" ]; then
+  echo "synth $top: FAIL, the log has no timing estimate or worst path"
+  exit 1
+fi
 registers=$(awk '$1 == "registers" {print $2; exit}' "$log")
 echo "synth $top: done in ${seconds}s, $registers registers"
 echo "synth $top: $result"
