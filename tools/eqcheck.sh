@@ -165,6 +165,8 @@ case $code in
 esac
 {
   echo "top $top"
+  echo "netlist $netlist"
+  echo "netlist_sha1 $(sha1sum < "$netlist" | cut -c1-12)"
   echo "cells $cells"
   echo "exit $code"
   echo "result $result"

@@ -36,6 +36,10 @@ if [ $rtl = 0 ] && [ ! -s "$netlist" ]; then
   echo "gls: FAIL, netlist $netlist is missing"
   exit 1
 fi
+if [ $rtl = 0 ] && ! grep -q '^module mcx_top(' "$netlist"; then
+  echo "gls: FAIL, netlist $netlist does not define mcx_top"
+  exit 1
+fi
 
 # Plusargs of the test, as the regression gives them
 line=$(awk -v name="$test_name" '$1 == name' dv/top/tests.list)
@@ -61,21 +65,75 @@ list_files() {
   done < "$1"
 }
 
+# Connect the ports of a netlist module by name; an interface port a.b of the RTL is a port \a.b
+connections() {
+  awk -v module="$2" '
+    $0 ~ "^module " module "\\(" {inside = 1; next}
+    inside && /^ *(input|output|inout) / {
+      line = $0
+      sub(/ *; *$/, "", line)
+      count = split(line, words, " ")
+      name = words[count]
+      signal = name
+      sub(/^\\/, "", signal)
+      ports[++total] = sprintf("      .%s%s (%s)", name, (name ~ /^\\/) ? " " : "", signal)
+      next
+    }
+    inside && total > 0 {exit}
+    END {
+      for (i = 1; i <= total; i++) print ports[i] (i < total ? "," : "")
+    }' "$1"
+}
+
+# Wrap a unit netlist whose ports were interfaces in the RTL header of its module
+wrap_unit() {
+  local unit=$1 module=$2 source=$3 wrapped=$4
+  sed "s/^module $module(/module ${module}_gates(/" "$unit" > "$wrapped"
+  {
+    echo
+    echo "// RTL ports of $module around its netlist"
+    awk -v module="$module" '$0 ~ "^module " module "( |$)" {inside = 1} inside {print} inside && /^\);/ {exit}' "$source"
+    echo
+    echo "  ${module}_gates u_gates ("
+    connections "$unit" "$module"
+    echo "  );"
+    echo
+    echo "endmodule"
+  } >> "$wrapped"
+}
+
 # Design: the netlist, or the RTL with the modules of each --unit netlist taken from it
 rm -rf "$out"
 mkdir -p "$out"
 files=$out/files.f
 gates=0
 [ $rtl = 0 ] || [ ${#units[@]} -gt 0 ] && gates=1
+sources=()
+[ $rtl = 1 ] && mapfile -t sources < <(list_files rtl/mcx_top.f)
+unit_files=()
+for unit in "${units[@]}"; do
+  [ -s "$unit" ] || { echo "gls: FAIL, unit netlist $unit is missing"; exit 1; }
+  module=$(sed -n 's/^module \([A-Za-z0-9_]*\)(.*/\1/p' "$unit")
+  if [ "$(wc -w <<< "$module")" = 1 ] && sed -n "/^module $module(/,/;/p" "$unit" | grep -q '\\[A-Za-z0-9_]*\.'; then
+    source=$(printf '%s\n' "${sources[@]}" | grep -m1 "/$module\.sv$")
+    [ -n "$source" ] || { echo "gls: FAIL, no RTL source of $module for the ports of $unit"; exit 1; }
+    mkdir -p "$out/units"
+    wrap_unit "$unit" "$module" "$source" "$out/units/$module.v"
+    echo "gls: $module of $unit runs in gates inside the RTL ports of $source"
+    unit_files+=("$out/units/$module.v")
+  else
+    unit_files+=("$unit")
+  fi
+done
 {
   echo "--timescale 1ps/1ps"
   [ $gates = 1 ] && echo "-nospecify"
   if [ $rtl = 1 ]; then
     replaced=$(cat "${units[@]}" /dev/null | sed -n 's/^ *module \([A-Za-z0-9_]*\).*/\1/p')
-    for source in $(list_files rtl/mcx_top.f); do
+    for source in "${sources[@]}"; do
       grep -qx "$(basename "$source" .sv)" <<< "$replaced" || echo "$source"
     done
-    for unit in "${units[@]}"; do
+    for unit in "${unit_files[@]}"; do
       echo "$unit"
     done
   else
@@ -89,6 +147,37 @@ gates=0
     done
   fi
 } > "$files"
+
+# Count the cells below a module, macros included, each module as often as it is placed
+count_cells() {
+  awk -v top="$2" '
+    function total(module,    sum, key, parts) {
+      if (module in counted) return counted[module]
+      sum = own[module]
+      for (key in uses) {
+        split(key, parts, SUBSEP)
+        if (parts[1] == module && (parts[2] in defined)) sum += uses[key] * total(parts[2])
+      }
+      counted[module] = sum
+      return sum
+    }
+    /^module / {current = $2; sub(/\(.*/, "", current); defined[current] = 1; next}
+    /^endmodule/ {current = ""; next}
+    current != "" && $1 ~ /_ASAP7_75t_[A-Z]+$|^fakeram7_|^fakeregfile_/ {own[current]++; next}
+    current != "" && $1 ~ /^[A-Za-z_][A-Za-z0-9_$]*$/ && $1 !~ /^(wire|input|output|inout|assign|reg)$/ {uses[current, $1]++}
+    END {print total(top) + 0}' "$1"
+}
+if [ $rtl = 0 ]; then
+  cells=$(count_cells "$netlist" mcx_top)
+  echo "gls $test_name: $cells cells in gates"
+else
+  cells=0
+  for unit in "${units[@]}"; do
+    module=$(sed -n 's/^module \([A-Za-z0-9_]*\)(.*/\1/p' "$unit" | tail -1)
+    cells=$((cells + $(count_cells "$unit" "$module")))
+  done
+  echo "gls $test_name: $cells cells in one copy of each unit in gates"
+fi
 
 # Run with every register unknown at the start
 log=$out/sim.log
@@ -112,6 +201,7 @@ fi
 {
   echo "test $test_name"
   echo "design ${netlist:-rtl ${units[*]}}"
+  echo "cells$([ $rtl = 1 ] && echo _per_copy) $cells"
   echo "exit $code"
   echo "seconds $seconds"
   echo "memory_mib $(( ${memory_kb:-0} / 1024 ))"
