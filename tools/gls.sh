@@ -3,8 +3,8 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: tools/gls.sh --netlist NET.v --test NAME --out DIR [--seed N] [--threads N]" >&2
-  echo "       tools/gls.sh --rtl [--unit UNIT.v ..] --test NAME --out DIR [--seed N] [--threads N]" >&2
+  echo "usage: tools/gls.sh --netlist NET.v --test NAME --out DIR [--seed N] [--threads N] [--max-cycles N]" >&2
+  echo "       tools/gls.sh --rtl [--unit UNIT.v ..] --test NAME --out DIR [--seed N] [--threads N] [--max-cycles N]" >&2
   echo "exit: 0 when the test passes and every port control is known from the first reset on" >&2
   exit 2
 }
@@ -14,6 +14,7 @@ test_name=""
 out=""
 seed=1
 threads=3
+max_cycles=40000
 rtl=0
 units=()
 while [ $# -gt 0 ]; do
@@ -23,6 +24,7 @@ while [ $# -gt 0 ]; do
     --out) out="$2"; shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --max-cycles) max_cycles="$2"; shift 2 ;;
     --rtl) rtl=1; shift ;;
     --unit) units+=("$2"); shift 2 ;;
     *) usage ;;
@@ -48,6 +50,9 @@ plusargs=()
 for word in $(cut -d' ' -f5- <<< "$(tr -s ' ' <<< "$line")"); do
   case "$word" in +*) plusargs+=("$word") ;; esac
 done
+
+# Stop a run that hangs on an unknown handshake long before the regression's watchdog would
+grep -q '^+max_cycles=' <<< "$(printf '%s\n' "${plusargs[@]}")" || plusargs+=("+max_cycles=$max_cycles")
 
 # Expand a file list, paths relative to the repository root
 list_files() {

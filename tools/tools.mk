@@ -95,6 +95,7 @@ GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
 GLS_TEST ?= top_smoke_outbound
 GLS_SEED ?= 1
 GLS_THREADS ?= 3
+GLS_MAX_CYCLES ?= 40000
 GLS_UNITS ?=
 
 # Prove every block netlist under EQCHECK_DIR equal to its RTL
@@ -107,13 +108,13 @@ eqcheck:
 .PHONY: gls
 gls:
 	tools/gls.sh --netlist $(GLS_NETLIST) --test $(GLS_TEST) --seed $(GLS_SEED) --threads $(GLS_THREADS) \
-	  --out $(BUILD)/gls/$(GLS_TEST)_s$(GLS_SEED)
+	  --max-cycles $(GLS_MAX_CYCLES) --out $(BUILD)/gls/$(GLS_TEST)_s$(GLS_SEED)
 
 # The same test and port check on the RTL, with the modules of the GLS_UNITS netlists in gates
 .PHONY: gls-rtl
 gls-rtl:
 	tools/gls.sh --rtl $(foreach unit,$(GLS_UNITS),--unit $(unit)) --test $(GLS_TEST) --seed $(GLS_SEED) \
-	  --threads $(GLS_THREADS) --out $(BUILD)/gls/$(GLS_TEST)_rtl$(if $(GLS_UNITS),_units)_s$(GLS_SEED)
+	  --threads $(GLS_THREADS) --max-cycles $(GLS_MAX_CYCLES) --out $(BUILD)/gls/$(GLS_TEST)_rtl$(if $(GLS_UNITS),_units)_s$(GLS_SEED)
 
 # Layout sign-off: every block laid out and proved equal to its RTL, then the netlist test of make synth
 .PHONY: pnr
