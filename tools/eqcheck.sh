@@ -5,7 +5,8 @@ set -uo pipefail
 usage() {
   echo "usage: tools/eqcheck.sh --top TOP --netlist NET.v --out DIR [--stages DIR] [--macros MACROS.f]" >&2
   echo "       [--params NAME=VALUE,..] [--wall SECONDS] [--threads N] [--mutate] LIST.f .." >&2
-  echo "exit: 0 proved equal, 1 not proved (a difference, no answer or a run that failed)" >&2
+  echo "exit: 0 proved equal, 1 not proved (a difference, no answer or a run that failed)," >&2
+  echo "      with --mutate 0 when the change is found, 3 when no gate can be changed" >&2
   exit 2
 }
 
@@ -64,7 +65,7 @@ if [ "$mutate" = 1 ]; then
       break
     fi
   done
-  [ -n "$swapped" ] || { echo "eqcheck $top: FAIL, no gate to change in $netlist"; exit 1; }
+  [ -n "$swapped" ] || { echo "eqcheck $top: no gate to change in $netlist"; exit 3; }
   echo "eqcheck $top: mutant with the first $swapped"
 fi
 if [ -n "$stages" ]; then

@@ -48,8 +48,7 @@ fi
 mkdir -p "$out"
 failed=0
 rows=()
-smallest=""
-smallest_cells=""
+passed=()
 for manifest in "${manifests[@]}"; do
   folder=$(dirname "$manifest")
   block=$(field "$manifest" block)
@@ -87,27 +86,28 @@ for manifest in "${manifests[@]}"; do
   rows+=("$block $top ${cells:--} ${seconds:-0} ${golden_x:--} ${result:-failed}")
   if [ $status != 0 ]; then
     failed=$((failed + 1))
-  elif [ -z "$smallest" ] || [ "$cells" -lt "$smallest_cells" ]; then
-    smallest=$manifest
-    smallest_cells=$cells
+  else
+    passed+=("$cells $manifest")
   fi
 done
 
-# Show that a changed gate is found, on the smallest block that passed
+# Show that a changed gate is found, on the smallest block that passed and has a gate to change
 mutant="not run, no block passed"
-if [ -n "$smallest" ]; then
-  folder=$(dirname "$smallest")
-  block=$(field "$smallest" block)
-  args=(--top "$(field "$smallest" top)" --netlist "$folder/$(field "$smallest" "$kind")"
-    --out "$out/mutant_$block" --params "$(field "$smallest" parameters)" --wall "$wall" --threads "$threads" --mutate)
+while read -r _ manifest; do
+  [ -n "$manifest" ] || continue
+  folder=$(dirname "$manifest")
+  block=$(field "$manifest" block)
+  args=(--top "$(field "$manifest" top)" --netlist "$folder/$(field "$manifest" "$kind")"
+    --out "$out/mutant_$block" --params "$(field "$manifest" parameters)" --wall "$wall" --threads "$threads" --mutate)
   # shellcheck disable=SC2086
-  if "$tools/eqcheck.sh" "${args[@]}" $(field "$smallest" lists); then
-    mutant="found in $block"
-  else
-    mutant="NOT found in $block"
-    failed=$((failed + 1))
-  fi
-fi
+  "$tools/eqcheck.sh" "${args[@]}" $(field "$manifest" lists)
+  case $? in
+    0) mutant="found in $block"; break ;;
+    3) mutant="not run, no passed block has a gate to change" ;;
+    *) mutant="NOT found in $block"; failed=$((failed + 1)); break ;;
+  esac
+done < <(printf '%s\n' "${passed[@]}" | sort -n)
+[ ${#passed[@]} -gt 0 ] && [ "${mutant%%,*}" = "not run" ] && failed=$((failed + 1))
 
 # Table of results
 echo
