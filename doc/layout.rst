@@ -273,8 +273,8 @@ value unknown (a read past the end of an array, for example), the netlist may
 hold any value there, and the run lists these places. Only a proof passes. A
 difference, a run that gives no answer within ``EQCHECK_WALL`` seconds, or a
 block whose files are missing fails ``make eqcheck``. After the blocks, one
-gate of the smallest block is changed in a copy of its netlist, and the run
-fails unless that change is found.
+logic gate of the smallest passed block that has one is changed in a copy of
+its netlist, and the run fails unless that change is found.
 
 The results below were measured with ``make eqcheck`` on the routed netlists
 of the table above. Cells are counted in the routed netlist, macros included.
@@ -324,30 +324,47 @@ answer. The changed gate was found in every run.
 
 You run the gate-level test with ``make gls`` after ``make synth``. It
 compiles the top-level testbench against ``build/synth/mcx_top/mcx_top.v``
-(``GLS_NETLIST``) in place of the RTL, with the behavioral models of the RAM
-macros and the ASAP7 cell models without timing, and runs
+(``GLS_NETLIST``, which can name any existing netlist of ``mcx_top``, so the
+design is not synthesized again) in place of the RTL, with the behavioral
+models of the RAM macros and the ASAP7 cell models without timing, and runs
 ``top_smoke_outbound`` (``GLS_TEST``) from an unknown state. The bound RTL
 checkers are left out, because they name signals inside the RTL. In their
 place a port check in ``dv/gls`` watches the engine's control outputs: every
 ``tvalid`` and ``tready``, every AXI4 ``valid`` and ``ready`` and every
 AXI4-Lite ``valid`` and ``ready``. The engine has no interrupt output. From
 the first clock edge that samples ``rst_n`` low, each of them must be known
-at every cycle, and low while ``rst_n`` stays low. ``make gls-rtl`` runs the
-same test and check on the RTL, also from an unknown state, with the units of
-``GLS_UNITS`` taken from their netlists.
+at every cycle, and low while ``rst_n`` stays low. A run ends at the
+testbench's watchdog after ``GLS_MAX_CYCLES`` cycles (40,000, about four times
+the length of the smoke test), so a handshake that stays unknown fails it in
+minutes.
+
+``make gls-rtl`` runs the same test and check on the RTL, also from an
+unknown state, with the units of ``GLS_UNITS`` taken from their synthesized
+netlists. A unit whose ports are interfaces is placed inside a module with
+the ports of its RTL, so every unit with default parameters can be swapped.
+Every copy of a swapped unit in the engine then runs in gates.
 
 .. csv-table::
-   :header: Design, Cells, Result, Cycles in and out of reset, Time, Memory
+   :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "RTL, ``make gls-rtl``", -, Pass, "18, 8,160", 76 s, 897 MiB
-   "RTL with four units in gates, ``make gls-rtl GLS_UNITS=...``", "12,060", Pass, "18, 8,160", 82 s, 862 MiB
-   "Full netlist, ``make gls``", about 4.3 million, Not run, -, -, -
+   "Full netlist, ``make gls``", "4,265,897", Pass, "18, 9,678", 603 s, "5,142 MiB"
+   "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "888,234 (six copies of 148,039)", Pass, "18, 9,678", 142 s, "1,939 MiB"
+   "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 78 s, 855 MiB
 
-The full ``mcx_top`` netlist has not run, because no synthesis of the full
-design has finished. The largest netlist that ran is the RTL of the engine
-with ``mcx_regs``, ``mcx_esp_hdr``, ``mcx_inflight_return`` and
-``mcx_engine_status`` taken from their synthesized netlists, 12,060 cells in
-all. ``mcx_regs`` drives the AXI4-Lite port, so its ``ready`` and ``valid``
-outputs come from gates. Only units with plain ports and default parameters
-can be swapped this way.
+The full netlist is the one of ``make synth`` at 4,265,897 cells, which holds
+``mcx_gcm_lane`` and ``mcx_sa_cache`` as modules of their own and places the
+lane six times. It ran on two threads of a shared machine, so the times are
+long by a factor of about two (266 s of processor time in the full run).
+Each row is one seed of ``top_smoke_outbound``, which carries six outbound
+frames and reads the counters back. Because the cell models run without
+delays, these runs show that the netlist leaves reset with every control
+known and carries traffic as the RTL does, and say nothing of timing.
+
+To show that the port check finds an unknown output, the flop of
+``s_axil_bvalid`` in a netlist of ``mcx_regs`` was given its own output as
+its next state, so that it keeps the unknown value of power-up. With that
+unit in gates ``make gls-rtl`` failed. The port check reported
+``s_axil_bvalid`` unknown from the first edge after reset and counted 179,320
+unknown control values in 39,981 cycles, and the test stalled on its first
+AXI4-Lite write until the watchdog ended it at 40,000 cycles.
