@@ -10,11 +10,20 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 BUILD_ERROR = 3
 KNOWN_ISSUES = "doc/known_issues.rst"
 TOP_LIST = "dv/top/tests.list"
+EXPECTED_SECONDS = "dv/expected_seconds.txt"
+
+# Expected wall time of a run of a test that the table does not name
+DEFAULT_SECONDS = 10
+DEFAULT_TOP_SECONDS = 120
+
+# Seconds between reports of the runs still going
+PROGRESS_INTERVAL = 60
 
 # Files a run leaves beside its log: the verdict, and the cover points of a top-level test
 RESULT_FILE = "result.txt"
@@ -34,7 +43,8 @@ def parse_lists(pattern):
                 name, top, file_list, seeds = words[:4]
                 options = words[4:]
                 known_fail = "known-fail" in options
-                options = [word for word in options if word != "known-fail"]
+                four_state = "four-state" in options
+                options = [word for word in options if word not in ("known-fail", "four-state")]
                 for word in options:
                     if not word.startswith(("+", "-G")):
                         sys.exit(f"{path}:{number}: option {word} is neither +plusarg nor -GNAME=VALUE")
@@ -45,9 +55,35 @@ def parse_lists(pattern):
                     "seeds": [int(seed) for seed in seeds.split(",")],
                     "options": options,
                     "known_fail": known_fail,
+                    "four_state": four_state,
                     "source": f"{path}:{number}",
                 })
     return tests
+
+
+def read_expected_seconds(path):
+    seconds = {}
+    if not os.path.exists(path):
+        return seconds
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) != 2 or not words[1].isdigit():
+                sys.exit(f"{path}:{number}: expected a test name and whole seconds")
+            seconds[words[0]] = int(words[1])
+    return seconds
+
+
+def expected_seconds(test, table):
+    if test["name"] in table:
+        return table[test["name"]]
+    return DEFAULT_TOP_SECONDS if is_top_level(test) else DEFAULT_SECONDS
+
+
+def format_time(seconds):
+    return f"{int(seconds) // 60}:{int(seconds) % 60:02d}"
 
 
 def is_top_level(test):
@@ -62,8 +98,12 @@ def run_one(test, seed, build, timeout):
     options = list(test["options"])
     if is_top_level(test):
         options.append("+cover_out=" + os.path.abspath(os.path.join(out, COVER_FILE)))
+    # A four-state run starts the design from unknown values, so that $isunknown checks can see them
     command = ["tools/sim.sh", "--files", test["file_list"], "--top", test["top"],
-               "--seed", str(seed), "--out", out, "--random-init"] + options
+               "--seed", str(seed), "--out", out]
+    if not test.get("four_state"):
+        command.append("--random-init")
+    command += options
     start = time.monotonic()
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                start_new_session=True)
@@ -118,6 +158,7 @@ def main():
                         help="wall-clock seconds a run")
     parser.add_argument("--first-seed", action="store_true", help="run each test's first seed only")
     parser.add_argument("--json", help="write the results to this file")
+    parser.add_argument("--expected", default=EXPECTED_SECONDS, help="table of expected seconds a run")
     args = parser.parse_args()
 
     tests = parse_lists(args.lists)
@@ -136,29 +177,68 @@ def main():
     unexplained = sorted({test["name"] for test in tests
                           if test["known_fail"] and test["name"] not in known_issues})
 
+    # Start the longest runs first, from the declared expected seconds, so that none starts late
+    table = read_expected_seconds(args.expected)
     runs = [(test, seed) for test in tests for seed in (test["seeds"][:1] if args.first_seed else test["seeds"])]
-    print(f"running {len(runs)} runs of {len(tests)} tests on {args.jobs} jobs", flush=True)
+    runs.sort(key=lambda run: -expected_seconds(run[0], table))
+    total_expected = sum(expected_seconds(test, table) for test, _ in runs)
+    print(f"running {len(runs)} runs of {len(tests)} tests on {args.jobs} jobs, "
+          f"{format_time(total_expected)} of runs expected", flush=True)
+    for test, seed in runs[:args.jobs]:
+        print(f"  {test['name']}_s{seed}: {expected_seconds(test, table)} s expected", flush=True)
 
     passed = failed = known = 0
     results = []
+    started = time.monotonic()
+    running = {}
+    lock = threading.Lock()
+
+    def start_run(test, seed):
+        with lock:
+            running[f"{test['name']}_s{seed}"] = time.monotonic()
+        try:
+            return run_one(test, seed, args.build, args.timeout)
+        finally:
+            with lock:
+                running.pop(f"{test['name']}_s{seed}", None)
+
+    reported = started
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, seed, args.build, args.timeout) for test, seed in runs]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            test = result["test"]
-            timing = f"({result['seconds']:.1f} s)"
-            if not result["reason"]:
-                passed += 1
-                note = "  [marked known-fail, now passes]" if test["known_fail"] else ""
-                print(f"PASS       {result['run']} {timing}{note}", flush=True)
-            elif test["known_fail"] and test["name"] not in unexplained:
-                known += 1
-                print(f"KNOWN-FAIL {result['run']} {timing}: {result['reason']}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL       {result['run']} {timing}: {result['reason']}, see {result['log']}",
-                      flush=True)
+        pending = [pool.submit(start_run, test, seed) for test, seed in runs]
+        while pending:
+            done, waiting = concurrent.futures.wait(pending, timeout=PROGRESS_INTERVAL,
+                                                    return_when=concurrent.futures.FIRST_COMPLETED)
+            pending = [future for future in pending if future in waiting]
+            now = time.monotonic()
+            elapsed = format_time(now - started)
+
+            # Name the runs still going once a minute
+            if now - reported >= PROGRESS_INTERVAL:
+                reported = now
+                with lock:
+                    going = ", ".join(f"{name} {now - begin:.0f} s" for name, begin in sorted(running.items()))
+                print(f"[{elapsed}] {len(results) + len(done)} of {len(runs)} done, running: {going}", flush=True)
+
+            for future in done:
+                result = future.result()
+                results.append(result)
+                test = result["test"]
+                count = f"[{elapsed} {len(results)}/{len(runs)}]"
+                timing = f"({result['seconds']:.1f} s)"
+
+                # A time-out or a failed build is a failure even for a test marked known-fail
+                if not result["reason"]:
+                    passed += 1
+                    note = "  [marked known-fail, now passes]" if test["known_fail"] else ""
+                    print(f"{count} PASS       {result['run']} {timing}{note}", flush=True)
+                elif (test["known_fail"] and test["name"] not in unexplained and not result["timeout"]
+                      and not result["build_error"]):
+                    known += 1
+                    print(f"{count} KNOWN-FAIL {result['run']} {timing}: {result['reason']}", flush=True)
+                else:
+                    failed += 1
+                    print(f"{count} FAIL       {result['run']} {timing}: {result['reason']}, see {result['log']}",
+                          flush=True)
 
     if args.json:
         with open(args.json, "w") as handle:
@@ -169,6 +249,9 @@ def main():
         print(f"{name} is marked known-fail but {KNOWN_ISSUES} does not name it")
     if known:
         print(f"{known} known failures, listed in the known issues")
+    longest = sorted(results, key=lambda result: -result["seconds"])[:5]
+    print("longest runs: " + ", ".join(f"{result['run']} {result['seconds']:.0f} s" for result in longest))
+    print(f"test stage wall time {format_time(time.monotonic() - started)}")
     print(f"{passed} passed, {failed} failed")
     if failed or not runs:
         sys.exit(1)
