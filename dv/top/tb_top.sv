@@ -1126,8 +1126,14 @@ module tb_top;
         board.loose_tenant[sa.spi] = frame.tenant;
       end else begin
         int index;
+        byte_q_t frames[$];
         index = model.spi_table[spi_key(frame.tenant, frame.spi)];
-        board.loose_in[index].push_back(frame.expected);
+
+        // Append through a copy, because Verilator writes a push_back on an associative array
+        // element as a call on a constant
+        if (board.loose_in.exists(index)) frames = board.loose_in[index];
+        frames.push_back(frame.expected);
+        board.loose_in[index] = frames;
         board.loose_in_spi[index] = frame.spi;
         board.loose_length[frame.spi] = frame.expected.size();
         board.loose_tenant[frame.spi] = frame.tenant;

@@ -1614,43 +1614,50 @@ package tb_top_pkg;
   localparam int STROBES_FULL = 1;
   localparam int STROBES_PARTIAL = 2;
 
+  // Host memory bursts and error responses
+  // Declare these outside host_memory_c. Verilator writes a struct declared in a class into the class's C++
+  // header, and the header of tb_top then includes it before the AXI interface type is declared.
+  typedef struct {
+    int id;
+    longint unsigned addr;
+    int len;
+    longint ready_at;
+    longint accepted_at;
+    bit event_record;
+    int resp;
+    int error_beat;
+    bit partial;
+    int lease_sa;
+    longint unsigned lease;
+  } mem_burst_t;
+
+  // An error response on chosen accesses
+  typedef struct {
+    bit write;
+    longint unsigned low;
+    longint unsigned high;
+    int strobes;
+    int resp;
+    int count;
+    int delay;
+    int beat;
+  } mem_error_rule_t;
+
+  typedef struct {
+    bit write;
+    longint unsigned addr;
+    int len;
+    int resp;
+    bit partial;
+    longint unsigned lease;
+    longint at;
+  } mem_error_seen_t;
+
   // Host memory: AXI4 slave with long read latency, out of order by ID
   class host_memory_c;
-    typedef struct {
-      int id;
-      longint unsigned addr;
-      int len;
-      longint ready_at;
-      longint accepted_at;
-      bit event_record;
-      int resp;
-      int error_beat;
-      bit partial;
-      int lease_sa;
-      longint unsigned lease;
-    } burst_t;
-
-    // An error response on chosen accesses
-    typedef struct {
-      bit write;
-      longint unsigned low;
-      longint unsigned high;
-      int strobes;
-      int resp;
-      int count;
-      int delay;
-      int beat;
-    } error_rule_t;
-
-    typedef struct {
-      bit write;
-      longint unsigned addr;
-      int len;
-      int resp;
-      bit partial;
-      longint unsigned lease;
-      longint at;
-    } error_seen_t;
+    typedef mem_burst_t burst_t;
+    typedef mem_error_rule_t error_rule_t;
+    typedef mem_error_seen_t error_seen_t;
 
     virtual tb_top_axi_if bus;
     byte unsigned mem[longint unsigned];
