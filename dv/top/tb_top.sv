@@ -169,17 +169,31 @@ module tb_top;
       fail("an egress tvalid is high in the first cycle after reset");
   end
 
+  // A control output must be known and low in reset
+  function automatic void check_quiet(string name, logic value);
+    if ($isunknown(value)) fail($sformatf("%s is %b in reset", name, value));
+    else if (value) fail($sformatf("%s is high in reset", name));
+  endfunction
+
   // Ports stay quiet in reset and closed until the engine is enabled
   logic rst_seen;
   always @(posedge clk) begin
     rst_seen <= !rst_n;
     if (!rst_n && rst_seen) begin
-      if (host_in.tready || net_in.tready || net_out.tvalid || host_out.tvalid)
-        fail("a stream valid or ready output is high in reset");
-      if (axi.awvalid || axi.wvalid || axi.arvalid || axi.bready || axi.rready)
-        fail("an AXI4 valid or ready output is high in reset");
-      if (lite.awready || lite.wready || lite.arready || lite.bvalid || lite.rvalid)
-        fail("an AXI4-Lite valid or ready output is high in reset");
+      check_quiet("host_in_tready", host_in.tready);
+      check_quiet("net_out_tvalid", net_out.tvalid);
+      check_quiet("net_in_tready", net_in.tready);
+      check_quiet("host_out_tvalid", host_out.tvalid);
+      check_quiet("m_axi_awvalid", axi.awvalid);
+      check_quiet("m_axi_wvalid", axi.wvalid);
+      check_quiet("m_axi_bready", axi.bready);
+      check_quiet("m_axi_arvalid", axi.arvalid);
+      check_quiet("m_axi_rready", axi.rready);
+      check_quiet("s_axil_awready", lite.awready);
+      check_quiet("s_axil_wready", lite.wready);
+      check_quiet("s_axil_bvalid", lite.bvalid);
+      check_quiet("s_axil_arready", lite.arready);
+      check_quiet("s_axil_rvalid", lite.rvalid);
     end
     if (rst_n && !enabled && (host_in.tready || net_in.tready))
       fail("an ingress port is ready before CONTROL.ENABLE");
