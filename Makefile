@@ -8,8 +8,7 @@ UNITS ?=
 PYTHON ?= python3
 
 # Top-level tests that also run in Verilator for line coverage; every top-level run of make test gives cover points.
-# None runs there while the top-level testbench does not build in Verilator.
-COVERAGE_TOP_TESTS ?=
+COVERAGE_TOP_TESTS ?= top_smoke_outbound,top_smoke_inbound
 
 # Test generators need scapy and cryptography from the venv that .ci/run or make venv builds
 VENV := $(BUILD)/venv

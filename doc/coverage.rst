@@ -85,13 +85,13 @@ The top-level testbench
 -----------------------
 
 ``tb_top`` is built in Verilator once, and the tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` run in
-it on their first seed, so the files that only the top builds (``rtl/top/``) are measured. The list is empty at
-present, because the top-level testbench does not build in Verilator, and ``rtl/top/`` is excluded with that
-reason (``known_issues.rst``). You choose tests with, for example::
+it on their first seed, so the files that only the top builds (``rtl/top/``) are measured. The list holds
+``top_smoke_outbound`` and ``top_smoke_inbound``. You choose other tests with, for example::
 
     make coverage COVERAGE_TOP_TESTS=top_smoke_outbound,top_mixed
 
-The build produces about 110 MB of C++ and takes about five minutes on 8 cores. Most of it is the GHASH
+The build produces about 110 MB of C++ and takes about five minutes on an idle 8-core machine (1,083 s of wall
+time and 467 s of CPU in ``make coverage JOBS=3`` on a heavily loaded one). Most of it is the GHASH
 multiplier, whose loops Verilator unrolls in each of the 19 instances, and one function of 20,000 coverage
 points that registers every point. At ``-O0`` a top-level test runs several times slower than in the simulator
 (``top_mixed`` takes over four minutes), so the longer top-level tests run in the simulator only, for their
@@ -172,6 +172,13 @@ the checkers clear of them:
   ``mcx_valid_ready_chk`` is.
 * A ``case`` item or comparison that names an enum item through an instance path (``u_common.PhaseFill``)
   crashes Verilator. Ask the instance through a function instead, as ``tb_ram_common`` does.
+* A struct type declared inside a class is written into the C++ header of that class. When a module uses the
+  type and the class holds a virtual interface, the module's header includes the class header before the
+  interface is declared, and the C++ does not compile. Declare such types in the package, as ``tb_top_pkg``
+  does for the host memory model, and give the class a ``typedef`` of the same name.
+* A method call on an element of an associative array that is reached through a class handle
+  (``board.loose_in[index].push_back(frame)``) is written as a call on a constant, and the C++ does not
+  compile. Copy the element, change the copy and write it back.
 
 Results
 -------

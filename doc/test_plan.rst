@@ -58,6 +58,20 @@ The generator needs scapy and cryptography from ``make venv``. A test that
 cannot run its generator, read its case file or finish within its cycle
 watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
 
+``make test`` starts the longest runs first, in the order of the expected
+seconds in ``dv/expected_seconds.txt``, so that no long top-level test starts
+late in the stage. A test that the table leaves out is taken as 120 s at the
+top level and 3 s in a unit. Each result line gives the number of runs done
+and the elapsed time, and once a minute the runner names the runs still going.
+A run that takes more than 900 s of wall time (``TEST_TIMEOUT``) is stopped
+and fails, even when the test is marked ``known-fail``.
+
+Every run starts the state of ``dut`` from random two-state values drawn from
+the seed, so an unknown value never reaches an engine output and the
+``$isunknown`` arm of the reset check cannot fire there. The option word
+``four-state`` in a test list runs a test without that start, so that the
+design starts from unknown values and only its reset makes the outputs known.
+
 .. csv-table::
    :header: Test, Stimulus, Pass condition
    :widths: 24, 46, 30
@@ -284,7 +298,7 @@ Invariants
    "Outbound sequence numbers rise with no gaps", "Egress monitor: the ESP sequence number of each outbound SA is one above the previous"
    "The replay window never accepts a duplicate", "Scoreboard: a sequence number delivered twice on one SA is an error"
    "No lane uses another tenant's context", "``top_mixed``: another tenant's SPI is ``UNKNOWN_SPI`` and another tenant's SA index is ``OWNERSHIP``, with that SA's numbers still gapless. In every top-level test the bound checker ``mcx_isolation_lane_chk`` checks that each job a lane takes carries the keys of the context read for its own packet, and that this context belongs to the packet's tenant."
-   "Ports are quiet in reset", "Every cycle of reset after the first: every stream, AXI4 and AXI4-Lite valid and ready output is low"
+   "Ports are quiet in reset", "Every cycle of reset after the first: every stream, AXI4 and AXI4-Lite valid and ready output is known (``$isunknown``) and low"
    "Ingress closed until enabled", "Every cycle: no ingress ``tready`` before ``CONTROL.ENABLE``"
    "AXI4 burst rules", "Host memory: size 6, INCR, no 4 KiB crossing, ``wlast`` on the last beat"
 
@@ -491,9 +505,9 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_buf_full_in``, "1, 2", passing,
    ``top_reset_open_frames``, "1, 2", passing,
 
-No top-level test runs in Verilator at present, because the top-level
-testbench does not build there (``known_issues.rst``). The top-level tests run
-in the simulator only, so their line coverage is not measured. ``make test``
+The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
+run in Verilator, on their first seed, for the line and branch coverage of
+``rtl/top`` (``coverage.rst``). The others run in the simulator only. ``make test``
 gives every run of a top-level test ``+cover_out`` (see `Cover points`_), and
 the run writes its cover points to ``cover.txt`` in its folder under
 ``build/test``. ``make coverage`` merges those of every seed of every test that

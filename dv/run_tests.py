@@ -19,7 +19,7 @@ TOP_LIST = "dv/top/tests.list"
 EXPECTED_SECONDS = "dv/expected_seconds.txt"
 
 # Expected wall time of a run of a test that the table does not name
-DEFAULT_SECONDS = 10
+DEFAULT_SECONDS = 3
 DEFAULT_TOP_SECONDS = 120
 
 # Seconds between reports of the runs still going

@@ -17,7 +17,8 @@ import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from run_tests import COVER_FILE, RESULT_FILE, TOP_LIST, is_top_level, parse_lists, run_one  # noqa: E402
+from run_tests import (COVER_FILE, EXPECTED_SECONDS, RESULT_FILE, TOP_LIST, expected_seconds,  # noqa: E402
+                       is_top_level, parse_lists, read_expected_seconds, run_one)
 
 TARGET = 90.0
 EXCLUDE_FILE = "dv/coverage_exclude.txt"
@@ -542,7 +543,9 @@ def main():
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
 
-    # Start the simulator runs first, because the longest of them outlasts most builds
+    # Start the simulator runs first, the longest first, because the longest of them outlasts most builds
+    table = read_expected_seconds(EXPECTED_SECONDS)
+    to_run.sort(key=lambda run: -expected_seconds(run[0], table))
     pending = {run_pool.submit(run_cover, test, seed, args.test_runs, args.timeout) for test, seed in to_run}
     pending |= {run_pool.submit(read_run, test, seed, args.test_runs)
                 for test, seed in cover_runs if (test, seed) not in to_run}
