@@ -1,12 +1,12 @@
 # Synthesis of one top at the slow ASAP7 corner
 
 proc usage {} {
-  puts stderr "usage: gatesyn tools/synth.tcl top TOP out DIR sdc FILE threads N memory_bits N mock 0|1 keep MODULE,..|- macros MACROS.f lists {LIST.f ..}"
+  puts stderr "usage: gatesyn tools/synth.tcl top TOP out DIR sdc FILE threads N memory_bits N mock 0|1 keep MODULE,..|- macros MACROS.f params {NAME=VALUE ..} lists {LIST.f ..}"
   exit 2
 }
 
 # Options as name and value pairs
-set options [dict create threads 1 memory_bits 4096 mock 0 keep -]
+set options [dict create threads 1 memory_bits 4096 mock 0 keep - params {}]
 if {[llength $argv] % 2 != 0} {
   usage
 }
@@ -94,7 +94,14 @@ foreach list_file $lists {
   lappend sources {*}[list_files $list_file]
 }
 puts "synth $top: reading [llength $sources] source files"
-read_rtl -top $top {*}$sources
+
+# Top parameters, for a block laid out at a reduced size
+set parameter_options {}
+foreach parameter [dict get $options params] {
+  puts "synth $top: parameter $parameter"
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top {*}$parameter_options {*}$sources
 read_sdc $sdc_file
 
 puts "synth $top: synthesizing with $threads threads"
