@@ -11,3 +11,4 @@ rtl/chk/mcx_isolation_chk.sv
 rtl/chk/mcx_sched_bind.sv
 dv/sched/tb_drr_growth.sv
 dv/sched/tb_drr_two_way.sv
+dv/sched/tb_drr_debt.sv
