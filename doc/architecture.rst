@@ -362,6 +362,14 @@ earlier, so the back-to-back loop on one SA is one add and a select. A lane
 takes a new packet only while its queued work is under about 64 blocks, so
 packets wait in the scheduler queues where DRR orders them.
 
+Dispatch is built from blocks that are each laid out on their own. The context
+stage (``mcx_dispatch_ctx``) reads the crypto context and runs the checks that
+need only the context. The check, key and template queues are RAM FIFOs
+(``mcx_fifo_ram``), the decision stage is ``mcx_dispatch_decide`` and the tag
+and lane stage is ``mcx_dispatch_handoff``. The list state of ``mcx_sched_lists``
+grows with the number of tenants, which its ``TENANT_COUNT`` parameter sets, so
+the block can be laid out at a reduced size with the same structure.
+
 Lanes
 -----
 

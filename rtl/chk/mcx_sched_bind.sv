@@ -29,8 +29,8 @@ bind mcx_sched mcx_sched_chk u_sched_chk (
     .rst_n            (rst_n),
     .pop_valid        (pop_valid),
     .pop_nonempty     (nonempty[candidate_list[pop_select]]),
-    .s3_valid         (u_dispatch.s3_valid),
-    .s3_apply         (u_dispatch.s3_desc.action == mcx_pkg::ACTION_APPLY && !u_dispatch.s3_flush),
+    .s3_valid         (u_dispatch.u_ctx.s3_valid),
+    .s3_apply         (u_dispatch.u_ctx.s3_apply),
     .ctx_resp_valid   (ctx.resp_valid),
     .check_push       (u_dispatch.s4_valid),
     .check_in_ready   (u_dispatch.check_in_ready),
@@ -54,8 +54,8 @@ bind mcx_sched mcx_sched_chk u_sched_chk (
     .tag_ready        (tag.ready),
     .template_push    (u_dispatch.template_push),
     .template_in_ready(u_dispatch.template_in_ready),
-    .job_push         (u_dispatch.job_push),
-    .job_in_ready     (u_dispatch.job_in_ready),
+    .job_push         (u_dispatch.u_handoff.job_push),
+    .job_in_ready     (u_dispatch.u_handoff.job_in_ready),
     .lane_fire        (u_dispatch.j_fire),
     .template_page    (u_dispatch.template_head.head),
     .job_page         (u_dispatch.job_head.head),
@@ -98,7 +98,7 @@ bind mcx_sched mcx_valid_ready_chk #(
     .payload(retry.desc)
 );
 
-bind mcx_dispatch mcx_isolation_chk u_isolation_chk (
+bind mcx_dispatch_ctx mcx_isolation_chk u_isolation_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .read_valid(s4_valid),

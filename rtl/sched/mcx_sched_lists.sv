@@ -2,7 +2,13 @@
 module mcx_sched_lists
   import mcx_pkg::*;
   import mcx_sched_pkg::*;
-(
+#(
+    parameter  int unsigned TENANT_COUNT = TENANTS,
+    // Queues, MSHR lists and pending lists, numbered as in the package
+    localparam int unsigned MshrFirst    = TENANT_COUNT * DIRS,
+    localparam int unsigned PendingFirst = MshrFirst + MSHRS,
+    localparam int unsigned ListCount    = PendingFirst + TENANT_COUNT
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,22 +23,22 @@ module mcx_sched_lists
 
     input list_t [CANDIDATES-1:0] candidate_list,
 
-    input  logic                   pop_valid,
-    input  logic      [CAND_W-1:0] pop_select,
-    output pkt_len_t               pop_length,
-    output pkt_desc_t              read_desc,
-    output logic      [ LISTS-1:0] nonempty
+    input  logic                      pop_valid,
+    input  logic      [   CAND_W-1:0] pop_select,
+    output pkt_len_t                  pop_length,
+    output pkt_desc_t                 read_desc,
+    output logic      [ListCount-1:0] nonempty
 );
 
-  page_t head[LISTS];
-  mark_t head_mark[LISTS];
-  page_t tail[LISTS];
+  page_t head[ListCount];
+  mark_t head_mark[ListCount];
+  page_t tail[ListCount];
   page_t [CANDIDATES-1:0] candidate_head;
   pkt_len_t [CANDIDATES-1:0] candidate_length;
   mark_t [CANDIDATES-1:0] candidate_mark;
   page_t pop_page;
   list_t splice_target;
-  pkt_len_t head_length[LISTS];
+  pkt_len_t head_length[ListCount];
 
   // Head taken from the link read of the previous pop
   logic fix_valid;
@@ -72,7 +78,7 @@ module mcx_sched_lists
   assign pop_last = pop_page == tail[pop_list];
 
   // Splice takes the whole MSHR list
-  assign splice_source = list_t'(MSHR_BASE) + list_t'(splice_mshr);
+  assign splice_source = list_t'(MshrFirst) + list_t'(splice_mshr);
   assign splice_take = splice_valid && nonempty[splice_source];
   assign splice_target = list_t'(splice_queue);
 
@@ -83,7 +89,7 @@ module mcx_sched_lists
     link_write_data = '{
         next: append_desc.pkt.head,
         length: append_desc.pkt.length,
-        carry: append_list >= list_t'(MSHR_BASE) && append_list < list_t'(PENDING_BASE),
+        carry: append_list >= list_t'(MshrFirst) && append_list < list_t'(PendingFirst),
         mark: '0
     };
     if (append_valid) begin
