@@ -299,6 +299,29 @@ reads the record afresh. A write-back with an error response frees its entry
 once its event has been taken. The cache raises ``MEM_ERROR`` events on its
 own event port, which is merged with the classifier events.
 
+A failed write-back leaves a record in host memory that must not be read
+again, so it also sets the SA's bit in the blocked store. The store is a
+256 x 64 two-port RAM with one bit per SA index. It is read beside the tag
+RAM, with the address of the item about to enter the tag read stage, and the
+bit is registered into the decision snapshot with the tags. A lookup that
+misses on a blocked SA is dropped under ``SA_INVALID`` and allocates no MSHR.
+A command's lock returns the bit with its grant, and the command manager fails
+SA_UPDATE and STATS_READ by SA with ``MEM_ERROR`` when it is set. The unlock
+frees the line of a blocked SA that was not deleted, so a lock cannot leave
+the old record cached. An install clears the bit, and so does the write-back of
+a deleted record with an OKAY response.
+
+Updates are read-modify-write and take the read port for one cycle, in which
+the tag read stage takes no item. They wait in a four-entry queue, of which
+write-backs may fill three, so the entry an install needs is always free. An
+item whose SA has an update queued or arriving sees the update's value in
+place of the RAM bit until it leaves the read stage. A miss whose fill waits
+for a write-back of its SA, or is allocated in the cycle that write-back is
+freed, is marked stale when the write-back fails. Its record is then treated
+as unusable and its line is freed, unless a command has joined the fill.
+After reset the store is swept to zero in 256 cycles, during which the tag read
+stage takes nothing, so lookups and commands wait at the cache inputs.
+
 Outbound sequence numbers are leased. A fill advances the sequence number in
 host memory by the lease and no number is issued from the line until that write
 has its response. The line writes back a new lease before the old one runs out,
@@ -306,6 +329,17 @@ so a reset never reissues a number under the same key. Every record carries the
 context epoch under which it was written, and a fill that finds another epoch
 treats the record as invalid, so a window that lived only in the cache is never
 revived after a reset.
+
+A lease write with an error response expires the SA hard. The sequencing unit
+keeps that expiry per slot and answers it beside the sequence number at
+write-back, and the record carries it in flags bit 6. A fill of such a record
+restores the expiry, writes no lease and raises the expiry again toward the
+statistics unit. The fill clears the statistics unit's own expiry flag, so the
+cache hands such a record to the sequencing unit only after the statistics
+unit has taken its fields. SA_UPDATE does not touch the sequencing unit and
+keeps the expiry. A write-back asks for the statistics only after the
+sequencing answer, which waits for a renewal in flight, so the hard-expired
+bit of a renewal that fails reaches the record.
 
 Commands
 --------

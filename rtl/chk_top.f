@@ -9,6 +9,7 @@ rtl/chk/mcx_xbar_chk.sv
 rtl/chk/mcx_buf_bind.sv
 rtl/chk/mcx_cache_chk.sv
 rtl/chk/mcx_cache_fill_chk.sv
+rtl/chk/mcx_cache_blocked_chk.sv
 rtl/chk/mcx_cache_miss_chk.sv
 rtl/chk/mcx_cache_bind.sv
 rtl/chk/mcx_cmd_chk.sv

@@ -4,6 +4,7 @@
 -f rtl/cache/cache.f
 rtl/chk/mcx_cache_chk.sv
 rtl/chk/mcx_cache_fill_chk.sv
+rtl/chk/mcx_cache_blocked_chk.sv
 rtl/chk/mcx_cache_miss_chk.sv
 rtl/chk/mcx_cache_bind.sv
 dv/cache/tb_cache_env.sv

@@ -60,6 +60,10 @@ module tb_cache_env
   logic fill_failed[int];
   int record_fills[int];
 
+  // Blocked SA model: set by a failed write-back, cleared by a deleted record written OKAY and
+  // by an install, all cleared by reset
+  logic blocked[int];
+
   // Events from the cache
   typedef struct {
     event_type_e kind;
@@ -74,6 +78,12 @@ module tb_cache_env
   replay_window_t field_window[SLOTS];
   life_count_t field_life[SLOTS];
   logic [COUNTERS*64-1:0] field_stats[SLOTS];
+  logic field_lease_expired[SLOTS];
+
+  // Slot whose write-back finds a lease renewal in flight that fails: the sequencing answer waits
+  // for the response, which expires the SA in the statistics unit just before the answer
+  int renewal_error_slot = -1;
+  logic stats_filled;
 
   // Scheduler model
   pkt_desc_t queue[TENANTS][$];
@@ -328,9 +338,11 @@ module tb_cache_env
         check_write(writes[0].sa, writes[0].data);
         if (error) begin
           write_errors[writes[0].sa]--;
+          blocked[writes[0].sa] = 1'b1;
           $display("cycle %0d: write-back of SA %0d answered with an error", cycle, writes[0].sa);
         end else begin
           host[writes[0].sa] = writes[0].data;
+          if (writes[0].data[8*2+3]) blocked[writes[0].sa] = 1'b0;
         end
         writes_inflight[writes[0].sa]--;
         write_count[writes[0].sa] = write_count.exists(writes[0].sa) ?
@@ -376,7 +388,7 @@ module tb_cache_env
   endfunction
 
   // Sequencing and statistics models
-  logic [1:0] wb_seq_delay;
+  int wb_seq_delay;
   logic [1:0] wb_stats_delay;
   slot_t wb_seq_slot;
   slot_t wb_stats_slot;
@@ -388,12 +400,14 @@ module tb_cache_env
   assign slot_wb.stats_req_ready = rst_n && wb_stats_delay == 0;
   assign slot_wb.seq = field_seq[wb_seq_slot];
   assign slot_wb.window = field_window[wb_seq_slot];
+  assign slot_wb.lease_expired = field_lease_expired[wb_seq_slot];
   assign slot_wb.life = field_life[wb_stats_slot];
   assign slot_wb.stats = field_stats[wb_stats_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_seq_delay <= 0;
+      stats_filled <= 1'b0;
       wb_stats_delay <= 0;
       slot_wb.seq_resp_valid <= 1'b0;
       slot_wb.stats_resp_valid <= 1'b0;
@@ -405,6 +419,15 @@ module tb_cache_env
       if (slot_fill.seq_valid && slot_fill.seq_ready) begin
         field_seq[slot_fill.slot] <= slot_fill.seq;
         field_window[slot_fill.slot] <= slot_fill.window;
+        field_lease_expired[slot_fill.slot] <= slot_fill.lease_expired;
+        if (slot_fill.lease_expired && !stats_filled)
+          fail($sformatf("slot %0d expired on a lease error filled into sequencing first",
+               slot_fill.slot));
+      end
+      if (slot_fill.seq_valid && slot_fill.seq_ready) begin
+        stats_filled <= 1'b0;
+      end else if (slot_fill.stats_valid && slot_fill.stats_ready) begin
+        stats_filled <= 1'b1;
       end
       if (slot_fill.stats_valid && slot_fill.stats_ready) begin
         field_life[slot_fill.slot] <= slot_fill.life;
@@ -414,8 +437,13 @@ module tb_cache_env
       slot_wb.stats_resp_valid <= wb_stats_delay == 1;
       if (wb_seq_delay != 0) wb_seq_delay <= wb_seq_delay - 1;
       if (wb_stats_delay != 0) wb_stats_delay <= wb_stats_delay - 1;
+      if (wb_seq_delay == 1 && int'(wb_seq_slot) == renewal_error_slot) begin
+        field_life[wb_seq_slot].hard_expired <= 1'b1;
+        field_lease_expired[wb_seq_slot] <= 1'b1;
+        renewal_error_slot <= -1;
+      end
       if (slot_wb.seq_req_valid && slot_wb.seq_req_ready) begin
-        wb_seq_delay <= 2;
+        wb_seq_delay <= int'(slot_wb.req_slot) == renewal_error_slot ? 40 : 2;
         wb_seq_slot  <= slot_wb.req_slot;
       end
       if (slot_wb.stats_req_valid && slot_wb.stats_req_ready) begin
@@ -434,6 +462,10 @@ module tb_cache_env
     return DROP_NONE;
   endfunction
 
+  function automatic logic is_blocked(input int sa);
+    return blocked.exists(sa) && blocked[sa];
+  endfunction
+
   // Packets parked on a fill of an unusable record move as drops, under the record's reason
   // A list parked on a command's lock moves with the line as the command left it
   int dropped_splices;
@@ -448,6 +480,11 @@ module tb_cache_env
       if (!drop || reason != DROP_SA_INVALID) begin
         fail($sformatf(
              "splice of SA %0d after a failed fill: drop %0b reason %s", sa, drop, reason.name()));
+      end
+    end else if (is_blocked(sa) && (!commanded.exists(sa) || drop)) begin
+      if (!drop || reason != DROP_SA_INVALID) begin
+        fail($sformatf(
+             "splice of blocked SA %0d: drop %0b reason %s", sa, drop, reason.name()));
       end
     end else if (want == DROP_NONE && drop) begin
       fail($sformatf("splice of usable SA %0d marked as drops under %s", sa, reason.name()));
@@ -736,9 +773,12 @@ module tb_cache_env
     tenant_cfg.valid <= 1'b0;
   endtask
 
+  logic last_blocked;
+
   task automatic command(input cache_op_e op, input int tenant, input int sa,
                          input crypto_ctx_t ctx, output cmd_status_e status, output slot_t slot);
     commanded[sa] = 1'b1;
+    if (op == CACHE_OP_INSTALL) blocked[sa] = 1'b0;
     @(posedge clk);
     cmd.req_valid <= 1'b1;
     cmd.req_op <= op;
@@ -751,6 +791,7 @@ module tb_cache_env
     while (!cmd.resp_valid) @(posedge clk);
     status = cmd.resp_status;
     slot   = cmd.resp_slot;
+    last_blocked = cmd.resp_blocked;
     $display("cycle %0d: command %s on SA %0d gives %s in slot %0d", cycle, op.name(), sa,
              status.name(), slot);
   endtask
@@ -765,11 +806,14 @@ module tb_cache_env
     repeat (50) @(posedge clk);
   endtask
 
-  task automatic reset_engine();
+  // The cache sweeps its blocked store for 256 cycles after reset and takes nothing meanwhile,
+  // so tests that time their stimulus wait for it
+  task automatic reset_engine(input int settle = 260);
+    blocked.delete();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (settle) @(posedge clk);
   endtask
 
   function automatic crypto_ctx_t new_context(input int sa, input int tenant, input int generation);
@@ -1604,18 +1648,26 @@ module tb_cache_env
     end
   endtask
 
-  // Check the held queue of a tenant after a failed fill: every packet dropped, one event
-  task automatic check_failed_fill(input int tenant, input int sa, input int number);
+  // Check the held queue of a tenant: the number of packets and each one's outcome
+  task automatic check_held_queue(input int tenant, input int number, input logic drop);
     if (queue[tenant].size() != number)
       fail($sformatf("%0d of %0d packets queued", queue[tenant].size(), number));
     foreach (queue[tenant][j]) begin
-      if (queue[tenant][j].action != ACTION_DROP || queue[tenant][j].drop_reason != DROP_SA_INVALID)
+      if (drop ? queue[tenant][j].action != ACTION_DROP ||
+          queue[tenant][j].drop_reason != DROP_SA_INVALID :
+          queue[tenant][j].action != ACTION_APPLY)
         fail($sformatf(
-             "packet of a failed fill queued as %s under %s",
+             "packet of SA %0d queued as %s under %s",
+             queue[tenant][j].pkt.sa,
              queue[tenant][j].action.name(),
              queue[tenant][j].drop_reason.name()
              ));
     end
+  endtask
+
+  // Check the held queue of a tenant after a failed fill: every packet dropped, one event
+  task automatic check_failed_fill(input int tenant, input int sa, input int number);
+    check_held_queue(tenant, number, 1'b1);
     expect_events(MEM_ACCESS_FILL, sa, tenant, 1);
     if (record_fills.exists(sa)) fail("failed fill wrote the sequence and statistics fields");
   endtask
@@ -1724,22 +1776,26 @@ module tb_cache_env
     if (!write_count.exists(Sa) || write_count[Sa] != 1) fail("the victim was not written back");
     expect_events(MEM_ACCESS_WRITE_BACK, Sa, 1, 1);
 
-    $display("SA %0d misses again and fills after the failed write", Sa);
+    $display("SA %0d is blocked, so its next packets are dropped without a fill", Sa);
+    hold_tenant[1] = 1'b1;
     for (int i = 0; i < 2; i++) send(1, Sa);
+    repeat (300) @(posedge clk);
+    check_held_queue(1, 2, is_blocked(Sa));
+    hold_tenant[1] = 1'b0;
     wait_quiet(20000);
-    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    if (read_count[Sa] != 1) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
 
     $display("a flush whose write-back fails completes with MEM_ERROR");
     send(1, Set + 1);
     wait_quiet(20000);
-    write_errors[Sa] = 1;
+    write_errors[Other] = 1;
     command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
     if (status != STATUS_MEM_ERROR) fail($sformatf("flush gives %s", status.name()));
-    expect_events(MEM_ACCESS_WRITE_BACK, Sa, 1, 1);
+    expect_events(MEM_ACCESS_WRITE_BACK, Other, 1, 1);
     if (write_count[Set+1] != 1) fail("the other line of the flush was not written back");
 
     $display("a flush with every write-back answered OKAY completes with OK");
-    send(1, Sa);
+    send(1, Set + 1);
     wait_quiet(20000);
     command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
     if (status != STATUS_OK) fail($sformatf("clean flush gives %s", status.name()));
@@ -1758,6 +1814,262 @@ module tb_cache_env
     if (status != STATUS_MEM_ERROR) fail($sformatf("drain of a delete gives %s", status.name()));
     expect_events(MEM_ACCESS_WRITE_BACK, Deleted, 1, 1);
     wait_quiet(20000);
+  endtask
+
+  // Evict an SA of tenant 1 with a write-back that fails, through a miss in its set
+  task automatic block_by_eviction(input int sa, input int other);
+    write_errors[sa] = 1;
+    send(1, sa);
+    wait_quiet(20000);
+    send(1, other);
+    wait_quiet(20000);
+    expect_events(MEM_ACCESS_WRITE_BACK, sa, 1, 1);
+    if (!is_blocked(sa)) fail($sformatf("the model did not block SA %0d", sa));
+  endtask
+
+  // Send packets of a held tenant and check how the model says each must leave the cache
+  task automatic send_and_check(input int tenant, input int sa, input int number,
+                                input logic drop);
+    hold_tenant[tenant] = 1'b1;
+    for (int i = 0; i < number; i++) send(tenant, sa);
+    repeat (3000) @(posedge clk);
+    check_held_queue(tenant, number, drop);
+    hold_tenant[tenant] = 1'b0;
+    wait_quiet(20000);
+  endtask
+
+  // A blocked SA's miss is dropped with no fill, its hits and other SAs go on
+  task automatic test_blocked_miss();
+    localparam int Sa = 40;
+    localparam int Other = 40 + CACHE_SETS;
+    localparam int Third = 40 + 2 * CACHE_SETS;
+    int reads;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    put_record(Third, 1);
+    block_by_eviction(Sa, Other);
+
+    $display("packets of blocked SA %0d miss and are dropped under SA_INVALID", Sa);
+    reads = read_count[Sa];
+    send_and_check(1, Sa, 3, is_blocked(Sa));
+    if (read_count[Sa] != reads) fail($sformatf("blocked SA %0d was read again", Sa));
+
+    $display("SA %0d in the same set still fills and applies", Third);
+    send_and_check(1, Third, 2, is_blocked(Third));
+    if (read_count[Third] != 1) fail($sformatf("SA %0d read %0d times", Third, read_count[Third]));
+    if (write_count.exists(Sa) && write_count[Sa] != 1) fail("blocked SA written back again");
+  endtask
+
+  // A miss that waits on the failing write-back of its SA drops the record it reads
+  task automatic test_blocked_inflight();
+    localparam int Sa = 41;
+    localparam int Other = 41 + CACHE_SETS;
+    int reads;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    write_latency_min = 3000;
+    write_latency_max = 3200;
+    write_errors[Sa] = 1;
+    send(1, Sa);
+    wait_quiet(20000);
+
+    $display("SA %0d is evicted and misses again while its write-back is in flight", Sa);
+    hold_tenant[1] = 1'b1;
+    send(1, Other);
+    repeat (600) @(posedge clk);
+    for (int i = 0; i < 3; i++) send(1, Sa);
+    repeat (6000) @(posedge clk);
+    expect_events(MEM_ACCESS_WRITE_BACK, Sa, 1, 1);
+    if (queue[1].size() != 4) fail($sformatf("%0d of 4 packets queued", queue[1].size()));
+    foreach (queue[1][j]) begin
+      if (int'(queue[1][j].pkt.sa) == Sa && (queue[1][j].action != ACTION_DROP ||
+          queue[1][j].drop_reason != DROP_SA_INVALID) != !is_blocked(Sa))
+        fail($sformatf("packet of SA %0d queued as %s under %s", Sa,
+             queue[1][j].action.name(), queue[1][j].drop_reason.name()));
+    end
+    hold_tenant[1] = 1'b0;
+    wait_quiet(20000);
+
+    $display("the stale record is not installed, so the next packet is dropped with no fill");
+    reads = read_count[Sa];
+    send_and_check(1, Sa, 2, is_blocked(Sa));
+    if (read_count[Sa] != reads) fail($sformatf("blocked SA %0d was read again", Sa));
+  endtask
+
+  // Commands on a blocked SA: a lock reports it, a delete written OKAY and an install clear it
+  task automatic test_blocked_commands();
+    localparam int Sa = 42;
+    localparam int Other = 42 + CACHE_SETS;
+    localparam int Added = 43;
+    localparam int AddedOther = 43 + CACHE_SETS;
+    cmd_status_e status;
+    slot_t slot;
+    int reads;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    put_record(Added, 1);
+    put_record(AddedOther, 1);
+    block_by_eviction(Sa, Other);
+
+    $display("a lock of blocked SA %0d reads the old record and reports the block", Sa);
+    $display("packets that join its fill are dropped under SA_INVALID");
+    reads = read_count[Sa];
+    hold_tenant[1] = 1'b1;
+    fork
+      command(CACHE_OP_LOCK, 1, Sa, '0, status, slot);
+      begin
+        repeat (60) @(posedge clk);
+        for (int i = 0; i < 2; i++) send(1, Sa);
+      end
+    join
+    repeat (300) @(posedge clk);
+    check_held_queue(1, 2, is_blocked(Sa));
+    hold_tenant[1] = 1'b0;
+    if (status != STATUS_OK) fail($sformatf("lock gives %s", status.name()));
+    if (last_blocked !== is_blocked(Sa)) fail("lock does not report the blocked SA");
+    if (read_count[Sa] != reads + 1) fail("lock of a blocked SA did not read its record");
+    command(CACHE_OP_UNLOCK, 1, Sa, '0, status, slot);
+
+    $display("the unlock leaves no line, so packets are still dropped with no fill");
+    reads = read_count[Sa];
+    send_and_check(1, Sa, 2, is_blocked(Sa));
+    if (read_count[Sa] != reads) fail($sformatf("blocked SA %0d was read again", Sa));
+    if (write_count[Sa] != 1) fail("blocked SA written back after its lock");
+
+    $display("a flush of the tenant leaves the block");
+    command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("flush gives %s", status.name()));
+    send_and_check(1, Sa, 1, is_blocked(Sa));
+
+    $display("a delete runs as usual and its write-back answered OKAY clears the block");
+    command(CACHE_OP_LOCK, 1, Sa, '0, status, slot);
+    if (status != STATUS_OK || last_blocked !== 1'b1)
+      fail($sformatf("lock before delete gives %s blocked %0b", status.name(), last_blocked));
+    command(CACHE_OP_DELETE, 1, Sa, '0, status, slot);
+    command(CACHE_OP_UNLOCK, 1, Sa, '0, status, slot);
+    expect_record[Sa] = host[Sa];
+    expect_record[Sa][8*0+:8] = 8'd0;
+    expect_record[Sa][8*2+3] = 1'b1;
+    command(CACHE_OP_DRAIN, 1, Sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("drain of the delete gives %s", status.name()));
+    wait_quiet(20000);
+    if (is_blocked(Sa)) fail("the model kept the block after the delete");
+    reads = read_count[Sa];
+    send_and_check(1, Sa, 1, 1'b1);
+    if (read_count[Sa] != reads + 1) fail("deleted SA was not read after its block cleared");
+
+    $display("a delete whose write-back fails blocks SA %0d", Added);
+    send(1, Added);
+    wait_quiet(20000);
+    command(CACHE_OP_LOCK, 1, Added, '0, status, slot);
+    if (last_blocked !== is_blocked(Added)) fail("lock reports a block that is not there");
+    command(CACHE_OP_DELETE, 1, Added, '0, status, slot);
+    command(CACHE_OP_UNLOCK, 1, Added, '0, status, slot);
+    write_errors[Added] = 1;
+    expect_record[Added][8*0+:8] = 8'd0;
+    expect_record[Added][8*2+3] = 1'b1;
+    command(CACHE_OP_DRAIN, 1, Added, '0, status, slot);
+    if (status != STATUS_MEM_ERROR) fail($sformatf("failed delete gives %s", status.name()));
+    expect_events(MEM_ACCESS_WRITE_BACK, Added, 1, 1);
+    if (!is_blocked(Added)) fail("the model did not block the failed delete");
+
+    $display("a lock still finds the valid record, then the driver clears it and adds again");
+    command(CACHE_OP_LOCK, 1, Added, '0, status, slot);
+    if (status != STATUS_OK || last_blocked !== 1'b1)
+      fail($sformatf("lock of a failed delete gives %s blocked %0b", status.name(), last_blocked));
+    command(CACHE_OP_UNLOCK, 1, Added, '0, status, slot);
+    host[Added][8*0+:8] = 8'd0;
+    command(CACHE_OP_LOCK, 1, Added, '0, status, slot);
+    if (status != STATUS_NO_SA || last_blocked !== 1'b1)
+      fail($sformatf("lock of a cleared record gives %s blocked %0b", status.name(), last_blocked));
+    begin
+      crypto_ctx_t ctx;
+      ctx = new_context(Added, 1, 3);
+      command(CACHE_OP_INSTALL, 1, Added, ctx, status, slot);
+      expect_record[Added] = record_of_context(ctx, 64'd1);
+      expect_key[Added] = key_of(Added, 3);
+      expect_valid[Added] = 1'b1;
+    end
+    command(CACHE_OP_UNLOCK, 1, Added, '0, status, slot);
+    send_and_check(1, Added, 2, is_blocked(Added));
+
+    $display("once written back OKAY, the added SA fills again");
+    command(CACHE_OP_FLUSH, 1, 0, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("flush gives %s", status.name()));
+    reads = read_count[Added];
+    send_and_check(1, Added, 2, is_blocked(Added));
+    if (read_count[Added] != reads + 1) fail("added SA was not read after the flush");
+  endtask
+
+  // Reset clears every block, and packets wait while the blocked store is swept
+  task automatic test_blocked_reset();
+    localparam int Sa = 44;
+    localparam int Other = 44 + CACHE_SETS;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    block_by_eviction(Sa, Other);
+    send_and_check(1, Sa, 1, is_blocked(Sa));
+
+    $display("reset, then packets sent at once wait for the sweep and fill");
+    reset_engine(1);
+    next_seen.delete();
+    next_sent.delete();
+    for (int t = 0; t < TENANTS; t++) queue[t].delete();
+    set_tenant(1, 4, 100);
+    host[Sa] = expect_record[Sa];
+    read_count.delete();
+    send_and_check(1, Sa, 2, is_blocked(Sa));
+    if (read_count[Sa] != 1) fail($sformatf("SA %0d read %0d times after reset", Sa, read_count[Sa]));
+  endtask
+
+  // A record expired on a lease error keeps flags bit 6 through a fill and a write-back
+  task automatic test_lease_expired_kept();
+    localparam int Sa = 45;
+    localparam int Other = 45 + CACHE_SETS;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Other, 1);
+    put_record(Sa, 1);
+    host[Sa][8*2+4] = 1'b1;
+    host[Sa][8*2+6] = 1'b1;
+    expect_record[Sa] = host[Sa];
+
+    $display("SA %0d fills from a record expired on a lease error and is evicted", Sa);
+    send(1, Sa);
+    wait_quiet(20000);
+    if (!field_lease_expired[last_slot[Sa]]) fail("fill did not pass on the lease-error expiry");
+    send(1, Other);
+    wait_quiet(20000);
+    if (!write_count.exists(Sa) || write_count[Sa] != 1) fail("the victim was not written back");
+  endtask
+
+  // A write-back whose sequencing answer waits on a failing renewal records the hard expiry
+  task automatic test_wb_after_renewal_error();
+    localparam int Sa = 46;
+    localparam int Other = 46 + CACHE_SETS;
+    set_tenant(1, 4, 100);
+    set_way_limit = (CACHE_WAY_W + 1)'(1);
+    put_record(Sa, 1);
+    put_record(Other, 1);
+    send(1, Sa);
+    wait_quiet(20000);
+
+    $display("SA %0d is evicted while its renewal is in flight, and the renewal fails", Sa);
+    renewal_error_slot = int'(last_slot[Sa]);
+    expect_record[Sa][8*2+4] = 1'b1;
+    expect_record[Sa][8*2+6] = 1'b1;
+    send(1, Other);
+    wait_quiet(20000);
+    if (!write_count.exists(Sa) || write_count[Sa] != 1) fail("the victim was not written back");
+    if (renewal_error_slot != -1) fail("the write-back never read the slot of the renewal");
   endtask
 
   // A flush writes a tenant back a few lines at a time, so another tenant's dirty misses go on
@@ -1843,6 +2155,7 @@ module tb_cache_env
       field_window[s] = '0;
       field_life[s] = '0;
       field_stats[s] = '0;
+      field_lease_expired[s] = 1'b0;
     end
     reset_engine();
     $display("running %s", test_name);
@@ -1865,6 +2178,12 @@ module tb_cache_env
       "cache_fill_error_command": test_fill_error_command();
       "cache_writeback_error": test_writeback_error();
       "cache_flush_isolation": test_flush_isolation();
+      "cache_blocked_miss": test_blocked_miss();
+      "cache_blocked_inflight": test_blocked_inflight();
+      "cache_blocked_commands": test_blocked_commands();
+      "cache_blocked_reset": test_blocked_reset();
+      "cache_lease_expired_kept": test_lease_expired_kept();
+      "cache_wb_after_renewal_error": test_wb_after_renewal_error();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

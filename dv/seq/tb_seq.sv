@@ -85,6 +85,10 @@ module tb;
   int writes_since_fill[int];
   bit failed_sa[int];
   int lease_errors = 0;
+  int restores = 0;
+
+  // Outbound slots whose next fill carries the lease-error expiry, by index in outs
+  bit fill_expired[int];
 
   typedef struct {
     int    sa;
@@ -125,6 +129,13 @@ module tb;
       if (fil.seq_valid && fil.seq_ready) begin
         writes_since_fill.delete(int'(fil.sa));
         failed_sa.delete(int'(fil.sa));
+
+        // A record expired on a lease error stays expired, raises one expiry and leases nothing
+        if (fil.lease_expired && fil.dir == DIR_OUT) begin
+          failed_sa[int'(fil.sa)] = 1;
+          expire_exp.push_back('{int'(fil.sa), fil.slot});
+          restores++;
+        end
       end
       if (mem.req_valid && mem.req_ready) begin
         if (have_addr) fail("second lease address before its data");
@@ -230,9 +241,10 @@ module tb;
   // Fill and write-back, as the cache drives them
 
   task automatic fill_slot(input slot_t slot, input int sa, input dir_e dir, input seq_t seq,
-                           input replay_window_t window);
+                           input replay_window_t window, input logic expired = 1'b0);
     @(negedge clk);
     fil.seq_valid = 1'b1;
+    fil.lease_expired = expired;
     fil.slot = slot;
     fil.sa = sa_t'(sa);
     fil.tenant = tenant_of(sa);
@@ -246,7 +258,8 @@ module tb;
   endtask
 
   task automatic check_wb(input slot_t slot, input seq_t seq, input logic check_seq,
-                          input in_slot_t state, input logic check_window);
+                          input in_slot_t state, input logic check_window,
+                          input logic expired = 1'b0);
     replay_window_t window;
     @(negedge clk);
     wbi.seq_req_valid = 1'b1;
@@ -256,6 +269,10 @@ module tb;
     wbi.seq_req_valid = 1'b0;
     while (!wbi.seq_resp_valid) @(negedge clk);
     window = wbi.window;
+    if (wbi.lease_expired !== expired)
+      fail($sformatf(
+           "write-back of slot %0d: lease expiry %0b, model %0b", slot, wbi.lease_expired, expired
+           ));
     if (check_seq && wbi.seq != seq)
       fail($sformatf("write-back of slot %0d: next %0d, model %0d", slot, wbi.seq, seq));
     if (check_window) begin
@@ -640,7 +657,7 @@ module tb;
     for (int o = 0; o < OUT_SLOTS; o++) begin
       outs[o] = '{slot_t'(o * 263 + 5), 100 + o, out_esn, out_start + seq_t'(o), 0, 0};
       lease_confirmed.delete(100 + o);
-      fill_slot(outs[o].slot, outs[o].sa, DIR_OUT, outs[o].next, empty);
+      fill_slot(outs[o].slot, outs[o].sa, DIR_OUT, outs[o].next, empty, fill_expired.exists(o));
     end
     for (int i = 0; i < IN_SLOTS; i++) begin
       replay_window_t record;
@@ -672,7 +689,8 @@ module tb;
   endtask
 
   task automatic check_all_wb();
-    for (int o = 0; o < OUT_SLOTS; o++) check_wb(outs[o].slot, outs[o].next, 1'b1, ins[0], 1'b0);
+    for (int o = 0; o < OUT_SLOTS; o++)
+      check_wb(outs[o].slot, outs[o].next, 1'b1, ins[0], 1'b0, failed_sa.exists(outs[o].sa));
     for (int i = 0; i < IN_SLOTS; i++) check_wb(ins[i].slot, '0, 1'b0, ins[i], 1'b1);
   endtask
 
@@ -1022,7 +1040,7 @@ module tb;
     if (lease_errors < errors_wanted)
       fail($sformatf("%s: %0d lease errors, at least %0d wanted", phase, lease_errors, errors_wanted
            ));
-    if (expires_seen != lease_errors || events_seen != lease_errors)
+    if (expires_seen != lease_errors + restores || events_seen != lease_errors)
       fail($sformatf(
            "%s: %0d expiries and %0d events for %0d errors",
            phase,
@@ -1094,6 +1112,39 @@ module tb;
       if (outs[o].issued == 0) fail($sformatf("slot %0d issued nothing after reset", outs[o].slot));
   endtask
 
+  // A fill of a record expired on a lease error leases nothing, issues nothing and answers the
+  // expiry at write-back until a fill of a record without it
+  task automatic test_lease_expired_fill();
+    in_rate = 0;
+    commit_rate = 0;
+    lease_writes = 0;
+    for (int o = 0; o < OUT_SLOTS; o += 2) fill_expired[o] = 1;
+    fill_all(64'd40, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(2000);
+    progress("expired records filled");
+    foreach (outs[o]) begin
+      if (fill_expired.exists(o) && outs[o].issued != 0)
+        fail($sformatf(
+             "slot %0d of an expired record issued %0d numbers", outs[o].slot, outs[o].issued));
+      if (!fill_expired.exists(o) && outs[o].issued == 0)
+        fail($sformatf("slot %0d issued nothing", outs[o].slot));
+    end
+    if (lease_writes != OUT_SLOTS - fill_expired.num())
+      fail($sformatf(
+           "%0d lease writes for %0d live records", lease_writes, OUT_SLOTS - fill_expired.num()));
+    check_errors("expired fills", 0);
+
+    $display("refill from records without the expiry");
+    fill_expired.delete();
+    fill_all(64'd5000, 1'b0, 64'd100, 1'b0, 64);
+    run_traffic(2000);
+    progress("refill");
+    foreach (outs[o])
+      if (outs[o].issued == 0)
+        fail($sformatf("slot %0d issued nothing after a refill", outs[o].slot));
+    check_errors("refill", 0);
+  endtask
+
   task automatic test_reset_mid_traffic();
     fill_all(64'd1, 1'b1, 64'h0000_0001_0000_0000, 1'b1, 256);
     repeat (200) @(posedge clk);
@@ -1115,6 +1166,7 @@ module tb;
     com.req_valid = 1'b0;
     fil.seq_valid = 1'b0;
     fil.stats_valid = 1'b0;
+    fil.lease_expired = 1'b0;
     wbi.seq_req_valid = 1'b0;
     wbi.stats_req_valid = 1'b0;
     take_now = '{1'b0, '0, '0};
@@ -1142,6 +1194,7 @@ module tb;
       "seq_precheck_wait": test_precheck_wait();
       "seq_lease_error_fill": test_lease_error_fill();
       "seq_lease_error_renew": test_lease_error_renew();
+      "seq_lease_expired_fill": test_lease_expired_fill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");

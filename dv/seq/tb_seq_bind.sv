@@ -15,12 +15,13 @@ bind mcx_seq_replay mcx_seq_chk u_seq_chk (
     .mem_req_ready(lease_mem.req_ready),
     .mem_req_addr(lease_mem.req_addr),
     .wb_answer(wb.seq_resp_valid),
-    .wb_slot_pending(u_out.pending[wb_slot]),
+    .wb_slot_pending(u_out.pending_padded[wb_slot]),
     .window_write(u_window.update_write),
     .window_read_granted(u_window.update_read && u_window.update_grant),
     .check_waiting(check_valid && !check_ready),
     .lease_error(lease_mem.done_valid && lease_mem.done_error && u_out.u_lease.sent_valid),
     .expire_valid(expire.valid),
+    .expire_restore(u_out.restore_valid),
     .report_push(u_out.u_lease.error_valid),
     .report_room(u_out.u_lease.report_in_ready)
 );

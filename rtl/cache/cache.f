@@ -1,5 +1,6 @@
 rtl/cache/mcx_cache_pkg.sv
 rtl/cache/mcx_cache_tags.sv
+rtl/cache/mcx_cache_blocked.sv
 rtl/cache/mcx_cache_skid.sv
 rtl/cache/mcx_ctx_array.sv
 rtl/cache/mcx_cache_wb.sv

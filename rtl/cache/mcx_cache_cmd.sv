@@ -18,6 +18,7 @@ module mcx_cache_cmd
     input slot_t grant_slot,
     input logic grant_rec_valid,
     input logic grant_from_fill,
+    input logic grant_blocked,
     input logic grant_error,
     input crypto_ctx_t grant_ctx,
     input logic step_done,
@@ -77,6 +78,7 @@ module mcx_cache_cmd
   crypto_ctx_t ctx_q;
   slot_t slot_q;
   logic deleted_q;
+  logic blocked_q;
   cmd_status_e status_q;
   set_t flush_set;
   mshr_t flush_overflow;
@@ -155,6 +157,7 @@ module mcx_cache_cmd
       state <= CMD_IDLE;
       op_q <= CACHE_OP_LOCK;
       deleted_q <= 1'b0;
+      blocked_q <= 1'b0;
       status_q <= STATUS_OK;
       flush_set <= '0;
       flush_overflow <= '0;
@@ -170,6 +173,7 @@ module mcx_cache_cmd
             sa_q <= cmd.req_sa;
             tenant_q <= cmd.req_tenant;
             status_q <= STATUS_OK;
+            blocked_q <= 1'b0;
             flush_set <= '0;
             flush_overflow <= '0;
             flush_in_overflow <= 1'b0;
@@ -211,6 +215,7 @@ module mcx_cache_cmd
           if (grant_valid) begin
             slot_q <= grant_slot;
             deleted_q <= 1'b0;
+            blocked_q <= grant_blocked;
             if (grant_error) begin
               status_q <= STATUS_MEM_ERROR;
             end else if (!grant_rec_valid) begin
@@ -311,6 +316,7 @@ module mcx_cache_cmd
       cmd.resp_status <= status_q == STATUS_OK && ctx_q.cfg.tenant != tenant_q &&
           op_q == CACHE_OP_LOCK ? STATUS_OWNERSHIP : status_q;
       cmd.resp_slot <= slot_q;
+      cmd.resp_blocked <= blocked_q;
       cmd.resp_ctx <= ctx_q;
     end
   end

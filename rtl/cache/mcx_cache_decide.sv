@@ -19,6 +19,7 @@ module mcx_cache_decide
     input logic                                         s_set_ok,
     input logic                                         s_occupancy_ok,
     input logic                                         s_mshr_ok,
+    input logic                                         s_blocked,
     input logic                                         pending_nonempty,
 
     // Way of the previous hit in this set, not yet in the snapshot
@@ -48,6 +49,7 @@ module mcx_cache_decide
     input logic                                  fill_rec_valid,
     input logic                                  fill_rec_owner,
     input logic                                  fill_error,
+    input logic                                  fill_stale,
 
     // Write-back entries free for a new miss, and for a retried one
     input logic wb_room_miss,
@@ -105,6 +107,7 @@ module mcx_cache_decide
     output slot_t grant_slot,
     output logic grant_rec_valid,
     output logic grant_from_fill,
+    output logic grant_blocked,
     output logic old_load,
     output logic [PIN_W-1:0] old_load_count,
 
@@ -277,12 +280,22 @@ module mcx_cache_decide
   logic evict;
   slot_t evict_slot;
   line_tag_t evict_tag;
+  logic fill_gone;
+  logic unlock_drop;
 
   assign item_apply = d_item.desc.action == ACTION_APPLY;
   assign slot_is_line = d_item.desc.slot < SLOT_W'(CACHE_LINES);
   assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_unpinned;
 
   assign splice_count = entry_count[splice_mshr];
+
+  // A packet fill that waited on a failed write-back of its SA read a stale record, so it is
+  // freed like a failed read, without an event. So is a packet fill of a blocked SA.
+  assign fill_gone = fill_error || ((fill_stale || s_blocked) && !entry_command[d_item.mshr]);
+
+  // A command leaves no line of a blocked SA behind, unless it deleted the SA and the line must
+  // carry the delete to memory
+  assign unlock_drop = !slot_tag.rec_valid || (s_blocked && !slot_tag.deleted && !slot_tag.dirty);
 
   // A new miss whose victim may need a write-back entry and finds none waits on the pending list,
   // as if its tenant were at its MSHR cap, and so does one that leaves fewer than three MSHRs free.
@@ -329,6 +342,7 @@ module mcx_cache_decide
     grant_slot = hit_slot;
     grant_rec_valid = hit_tag.rec_valid;
     grant_from_fill = 1'b0;
+    grant_blocked = s_blocked;
     step_more = 1'b0;
     old_load = 1'b0;
     looked_up = 1'b0;
@@ -386,6 +400,10 @@ module mcx_cache_decide
           tag_data.dirty = 1'b1;
           out_item.desc.slot = hit_slot;
           out_item.desc.version = hit_tag.version;
+        end else if (s_blocked) begin
+          looked_up = 1'b1;
+          out_item.desc.action = ACTION_DROP;
+          out_item.desc.drop_reason = DROP_SA_INVALID;
         end else if (!s_mshr_ok || wb_short || mshr_short) begin
           out_item.list = LIST_PENDING;
           pend_add = 1'b1;
@@ -422,23 +440,25 @@ module mcx_cache_decide
       end
 
       STAGE_FILL: begin
+        // Packets that joined a command's fill of a blocked SA met its old record
         splice = 1'b1;
-        splice_drop = !fill_rec_valid || !fill_rec_owner;
-        splice_reason = fill_rec_valid ? DROP_OWNERSHIP : DROP_SA_INVALID;
+        splice_drop = !fill_rec_valid || !fill_rec_owner || fill_gone || s_blocked;
+        splice_reason = fill_rec_valid && !fill_gone && !s_blocked ? DROP_OWNERSHIP :
+            DROP_SA_INVALID;
         tag_write = 1'b1;
         tag_data = '0;
         tag_data.valid = 1'b1;
         tag_data.sa = d_item.sa;
         tag_data.tenant = d_item.tenant;
         tag_data.locked = entry_command[d_item.mshr];
-        tag_data.dirty = splice_count != '0 && fill_rec_valid && fill_rec_owner;
+        tag_data.dirty = splice_count != '0 && fill_rec_valid && fill_rec_owner && !splice_drop;
         tag_data.rec_valid = fill_rec_valid;
         tag_data.rec_owner = fill_rec_owner && !fill_error;
-        touch = !fill_error;
+        touch = !fill_gone;
         touch_slot = d_item.desc.slot;
 
-        // Free the line of a failed read, unless a command holds it until its unlock
-        if (fill_error && !entry_command[d_item.mshr]) begin
+        // Free the line of a failed or stale read, unless a command holds it until its unlock
+        if (fill_gone && !entry_command[d_item.mshr]) begin
           tag_data.valid = 1'b0;
           occ_drop = slot_is_line;
           occ_drop_tenant = d_item.tenant;
@@ -455,7 +475,7 @@ module mcx_cache_decide
         end
 
         // Packets of an unusable record pin nothing, so free an overflow line at once
-        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr] && !fill_error) begin
+        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr] && !fill_gone) begin
           release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
       end
@@ -508,8 +528,8 @@ module mcx_cache_decide
         end
 
         // A line left without a usable record is freed, so the next packet reads the SA afresh.
-        // It holds no pins and is never dirty, since every packet that met it was dropped.
-        if (!slot_tag.rec_valid) begin
+        // It holds no pins, since every packet that met it was dropped or parked on the lock.
+        if (unlock_drop) begin
           splice_drop = 1'b1;
           tag_data.valid = 1'b0;
           occ_drop = slot_is_line;

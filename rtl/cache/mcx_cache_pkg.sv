@@ -15,6 +15,12 @@ package mcx_cache_pkg;
   localparam int unsigned WB_DEPTH = 64;
   localparam int unsigned WB_W = 6;
 
+  // Flags bit of an expiry on a lease error
+  localparam int unsigned CTX_FLAG_LEASE_EXPIRED = 6;
+
+  // Blocked SA bits are kept 64 to a row, so the store is 256 x 64
+  localparam int unsigned BLOCKED_ROW_BITS = 64;
+
   // Write-back entries that a new miss leaves to retries, commands and overflow releases
   localparam int unsigned WB_RESERVE = 4;
 
@@ -88,6 +94,7 @@ package mcx_cache_pkg;
     life_count_t    life;
     stats_t         stats;
     life_limits_t   limits;
+    logic           lease_expired;
   } slot_fields_t;
 
   // Each decoder reads only the bits of its own fields
@@ -197,6 +204,7 @@ package mcx_cache_pkg;
     fields.life.hard_expired = flags[CTX_FLAG_HARD_EXPIRED];
     fields.stats = record[8*CTX_OFF_STATS+:STATS_W];
     fields.limits = decode_crypto(record, 1'b1).limits;
+    fields.lease_expired = flags[CTX_FLAG_LEASE_EXPIRED];
     return fields;
   endfunction
 
@@ -214,6 +222,7 @@ package mcx_cache_pkg;
     flags[CTX_FLAG_DELETED] = deleted;
     flags[CTX_FLAG_HARD_EXPIRED] = fields.life.hard_expired;
     flags[CTX_FLAG_SOFT_RAISED] = fields.life.soft_raised;
+    flags[CTX_FLAG_LEASE_EXPIRED] = fields.lease_expired;
     record = '0;
     record[8*CTX_OFF_VALID+:8] = {7'd0, valid};
     record[8*CTX_OFF_TENANT+:8] = 8'(ctx.cfg.tenant);

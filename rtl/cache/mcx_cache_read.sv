@@ -44,6 +44,7 @@ module mcx_cache_read
     input  logic  fill_rec_valid,
     input  logic  fill_rec_owner,
     input  logic  fill_error,
+    input  logic  fill_stale,
     input  logic  fill_event_free,
 
     // Unpin, registered
@@ -63,6 +64,12 @@ module mcx_cache_read
 
     // Line versions for dispatch
     output logic [SLOTS-1:0] versions,
+
+    // Blocked SA updates
+    input  logic block_wb_valid,
+    input  sa_t  block_wb_sa,
+    input  logic block_wb_set,
+    output logic block_wb_room,
 
     // Item in the decision stage
     output stage_item_t d_item,
@@ -98,6 +105,7 @@ module mcx_cache_read
     output slot_t grant_slot,
     output logic grant_rec_valid,
     output logic grant_from_fill,
+    output logic grant_blocked,
     output logic old_load,
     output logic [PIN_W-1:0] old_load_count,
 
@@ -198,6 +206,9 @@ module mcx_cache_read
   logic s_mshr_hit;
   logic s_occupancy_ok;
   logic s_mshr_ok;
+  logic item_blocked;
+  logic blocked_busy;
+  logic s_blocked;
   logic fwd_valid;
   slot_t fwd_slot;
   logic fill_done_taken;
@@ -256,6 +267,22 @@ module mcx_cache_read
       .pin_drop(unpin_q),
       .pin_drop_slot(unpin_slot_q),
       .idle_tick(idle_tick)
+  );
+
+  mcx_cache_blocked u_blocked (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(r_take),
+      .take_sa(r_next.sa),
+      .item_sa(r_item.sa),
+      .item_blocked(item_blocked),
+      .busy(blocked_busy),
+      .wb_valid(block_wb_valid),
+      .wb_sa(block_wb_sa),
+      .wb_block(block_wb_set),
+      .wb_room(block_wb_room),
+      .clear_valid(d_done && d_item.kind == STAGE_INSTALL),
+      .clear_sa(d_item.sa)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -339,7 +366,8 @@ module mcx_cache_read
     end
   end
 
-  assign r_open = !r_valid || r_advance;
+  // The blocked store takes its read port for its sweep and its updates, and the stage waits
+  assign r_open = (!r_valid || r_advance) && !blocked_busy;
   assign r_take = r_found && r_open;
   assign cmd_op_ready = r_from_cmd && r_open;
   assign retry_take = r_from_retry && r_open;
@@ -479,6 +507,7 @@ module mcx_cache_read
     s_set_ok <= own_ways < set_way_limit;
     s_occupancy_ok <= occupancy_ok;
     s_mshr_ok <= mshr_ok;
+    s_blocked <= item_blocked;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -500,6 +529,7 @@ module mcx_cache_read
       .s_set_ok(s_set_ok),
       .s_occupancy_ok(s_occupancy_ok),
       .s_mshr_ok(s_mshr_ok),
+      .s_blocked(s_blocked),
       .pending_nonempty(pending_nonempty),
       .fwd_valid(fwd_valid),
       .fwd_way(fwd_slot[CACHE_WAY_W-1:0]),
@@ -523,6 +553,7 @@ module mcx_cache_read
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
       .fill_error(fill_error),
+      .fill_stale(fill_stale),
       .wb_room_miss(wb_room_miss),
       .wb_room_retry(wb_room_retry),
       .unpin_q(unpin_q),
@@ -564,6 +595,7 @@ module mcx_cache_read
       .grant_slot(grant_slot),
       .grant_rec_valid(grant_rec_valid),
       .grant_from_fill(grant_from_fill),
+      .grant_blocked(grant_blocked),
       .old_load(old_load),
       .old_load_count(old_load_count),
       .looked_up(looked_up),

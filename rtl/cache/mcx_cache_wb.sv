@@ -28,6 +28,13 @@ module mcx_cache_wb
     output logic                 idle,
     output logic                 free,
     output logic  [    WB_W-1:0] free_index,
+    output logic                 free_error,
+
+    // Blocked SA updates: set by a failed write-back, cleared by a delete written OKAY
+    output logic block_valid,
+    output sa_t  block_sa,
+    output logic block_set,
+    input  logic block_room,
 
     // Error responses
     output logic    error_valid,
@@ -97,15 +104,22 @@ module mcx_cache_wb
   assign push = push_valid && push_ready;
   assign idle = count == '0;
 
-  // Free an answered entry in order, an erroneous one once its event is taken
+  // Free an answered entry in order, an erroneous one once its event is taken, and one that
+  // changes a blocked bit once the blocked store has room
   assign answer = mem.done_valid;
   assign answer_index = head + WB_W'(answered);
-  assign error_valid = answered != '0 && entry_error[head];
+  assign error_valid = answered != '0 && entry_error[head] && block_room;
   assign error_sa = entry_sa[head];
   assign error_tenant = entry_tenant[head];
-  assign free = answered != '0 && (!entry_error[head] || error_ready);
+  assign free = answered != '0 && (!entry_error[head] || error_ready) &&
+      (block_room || !(entry_error[head] || entry_deleted[head]));
   assign free_index = head;
+  assign free_error = free && entry_error[head];
   assign command_error = free && entry_error[head] && entry_command[head];
+
+  assign block_valid = free && (entry_error[head] || entry_deleted[head]);
+  assign block_sa = entry_sa[head];
+  assign block_set = entry_error[head];
 
   assign inflight_sa = entry_sa;
 
@@ -163,8 +177,11 @@ module mcx_cache_wb
   assign array_valid = state == CAPTURE_READ && !array_done;
   assign array_slot = entry_slot[capture];
   assign fields.req_slot = entry_slot[capture];
+  // Ask for the statistics only once the sequencing unit has answered, because its answer waits
+  // for a renewal in flight, and an error response of that renewal expires the SA in the
+  // statistics unit
   assign fields.seq_req_valid = state == CAPTURE_READ && !seq_sent;
-  assign fields.stats_req_valid = state == CAPTURE_READ && !stats_sent;
+  assign fields.stats_req_valid = state == CAPTURE_WAIT && seq_done && !stats_sent;
   assign captured = state == CAPTURE_WAIT && seq_done && stats_done && array_have;
 
   always_ff @(posedge clk) begin
@@ -192,15 +209,14 @@ module mcx_cache_wb
           if (fields.seq_req_valid && fields.seq_req_ready) begin
             seq_sent <= 1'b1;
           end
-          if (fields.stats_req_valid && fields.stats_req_ready) begin
-            stats_sent <= 1'b1;
-          end
-          if ((array_done || array_ready) && (seq_sent || fields.seq_req_ready) &&
-              (stats_sent || fields.stats_req_ready)) begin
+          if ((array_done || array_ready) && (seq_sent || fields.seq_req_ready)) begin
             state <= CAPTURE_WAIT;
           end
         end
         CAPTURE_WAIT: begin
+          if (fields.stats_req_valid && fields.stats_req_ready) begin
+            stats_sent <= 1'b1;
+          end
           if (captured) begin
             state <= CAPTURE_ADDRESS;
           end
@@ -250,6 +266,7 @@ module mcx_cache_wb
     if (fields.seq_resp_valid) begin
       fields_q.seq <= fields.seq;
       fields_q.window <= fields.window;
+      fields_q.lease_expired <= fields.lease_expired;
     end
     if (fields.stats_resp_valid) begin
       fields_q.life  <= fields.life;

@@ -51,6 +51,9 @@ module mcx_ctx_array
   logic [OLD_CTX_W-1:0] unpin_index;
   logic unpin_found;
 
+  // Versions padded to every slot number, so a read by any number stays in range
+  logic [2**SLOT_W-1:0] versions_padded;
+
   // Share the single port, dispatch first
   assign access_ready = !dispatch.req_valid;
   assign ram_enable = dispatch.req_valid || access_valid;
@@ -107,6 +110,8 @@ module mcx_ctx_array
     end
   end
 
+  assign versions_padded = (2 ** SLOT_W)'(versions);
+
   // Dispatch pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +127,7 @@ module mcx_ctx_array
 
   always_ff @(posedge clk) begin
     if (dispatch.req_valid) begin
-      use_old_q <= versions[dispatch.req_slot] != dispatch.req_version && match_found;
+      use_old_q <= versions_padded[dispatch.req_slot] != dispatch.req_version && match_found;
     end
     if (dispatch_q) begin
       dispatch.resp_ctx <= crypto_ctx_t'(use_old_q ? old_rdata : ram_rdata);
@@ -139,7 +144,7 @@ module mcx_ctx_array
         old_live[e] <= 1'b0;
       end
     end else begin
-      if (unpin_valid && unpin_found && versions[unpin_slot] != unpin_version) begin
+      if (unpin_valid && unpin_found && versions_padded[unpin_slot] != unpin_version) begin
         old_count[unpin_index] <= old_count[unpin_index] - 1'b1;
         if (old_count[unpin_index] == PIN_W'(1)) begin
           old_live[unpin_index] <= 1'b0;

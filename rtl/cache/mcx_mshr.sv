@@ -57,6 +57,7 @@ module mcx_mshr
     input sa_t   [WB_DEPTH-1:0] wb_sa,
     input logic                 wb_free,
     input logic  [    WB_W-1:0] wb_free_index,
+    input logic                 wb_free_error,
     input logic  [WB_DEPTH-1:0] wb_uncaptured,
     input slot_t [WB_DEPTH-1:0] wb_slot,
 
@@ -82,6 +83,7 @@ module mcx_mshr
     output logic        done_rec_owner,
     output crypto_ctx_t done_ctx,
     output logic        done_error,
+    output logic        done_stale,
 
     mcx_mem_rd_if.client mem
 );
@@ -101,8 +103,10 @@ module mcx_mshr
   logic [MSHRS-1:0] read_ready;
   logic [MSHRS-1:0] free_overflow;
   logic [MSHRS-1:0] wb_wait;
+  logic [MSHRS-1:0] stale;
   logic [MSHRS-1:0][WB_W-1:0] wb_wait_index;
   logic alloc_wait;
+  logic alloc_stale;
   logic [WB_W-1:0] alloc_wait_index;
 
   logic request_held;
@@ -177,6 +181,9 @@ module mcx_mshr
     end
   end
 
+  // A write-back of the SA that fails as the miss is allocated leaves a stale record behind
+  assign alloc_stale = wb_free && wb_free_error && wb_sa[wb_free_index] == alloc_sa;
+
   // Register updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,10 +191,14 @@ module mcx_mshr
       locked <= '0;
       read_sent <= '0;
       wb_wait <= '0;
+      stale <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         if (wb_free && wb_wait_index[m] == wb_free_index) begin
           wb_wait[m] <= 1'b0;
+          if (wb_wait[m] && wb_free_error) begin
+            stale[m] <= 1'b1;
+          end
         end
       end
       if (merge) begin
@@ -210,6 +221,7 @@ module mcx_mshr
         locked[alloc_index] <= alloc_locked;
         read_sent[alloc_index] <= 1'b0;
         wb_wait[alloc_index] <= alloc_wait;
+        stale[alloc_index] <= alloc_stale;
         wb_wait_index[alloc_index] <= alloc_wait_index;
         entry_sa[alloc_index] <= alloc_sa;
         entry_tenant[alloc_index] <= alloc_tenant;
@@ -333,8 +345,10 @@ module mcx_mshr
     end
   end
 
-  // Judge the record
-  assign usable = record_usable(record_q, ctx_epoch) && !fill_error;
+  // Judge the record. A packet fill that waited on a failed write-back of its SA read the record
+  // the write-back left behind, which a command may still read.
+  assign done_stale = stale[fill_id] && !entry_command[fill_id];
+  assign usable = record_usable(record_q, ctx_epoch) && !fill_error && !done_stale;
   assign stored_tenant = record_tenant(record_q);
   assign done_rec_valid = usable;
   assign done_rec_owner = stored_tenant == entry_tenant[fill_id];

@@ -66,6 +66,7 @@ module mcx_sa_cache
   logic fill_rec_owner;
   crypto_ctx_t fill_ctx;
   logic fill_error;
+  logic fill_stale;
 
   // Write-back
   logic wb_push;
@@ -84,6 +85,13 @@ module mcx_sa_cache
   sa_t wb_error_sa;
   tenant_t wb_error_tenant;
   logic wb_command_error;
+  logic wb_free_error;
+
+  // Blocked SA updates
+  logic block_valid;
+  sa_t block_sa;
+  logic block_set;
+  logic block_room;
 
   // Memory error events
   logic fill_event_free;
@@ -133,6 +141,8 @@ module mcx_sa_cache
   logic fields_from_cmd;
   logic seq_taken;
   logic stats_taken;
+  logic seq_needed;
+  logic seq_held;
   logic fields_done;
 
   // Old contexts
@@ -151,6 +161,7 @@ module mcx_sa_cache
   slot_t grant_slot;
   logic grant_rec_valid;
   logic grant_from_fill;
+  logic grant_blocked;
   logic step_done;
   logic step_more;
 
@@ -242,6 +253,7 @@ module mcx_sa_cache
       .wb_sa(wb_sa),
       .wb_free(wb_free),
       .wb_free_index(wb_free_index),
+      .wb_free_error(wb_free_error),
       .wb_uncaptured(wb_uncaptured),
       .wb_slot(wb_slot),
       .array_valid(fill_array_valid),
@@ -261,6 +273,7 @@ module mcx_sa_cache
       .done_rec_owner(fill_rec_owner),
       .done_ctx(fill_ctx),
       .done_error(fill_error),
+      .done_stale(fill_stale),
       .mem(fill_mem)
   );
 
@@ -285,6 +298,11 @@ module mcx_sa_cache
       .idle(wb_idle),
       .free(wb_free),
       .free_index(wb_free_index),
+      .free_error(wb_free_error),
+      .block_valid(block_valid),
+      .block_sa(block_sa),
+      .block_set(block_set),
+      .block_room(block_room),
       .error_valid(wb_error_valid),
       .error_ready(wb_error_ready),
       .error_sa(wb_error_sa),
@@ -334,6 +352,7 @@ module mcx_sa_cache
       .grant_slot(grant_slot),
       .grant_rec_valid(grant_rec_valid),
       .grant_from_fill(grant_from_fill),
+      .grant_blocked(grant_blocked),
       .grant_error(fill_error && grant_from_fill),
       .grant_ctx(fill_ctx),
       .step_done(step_done),
@@ -415,8 +434,8 @@ module mcx_sa_cache
   // ---------------------------------------------------------------------------------------------
   // Per-slot fields, one client at a time until both units have taken them
 
-  assign fields_done = (seq_taken || slot_fill.seq_ready || !slot_fill.seq_valid) &&
-      (stats_taken || slot_fill.stats_ready || !slot_fill.stats_valid) && fields_busy;
+  assign fields_done = (seq_taken || !seq_needed || (slot_fill.seq_valid && slot_fill.seq_ready)) &&
+      (stats_taken || slot_fill.stats_ready) && fields_busy;
   assign fill_fields_done = fields_done && !fields_from_cmd;
   assign cmd_fields_done = fields_done && fields_from_cmd;
 
@@ -439,8 +458,12 @@ module mcx_sa_cache
     end
   end
 
-  // An update leaves the sequence and window alone
-  assign slot_fill.seq_valid = fields_busy && !seq_taken && !(fields_from_cmd && cmd_fields_life_only);
+  // An update leaves the sequence and window alone. A record expired on a lease error goes to
+  // the sequencing unit after the statistics unit has taken it, so the expiry that the
+  // sequencing unit then raises lands after the fill has cleared the old one.
+  assign seq_needed = !(fields_from_cmd && cmd_fields_life_only);
+  assign seq_held = slot_fill.lease_expired && !stats_taken;
+  assign slot_fill.seq_valid = fields_busy && !seq_taken && seq_needed && !seq_held;
   assign slot_fill.stats_valid = fields_busy && !stats_taken;
   assign slot_fill.slot = fields_from_cmd ? cmd_fields_slot : fill_fields_slot;
   assign slot_fill.sa = fields_from_cmd ? cmd_fields_sa : fill_fields_sa;
@@ -450,6 +473,8 @@ module mcx_sa_cache
   assign slot_fill.life_only = fields_from_cmd && cmd_fields_life_only;
   assign slot_fill.seq = fields_from_cmd ? cmd_fields_data.seq : fill_fields_data.seq;
   assign slot_fill.window = fields_from_cmd ? cmd_fields_data.window : fill_fields_data.window;
+  assign slot_fill.lease_expired = fields_from_cmd ? cmd_fields_data.lease_expired :
+      fill_fields_data.lease_expired;
   assign slot_fill.life = fields_from_cmd ? cmd_fields_data.life : fill_fields_data.life;
   assign slot_fill.stats = fields_from_cmd ? cmd_fields_data.stats : fill_fields_data.stats;
   assign slot_fill.limits = fields_from_cmd ? cmd_fields_data.limits : fill_fields_data.limits;
@@ -522,6 +547,7 @@ module mcx_sa_cache
       .fill_rec_valid(fill_rec_valid),
       .fill_rec_owner(fill_rec_owner),
       .fill_error(fill_error),
+      .fill_stale(fill_stale),
       .fill_event_free(fill_event_free),
       .unpin_q(unpin_q),
       .unpin_slot_q(unpin_slot_q),
@@ -535,6 +561,10 @@ module mcx_sa_cache
       .old_free(old_free),
       .pending_nonempty(pending_nonempty),
       .versions(versions),
+      .block_wb_valid(block_valid),
+      .block_wb_sa(block_sa),
+      .block_wb_set(block_set),
+      .block_wb_room(block_room),
       .d_item(d_item),
       .d_done(d_done),
       .s_mshr_index(s_mshr_index),
@@ -560,6 +590,7 @@ module mcx_sa_cache
       .grant_slot(grant_slot),
       .grant_rec_valid(grant_rec_valid),
       .grant_from_fill(grant_from_fill),
+      .grant_blocked(grant_blocked),
       .old_load(old_load),
       .old_load_count(old_load_count),
       .looked_up(looked_up),

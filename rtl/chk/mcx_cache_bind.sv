@@ -74,7 +74,7 @@ bind mcx_sa_cache mcx_cache_miss_chk u_cache_miss_chk (
     .read_issue(fill_mem.req_valid && fill_mem.req_ready),
     .read_sa(u_mshr.entry_sa[u_mshr.port_id]),
     .unlock_unusable(d_done && d_item.kind == mcx_cache_pkg::STAGE_UNLOCK &&
-                     !u_read.u_decide.slot_tag.rec_valid),
+                     u_read.u_decide.unlock_drop),
     .unlock_dirty(u_read.u_decide.slot_tag.dirty),
     .unlock_unpinned(u_read.u_decide.slot_unpinned),
     .fill_event(u_event.fill_valid),
@@ -99,4 +99,18 @@ bind mcx_fill_buffer mcx_cache_fill_chk u_fill_chk (
     .beat_is_last(beat[resp_id] == '1),
     .done_push(done_push),
     .done_ready(done_ready)
+);
+
+bind mcx_sa_cache mcx_cache_blocked_chk u_blocked_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .count(u_read.u_blocked.count),
+    .adds(u_read.u_blocked.adds),
+    .push_count(u_read.u_blocked.push_count),
+    .pop(u_read.u_blocked.pop),
+    .clear_valid(u_read.u_blocked.clear_valid),
+    .busy(u_read.u_blocked.busy),
+    .take(u_read.r_take),
+    .miss_blocked(d_done && d_item.kind == mcx_cache_pkg::STAGE_LOOKUP && u_read.s_blocked),
+    .miss_alloc(u_read.u_decide.miss)
 );

@@ -23,6 +23,7 @@ module mcx_seq_chk
     input logic check_waiting,
     input logic lease_error,
     input logic expire_valid,
+    input logic expire_restore,
     input logic report_push,
     input logic report_room
 );
@@ -82,9 +83,12 @@ module mcx_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) not (check_waiting [* mcx_seq_pkg::PRECHECK_AGE + 4]))
   else $error("pre-check waited past its bound");
 
-  // Every error response expires its slot once and keeps a place for its event
+  // Every error response expires its slot once and keeps a place for its event. A fill of a
+  // record expired on a lease error raises the expiry again, once no error response needs the port.
   a_error_expires :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_valid == $past(lease_error))
+  assert property (@(posedge clk) disable iff (!rst_n) expire_valid == ($past(
+      lease_error
+  ) || expire_restore))
   else $error("expiry out of step with the lease error responses");
 
   a_report_room :

@@ -424,6 +424,9 @@ module mcx_cmd_exec
                 state <= EXEC_CACHE_REQ;
                 if (cache.resp_status == STATUS_OWNERSHIP || cache.resp_status == STATUS_MEM_ERROR) begin
                   status <= cache.resp_status;
+                end else if (cache.resp_blocked &&
+                             (opcode == OP_SA_UPDATE || opcode == OP_STATS_READ)) begin
+                  status <= STATUS_MEM_ERROR;
                 end else if (opcode == OP_SA_ADD) begin
                   if (fields_bad) begin
                     status <= STATUS_BAD_FIELD;

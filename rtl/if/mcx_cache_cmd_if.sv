@@ -11,6 +11,7 @@ interface mcx_cache_cmd_if;
   logic                 resp_valid;
   mcx_pkg::cmd_status_e resp_status;
   mcx_pkg::slot_t       resp_slot;
+  logic                 resp_blocked;
   mcx_pkg::crypto_ctx_t resp_ctx;
 
   modport client(
@@ -23,6 +24,7 @@ interface mcx_cache_cmd_if;
       input resp_valid,
       input resp_status,
       input resp_slot,
+      input resp_blocked,
       input resp_ctx
   );
 
@@ -36,6 +38,7 @@ interface mcx_cache_cmd_if;
       output resp_valid,
       output resp_status,
       output resp_slot,
+      output resp_blocked,
       output resp_ctx
   );
 
@@ -49,6 +52,7 @@ interface mcx_cache_cmd_if;
       input resp_valid,
       input resp_status,
       input resp_slot,
+      input resp_blocked,
       input resp_ctx
   );
 

@@ -14,6 +14,7 @@ interface mcx_slot_fill_if;
   logic                                               life_only;
   mcx_pkg::seq_t                                      seq;
   mcx_pkg::replay_window_t                            window;
+  logic                                               lease_expired;
   mcx_pkg::life_count_t                               life;
   logic                    [mcx_pkg::COUNTERS*64-1:0] stats;
   mcx_pkg::life_limits_t                              limits;
@@ -29,6 +30,7 @@ interface mcx_slot_fill_if;
       output life_only,
       output seq,
       output window,
+      output lease_expired,
       output life,
       output stats,
       output limits,
@@ -45,6 +47,7 @@ interface mcx_slot_fill_if;
       input from_record,
       input seq,
       input window,
+      input lease_expired,
       output seq_ready
   );
 
@@ -71,6 +74,7 @@ interface mcx_slot_fill_if;
       input life_only,
       input seq,
       input window,
+      input lease_expired,
       input life,
       input stats,
       input limits,
@@ -91,6 +95,7 @@ interface mcx_slot_fill_if;
       input life_only,
       input seq,
       input window,
+      input lease_expired,
       input life,
       input stats
   );

@@ -10,6 +10,7 @@ interface mcx_slot_wb_if;
   logic                                               seq_resp_valid;
   mcx_pkg::seq_t                                      seq;
   mcx_pkg::replay_window_t                            window;
+  logic                                               lease_expired;
   logic                                               stats_resp_valid;
   mcx_pkg::life_count_t                               life;
   logic                    [mcx_pkg::COUNTERS*64-1:0] stats;
@@ -23,6 +24,7 @@ interface mcx_slot_wb_if;
       input seq_resp_valid,
       input seq,
       input window,
+      input lease_expired,
       input stats_resp_valid,
       input life,
       input stats
@@ -34,7 +36,8 @@ interface mcx_slot_wb_if;
       output seq_req_ready,
       output seq_resp_valid,
       output seq,
-      output window
+      output window,
+      output lease_expired
   );
 
   modport stats_unit(
@@ -55,6 +58,7 @@ interface mcx_slot_wb_if;
       output seq_resp_valid,
       output seq,
       output window,
+      output lease_expired,
       output stats_resp_valid,
       output life,
       output stats
@@ -69,6 +73,7 @@ interface mcx_slot_wb_if;
       input seq_resp_valid,
       input seq,
       input window,
+      input lease_expired,
       input stats_resp_valid,
       input life,
       input stats

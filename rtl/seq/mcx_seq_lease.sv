@@ -134,11 +134,13 @@ module mcx_seq_lease
     if (!rst_n) begin
       pending <= '0;
     end else begin
-      if (done) begin
-        pending[sent_owner.slot] <= 1'b0;
-      end
-      if (push_valid) begin
-        pending[push_write.owner.slot] <= 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (done && sent_owner.slot == SLOT_W'(s)) begin
+          pending[s] <= 1'b0;
+        end
+        if (push_valid && push_write.owner.slot == SLOT_W'(s)) begin
+          pending[s] <= 1'b1;
+        end
       end
     end
   end

@@ -24,11 +24,13 @@ module mcx_seq_out
     input  tenant_t                              fill_tenant,
     input  logic                                 fill_outbound,
     input  seq_t                                 fill_seq,
+    input  logic                                 fill_expired,
     // Write-back read, answered in the next cycle
     input  logic                                 wb_valid,
     output logic                                 wb_ready,
     input  slot_t                                wb_slot,
     output seq_t                                 wb_seq,
+    output logic                                 wb_expired,
     // Slot expired by a lease write error, and the errors for the event writer
     output logic                                 expire_valid,
     output slot_t                                expire_slot,
@@ -69,6 +71,12 @@ module mcx_seq_out
 
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] failed;
+
+  // Per-slot flags padded to every slot number, so a read by any number stays in range
+  logic [2**SLOT_W-1:0] pending_padded;
+  logic [2**SLOT_W-1:0] failed_padded;
+  logic restore_valid;
+  slot_t restore_slot;
   logic failed_now;
   logic error_valid;
   // Only the slot of an error is needed here
@@ -149,8 +157,11 @@ module mcx_seq_out
     end
   end
 
+  assign pending_padded = (2 ** SLOT_W)'(pending);
+  assign failed_padded = (2 ** SLOT_W)'(failed);
+
   // A renewal decided last cycle counts as in flight before its push lands
-  assign pending_now = pending[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
+  assign pending_now = pending_padded[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
   assign read_seq = next_rdata;
 
   // After an error the end that memory last acknowledged stays in force
@@ -162,8 +173,8 @@ module mcx_seq_out
   assign renew = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
       room_left <= SEQ_W'(half_q) && lease_room;
 
-  // Fills go in a cycle with no renewal decision and no take
-  assign fill_ready = rst_n && !read_q && !take_valid && lease_room;
+  // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised
+  assign fill_ready = rst_n && !read_q && !take_valid && lease_room && !restore_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,7 +184,7 @@ module mcx_seq_out
     end else begin
       write_1 <= renew || fill_take;
       write_2 <= write_1;
-      push_1  <= renew || (fill_take && fill_outbound);
+      push_1  <= renew || (fill_take && fill_outbound && !fill_expired);
     end
   end
 
@@ -216,30 +227,59 @@ module mcx_seq_out
       .mem(mem)
   );
 
-  // Slots whose last lease write had an error, until the next fill
+  // Slots whose last lease write had an error, until a fill of a record that does not say so.
+  // A fill of a record that does writes no lease.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       failed <= '0;
     end else begin
-      if (fill_take) begin
-        failed[fill_slot] <= 1'b0;
-      end
-      if (error_valid) begin
-        failed[error_owner.slot] <= 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (fill_take && fill_slot == SLOT_W'(s)) begin
+          failed[s] <= fill_expired;
+        end
+        if (error_valid && error_owner.slot == SLOT_W'(s)) begin
+          failed[s] <= 1'b1;
+        end
       end
     end
   end
 
+  // Raise the expiry of such a fill again for the statistics unit, after any error response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restore_valid <= 1'b0;
+    end else if (fill_take) begin
+      restore_valid <= fill_expired;
+    end else if (!error_valid) begin
+      restore_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_take) begin
+      restore_slot <= fill_slot;
+    end
+  end
+
   // Pending clears as the error is registered, so the error stands in for the flag in that cycle
-  assign failed_now = failed[read_slot_q] || (error_valid && error_owner.slot == read_slot_q);
-  assign expire_valid = error_valid;
-  assign expire_slot = error_owner.slot;
+  assign failed_now = failed_padded[read_slot_q] ||
+      (error_valid && error_owner.slot == read_slot_q);
+  assign expire_valid = error_valid || restore_valid;
+  assign expire_slot = error_valid ? error_owner.slot : restore_slot;
 
   // A write-back waits for the slot's lease response and its last take
-  assign wb_ready = rst_n && !read_valid && !pending[wb_slot] && !(take_valid && take_slot == wb_slot);
+  assign wb_ready = rst_n && !read_valid && !pending_padded[wb_slot] &&
+      !(take_valid && take_slot == wb_slot);
   assign wb_seq = next_rdata;
 
-  assign count_read = next_ren;
+  // The expiry flag is answered beside the number, in the cycle after the read
+  always_ff @(posedge clk) begin
+    if (wb_valid && wb_ready) begin
+      wb_expired <= failed_padded[wb_slot] || (error_valid && error_owner.slot == wb_slot);
+    end
+  end
+
+  assign count_read  = next_ren;
   assign count_write = next_wen;
 
 endmodule

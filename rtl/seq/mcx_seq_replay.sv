@@ -39,7 +39,9 @@ module mcx_seq_replay
   logic out_wb_ready;
   logic window_wb_ready;
   seq_t out_wb_seq;
+  logic out_wb_expired;
   seq_t wb_seq_q;
+  logic wb_expired_q;
   replay_window_t window_wb;
 
   logic report_valid;
@@ -75,10 +77,12 @@ module mcx_seq_replay
       .fill_tenant(fill.tenant),
       .fill_outbound(fill.dir == DIR_OUT),
       .fill_seq(fill.seq),
+      .fill_expired(fill.lease_expired && fill.dir == DIR_OUT),
       .wb_valid(wb_state == WB_SEQ),
       .wb_ready(out_wb_ready),
       .wb_slot(wb_slot),
       .wb_seq(out_wb_seq),
+      .wb_expired(out_wb_expired),
       .expire_valid(expire.valid),
       .expire_slot(expire.slot),
       .report_valid(report_valid),
@@ -129,6 +133,7 @@ module mcx_seq_replay
   assign wb.seq_resp_valid = wb_state == WB_ANSWER;
   assign wb.seq = wb_seq_q;
   assign wb.window = window_wb;
+  assign wb.lease_expired = wb_expired_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,6 +180,7 @@ module mcx_seq_replay
   always_ff @(posedge clk) begin
     if (wb_seq_arrive) begin
       wb_seq_q <= out_wb_seq;
+      wb_expired_q <= out_wb_expired;
     end
   end
 

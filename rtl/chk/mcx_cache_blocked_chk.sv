@@ -1,0 +1,35 @@
+// Blocked SA store checker
+module mcx_cache_blocked_chk
+  import mcx_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] count,
+    input logic [2:0] adds,
+    input logic [1:0] push_count,
+    input logic       pop,
+    input logic       clear_valid,
+    input logic       busy,
+    input logic       take,
+    input logic       miss_blocked,
+    input logic       miss_alloc
+);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(count) - 3'(pop) + 3'(push_count) <= 3'd4)
+  else $error("blocked SA update with the update queue full");
+
+  a_one_add :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> adds == '0 ||
+      (adds == 3'd1 && pop))
+  else $error("second SA_ADD clear while one is still queued");
+
+  a_port_free_for_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !busy)
+  else $error("read stage takes an item while the blocked store holds its read port");
+
+  a_blocked_miss_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_blocked |-> !miss_alloc)
+  else $error("miss of a blocked SA allocated a fill");
+
+endmodule
