@@ -305,10 +305,12 @@ again, so it also sets the SA's bit in the blocked store. The store is a
 RAM, with the address of the item about to enter the tag read stage, and the
 bit is registered into the decision snapshot with the tags. A lookup that
 misses on a blocked SA is dropped under ``SA_INVALID`` and allocates no MSHR.
-A command's lock returns the bit with its grant, and the command manager fails
-SA_UPDATE and STATS_READ by SA with ``MEM_ERROR`` when it is set. The unlock
-frees the line of a blocked SA that was not deleted, so a lock cannot leave
-the old record cached. An install clears the bit, and so does the write-back of
+The locks of SA_UPDATE and STATS_READ by SA ask to be refused on a blocked SA.
+Such a lock takes no MSHR and reads no record, its unlock is answered at once,
+and the command completes with ``MEM_ERROR``. Other locks read the record as
+usual and return the bit with their grant, and packets that joined such a fill
+are moved as drops. The unlock frees the line of a blocked SA that was not
+deleted, so a lock cannot leave the old record cached. An install clears the bit, and so does the write-back of
 a deleted record with an OKAY response.
 
 Updates are read-modify-write and take the read port for one cycle, in which

@@ -775,6 +775,9 @@ module tb_cache_env
 
   logic last_blocked;
 
+  // Locks of SA_UPDATE and STATS_READ ask to be refused on a blocked SA
+  logic refuse_blocked = 1'b0;
+
   task automatic command(input cache_op_e op, input int tenant, input int sa,
                          input crypto_ctx_t ctx, output cmd_status_e status, output slot_t slot);
     commanded[sa] = 1'b1;
@@ -785,6 +788,7 @@ module tb_cache_env
     cmd.req_tenant <= tenant_t'(tenant);
     cmd.req_sa <= sa_t'(sa);
     cmd.req_ctx <= ctx;
+    cmd.req_refuse_blocked <= refuse_blocked;
     @(posedge clk);
     while (!cmd.req_ready) @(posedge clk);
     cmd.req_valid <= 1'b0;
@@ -1936,6 +1940,16 @@ module tb_cache_env
     if (read_count[Sa] != reads + 1) fail("lock of a blocked SA did not read its record");
     command(CACHE_OP_UNLOCK, 1, Sa, '0, status, slot);
 
+    $display("a lock that asks to be refused reads nothing and holds nothing");
+    reads = read_count[Sa];
+    refuse_blocked = 1'b1;
+    command(CACHE_OP_LOCK, 1, Sa, '0, status, slot);
+    if (status != (is_blocked(Sa) ? STATUS_MEM_ERROR : STATUS_OK))
+      fail($sformatf("refused lock gives %s", status.name()));
+    command(CACHE_OP_UNLOCK, 1, Sa, '0, status, slot);
+    refuse_blocked = 1'b0;
+    if (read_count[Sa] != reads) fail("refused lock read the record");
+
     $display("the unlock leaves no line, so packets are still dropped with no fill");
     reads = read_count[Sa];
     send_and_check(1, Sa, 2, is_blocked(Sa));
@@ -2144,6 +2158,7 @@ module tb_cache_env
     dropped_splices = 0;
     tenant_cfg.valid = 1'b0;
     cmd.req_valid = 1'b0;
+    cmd.req_refuse_blocked = 1'b0;
     if ($test$plusargs("short_latency")) begin
       latency_min = 20;
       latency_max = 200;

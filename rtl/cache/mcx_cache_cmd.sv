@@ -79,6 +79,9 @@ module mcx_cache_cmd
   slot_t slot_q;
   logic deleted_q;
   logic blocked_q;
+  logic refuse_q;
+  logic refused_q;
+  logic refused;
   cmd_status_e status_q;
   set_t flush_set;
   mshr_t flush_overflow;
@@ -89,6 +92,9 @@ module mcx_cache_cmd
   logic read_for_update;
 
   assign cmd.req_ready = rst_n && state == CMD_IDLE;
+
+  // A lock refused for a blocked SA holds nothing, so its unlock is answered at once
+  assign refused = !grant_from_fill && grant_blocked && refuse_q;
 
   // Wait conditions of a drain
   always_comb begin
@@ -113,6 +119,7 @@ module mcx_cache_cmd
     op_item.tenant = tenant_q;
     op_item.set = set_of(sa_q);
     op_item.desc.slot = slot_q;
+    op_item.refuse_blocked = refuse_q;
     case (op_q)
       CACHE_OP_LOCK: op_item.kind = STAGE_LOCK;
       CACHE_OP_INSTALL: op_item.kind = STAGE_INSTALL;
@@ -158,6 +165,8 @@ module mcx_cache_cmd
       op_q <= CACHE_OP_LOCK;
       deleted_q <= 1'b0;
       blocked_q <= 1'b0;
+      refuse_q <= 1'b0;
+      refused_q <= 1'b0;
       status_q <= STATUS_OK;
       flush_set <= '0;
       flush_overflow <= '0;
@@ -174,6 +183,8 @@ module mcx_cache_cmd
             tenant_q <= cmd.req_tenant;
             status_q <= STATUS_OK;
             blocked_q <= 1'b0;
+            refuse_q <= cmd.req_refuse_blocked;
+            refused_q <= 1'b0;
             flush_set <= '0;
             flush_overflow <= '0;
             flush_in_overflow <= 1'b0;
@@ -187,6 +198,7 @@ module mcx_cache_cmd
                 state <= CMD_READ;
               end
               CACHE_OP_DRAIN: state <= deleted_q ? CMD_STEP : CMD_DRAIN;
+              CACHE_OP_UNLOCK: state <= refused_q ? CMD_RESPOND : CMD_STEP;
               default: state <= CMD_STEP;
             endcase
           end
@@ -216,12 +228,15 @@ module mcx_cache_cmd
             slot_q <= grant_slot;
             deleted_q <= 1'b0;
             blocked_q <= grant_blocked;
-            if (grant_error) begin
+            refused_q <= refused;
+            if (grant_error || refused) begin
               status_q <= STATUS_MEM_ERROR;
             end else if (!grant_rec_valid) begin
               status_q <= STATUS_NO_SA;
             end
-            if (grant_from_fill) begin
+            if (refused) begin
+              state <= CMD_RESPOND;
+            end else if (grant_from_fill) begin
               ctx_q <= grant_ctx;
               state <= CMD_RESPOND;
             end else begin

@@ -419,8 +419,11 @@ module mcx_cache_decide
         end
       end
 
+      // A lock for SA_UPDATE or STATS_READ of a blocked SA takes nothing and reads no record
       STAGE_LOCK: begin
-        if (s_mshr_hit) begin
+        if (d_item.refuse_blocked && s_blocked) begin
+          grant_valid = 1'b1;
+        end else if (s_mshr_hit) begin
           lock_join = 1'b1;
         end else if (hit) begin
           alloc = 1'b1;

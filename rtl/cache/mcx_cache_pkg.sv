@@ -67,6 +67,7 @@ package mcx_cache_pkg;
   typedef struct packed {
     stage_op_e kind;
     logic      retry;
+    logic      refuse_blocked;
     pkt_desc_t desc;
     sa_t       sa;
     tenant_t   tenant;

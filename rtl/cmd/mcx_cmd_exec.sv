@@ -305,6 +305,7 @@ module mcx_cmd_exec
   assign cache.req_tenant = tenant;
   assign cache.req_sa = sa;
   assign cache.req_ctx = ctx;
+  assign cache.req_refuse_blocked = opcode == OP_SA_UPDATE || opcode == OP_STATS_READ;
   assign spi.req_valid = state == EXEC_SPI_REQ;
   assign spi.req_delete = opcode == OP_SA_DELETE;
   assign spi.req_tenant = tenant;

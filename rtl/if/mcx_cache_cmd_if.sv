@@ -8,6 +8,7 @@ interface mcx_cache_cmd_if;
   mcx_pkg::tenant_t     req_tenant;
   mcx_pkg::sa_t         req_sa;
   mcx_pkg::crypto_ctx_t req_ctx;
+  logic                 req_refuse_blocked;
   logic                 resp_valid;
   mcx_pkg::cmd_status_e resp_status;
   mcx_pkg::slot_t       resp_slot;
@@ -20,6 +21,7 @@ interface mcx_cache_cmd_if;
       output req_tenant,
       output req_sa,
       output req_ctx,
+      output req_refuse_blocked,
       input req_ready,
       input resp_valid,
       input resp_status,
@@ -34,6 +36,7 @@ interface mcx_cache_cmd_if;
       input req_tenant,
       input req_sa,
       input req_ctx,
+      input req_refuse_blocked,
       output req_ready,
       output resp_valid,
       output resp_status,
@@ -48,6 +51,7 @@ interface mcx_cache_cmd_if;
       input req_tenant,
       input req_sa,
       input req_ctx,
+      input req_refuse_blocked,
       input req_ready,
       input resp_valid,
       input resp_status,
