@@ -3,7 +3,7 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: tools/synth.sh --top TOP --sdc FILE.sdc --macros MACROS.f --out DIR [--threads N] [--memory-bits N] [--keep MODULE,..] [--mock-memories] LIST.f .." >&2
+  echo "usage: tools/synth.sh --top TOP --sdc FILE.sdc --macros MACROS.f --out DIR [--threads N] [--memory-bits N] [--keep MODULE,..] [--mock-memories] [--param NAME=VALUE ..] LIST.f .." >&2
   exit 2
 }
 
@@ -15,6 +15,7 @@ threads=$(nproc)
 memory_bits=4096
 keep="-"
 mock=0
+params="-"
 lists=()
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -26,6 +27,7 @@ while [ $# -gt 0 ]; do
     --memory-bits) memory_bits="$2"; shift 2 ;;
     --keep) keep="$2"; shift 2 ;;
     --mock-memories) mock=1; shift ;;
+    --param) params=$([ "$params" = "-" ] && echo "$2" || echo "$params,$2"); shift 2 ;;
     -*) usage ;;
     *) lists+=("$1"); shift ;;
   esac
@@ -41,7 +43,7 @@ log="$out/synth.log"
 echo "synth $top: started, log in $log"
 start=$(date +%s)
 gatesyn "$(dirname "$0")/synth.tcl" top "$top" out "$out" sdc "$sdc" threads "$threads" \
-  memory_bits "$memory_bits" mock "$mock" keep "$keep" macros "$macros" lists "${lists[*]}" > "$log" 2>&1
+  memory_bits "$memory_bits" mock "$mock" keep "$keep" params "$params" macros "$macros" lists "${lists[*]}" > "$log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
 if [ $status != 0 ] || [ ! -s "$out/$top.v" ]; then

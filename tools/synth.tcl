@@ -1,12 +1,12 @@
 # Synthesis of one top at the slow ASAP7 corner
 
 proc usage {} {
-  puts stderr "usage: gatesyn tools/synth.tcl top TOP out DIR sdc FILE threads N memory_bits N mock 0|1 keep MODULE,..|- macros MACROS.f lists {LIST.f ..}"
+  puts stderr "usage: gatesyn tools/synth.tcl top TOP out DIR sdc FILE threads N memory_bits N mock 0|1 keep MODULE,..|- params NAME=VALUE,..|- macros MACROS.f lists {LIST.f ..}"
   exit 2
 }
 
 # Options as name and value pairs
-set options [dict create threads 1 memory_bits 4096 mock 0 keep -]
+set options [dict create threads 1 memory_bits 4096 mock 0 keep - params -]
 if {[llength $argv] % 2 != 0} {
   usage
 }
@@ -22,6 +22,7 @@ set sdc_file [dict get $options sdc]
 set threads [dict get $options threads]
 set memory_bits [dict get $options memory_bits]
 set keep [dict get $options keep]
+set params [dict get $options params]
 set macro_list [dict get $options macros]
 set lists [dict get $options lists]
 
@@ -94,7 +95,14 @@ foreach list_file $lists {
   lappend sources {*}[list_files $list_file]
 }
 puts "synth $top: reading [llength $sources] source files"
-read_rtl -top $top {*}$sources
+# Parameters of the top, for a block laid out at a reduced size
+set parameter_args {}
+if {$params ne "-"} {
+  foreach param [split $params ,] {
+    lappend parameter_args -parameter $param
+  }
+}
+read_rtl -top $top {*}$parameter_args {*}$sources
 read_sdc $sdc_file
 
 puts "synth $top: synthesizing with $threads threads"
