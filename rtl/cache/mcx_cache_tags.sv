@@ -2,7 +2,11 @@
 module mcx_cache_tags
   import mcx_pkg::*;
   import mcx_cache_pkg::*;
-(
+#(
+    // Sets held, fewer than the package's only to lay the block out at a reduced size. The set
+    // numbers of the ports keep the package's width and their upper bits alias then.
+    parameter int unsigned SETS = CACHE_SETS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -51,25 +55,38 @@ module mcx_cache_tags
     input logic idle_tick
 );
 
+  localparam int unsigned Lines = SETS * CACHE_WAYS;
+  localparam int unsigned Slots = Lines + MSHRS;
+  localparam int unsigned SetW = $clog2(SETS);
+  localparam int unsigned LineW = SetW + CACHE_WAY_W;
+  localparam int unsigned PinW = $clog2(Slots);
   localparam int unsigned RowWidth = CACHE_WAYS * $bits(line_tag_t);
   localparam int unsigned PinReads = 3;
   localparam int unsigned PinWrites = 2;
-  localparam int unsigned PinRowWidth = $clog2((SLOTS + CACHE_WAYS - 1) / CACHE_WAYS);
+  localparam int unsigned PinRowWidth = $clog2((Slots + CACHE_WAYS - 1) / CACHE_WAYS);
+
+  typedef logic [SetW-1:0] held_set_t;
+  typedef logic [LineW-1:0] line_t;
+  typedef logic [PinW-1:0] pin_slot_t;
 
   line_tag_t overflow_tags[MSHRS];
-  logic [CACHE_LINES-1:0] line_valid;
-  logic [SLOTS-1:0] version_bits;
+  logic [Lines-1:0] line_valid;
+  logic [Lines-1:0] line_versions;
+  logic [MSHRS-1:0] overflow_versions;
+  held_set_t held_set;
+  held_set_t touch_set;
+  line_t touch_line;
   logic [CACHE_WAYS-1:0][PIN_W-1:0] set_pins;
-  slot_t [PinReads-1:0] pin_read_slot;
+  pin_slot_t [PinReads-1:0] pin_read_slot;
   logic [PinReads-1:0][PIN_W-1:0] pin_read_count;
   logic [PIN_W-1:0] pins_at_slot;
   logic [PIN_W-1:0] pins_at_add;
   logic [PIN_W-1:0] pins_at_drop;
   logic [PinWrites-1:0] pin_write;
-  slot_t [PinWrites-1:0] pin_write_slot;
+  pin_slot_t [PinWrites-1:0] pin_write_slot;
   logic [PinWrites-1:0][PIN_W-1:0] pin_write_count;
-  logic [CACHE_WAYS-1:0][LRU_W-1:0] ages[CACHE_SETS];
-  logic [IDLE_W-1:0] idle[CACHE_LINES];
+  logic [CACHE_WAYS-1:0][LRU_W-1:0] ages[SETS];
+  logic [IDLE_W-1:0] idle[Lines];
 
   logic line_write;
   set_t write_set;
@@ -88,6 +105,18 @@ module mcx_cache_tags
   logic [PIN_W-1:0] pins_after_drop;
   logic same_slot;
 
+  // Line of a way slot, and pin entry of any slot, in the sets held
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_t line_of(input slot_t slot);
+    return slot[LineW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic pin_slot_t pin_slot_of(input slot_t slot);
+    return slot < SLOT_W'(CACHE_LINES) ? pin_slot_t'(line_of(slot)) :
+        pin_slot_t'(Lines) + pin_slot_t'(slot[MSHR_W-1:0]);
+  endfunction
+
   // Line tags, one row of eight ways per set
   assign line_write = tag_write && tag_slot < SLOT_W'(CACHE_LINES);
   assign write_set  = tag_slot[SLOT_W-2:CACHE_WAY_W];
@@ -99,15 +128,15 @@ module mcx_cache_tags
   end
 
   mcx_ram_1r1w #(
-      .DEPTH(CACHE_SETS),
+      .DEPTH(SETS),
       .WIDTH(RowWidth)
   ) u_ram (
       .clk  (clk),
       .ren  (1'b1),
-      .raddr(read_set_next),
+      .raddr(read_set_next[SetW-1:0]),
       .rdata(ram_rdata),
       .wen  (line_write),
-      .waddr(write_set),
+      .waddr(write_set[SetW-1:0]),
       .wdata(write_row)
   );
 
@@ -130,15 +159,17 @@ module mcx_cache_tags
   assign read_row = bypass_valid && bypass_set == read_set ? bypass_row : base_row;
 
   // Valid and version bits stay in flops: they are reset, and dispatch reads versions by slot
+  assign held_set = read_set[SetW-1:0];
+
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
-      set_tags[w] = line_valid[{read_set, way_t'(w)}] ? read_row[w] : '0;
-      set_tags[w].valid = line_valid[{read_set, way_t'(w)}];
-      set_tags[w].version = version_bits[{1'b0, read_set, way_t'(w)}];
+      set_tags[w] = line_valid[{held_set, way_t'(w)}] ? read_row[w] : '0;
+      set_tags[w].valid = line_valid[{held_set, way_t'(w)}];
+      set_tags[w].version = line_versions[{held_set, way_t'(w)}];
       set_pinned[w] = set_pins[w] != '0 || (pin_add && pin_add_slot == {1'b0, read_set, way_t'(w)});
-      set_cold[w] = idle[{read_set, way_t'(w)}] >= COLD_IDLE;
+      set_cold[w] = idle[{held_set, way_t'(w)}] >= COLD_IDLE;
     end
-    set_ages = ages[read_set];
+    set_ages = ages[held_set];
   end
 
   // Search the overflow lines. An SA holds at most one line, so the matches select its tag.
@@ -162,13 +193,23 @@ module mcx_cache_tags
   assign overflow_tag = overflow_tags[overflow_line];
   assign slot_pins = pins_at_slot + (pin_add && pin_add_slot == pins_slot ? pin_add_count : '0);
   assign slot_unpinned = pins_at_slot == '0 && !(pin_add && pin_add_slot == pins_slot);
-  assign versions = version_bits;
+
+  // Versions by slot number, the ways of the sets not held aliasing the held ones
+  always_comb begin
+    for (int l = 0; l < CACHE_LINES; l++) begin
+      versions[l] = line_versions[line_of(SLOT_W'(l))];
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      versions[CACHE_LINES+m] = overflow_versions[m];
+    end
+  end
 
   // Write tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_valid   <= '0;
-      version_bits <= '0;
+      line_valid <= '0;
+      line_versions <= '0;
+      overflow_versions <= '0;
       for (int m = 0; m < MSHRS; m++) begin
         overflow_tags[m].valid   <= 1'b0;
         overflow_tags[m].filling <= 1'b0;
@@ -176,11 +217,12 @@ module mcx_cache_tags
         overflow_tags[m].version <= 1'b0;
       end
     end else if (tag_write) begin
-      version_bits[tag_slot] <= tag_data.version;
       if (line_write) begin
-        line_valid[tag_slot[SLOT_W-2:0]] <= tag_data.valid;
+        line_valid[line_of(tag_slot)] <= tag_data.valid;
+        line_versions[line_of(tag_slot)] <= tag_data.version;
       end else begin
         overflow_tags[tag_slot[MSHR_W-1:0]] <= tag_data;
+        overflow_versions[tag_slot[MSHR_W-1:0]] <= tag_data.version;
       end
     end
   end
@@ -189,13 +231,15 @@ module mcx_cache_tags
 
   // Keep the counts in flops, because the set read, the decision read and both updates each need
   // a port in every cycle, which two-port RAMs would serve only as six copies
-  assign pin_read_slot = {pin_drop_slot, pin_add_slot, pins_slot};
-  assign pins_at_slot  = pin_read_count[0];
-  assign pins_at_add   = pin_read_count[1];
-  assign pins_at_drop  = pin_read_count[2];
+  assign pin_read_slot = {
+    pin_slot_of(pin_drop_slot), pin_slot_of(pin_add_slot), pin_slot_of(pins_slot)
+  };
+  assign pins_at_slot = pin_read_count[0];
+  assign pins_at_add = pin_read_count[1];
+  assign pins_at_drop = pin_read_count[2];
 
   mcx_regfile #(
-      .DEPTH    (SLOTS),
+      .DEPTH    (Slots),
       .WIDTH    (PIN_W),
       .ROW_WORDS(CACHE_WAYS),
       .READS    (PinReads),
@@ -203,7 +247,7 @@ module mcx_cache_tags
   ) u_pins (
       .clk       (clk),
       .rst_n     (rst_n),
-      .row_addr  (PinRowWidth'(read_set)),
+      .row_addr  (PinRowWidth'(held_set)),
       .row_data  (set_pins),
       .read_addr (pin_read_slot),
       .read_data (pin_read_count),
@@ -217,33 +261,34 @@ module mcx_cache_tags
   assign pins_after_add = pins_at_add + pin_add_count - PIN_W'(same_slot);
   assign pins_after_drop = pins_at_drop - 1'b1;
   assign pin_write = {pin_add, pin_drop && !same_slot};
-  assign pin_write_slot = {pin_add_slot, pin_drop_slot};
+  assign pin_write_slot = {pin_slot_of(pin_add_slot), pin_slot_of(pin_drop_slot)};
   assign pin_write_count = {pins_after_add, pins_after_drop};
 
   // Age order and idle time
+  assign touch_line = line_of(touch_slot);
+  assign touch_set = touch_line[LineW-1:CACHE_WAY_W];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < CACHE_SETS; s++) begin
+      for (int s = 0; s < SETS; s++) begin
         for (int w = 0; w < CACHE_WAYS; w++) begin
           ages[s][w] <= LRU_W'(w);
         end
       end
-      for (int l = 0; l < CACHE_LINES; l++) begin
+      for (int l = 0; l < Lines; l++) begin
         idle[l] <= '0;
       end
     end else begin
       if (idle_tick) begin
-        for (int l = 0; l < CACHE_LINES; l++) begin
+        for (int l = 0; l < Lines; l++) begin
           if (idle[l] < COLD_IDLE) begin
             idle[l] <= idle[l] + 1'b1;
           end
         end
       end
       if (touch && touch_slot < SLOT_W'(CACHE_LINES)) begin
-        ages[touch_slot[SLOT_W-2:CACHE_WAY_W]] <= lru_touch(
-            ages[touch_slot[SLOT_W-2:CACHE_WAY_W]], touch_slot[CACHE_WAY_W-1:0]
-        );
-        idle[touch_slot[SLOT_W-2:0]] <= '0;
+        ages[touch_set]  <= lru_touch(ages[touch_set], touch_slot[CACHE_WAY_W-1:0]);
+        idle[touch_line] <= '0;
       end
     end
   end
