@@ -32,6 +32,7 @@ module mcx_buf
 
   localparam int unsigned RELEASERS = RELEASE_PORTS + DIRS;
   localparam int unsigned ReleaserWidth = $clog2(RELEASERS);
+  localparam int unsigned ReleaseSlots = 2 ** ReleaserWidth;
 
   mcx_alloc_if alloc[DIRS] ();
   mcx_link_if chain[DIRS] ();
@@ -61,11 +62,11 @@ module mcx_buf
   logic [RELEASERS-1:0] release_valid;
   logic [RELEASERS-1:0] release_grant;
   logic [ReleaserWidth-1:0] release_index;
-  page_t release_head[RELEASERS];
-  page_t release_tail[RELEASERS];
-  logic [PAGE_COUNT_W-1:0] release_pages[RELEASERS];
-  tenant_t release_tenant[RELEASERS];
-  dir_e release_dir[RELEASERS];
+  page_t release_head[ReleaseSlots];
+  page_t release_tail[ReleaseSlots];
+  logic [PAGE_COUNT_W-1:0] release_pages[ReleaseSlots];
+  tenant_t release_tenant[ReleaseSlots];
+  dir_e release_dir[ReleaseSlots];
   logic splice_ready;
   logic release_accept;
 
@@ -87,6 +88,15 @@ module mcx_buf
     assign release_tenant[RELEASE_PORTS+d] = drop_free[d].tenant;
     assign release_dir[RELEASE_PORTS+d] = drop_free[d].dir;
     assign drop_free[d].ready = release_grant[RELEASE_PORTS+d] && splice_ready;
+  end
+
+  // Pad the select to a power of two, so every grant index reads a defined entry
+  for (genvar r = RELEASERS; r < ReleaseSlots; r++) begin : g_release_pad
+    assign release_head[r] = '0;
+    assign release_tail[r] = '0;
+    assign release_pages[r] = '0;
+    assign release_tenant[r] = '0;
+    assign release_dir[r] = DIR_OUT;
   end
 
   mcx_arb_rr #(

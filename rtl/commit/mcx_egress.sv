@@ -27,6 +27,7 @@ module mcx_egress
   localparam int unsigned CELL_COUNT_W = PAGE_COUNT_W + 1;
   localparam int unsigned BEAT_COUNT_W = PAGE_COUNT_W + 2;
   localparam int unsigned SlotCountWidth = $clog2(READ_SLOTS + 1);
+  localparam int unsigned LaneSlots = 2 ** LANE_W;
 
   typedef struct packed {
     release_info_t packet;
@@ -95,6 +96,8 @@ module mcx_egress
   logic fetch_second;
   logic fetch_fully_written;
   logic lane_match;
+  tag_t [LaneSlots-1:0] lane_tag;
+  logic [LaneSlots-1:0][PAGE_COUNT_W:0] lane_cells;
   logic ask_valid;
   logic ask_ready;
   logic ask;
@@ -117,9 +120,19 @@ module mcx_egress
   // Cells already written: all of them, or what the lane reports for this tag
   assign fetch_fully_written = fetch.fully_written ||
       (release_in.written_valid && release_in.written_tag == fetch.tag);
-  assign lane_match = release_in.lane_tag[fetch.packet.lane] == fetch.tag;
+  // Pad the lane reports to every lane number, so an unused number reads no cells
+  always_comb begin
+    lane_tag   = '0;
+    lane_cells = '0;
+    for (int l = 0; l < LANES; l++) begin
+      lane_tag[l]   = release_in.lane_tag[l];
+      lane_cells[l] = release_in.lane_cells[l];
+    end
+  end
+
+  assign lane_match = lane_tag[fetch.packet.lane] == fetch.tag;
   assign fetch_written = fetch_fully_written ? fetch_cells :
-      lane_match ? CELL_COUNT_W'(release_in.lane_cells[fetch.packet.lane]) : '0;
+      lane_match ? CELL_COUNT_W'(lane_cells[fetch.packet.lane]) : '0;
 
   assign ask_valid = fetch_valid && page_valid && fetch_asked < fetch_written;
   assign ask = ask_valid && ask_ready;

@@ -32,15 +32,15 @@ module mcx_ram_1r1w
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned RowWidth = MacroRows > 1 ? $clog2(MacroRows) : 1;
     localparam int unsigned PaddedWidth = MacroCols * MacroWidth;
+    localparam int unsigned RowSlots = 2 ** RowWidth;
 
     logic [MacroAddrWidth-1:0] macro_raddr;
     logic [MacroAddrWidth-1:0] macro_waddr;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] read_row_q;
     logic [PaddedWidth-1:0] wdata_padded;
     // verilator lint_off UNUSEDSIGNAL
-    logic [PaddedWidth-1:0] rdata_rows[MacroRows];
+    logic [PaddedWidth-1:0] rdata_rows[RowSlots];
     // verilator lint_on UNUSEDSIGNAL
 
     // Split the addresses into row and word
@@ -73,15 +73,26 @@ module mcx_ram_1r1w
       end
     end
 
-    // Select the row that was read
-    always_ff @(posedge clk) begin
-      if (ren) begin
-        read_row_q <= read_row;
-      end
+    // Rows past the last macro read as zero, so every row number selects a defined word
+    for (genvar r = MacroRows; r < RowSlots; r++) begin : g_row_pad
+      assign rdata_rows[r] = '0;
     end
 
-    assign rdata = rdata_rows[read_row_q][WIDTH-1:0];
-  end else begin : g_flops
+    // Select the row that was read
+    if (MacroRows > 1) begin : g_read_rows
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (ren) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata = rdata_rows[read_row_q][WIDTH-1:0];
+    end else begin : g_read_one_row
+      assign rdata = rdata_rows[0][WIDTH-1:0];
+    end
+  end else if (DEPTH == 2 ** AddrWidth) begin : g_flops
     logic [WIDTH-1:0] words[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -90,6 +101,27 @@ module mcx_ram_1r1w
       end
       if (ren) begin
         rdata <= words[raddr];
+      end
+    end
+  end else begin : g_flops_partial
+    logic [WIDTH-1:0] words[DEPTH];
+    logic read_in_range;
+    logic write_in_range;
+    logic [AddrWidth-1:0] read_word;
+    logic [AddrWidth-1:0] write_word;
+
+    // Keep addresses past the last word off the array, and read them as zero
+    assign read_in_range = 32'(raddr) < DEPTH;
+    assign write_in_range = 32'(waddr) < DEPTH;
+    assign read_word = read_in_range ? raddr : '0;
+    assign write_word = write_in_range ? waddr : '0;
+
+    always_ff @(posedge clk) begin
+      if (wen && write_in_range) begin
+        words[write_word] <= wdata;
+      end
+      if (ren) begin
+        rdata <= read_in_range ? words[read_word] : '0;
       end
     end
   end

@@ -30,13 +30,13 @@ module mcx_ram_sp
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned RowWidth = MacroRows > 1 ? $clog2(MacroRows) : 1;
     localparam int unsigned PaddedWidth = MacroCols * MacroWidth;
+    localparam int unsigned RowSlots = 2 ** RowWidth;
 
     logic [MacroAddrWidth-1:0] macro_addr;
     logic [RowWidth-1:0] row;
-    logic [RowWidth-1:0] read_row;
     logic [PaddedWidth-1:0] wdata_padded;
     // verilator lint_off UNUSEDSIGNAL
-    logic [PaddedWidth-1:0] rdata_rows[MacroRows];
+    logic [PaddedWidth-1:0] rdata_rows[RowSlots];
     // verilator lint_on UNUSEDSIGNAL
 
     // Split the address into row and word
@@ -65,15 +65,26 @@ module mcx_ram_sp
       end
     end
 
-    // Select the row that was read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
+    // Rows past the last macro read as zero, so every row number selects a defined word
+    for (genvar r = MacroRows; r < RowSlots; r++) begin : g_row_pad
+      assign rdata_rows[r] = '0;
     end
 
-    assign rdata = rdata_rows[read_row][WIDTH-1:0];
-  end else begin : g_flops
+    // Select the row that was read
+    if (MacroRows > 1) begin : g_read_rows
+      logic [RowWidth-1:0] read_row;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
+      assign rdata = rdata_rows[read_row][WIDTH-1:0];
+    end else begin : g_read_one_row
+      assign rdata = rdata_rows[0][WIDTH-1:0];
+    end
+  end else if (DEPTH == 2 ** AddrWidth) begin : g_flops
     logic [WIDTH-1:0] words[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -82,6 +93,23 @@ module mcx_ram_sp
       end
       if (en && !we) begin
         rdata <= words[addr];
+      end
+    end
+  end else begin : g_flops_partial
+    logic [WIDTH-1:0] words[DEPTH];
+    logic in_range;
+    logic [AddrWidth-1:0] word;
+
+    // Keep addresses past the last word off the array, and read them as zero
+    assign in_range = 32'(addr) < DEPTH;
+    assign word = in_range ? addr : '0;
+
+    always_ff @(posedge clk) begin
+      if (en && we && in_range) begin
+        words[word] <= wdata;
+      end
+      if (en && !we) begin
+        rdata <= in_range ? words[word] : '0;
       end
     end
   end
