@@ -1,4 +1,5 @@
 rtl/lane/mcx_aes_pipe.sv
+rtl/lane/mcx_ghash_stream.sv
 rtl/lane/mcx_ghash.sv
 rtl/lane/mcx_key_slots.sv
 rtl/lane/mcx_gcm_core.sv
