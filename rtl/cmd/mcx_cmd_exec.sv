@@ -44,6 +44,18 @@ module mcx_cmd_exec
     input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] admitted_count,
     input logic [TENANTS-1:0][DIRS-1:0][CountWidth-1:0] looked_up_count,
 
+    // Key schedule and hash powers
+    output logic                             expand_start,
+    output logic                             expand_aes256,
+    output logic [             255:0]        key,
+    input  logic                             expand_busy,
+    input  logic                             expand_done,
+    input  logic [AES_ROUND_KEYS-1:0][127:0] round_keys,
+    output logic                             hpow_start,
+    input  logic                             hpow_busy,
+    input  logic                             hpow_done,
+    input  logic [      H_POWERS-1:0][127:0] h_powers,
+
     output logic busy
 );
 
@@ -129,17 +141,7 @@ module mcx_cmd_exec
   logic [CounterWidth-1:0] counters;
 
   // Key material
-  logic expand_start;
-  logic expand_aes256;
-  logic expand_busy;
-  logic expand_done;
   logic keys_ready;
-  logic [255:0] key;
-  logic [AES_ROUND_KEYS-1:0][127:0] round_keys;
-  logic hpow_start;
-  logic hpow_busy;
-  logic hpow_done;
-  logic [H_POWERS-1:0][127:0] h_powers;
 
   function automatic logic [7:0] field8(input logic [RecordWidth-1:0] record, input int offset);
     return record[8*offset+:8];
@@ -270,29 +272,6 @@ module mcx_cmd_exec
           unlooked[flush_unlooked_tenant][flush_unlooked_dir] + 1'b1;
     end
   end
-
-  // Key schedule and hash powers
-  mcx_key_expand u_key_expand (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (expand_start),
-      .aes256    (expand_aes256),
-      .key       (key),
-      .busy      (expand_busy),
-      .done      (expand_done),
-      .round_keys(round_keys)
-  );
-
-  mcx_hpow u_hpow (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (hpow_start),
-      .aes256    (expand_aes256),
-      .round_keys(round_keys),
-      .busy      (hpow_busy),
-      .done      (hpow_done),
-      .h_powers  (h_powers)
-  );
 
   // A start of the key schedule clears keys_ready one cycle late, so it blocks the hash start too
   assign hpow_start = state == EXEC_KEYS && keys_ready && !expand_start && !expand_busy &&

@@ -58,6 +58,16 @@ module mcx_cmd_mgr
   logic fetch_busy;
   logic exec_busy;
   logic cpl_busy;
+  logic expand_start;
+  logic expand_aes256;
+  logic [255:0] key;
+  logic expand_busy;
+  logic expand_done;
+  logic [AES_ROUND_KEYS-1:0][127:0] round_keys;
+  logic hpow_start;
+  logic hpow_busy;
+  logic hpow_done;
+  logic [H_POWERS-1:0][127:0] h_powers;
 
   assign busy = fetch_busy || exec_busy || cpl_busy;
 
@@ -107,7 +117,40 @@ module mcx_cmd_mgr
       .flush_unlooked_dir   (flush_unlooked_dir),
       .admitted_count       (admitted_count),
       .looked_up_count      (looked_up_count),
+      .expand_start         (expand_start),
+      .expand_aes256        (expand_aes256),
+      .key                  (key),
+      .expand_busy          (expand_busy),
+      .expand_done          (expand_done),
+      .round_keys           (round_keys),
+      .hpow_start           (hpow_start),
+      .hpow_busy            (hpow_busy),
+      .hpow_done            (hpow_done),
+      .h_powers             (h_powers),
       .busy                 (exec_busy)
+  );
+
+  // Key schedule and hash powers of SA_ADD and SA_UPDATE
+  mcx_key_expand u_key_expand (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (expand_start),
+      .aes256    (expand_aes256),
+      .key       (key),
+      .busy      (expand_busy),
+      .done      (expand_done),
+      .round_keys(round_keys)
+  );
+
+  mcx_hpow u_hpow (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (hpow_start),
+      .aes256    (expand_aes256),
+      .round_keys(round_keys),
+      .busy      (hpow_busy),
+      .done      (hpow_done),
+      .h_powers  (h_powers)
   );
 
   // Completion ring
