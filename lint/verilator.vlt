@@ -3,6 +3,7 @@
 // Package constants serve every unit, and one unit's lint sees only the ones it uses
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/mcx_ram_macro_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/commit/mcx_commit_pkg.sv" -match "*'RETIRE_*"
 
 // Interface signals that a full build leaves unread, each with the reason
 // The sequencing unit treats a fill from a record and one from a command alike

@@ -910,15 +910,16 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.link_valid && dut.link_bypass) begin
+      if (dut.link_valid && dut.u_link.link_bypass) begin
         link_bypass_hits++;
       end
       if (dispatch.valid && !dispatch.free_valid) begin
         empty_pool_waits++;
       end
-      if (dut.link_valid && dut.live[dut.tail.tag] && dut.gen[dut.tail.tag] == dut.tail.gen &&
-          dut.key[dut.tail.tag] == dut.link_key && !dut.retired[dut.tail.tag] &&
-          dut.retire_set[dut.tail.tag]) begin
+      if (dut.link_valid && dut.u_tags.live[dut.tail.tag] &&
+          dut.u_tags.gen[dut.tail.tag] == dut.tail.gen &&
+          dut.u_tags.key[dut.tail.tag] == dut.link_key && !dut.u_tags.retired[dut.tail.tag] &&
+          dut.u_tags.retire_set[dut.tail.tag]) begin
         same_cycle_retire_hits++;
       end
     end
@@ -1076,8 +1077,8 @@ module tb;
              ));
       end
     end
-    if ($countones(dut.live) != 0 || dut.pool_count != TAGS) begin
-      fail($sformatf("tags leaked: %0d live, %0d free", $countones(dut.live), dut.pool_count));
+    if ($countones(dut.u_tags.live) != 0 || dut.pool_count != TAGS) begin
+      fail($sformatf("tags leaked: %0d live, %0d free", $countones(dut.u_tags.live), dut.pool_count));
     end
     if (page_pool.size() != PAGES) begin
       fail($sformatf("pages leaked: %0d of %0d back", page_pool.size(), PAGES));

@@ -212,7 +212,7 @@ module mcx_commit_chk
 endmodule
 
 bind mcx_commit mcx_commit_chk #(
-    .RETIRE_SOURCES(RETIRE_SOURCES)
+    .RETIRE_SOURCES(mcx_commit_pkg::RETIRE_SOURCES)
 ) u_commit_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -238,10 +238,10 @@ bind mcx_commit mcx_commit_chk #(
     .free_valid(drop_free.valid),
     .free_ready(drop_free.ready),
     .free_head(drop_free.head),
-    .live(live),
-    .pred_done(pred_done),
-    .retired(retired),
-    .lane_done_seen(lane_done_seen),
+    .live(u_tags.live),
+    .pred_done(u_tags.pred_done),
+    .retired(u_tags.retired),
+    .lane_done_seen(u_tags.lane_done_seen),
     .pool_count(pool_count),
     .link_valid(link_valid),
     .link_tag(link_tag),
@@ -250,6 +250,6 @@ bind mcx_commit mcx_commit_chk #(
     .result_tag(result.tag),
     .decide_done(decide_done),
     .decide_tag(decide_tag),
-    .retire_valid(retire_valid),
-    .retire_tag(retire_tag)
+    .retire_valid(u_tags.retire_valid),
+    .retire_tag(u_tags.retire_tag)
 );

@@ -22,41 +22,7 @@ module mcx_commit
     output logic                    [DIRS-1:0][PKT_LEN_W+1:0] unsent_bytes
 );
 
-  localparam int unsigned RETIRE_SOURCES = 3;
-  localparam int unsigned RETIRE_RELEASE = 0;
-  localparam int unsigned RETIRE_COMMIT = 1;
-  localparam int unsigned RETIRE_STARTED = 2;
-
-  // Tag state
-  logic [TAG_COUNT-1:0] live;
-  logic [TAG_COUNT-1:0] pred_done;
-  logic [TAG_COUNT-1:0] has_succ;
-  logic [TAG_COUNT-1:0] retired;
-  logic [TAG_COUNT-1:0] lane_done_seen;
-  logic [TAG_COUNT-1:0] written_first;
-  logic [TAG_COUNT-1:0] released;
-  logic [TAG_COUNT-1:0] dest_net;
-  logic [TAG_COUNT-1:0] cut_through;
-  tag_t succ[TAG_COUNT];
-  tag_gen_t gen[TAG_COUNT];
-  chain_key_t key[TAG_COUNT];
-
   logic running;
-
-  // Retire events: a tag becomes done for its successor
-  logic [RETIRE_SOURCES-1:0] retire_valid;
-  tag_t retire_tag[RETIRE_SOURCES];
-  logic [TAG_COUNT-1:0] retire_set;
-  logic [TAG_COUNT-1:0] succ_done_set;
-
-  // Leave reset one cycle before any port accepts
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Dispatch and chain link
@@ -83,110 +49,38 @@ module mcx_commit
       .free_count(pool_count)
   );
 
-  assign dispatch.free_valid = running && pool_valid;
-  assign dispatch.free_tag = pool_tag;
-  assign dispatch.ready = running && pool_valid;
-  assign take = dispatch.valid && dispatch.ready;
-
-  chain_key_t take_key;
   logic link_valid;
   tag_t link_tag;
   chain_key_t link_key;
-  logic link_bypass;
-  chain_tail_t link_bypass_tail;
   logic link_to_lane;
   logic link_dest_net;
   logic link_cut_through;
-  commit_info_t link_info;
+  tag_gen_t link_gen;
   commit_info_t link_record;
-  chain_tail_t tail_read;
-  logic [CHAIN_COUNT-1:0] tail_written;
   logic tail_known;
   chain_tail_t tail;
-  tag_gen_t link_gen;
-  logic tail_open;
-  logic link_made;
 
-  assign take_key = chain_key(
-      dispatch.chain_is_sa, dispatch.chain_slot, dispatch.dir, dispatch.tenant
+  mcx_commit_link #(
+      .CHAIN_COUNT(CHAIN_COUNT)
+  ) u_link (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dispatch(dispatch),
+      .pool_valid(pool_valid),
+      .pool_tag(pool_tag),
+      .take(take),
+      .running(running),
+      .link_valid(link_valid),
+      .link_tag(link_tag),
+      .link_key(link_key),
+      .link_to_lane(link_to_lane),
+      .link_dest_net(link_dest_net),
+      .link_cut_through(link_cut_through),
+      .link_gen(link_gen),
+      .link_record(link_record),
+      .tail_known(tail_known),
+      .tail(tail)
   );
-
-  // Register the dispatch; a tail written last cycle is forwarded around the RAM
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      link_valid <= 1'b0;
-    end else begin
-      link_valid <= take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      link_tag <= dispatch.free_tag;
-      link_key <= take_key;
-      link_bypass <= link_valid && link_key == take_key;
-      tail_known <= tail_written[take_key] || (link_valid && link_key == take_key);
-      link_bypass_tail <= '{tag: link_tag, gen: link_gen};
-      link_to_lane <= dispatch.to_lane;
-      link_dest_net <= dispatch.dest == DEST_NET && dispatch.drop_reason == DROP_NONE;
-      link_cut_through <= dispatch.cut_through_ok;
-      link_info.packet.head <= dispatch.head;
-      link_info.packet.tail <= dispatch.tail;
-      link_info.packet.pages <= dispatch.pages;
-      link_info.packet.length <= dispatch.length;
-      link_info.packet.out_length <= dispatch.out_length;
-      link_info.packet.tenant <= dispatch.tenant;
-      link_info.packet.dir <= dispatch.dir;
-      link_info.packet.sa <= dispatch.sa;
-      link_info.packet.sa_valid <= dispatch.sa_valid;
-      link_info.packet.host_status <= dispatch.host_status;
-      link_info.packet.lane <= dispatch.lane;
-      link_info.slot <= dispatch.chain_slot;
-      link_info.pinned <= dispatch.chain_is_sa;
-      link_info.version <= dispatch.version;
-      link_info.seq <= dispatch.seq;
-      link_info.window <= dispatch.window;
-      link_info.drop_reason <= dispatch.drop_reason;
-      link_info.dest <= dispatch.dest;
-      link_info.to_lane <= dispatch.to_lane;
-    end
-  end
-
-  // Last dispatched tag of every chain
-  mcx_ram_1r1w #(
-      .DEPTH(CHAIN_COUNT),
-      .WIDTH($bits(chain_tail_t))
-  ) u_tails (
-      .clk  (clk),
-      .ren  (take),
-      .raddr(take_key),
-      .rdata(tail_read),
-      .wen  (link_valid),
-      .waddr(link_key),
-      .wdata({link_tag, link_gen})
-  );
-
-  // Chains never dispatched to since reset have no tail
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_written <= '0;
-    end else if (link_valid) begin
-      tail_written[link_key] <= 1'b1;
-    end
-  end
-
-  // Link behind the tail only while it waits for its own turn. The chain key check keeps a stale
-  // tail whose generation has wrapped from linking across chains.
-  assign tail = link_bypass ? link_bypass_tail : tail_read;
-  assign link_gen = gen[link_tag] + 1'b1;
-  assign tail_open = tail_known && live[tail.tag] && gen[tail.tag] == tail.gen && key[tail.tag] == link_key &&
-      !retired[tail.tag] && !retire_set[tail.tag];
-  assign link_made = link_valid && tail_open;
-
-  always_comb begin
-    link_record = link_info;
-    link_record.packet.gen = link_gen;
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Packet records
@@ -259,7 +153,6 @@ module mcx_commit
   logic [LANES-1:0] progress_valid;
   tag_t [LANES-1:0] progress_tag;
   logic [LANES-1:0][PAGE_COUNT_W:0] progress_cells;
-  logic [TAG_COUNT-1:0] written_set;
 
   mcx_commit_lanes u_lanes (
       .clk(clk),
@@ -296,28 +189,14 @@ module mcx_commit
       .data (result_data)
   );
 
-  // Note a first output cell
-  always_comb begin
-    written_set = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (progress_valid[lane] && progress_cells[lane] != '0) begin
-        written_set[progress_tag[lane]] = 1'b1;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Release to network egress
 
   logic [TAG_COUNT-1:0] release_ready;
   logic release_out_valid;
   tag_t release_out_tag;
-  logic release_handshake;
+  logic release_fully_written;
 
-  // A first cell reported this cycle counts at once, so a cut-through release skips the flag
-  assign release_ready = live & dest_net & pred_done & ~released & (written_first | written_set) &
-      (cut_through | lane_done_seen);
-  assign release_handshake = release_out_valid && net_release.ready;
 
   mcx_commit_pick #(
       .TAG_COUNT(TAG_COUNT)
@@ -346,7 +225,7 @@ module mcx_commit
   assign net_release.sa_valid = release_data.sa_valid;
   assign net_release.host_status = release_data.host_status;
   assign net_release.lane = release_data.lane;
-  assign net_release.fully_written = lane_done_seen[release_out_tag];
+  assign net_release.fully_written = release_fully_written;
 
   // ---------------------------------------------------------------------------------------------
   // Commit
@@ -357,11 +236,6 @@ module mcx_commit
   logic decide_done;
   finish_entry_t decision;
   logic finish_ready;
-  logic icv_fail;
-  logic pad_fail;
-
-  // Network packets commit once released and written, all others in chain order
-  assign commit_ready = live & lane_done_seen & ((dest_net & released) | (~dest_net & pred_done));
 
   mcx_commit_pick #(
       .TAG_COUNT(TAG_COUNT)
@@ -376,49 +250,16 @@ module mcx_commit
       .out_tag(decide_tag)
   );
 
-  // Decide: dispatch drop, then ICV, then padding, then the replay answer at finish
-  logic inbound_lane;
-
-  assign inbound_lane = commit_data.packet.dir == DIR_IN && commit_data.to_lane;
-  assign icv_fail = inbound_lane && !result_data.icv_ok;
-  assign pad_fail = inbound_lane && !result_data.pad_ok;
-
-  always_comb begin
-    decision.tag = decide_tag;
-    decision.packet = commit_data.packet;
-    if (inbound_lane) begin
-      decision.packet.out_length = result_data.out_length;
-    end
-    decision.slot = commit_data.slot;
-    decision.pinned = commit_data.pinned;
-    decision.version = commit_data.version;
-    decision.replay_check = 1'b0;
-    decision.drop_reason = DROP_NONE;
-    if (commit_data.drop_reason != DROP_NONE) begin
-      decision.kind = FINISH_DROP;
-      decision.drop_reason = commit_data.drop_reason;
-    end else if (commit_data.dest == DEST_NET) begin
-      decision.kind = FINISH_NET;
-    end else if (icv_fail) begin
-      decision.kind = FINISH_DROP;
-      decision.drop_reason = DROP_ICV;
-    end else if (pad_fail) begin
-      decision.kind = FINISH_DROP;
-      decision.drop_reason = DROP_PADDING;
-    end else begin
-      decision.kind = FINISH_HOST;
-      decision.replay_check = inbound_lane;
-    end
-  end
-
-  // Ask for the replay check and window update together with the push, so answers stay in order
-  assign decide_done = decide_valid && finish_ready && (!decision.replay_check || seq.req_ready);
-
-  assign seq.req_valid = decide_valid && decision.replay_check && finish_ready;
-  assign seq.req_slot = commit_data.slot;
-  assign seq.req_seq = commit_data.seq;
-  assign seq.req_window = commit_data.window;
-  assign seq.req_update = 1'b1;
+  mcx_commit_decide u_decide (
+      .decide_valid(decide_valid),
+      .decide_tag(decide_tag),
+      .commit_data(commit_data),
+      .result_data(result_data),
+      .finish_ready(finish_ready),
+      .decision(decision),
+      .decide_done(decide_done),
+      .seq(seq)
+  );
 
   logic host_valid;
   tag_t host_tag;
@@ -482,133 +323,56 @@ module mcx_commit
   // ---------------------------------------------------------------------------------------------
   // Retire and tag state
 
-  logic started_open;
-
-  // A network packet retires when released fully written, when its egress starts it, or at its
-  // commit, whichever comes first; every other packet retires at its commit decision.
-  assign started_open = net_release.started && live[net_release.started_tag] &&
-      gen[net_release.started_tag] == net_release.started_gen &&
-      released[net_release.started_tag] && !retired[net_release.started_tag];
-
-  assign retire_valid[RETIRE_RELEASE] = release_handshake && lane_done_seen[release_out_tag];
-  assign retire_tag[RETIRE_RELEASE] = release_out_tag;
-  assign retire_valid[RETIRE_COMMIT] = decide_done && !retired[decide_tag];
-  assign retire_tag[RETIRE_COMMIT] = decide_tag;
-  assign retire_valid[RETIRE_STARTED] = started_open;
-  assign retire_tag[RETIRE_STARTED] = net_release.started_tag;
-
-  always_comb begin
-    retire_set = '0;
-    succ_done_set = '0;
-    for (int source = 0; source < RETIRE_SOURCES; source++) begin
-      if (retire_valid[source]) begin
-        retire_set[retire_tag[source]] = 1'b1;
-        if (has_succ[retire_tag[source]]) begin
-          succ_done_set[succ[retire_tag[source]]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  logic [TAG_COUNT-1:0] link_onehot;
-  logic [TAG_COUNT-1:0] tail_onehot;
-  logic [TAG_COUNT-1:0] result_onehot;
-  logic [TAG_COUNT-1:0] released_onehot;
-  logic [TAG_COUNT-1:0] free_onehot;
-
-  always_comb begin
-    link_onehot = '0;
-    tail_onehot = '0;
-    result_onehot = '0;
-    released_onehot = '0;
-    free_onehot = '0;
-    link_onehot[link_tag] = link_valid;
-    tail_onehot[tail.tag] = link_made;
-    result_onehot[result.tag] = result_valid;
-    released_onehot[release_out_tag] = release_handshake;
-    free_onehot[decide_tag] = decide_done;
-  end
-
-  // Tag flags; a new tag starts clean, and later events on it are applied over that
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      live <= '0;
-      pred_done <= '0;
-      has_succ <= '0;
-      retired <= '0;
-      lane_done_seen <= '0;
-      written_first <= '0;
-      released <= '0;
-      dest_net <= '0;
-      cut_through <= '0;
-    end else begin
-      live <= (live & ~free_onehot) | link_onehot;
-      pred_done <= (pred_done & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_made}}) | succ_done_set;
-      has_succ <= (has_succ & ~link_onehot) | tail_onehot;
-      retired <= (retired & ~link_onehot) | retire_set;
-      lane_done_seen <= (lane_done_seen & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_to_lane}}) |
-          result_onehot;
-      written_first <= (written_first & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_to_lane}}) |
-          written_set | result_onehot;
-      released <= (released & ~link_onehot) | released_onehot;
-      dest_net <= (dest_net & ~link_onehot) | (link_onehot & {TAG_COUNT{link_dest_net}});
-      cut_through <= (cut_through & ~link_onehot) | (link_onehot & {TAG_COUNT{link_cut_through}});
-    end
-  end
-
-  // Generations and chain keys are written only at dispatch; a generation need not start at zero
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < TAG_COUNT; t++) begin
-        gen[t] <= '0;
-      end
-    end else if (link_valid) begin
-      gen[link_tag] <= link_gen;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (link_valid) begin
-      key[link_tag] <= link_key;
-    end
-    if (link_made) begin
-      succ[tail.tag] <= link_tag;
-    end
-  end
+  mcx_commit_tags #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_valid(link_valid),
+      .link_tag(link_tag),
+      .link_key(link_key),
+      .link_to_lane(link_to_lane),
+      .link_dest_net(link_dest_net),
+      .link_cut_through(link_cut_through),
+      .link_gen(link_gen),
+      .tail_known(tail_known),
+      .tail_tag(tail.tag),
+      .tail_gen(tail.gen),
+      .result_valid(result_valid),
+      .result_tag(result.tag),
+      .progress_valid(progress_valid),
+      .progress_tag(progress_tag),
+      .progress_cells(progress_cells),
+      .release_valid(release_out_valid),
+      .release_taken(net_release.ready),
+      .release_tag(release_out_tag),
+      .release_fully_written(release_fully_written),
+      .started(net_release.started),
+      .started_tag(net_release.started_tag),
+      .started_gen(net_release.started_gen),
+      .decide_done(decide_done),
+      .decide_tag(decide_tag),
+      .release_ready(release_ready),
+      .commit_ready(commit_ready)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Bytes released and not yet sent, returned per direction
 
-  logic [DIRS-1:0] unsent_next_valid;
-  logic [DIRS-1:0][PKT_LEN_W+1:0] unsent_next_bytes;
-
-  always_comb begin
-    unsent_next_valid = '0;
-    unsent_next_bytes = '0;
-    if (drop_valid) begin
-      unsent_next_valid[drop_dir] = 1'b1;
-      unsent_next_bytes[drop_dir] = unsent_next_bytes[drop_dir] + (PKT_LEN_W + 2)'(drop_length);
-    end
-    if (net_release.sent_valid) begin
-      unsent_next_valid[net_release.sent_dir] = 1'b1;
-      unsent_next_bytes[net_release.sent_dir] = unsent_next_bytes[net_release.sent_dir] +
-          (PKT_LEN_W + 2)'(net_release.sent_length);
-    end
-    if (host_release.sent_valid) begin
-      unsent_next_valid[host_release.sent_dir] = 1'b1;
-      unsent_next_bytes[host_release.sent_dir] = unsent_next_bytes[host_release.sent_dir] +
-          (PKT_LEN_W + 2)'(host_release.sent_length);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      unsent_valid <= '0;
-      unsent_bytes <= '0;
-    end else begin
-      unsent_valid <= unsent_next_valid;
-      unsent_bytes <= unsent_next_bytes;
-    end
-  end
+  mcx_commit_unsent u_unsent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drop_valid(drop_valid),
+      .drop_dir(drop_dir),
+      .drop_length(drop_length),
+      .net_sent_valid(net_release.sent_valid),
+      .net_sent_dir(net_release.sent_dir),
+      .net_sent_length(net_release.sent_length),
+      .host_sent_valid(host_release.sent_valid),
+      .host_sent_dir(host_release.sent_dir),
+      .host_sent_length(host_release.sent_length),
+      .unsent_valid(unsent_valid),
+      .unsent_bytes(unsent_bytes)
+  );
 
 endmodule

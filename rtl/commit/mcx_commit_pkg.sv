@@ -10,6 +10,12 @@ package mcx_commit_pkg;
 
   typedef logic [CHAIN_KEY_W-1:0] chain_key_t;
 
+  // Sources of retire events, one a cycle each
+  localparam int unsigned RETIRE_SOURCES = 3;
+  localparam int unsigned RETIRE_RELEASE = 0;
+  localparam int unsigned RETIRE_COMMIT = 1;
+  localparam int unsigned RETIRE_STARTED = 2;
+
   // Chain tail as kept per chain
   typedef struct packed {
     tag_t     tag;
