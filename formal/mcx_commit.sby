@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top mcx_commit_formal mcx_pkg.sv mcx_ram_macro_pkg.sv mcx_commit_pkg.sv mcx_tag_if.sv mcx_lane_done_if.sv mcx_seq_commit_if.sv mcx_release_if.sv mcx_unpin_if.sv mcx_stat_if.sv mcx_page_free_if.sv mcx_ffs_from.sv mcx_arb_rr.sv mcx_fifo.sv mcx_ram_1r1w.sv mcx_ram_1r1w_tile.sv mcx_commit_hold.sv mcx_commit_pool.sv mcx_commit_pick.sv mcx_commit_lanes.sv mcx_commit_finish.sv mcx_commit.sv mcx_commit_formal_chk.sv mcx_commit_formal.sv
+read_slang --top mcx_commit_formal mcx_pkg.sv mcx_ram_macro_pkg.sv mcx_commit_pkg.sv mcx_tag_if.sv mcx_lane_done_if.sv mcx_seq_commit_if.sv mcx_release_if.sv mcx_unpin_if.sv mcx_stat_if.sv mcx_page_free_if.sv mcx_ffs_from.sv mcx_arb_rr.sv mcx_fifo.sv mcx_ram_1r1w.sv mcx_ram_1r1w_tile.sv mcx_commit_hold.sv mcx_commit_pool.sv mcx_commit_pick.sv mcx_commit_lanes.sv mcx_commit_finish.sv mcx_commit_link.sv mcx_commit_tags.sv mcx_commit_decide.sv mcx_commit_unsent.sv mcx_commit.sv mcx_commit_formal_chk.sv mcx_commit_formal.sv
 prep -top mcx_commit_formal
 cutpoint w:u_commit.commit_data w:u_commit.result_data w:u_commit.finish_ready
 
@@ -39,6 +39,10 @@ rtl/commit/mcx_commit_pool.sv
 rtl/commit/mcx_commit_pick.sv
 rtl/commit/mcx_commit_lanes.sv
 rtl/commit/mcx_commit_finish.sv
+rtl/commit/mcx_commit_link.sv
+rtl/commit/mcx_commit_tags.sv
+rtl/commit/mcx_commit_decide.sv
+rtl/commit/mcx_commit_unsent.sv
 rtl/commit/mcx_commit.sv
 formal/mcx_commit_formal_chk.sv
 formal/mcx_commit_formal.sv

@@ -92,16 +92,16 @@ endmodule
 bind mcx_commit mcx_commit_formal_chk #(
     .TAG_COUNT(TAG_COUNT),
     .CHAIN_COUNT(CHAIN_COUNT),
-    .RETIRE_SOURCES(RETIRE_SOURCES)
+    .RETIRE_SOURCES(mcx_commit_pkg::RETIRE_SOURCES)
 ) u_formal_chk (
     .clk(clk),
     .rst_n(rst_n),
     .link_valid(link_valid),
     .link_tag(link_tag),
     .link_key(link_key),
-    .live(live),
-    .pred_done(pred_done),
-    .lane_done_seen(lane_done_seen),
-    .retire_valid(retire_valid),
-    .retire_tag(retire_tag)
+    .live(u_tags.live),
+    .pred_done(u_tags.pred_done),
+    .lane_done_seen(u_tags.lane_done_seen),
+    .retire_valid(u_tags.retire_valid),
+    .retire_tag(u_tags.retire_tag)
 );

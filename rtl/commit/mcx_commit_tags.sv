@@ -61,7 +61,11 @@ module mcx_commit_tags
 
   // Retire events: a tag becomes done for its successor
   logic [RETIRE_SOURCES-1:0] retire_valid;
-  logic [TagWidth-1:0] retire_tag[RETIRE_SOURCES];
+  logic [TagWidth-1:0] retire_index[RETIRE_SOURCES];
+  // Retired tags at the full tag width, read only by the bound checkers
+  // verilator lint_off UNUSEDSIGNAL
+  tag_t retire_tag[RETIRE_SOURCES];
+  // verilator lint_on UNUSEDSIGNAL
   logic [TAG_COUNT-1:0] retire_set;
   logic [TAG_COUNT-1:0] succ_done_set;
   logic [TAG_COUNT-1:0] written_set;
@@ -103,23 +107,27 @@ module mcx_commit_tags
       released[started_tag] && !retired[started_tag];
 
   assign retire_valid[RETIRE_RELEASE] = release_handshake && lane_done_seen[release_tag];
-  assign retire_tag[RETIRE_RELEASE] = release_tag;
+  assign retire_index[RETIRE_RELEASE] = release_tag;
   assign retire_valid[RETIRE_COMMIT] = decide_done && !retired[decide_tag];
-  assign retire_tag[RETIRE_COMMIT] = decide_tag;
+  assign retire_index[RETIRE_COMMIT] = decide_tag;
   assign retire_valid[RETIRE_STARTED] = started_open;
-  assign retire_tag[RETIRE_STARTED] = started_tag;
+  assign retire_index[RETIRE_STARTED] = started_tag;
 
   always_comb begin
     retire_set = '0;
     succ_done_set = '0;
     for (int source = 0; source < RETIRE_SOURCES; source++) begin
       if (retire_valid[source]) begin
-        retire_set[retire_tag[source]] = 1'b1;
-        if (has_succ[retire_tag[source]]) begin
-          succ_done_set[succ[retire_tag[source]]] = 1'b1;
+        retire_set[retire_index[source]] = 1'b1;
+        if (has_succ[retire_index[source]]) begin
+          succ_done_set[succ[retire_index[source]]] = 1'b1;
         end
       end
     end
+  end
+
+  for (genvar source = 0; source < RETIRE_SOURCES; source++) begin : g_retire_tag
+    assign retire_tag[source] = tag_t'(retire_index[source]);
   end
 
   logic [TAG_COUNT-1:0] link_onehot;
