@@ -89,6 +89,9 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
    ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, ``EVT_PROD`` stops short of the failed event slot while ``EVENTS_LOST`` counts the event and the next ``EVENTS_LOST`` record reports it, and a later MSI arrives"
    ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
+   ``top_mem_error_writeback``, "Tenant 3 holds one cache way. Inbound SA 49 passes four packets, is written back by FLUSH, passes four more, and is evicted by a miss on SA 177 while its write-back fails. Then a replay of its sixth packet and a new one, SA_UPDATE and STATS_READ of SA 49, two more packets, SA_DELETE, SA_ADD with new keys and three packets. Outbound SA 64 of tenant 4 does the same, with its write-back failing under FLUSH.", "One ``MEM_ERROR`` event (access 3) per SA. SA_UPDATE and STATS_READ complete with ``MEM_ERROR``, every packet of the blocked SA (the replay too) is ``SA_INVALID`` and its record is not read, SA_DELETE and SA_ADD complete with ``OK`` and the packets after them pass"
+   ``top_mem_error_delete_wb``, "Tenant 3 writes outbound SA 50 and inbound SA 51 back by FLUSH, passes packets on both, and deletes both while their write-backs fail. Then packets of both, STATS_READ and SA_ADD of SA 50 while its old record is still valid, more packets of SA 50, and SA_ADD of both after the driver clears the valid bytes.", "Both SA_DELETEs complete with ``MEM_ERROR`` and one ``MEM_ERROR`` event (access 3) names each SA. Packets of SA 50 are ``SA_INVALID`` and its record is not read, those of SA 51 are ``UNKNOWN_SPI``. STATS_READ completes with ``MEM_ERROR`` and SA_ADD with ``BAD_CONFIG``, the later packets still do not pass, and both SAs work once added again."
+   ``top_mem_error_lease_evict``, "``SEQ_LEASE`` of 8. An outbound SA's renewal fails while packets go one at a time. Then SA_UPDATE, two packets, FLUSH, two packets that fill the record again, SA_UPDATE, two packets, SA_DELETE and SA_ADD with new keys, and three packets.", "Every packet after the expiry is ``HARD_LIFE``, through both SA_UPDATEs and the fill, and counted per SA. One ``MEM_ERROR`` event (access 2) and no ``HARD_LIFE`` event. The SA added again passes."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
@@ -253,7 +256,11 @@ stored. Every other access is answered OKAY with the usual latency and order.
 An error on a context record is handed to the reference model as it is
 answered: a fill read raises a ``MEM_ERROR`` event with access code 1, a lease
 write expires the SA and raises access code 2, and a full write-back raises
-access code 3.
+access code 3 and blocks the SA index in the model. The model keeps a lease
+expiry through SA_UPDATE, and takes a record in host memory to hold a valid SA
+only once a FLUSH that the test issued has written it back with an OKAY
+response. While the index is blocked, SA_ADD then completes with
+``BAD_CONFIG`` until the test clears the record's valid byte.
 
 In these tests tenants 1 and 2 send good traffic each way throughout, one frame
 every 100 cycles (``+background_gap``), and the model checks every frame.
@@ -323,7 +330,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
-   "Memory errors on lease writes", ``top_mem_error_lease``, "``seq_lease_error_fill``, ``seq_lease_error_renew``"
+   "Blocked SAs after a failed write-back", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``", none
+   "Memory errors on lease writes", "``top_mem_error_lease``, ``top_mem_error_lease_evict``", "``seq_lease_error_fill``, ``seq_lease_error_renew``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
@@ -334,7 +342,8 @@ wrong and zero inbound checksums), DR-07 (``top_isolation_thrash``,
 (``top_inbound_commands_lanes``), DR-11 and DR-13 (``top_reset_mid_traffic``),
 DR-15 (``top_fairness_two_way``), DR-17 (``top_reset_mid_traffic`` and
 ``top_reset_open_frames`` reset inside frames, ``top_mixed`` truncates frames
-with ``sof``) and DR-25 (``top_flush_two_way``).
+with ``sof``), DR-25 (``top_flush_two_way``), DR-34 (``top_mem_error_writeback``
+and ``top_mem_error_delete_wb``) and DR-35 (``top_mem_error_lease_evict``).
 
 Cover points
 ------------
@@ -370,6 +379,9 @@ planned bin to ``PATH`` at the end of the test, hit or not, for example::
    ``reset_open``, ``port``, "``host_in``, ``net_in``, ``net_out``, ``host_out``", A port with a frame open when ``rst_n`` falls, "``top_reset_mid_traffic``, ``top_reset_open_frames``"
    ``net_out_frame``, ``kind``, "``stored_free``, ``stored_held``, ``cut_through_free``, ``cut_through_held``", "Every frame on network egress. It is cut-through when ``tvalid`` drops inside it, and held when ``tready`` is low on a valid beat.", "``top_mixed``, ``top_lengths``"
    ``command``, ``opcode_status``, "``<opcode>_<status>`` for each status the opcode can return (listed below), and ``other_bad_opcode``", Every completion, "``top_command_status``, and every test for ``sa_add_ok``, ``tenant_set_ok`` and ``stats_read_ok``"
+   ``mem_error``, ``access``, "``fill_out``, ``lease_out``, ``write_back_out``, ``fill_in``, ``write_back_in``", "Every error response on a context record, by the SA's direction", "``top_mem_error_fill``, ``top_mem_error_lease``, ``top_mem_error_writes``, ``top_mem_error_writeback``"
+   ``blocked``, ``request``, "``packet_out``, ``packet_in``, ``sa_update``, ``stats_read``, ``sa_delete``, ``sa_add_bad_config``, ``sa_add_ok``", "Every request on a blocked SA index that the model decides", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``"
+   ``lease_expiry``, ``kept``, "``sa_update``, ``refill``", "SA_UPDATE of an SA expired on a lease error, and its packets after FLUSH", ``top_mem_error_lease_evict``
 
 Outbound UDP checksums are never checked, so ``ingress_out`` has no
 ``udp_csum`` bin. ``drop_out`` leaves out the reasons that only an inbound
@@ -391,7 +403,10 @@ With every test in ``dv/top/tests.list``, the planned bins are hit except
 ``sa_add_table_full``, because no test fills both buckets of an SPI.
 ``top_mem_error_command`` hits every ``mem_error`` bin, ``top_mem_error_fill``
 hits ``drop_in.reason.sa_invalid``, and the directed tests of the table above
-hit the others that the earlier tests missed.
+hit the others that the earlier tests missed. The ``blocked`` and
+``lease_expiry`` bins and ``mem_error.access.write_back_in`` are hit only by
+the tests of blocked SAs and lease expiry, so they stay unhit while those tests
+are marked ``known-fail``, which coverage leaves out.
 
 Readings of the specification
 -----------------------------

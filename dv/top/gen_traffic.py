@@ -1451,8 +1451,91 @@ def mem_error_lease(scenario):
     mem_outbound(scenario, renewed, 4)
 
 
+def mem_error_writeback(scenario):
+    """Tenant 3 holds one way. Its inbound SA 49 is written back once, passes more packets and is
+    then evicted by SA 177 with a failed write-back. A replay of one of those packets and new ones
+    follow before and after SA_UPDATE and STATS_READ, and the SA is deleted and added again.
+    Tenant 4 does the same with outbound SA 64, whose write-back fails under FLUSH."""
+    mem_error_background(scenario, 200)
+    scenario.tenant(3, DEFAULT_DROP, 48, 256)
+    scenario.tenant_limits(3, mshr_cap=8, occupancy_cap=1, buf_min=96, buf_quota=600)
+    inbound = scenario.add_sa(49, 3, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    evicting = scenario.add_sa(177, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.sas.append(inbound.rekeyed(scenario.rng))
+    inbound_again = scenario.add_sa(49, 3, DIR_IN, GCM256, TRANSPORT, 0, 0, phase=1)
+    for _ in range(4):
+        mem_inbound(scenario, inbound, 1)
+    accepted = [mem_inbound(scenario, inbound, 2) for _ in range(4)]
+    for _ in range(2):
+        mem_outbound(scenario, evicting, 3)
+    mem_group(scenario.replay(accepted[1]), 4)
+    mem_inbound(scenario, inbound, 4)
+    for _ in range(2):
+        mem_inbound(scenario, inbound, 5)
+    for _ in range(3):
+        mem_inbound(scenario, inbound_again, 6)
+
+    scenario.tenant(4, DEFAULT_DROP, 64, 16)
+    outbound = scenario.add_sa(64, 4, DIR_OUT, GCM256, TUNNEL6, 0, 0)
+    scenario.sas.append(outbound.rekeyed(scenario.rng))
+    outbound_again = scenario.add_sa(64, 4, DIR_OUT, GCM128, TUNNEL4, 1, 0, phase=1)
+    for group in (7, 8):
+        for _ in range(3):
+            mem_outbound(scenario, outbound, group)
+    for group in (9, 10):
+        for _ in range(2):
+            mem_outbound(scenario, outbound, group, dropped=True)
+    for _ in range(3):
+        mem_outbound(scenario, outbound_again, 11)
+
+
+def mem_error_delete_wb(scenario):
+    """Tenant 3 writes an outbound and an inbound SA back once, then deletes both while their
+    write-backs fail. Packets of both follow, SA_ADD meets the valid record left in memory, more
+    packets follow, and both are added again once the driver clears their valid bytes."""
+    mem_error_background(scenario, 200)
+    scenario.tenant(3, DEFAULT_DROP, 48, 16)
+    outbound = scenario.add_sa(50, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    inbound = scenario.add_sa(51, 3, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    outbound_again = scenario.add_sa(50, 3, DIR_OUT, GCM128, TRANSPORT, 0, 0, phase=1)
+    inbound_again = scenario.add_sa(51, 3, DIR_IN, GCM256, TUNNEL4, 0, 0, phase=1)
+    for group in (1, 2):
+        for _ in range(2):
+            mem_outbound(scenario, outbound, group)
+            mem_inbound(scenario, inbound, group)
+    for _ in range(3):
+        mem_outbound(scenario, outbound, 3, dropped=True)
+    for _ in range(2):
+        mem_inbound(scenario, inbound, 3)
+    for _ in range(2):
+        mem_outbound(scenario, outbound, 4, dropped=True)
+    for _ in range(3):
+        mem_outbound(scenario, outbound_again, 5)
+        mem_inbound(scenario, inbound_again, 5)
+
+
+def mem_error_lease_evict(scenario):
+    """Tenant 3 with one outbound SA under a lease of eight numbers. Its renewal fails, then
+    SA_UPDATE, FLUSH and a fill, SA_UPDATE again, and a delete and add."""
+    mem_error_background(scenario, 200)
+    scenario.tenant(3, DEFAULT_DROP, 48, 16)
+    expired = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.sas.append(expired.rekeyed(scenario.rng))
+    again = scenario.add_sa(48, 3, DIR_OUT, GCM128, TUNNEL6, 1, 0, phase=1)
+    mem_outbound(scenario, expired, 1)
+    for _ in range(13):
+        mem_outbound(scenario, expired, 2)
+    for group in (3, 4, 5):
+        for _ in range(2):
+            mem_outbound(scenario, expired, group)
+    for _ in range(3):
+        mem_outbound(scenario, again, 6)
+
+
 SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_command,
-                 mem_error_writes=mem_error_writes, mem_error_lease=mem_error_lease)
+                 mem_error_writes=mem_error_writes, mem_error_lease=mem_error_lease,
+                 mem_error_writeback=mem_error_writeback, mem_error_delete_wb=mem_error_delete_wb,
+                 mem_error_lease_evict=mem_error_lease_evict)
 
 
 def main():

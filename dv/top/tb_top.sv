@@ -1682,6 +1682,19 @@ module tb_top;
     mem_command("NOP", record, STATUS_OK);
   endtask
 
+  // Send a group whose miss evicts an SA, and fail that write-back
+  task automatic evict_write_error(sa_c sa, int group, int resp, string name);
+    int total;
+    int writes;
+    total = memory.errors.size() + 1;
+    writes = record_accesses(sa, 1);
+    fail_record_write(sa, STROBES_FULL, resp);
+    mem_send(group, sa.tenant);
+    expect_mem_errors(total, name);
+    check_accesses(name, sa, 1, writes + 1);
+    check_mem_status(name);
+  endtask
+
   // Delete an SA whose last write-back failed
   // Its record holds the SA only if an earlier write-back stored it, which the specification
   // leaves open, so NO_SA is taken as well as OK.
@@ -1708,7 +1721,6 @@ module tb_top;
     int msi_before;
     logic [31:0] lost;
     logic [31:0] lost_before;
-    int writes;
     logic [31:0] produced;
     longint start;
     evicted = victim(48);
@@ -1717,13 +1729,7 @@ module tb_top;
 
     // Evict an SA whose write-back fails, then delete it as a driver should
     mem_send(1, 3);
-    total = memory.errors.size() + 1;
-    writes = record_accesses(evicted, 1);
-    fail_record_write(evicted, STROBES_FULL, 3);
-    mem_send(2, 3);
-    expect_mem_errors(total, "write-back on eviction");
-    check_accesses("write-back on eviction", evicted, 1, writes + 1);
-    check_mem_status("write-back on eviction");
+    evict_write_error(evicted, 2, 3, "write-back on eviction");
     delete_stale(evicted, "SA_DELETE after a failed write-back");
 
     // SA_DELETE takes effect on chip and the driver clears the record
@@ -1809,6 +1815,18 @@ module tb_top;
                      from, lease));
   endfunction
 
+  // Fail a renewal, with one packet at a time so that the expiry falls between two packets
+  // The first packet goes before the rule, so that no lease write of SA_ADD meets it.
+  task automatic renewal_error(sa_c sa, int group);
+    int total;
+    mem_send(1, sa.tenant);
+    total = memory.errors.size() + 1;
+    fail_record_write(sa, STROBES_PARTIAL, 2);
+    mem_send(group, sa.tenant, 1);
+    expect_mem_errors(total, "lease renewal");
+    check_lease_error(sa, lease_acked.exists(sa.index) ? lease_acked[sa.index] : 0);
+  endtask
+
   // Lease write errors at a renewal and at a fill
   task automatic mem_error_lease();
     sa_c renewed;
@@ -1819,14 +1837,8 @@ module tb_top;
     renewed = victim(48);
     filled = victim(49);
 
-    // Renewal, with one packet at a time so that the expiry falls between two packets
-    // The first packet goes before the rule, so that no lease write of SA_ADD meets it.
-    mem_send(1, 3);
-    total = memory.errors.size() + 1;
-    fail_record_write(renewed, STROBES_PARTIAL, 2);
-    mem_send(5, 3, 1);
-    expect_mem_errors(total, "lease renewal");
-    check_lease_error(renewed, lease_acked.exists(renewed.index) ? lease_acked[renewed.index] : 0);
+    // Renewal
+    renewal_error(renewed, 5);
     $display("[%0d] SA %0d sent %0d packets under leases up to %0d", tb_top_pkg::cycle,
              renewed.index, renewed.sent_packets,
              lease_acked.exists(renewed.index) ? lease_acked[renewed.index] : 0);
@@ -1849,6 +1861,181 @@ module tb_top;
     mem_send(4, 3, 1);
   endtask
 
+  // Blocked SAs and a lease-error expiry kept in the record
+  function automatic sa_c scenario_sa(int index, int phase);
+    foreach (scenario.sas[i])
+      if (scenario.sas[i].index == index && scenario.sas[i].phase == phase) return scenario.sas[i];
+    fail($sformatf("the scenario has no SA %0d in phase %0d", index, phase));
+    return null;
+  endfunction
+
+  task automatic mem_flush(int tenant, int expected, string name);
+    int status;
+    driver.flush(tenant, status);
+    $display("[%0d] %s: FLUSH of tenant %0d, status %0d, expected %0d", tb_top_pkg::cycle, name,
+             tenant, status, expected);
+    if (status != expected) fail($sformatf("%s: FLUSH status %0d, expected %0d", name, status, expected));
+  endtask
+
+  // Store the tenant's records with an OKAY write-back, so that memory holds each SA as valid
+  task automatic store_records(sa_c first, sa_c second = null);
+    mem_flush(first.tenant, STATUS_OK, "store");
+    model.record_stored(first.index);
+    if (second != null) model.record_stored(second.index);
+  endtask
+
+  // Per-SA counters against the model
+  task automatic check_sa_counters(sa_c sa, string name);
+    int status;
+    longint unsigned counters[14];
+    driver.stats_read(0, sa.tenant, sa.index, sa.dir, status, counters);
+    if (status != STATUS_OK) fail($sformatf("%s: STATS_READ SA %0d status %0d", name, sa.index, status));
+    foreach (counters[i])
+      if (status == STATUS_OK && counters[i] != model.sa_counter(sa, i))
+        fail($sformatf("%s: SA %0d counter %0d is %0d, expected %0d", name, sa.index, i,
+                       counters[i], model.sa_counter(sa, i)));
+    $display("[%0d] %s: SA %0d counters read, %0d sent and %0d HARD_LIFE drops expected",
+             tb_top_pkg::cycle, name, sa.index, model.sa_counter(sa, 0),
+             sa.drops[DROP_HARD_LIFE]);
+  endtask
+
+  task automatic mem_sa_add(sa_c sa, string name);
+    int status;
+    int expected;
+    expected = model.sa_add(sa, sa.tenant);
+    driver.sa_add(sa, sa.tenant, status);
+    $display("[%0d] %s: SA_ADD %0d, status %0d, expected %0d", tb_top_pkg::cycle, name, sa.index,
+             status, expected);
+    if (status != expected)
+      fail($sformatf("%s: SA_ADD %0d status %0d, expected %0d", name, sa.index, status, expected));
+  endtask
+
+  task automatic mem_sa_delete(sa_c sa, string name, int expected_status = -1);
+    byte unsigned record[128];
+    int expected;
+    expected = model.sa_delete(sa.index, sa.tenant);
+    if (expected_status >= 0) expected = expected_status;
+    command_record(OP_SA_DELETE, sa.tenant, sa.index, record);
+    mem_command({name, ": SA_DELETE"}, record, expected);
+  endtask
+
+  task automatic mem_sa_update(sa_c sa, string name);
+    byte unsigned record[128];
+    update_record(sa, record);
+    mem_command({name, ": SA_UPDATE"}, record, model.sa_update(scenario_sa(sa.index, UPDATE_PHASE),
+                                                               sa.tenant));
+  endtask
+
+  task automatic mem_stats_read(sa_c sa, string name);
+    byte unsigned record[128];
+    command_record(OP_STATS_READ, sa.tenant, sa.index, record);
+    record[CMD_OFF_FLAGS] = sa.dir << CMD_FLAG_DIR_IN;
+    mem_command({name, ": STATS_READ"}, record, model.command_status(record));
+  endtask
+
+  // Fail the write-back of an SA under a FLUSH of its tenant
+  task automatic flush_write_error(sa_c sa, string name);
+    int total;
+    total = memory.errors.size() + 1;
+    fail_record_write(sa, STROBES_FULL, 2);
+    mem_flush(sa.tenant, STATUS_MEM_ERROR, name);
+    expect_mem_errors(total, name);
+    check_mem_status(name);
+  endtask
+
+  // An SA whose write-back failed: packets dropped with no fill, commands refused, then recovery
+  task automatic blocked_sa_checks(sa_c sa, int packets, string name);
+    int reads;
+    reads = record_accesses(sa, 0);
+    mem_send(packets, sa.tenant);
+    mem_sa_update(sa, name);
+    mem_stats_read(sa, name);
+    mem_send(packets + 1, sa.tenant);
+    check_accesses({name, ", packets and commands"}, sa, 0, reads);
+    mem_sa_delete(sa, name);
+    mem_sa_add(scenario_sa(sa.index, 1), name);
+    mem_send(packets + 2, sa.tenant);
+  endtask
+
+  // Inbound SA 49 is evicted, outbound SA 64 is flushed, and both write-backs fail
+  task automatic mem_error_writeback();
+    sa_c inbound;
+    sa_c outbound;
+    inbound = victim(49);
+    outbound = victim(64);
+
+    // Store the inbound record, then move its window past the stored one
+    mem_send(1, 3);
+    store_records(inbound);
+    mem_send(2, 3);
+    evict_write_error(inbound, 3, 2, "inbound write-back on eviction");
+    blocked_sa_checks(inbound, 4, "blocked inbound SA");
+
+    // The same for the outbound SA under FLUSH
+    mem_send(7, 4);
+    store_records(outbound);
+    mem_send(8, 4);
+    flush_write_error(outbound, "outbound write-back under FLUSH");
+    blocked_sa_checks(outbound, 9, "blocked outbound SA");
+  endtask
+
+  // SA_DELETE write-backs that fail leave valid records, which nothing may read again
+  task automatic mem_error_delete_wb();
+    sa_c deleted[2];
+    int reads;
+    deleted = '{victim(50), victim(51)};
+    mem_send(1, 3);
+    store_records(deleted[0], deleted[1]);
+    mem_send(2, 3);
+    foreach (deleted[i]) begin
+      int total;
+      total = memory.errors.size() + 1;
+      fail_record_write(deleted[i], STROBES_FULL, i ? 3 : 2);
+      mem_sa_delete(deleted[i], $sformatf("SA %0d with a write-back error", deleted[i].index),
+                    STATUS_MEM_ERROR);
+      expect_mem_errors(total, "SA_DELETE write-back");
+      check_mem_status("SA_DELETE write-back");
+    end
+
+    // Packets never revive the outbound SA, before or after an SA_ADD that meets its record
+    reads = record_accesses(deleted[0], 0);
+    mem_send(3, 3);
+    check_accesses("packets after a failed SA_DELETE write-back", deleted[0], 0, reads);
+    mem_stats_read(deleted[0], "deleted SA");
+    mem_sa_add(scenario_sa(deleted[0].index, 1), "stale record");
+    mem_send(4, 3);
+
+    // The driver clears both valid bytes, and both SAs are added again
+    foreach (deleted[i]) begin
+      memory.write8(record_address(deleted[i].index) + CTX_OFF_VALID, 0);
+      model.record_cleared(deleted[i].index);
+      mem_sa_add(scenario_sa(deleted[i].index, 1), "cleared record");
+    end
+    mem_send(5, 3);
+  endtask
+
+  // A lease-error expiry outlasts SA_UPDATE, eviction and a fill
+  task automatic mem_error_lease_evict();
+    sa_c expired;
+    expired = victim(48);
+    renewal_error(expired, 2);
+    if (!expired.lease_expired) fail("the failed lease renewal did not expire the SA in the model");
+    check_mem_status("lease renewal");
+    mem_sa_update(expired, "cached");
+    mem_send(3, 3);
+
+    // Evict the line, fill it again, and update once more
+    mem_flush(3, STATUS_OK, "evict");
+    mem_send(4, 3);
+    coverage.sample_lease_expiry("refill");
+    mem_sa_update(expired, "filled again");
+    mem_send(5, 3);
+    check_sa_counters(expired, "expired SA");
+    mem_sa_delete(expired, "expired SA");
+    mem_sa_add(scenario_sa(expired.index, 1), "expired SA");
+    mem_send(6, 3);
+  endtask
+
   task automatic drive_mem_error();
     logic [31:0] status;
     registers.read_ok(REG_STATUS, status);
@@ -1862,6 +2049,9 @@ module tb_top;
       "mem_error_command": mem_error_command();
       "mem_error_writes": mem_error_writes();
       "mem_error_lease": mem_error_lease();
+      "mem_error_writeback": mem_error_writeback();
+      "mem_error_delete_wb": mem_error_delete_wb();
+      "mem_error_lease_evict": mem_error_lease_evict();
       default: fail($sformatf("no steps for %s", test_name));
     endcase
     $display("[%0d] steps done, %0d error responses answered", tb_top_pkg::cycle,

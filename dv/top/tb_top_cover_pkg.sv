@@ -80,6 +80,16 @@ package tb_top_cover_pkg;
     opcode_status: cross opcode, status;
   endgroup
 
+  covergroup mem_error_cg with function sample (int dir_code, int access_code);
+    access: coverpoint {dir_code[0], access_code[1:0]} {
+      bins fill_out = {3'b001};
+      bins lease_out = {3'b010};
+      bins write_back_out = {3'b011};
+      bins fill_in = {3'b101};
+      bins write_back_in = {3'b111};
+    }
+  endgroup
+
   // Name a bin after an enum
   function automatic string short_name(string name, string prefix);
     return name.substr(prefix.len(), name.len() - 1).tolower();
@@ -95,6 +105,7 @@ package tb_top_cover_pkg;
     reset_open_cg reset_open;
     net_out_frame_cg net_out_frame;
     command_cg command;
+    mem_error_cg mem_error;
 
     int unsigned hits[string];
     string planned[$];
@@ -111,6 +122,7 @@ package tb_top_cover_pkg;
       reset_open = new();
       net_out_frame = new();
       command = new();
+      mem_error = new();
       plan_bins();
     endfunction
 
@@ -167,6 +179,13 @@ package tb_top_cover_pkg;
                 "stats_read_no_sa", "stats_read_mem_error", "flush_ok", "flush_bad_field",
                 "flush_mem_error", "other_bad_opcode"};
       plan("command", "opcode_status", pairs);
+
+      // Record errors and what a blocked or lease-expired SA meets afterwards
+      plan("mem_error", "access", '{"fill_out", "lease_out", "write_back_out", "fill_in",
+                                    "write_back_in"});
+      plan("blocked", "request", '{"packet_out", "packet_in", "sa_update", "stats_read",
+                                   "sa_delete", "sa_add_bad_config", "sa_add_ok"});
+      plan("lease_expiry", "kept", '{"sa_update", "refill"});
     endfunction
 
     function void hit(string group, string point, string name);
@@ -240,6 +259,21 @@ package tb_top_cover_pkg;
       opcode_name = opcode <= OP_FLUSH ? short_name(opcode_value.name(), "OP_") : "other";
       command.sample(opcode, status);
       hit("command", "opcode_status", {opcode_name, "_", short_name(status_value.name(), "STATUS_")});
+    endfunction
+
+    function void sample_mem_error(int dir, int access);
+      string names[4] = '{"", "fill", "lease", "write_back"};
+      mem_error.sample(dir, access);
+      hit("mem_error", "access", {names[access & 3], dir == DIR_IN ? "_in" : "_out"});
+    endfunction
+
+    // Blocked SA bins are counted only, because their requests share no common value
+    function void sample_blocked(string request);
+      hit("blocked", "request", request);
+    endfunction
+
+    function void sample_lease_expiry(string step);
+      hit("lease_expiry", "kept", step);
     endfunction
 
     // Write one line per bin

@@ -213,6 +213,7 @@ package tb_top_pkg;
     // Model state
     bit installed;
     bit expired;
+    bit lease_expired;
     bit soft_raised;
     longint unsigned next_seq;
     longint unsigned top;
@@ -228,6 +229,7 @@ package tb_top_pkg;
     function void clear_state();
       installed = 0;
       expired = 0;
+      lease_expired = 0;
       soft_raised = 0;
       next_seq = 1;
       top = 0;
@@ -744,6 +746,12 @@ package tb_top_pkg;
     int outcome_counts[string];
     int update_state[int];
 
+    // Blocked SA indices, and records in host memory that hold a valid SA
+    // The test marks a record stored once a write-back of it has had an OKAY response.
+    bit blocked[int];
+    bit record_live[int];
+    bit live_before_delete[int];
+
     function new(scoreboard_c board);
       this.board = board;
     endfunction
@@ -759,6 +767,9 @@ package tb_top_pkg;
       drop_log.delete();
       drop_dirs.delete();
       events.delete();
+      blocked.delete();
+      record_live.delete();
+      live_before_delete.delete();
       accepted[0] = 0;
       accepted[1] = 0;
       loose_count = '{0, 0};
@@ -787,13 +798,36 @@ package tb_top_pkg;
       return sa >= tenants[tenant].sa_base && sa < tenants[tenant].sa_base + tenants[tenant].sa_count;
     endfunction
 
+    function bit is_blocked(int sa);
+      return blocked.exists(sa) && blocked[sa];
+    endfunction
+
+    function bit is_live(int sa);
+      return record_live.exists(sa) && record_live[sa];
+    endfunction
+
+    function void record_stored(int sa);
+      record_live[sa] = 1;
+    endfunction
+
+    function void record_cleared(int sa);
+      record_live[sa] = 0;
+    endfunction
+
+    // A blocked index still reads its record, which makes a valid stale record BAD_CONFIG
     function int sa_add(sa_c sa, int tenant);
       if (!in_range(tenant, sa.index)) return STATUS_OWNERSHIP;
       if (sas.exists(sa.index) && sas[sa.index].installed) begin
         if (sas[sa.index].tenant != tenant) return STATUS_OWNERSHIP;
         return STATUS_BAD_CONFIG;
       end
+      if (is_blocked(sa.index) && is_live(sa.index)) begin
+        coverage.sample_blocked("sa_add_bad_config");
+        return STATUS_BAD_CONFIG;
+      end
       if (sa.dir == DIR_IN && spi_table.exists(spi_key(sa.tenant, sa.spi))) return STATUS_DUP_SPI;
+      if (is_blocked(sa.index)) coverage.sample_blocked("sa_add_ok");
+      blocked.delete(sa.index);
       sa.clear_state();
       sa.installed = 1;
       sas[sa.index] = sa;
@@ -808,6 +842,12 @@ package tb_top_pkg;
       if (sas[sa].tenant != tenant) return STATUS_OWNERSHIP;
       sas[sa].installed = 0;
       if (sas[sa].dir == DIR_IN) spi_table.delete(spi_key(sas[sa].tenant, sas[sa].spi));
+
+      // Take the delete's write-back as OKAY until an error response says otherwise
+      if (is_blocked(sa)) coverage.sample_blocked("sa_delete");
+      live_before_delete[sa] = is_live(sa);
+      record_live[sa] = 0;
+      blocked.delete(sa);
       return STATUS_OK;
     endfunction
 
@@ -816,13 +856,18 @@ package tb_top_pkg;
       sa_c sa;
       if (!in_range(tenant, update.index)) return STATUS_OWNERSHIP;
       if (!sas.exists(update.index) || !sas[update.index].installed) return STATUS_NO_SA;
+      if (is_blocked(update.index)) begin
+        coverage.sample_blocked("sa_update");
+        return STATUS_MEM_ERROR;
+      end
       sa = sas[update.index];
       if (sa.tenant != tenant) return STATUS_OWNERSHIP;
+      if (sa.lease_expired) coverage.sample_lease_expiry("sa_update");
       sa.life = update.life;
       sa.life_bytes = 0;
       sa.life_packets = 0;
       sa.soft_raised = 0;
-      sa.expired = 0;
+      sa.expired = sa.lease_expired;
       return STATUS_OK;
     endfunction
 
@@ -844,6 +889,10 @@ package tb_top_pkg;
       if (opcode == OP_STATS_READ && record[CMD_OFF_FLAGS][CMD_FLAG_BY_TENANT]) return STATUS_OK;
       if (sa >= SA_COUNT) return STATUS_BAD_FIELD;
       if (!in_range(tenant, sa)) return STATUS_OWNERSHIP;
+      if (is_blocked(sa) && opcode inside {OP_SA_UPDATE, OP_STATS_READ}) begin
+        if (opcode == OP_STATS_READ) coverage.sample_blocked("stats_read");
+        return STATUS_MEM_ERROR;
+      end
       installed = sas.exists(sa) && sas[sa].installed;
       if (installed && sas[sa].tenant != tenant) return STATUS_OWNERSHIP;
       if (opcode == OP_SA_ADD) begin
@@ -857,7 +906,7 @@ package tb_top_pkg;
         if (record[CMD_OFF_SUITE_MODE][3:2] > MODE_TRANSPORT || spi < 256 ||
             (inbound && (window < WINDOW_MIN || window > WINDOW_MAX)))
           return STATUS_BAD_FIELD;
-        if (installed) return STATUS_BAD_CONFIG;
+        if (installed || (is_blocked(sa) && is_live(sa))) return STATUS_BAD_CONFIG;
         if (inbound && spi_table.exists(spi_key(tenant, spi))) return STATUS_DUP_SPI;
         return STATUS_OK;
       end
@@ -952,14 +1001,24 @@ package tb_top_pkg;
     endfunction
 
     // An error response on an access of an SA
-    // A lease write error expires the SA without a HARD_LIFE event.
+    // A lease write error expires the SA without a HARD_LIFE event. A failed write-back blocks the
+    // index, and one of SA_DELETE leaves the record as it was before the delete.
     function void mem_error(int access, int sa);
       if (!sas.exists(sa)) begin
         fail($sformatf("memory error on the record of SA %0d, which the model does not know", sa));
         return;
       end
       raise(EVT_MEM_ERROR, sas[sa].tenant, sa, null, access);
-      if (access == MEM_ACCESS_LEASE) sas[sa].expired = 1;
+      coverage.sample_mem_error(sas[sa].dir, access);
+      if (access == MEM_ACCESS_LEASE) begin
+        sas[sa].expired = 1;
+        sas[sa].lease_expired = 1;
+      end
+      if (access == MEM_ACCESS_WRITE_BACK) begin
+        blocked[sa] = 1;
+        if (!sas[sa].installed && live_before_delete.exists(sa))
+          record_live[sa] = live_before_delete[sa];
+      end
       count($sformatf("memory error access %0d", access));
     endfunction
 
@@ -1037,6 +1096,11 @@ package tb_top_pkg;
       // Lookup and dispatch checks
       if (frame.mem_drop != 0) begin
         drop(frame, DIR_OUT, frame.mem_drop, sas.exists(frame.sa) ? sas[frame.sa] : null);
+        return;
+      end
+      if (is_blocked(frame.sa)) begin
+        coverage.sample_blocked("packet_out");
+        drop(frame, DIR_OUT, DROP_SA_INVALID);
         return;
       end
       if (!sas.exists(frame.sa) || !sas[frame.sa].installed) begin
@@ -1150,6 +1214,11 @@ package tb_top_pkg;
       sa = sas[spi_table[spi_key(frame.tenant, frame.spi)]];
       if (frame.mem_drop != 0) begin
         drop(frame, DIR_IN, frame.mem_drop, sa);
+        return;
+      end
+      if (is_blocked(sa.index)) begin
+        coverage.sample_blocked("packet_in");
+        drop(frame, DIR_IN, DROP_SA_INVALID);
         return;
       end
 
