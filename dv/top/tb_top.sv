@@ -1943,15 +1943,24 @@ module tb_top;
     check_mem_status(name);
   endtask
 
+  // Check that a step read no record of the SA, and count from its end
+  function automatic void no_reads(string step, sa_c sa, ref int reads);
+    check_accesses(step, sa, 0, reads);
+    reads = record_accesses(sa, 0);
+  endfunction
+
   // An SA whose write-back failed: packets dropped with no fill, commands refused, then recovery
   task automatic blocked_sa_checks(sa_c sa, int packets, string name);
     int reads;
     reads = record_accesses(sa, 0);
     mem_send(packets, sa.tenant);
+    no_reads({name, ", packets"}, sa, reads);
     mem_sa_update(sa, name);
+    no_reads({name, ", SA_UPDATE"}, sa, reads);
     mem_stats_read(sa, name);
+    no_reads({name, ", STATS_READ"}, sa, reads);
     mem_send(packets + 1, sa.tenant);
-    check_accesses({name, ", packets and commands"}, sa, 0, reads);
+    no_reads({name, ", packets after the commands"}, sa, reads);
     mem_sa_delete(sa, name);
     mem_sa_add(scenario_sa(sa.index, 1), name);
     mem_send(packets + 2, sa.tenant);
@@ -2000,8 +2009,9 @@ module tb_top;
     // Packets never revive the outbound SA, before or after an SA_ADD that meets its record
     reads = record_accesses(deleted[0], 0);
     mem_send(3, 3);
-    check_accesses("packets after a failed SA_DELETE write-back", deleted[0], 0, reads);
+    no_reads("packets after a failed SA_DELETE write-back", deleted[0], reads);
     mem_stats_read(deleted[0], "deleted SA");
+    no_reads("STATS_READ after a failed SA_DELETE write-back", deleted[0], reads);
     mem_sa_add(scenario_sa(deleted[0].index, 1), "stale record");
     mem_send(4, 3);
 
