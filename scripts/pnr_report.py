@@ -10,6 +10,9 @@ CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 PATH_LINE = re.compile(r"^path (\S+) (setup|hold) (-?\d+(?:\.\d+)?) (\S+) (\S+)$")
 VIOLATIONS_LINE = re.compile(r"Number of violations = (\d+)\.")
+SYNTH_CELLS_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+cells$", re.MULTILINE)
+INSTANCE_LINE = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_]*)\s+\S+\s*\((?:\.|$)", re.MULTILINE)
+PHYSICAL_CELL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 
 
 class ReportError(Exception):
@@ -77,6 +80,21 @@ def read_drc(block_dir):
     return logged
 
 
+def count_cells(block_dir):
+    stat = block_dir / "synth" / "cells.txt"
+    if not stat.is_file():
+        raise ReportError(f"{stat} is missing")
+    counts = SYNTH_CELLS_LINE.findall(stat.read_text())
+    if not counts:
+        raise ReportError(f"{stat} gives no cell count")
+    synthesized = int(counts[-1])
+    routed = sum(1 for name in INSTANCE_LINE.findall((block_dir / "6_final.v").read_text())
+                 if name != "module" and not PHYSICAL_CELL.match(name))
+    if routed == 0:
+        raise ReportError(f"{block_dir / '6_final.v'} holds no cells")
+    return synthesized, routed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/pnr", help="folder of the block results")
@@ -90,7 +108,8 @@ def main():
         print("pnr report: no blocks")
         return 1
 
-    header = f"{'Block':<24} {'Corner':<6} {'Setup (ps)':>11} {'Hold (ps)':>10} {'DRC':>5} {'Unrouted':>9}  Result"
+    header = (f"{'Block':<24} {'Corner':<6} {'Setup (ps)':>11} {'Hold (ps)':>10} {'DRC':>5} {'Unrouted':>9} "
+              f"{'Cells':>9} {'Routed':>9}  Result")
     print(header)
     print("-" * len(header))
     failures = []
@@ -103,12 +122,13 @@ def main():
             drc = read_drc(block_dir)
             if not (block_dir / "6_final.v").is_file():
                 raise ReportError(f"{block_dir / '6_final.v'} is missing")
+            synthesized, routed = count_cells(block_dir)
         except (ReportError, OSError) as error:
             try:
                 drc_text = str(read_drc(block_dir))
             except (ReportError, OSError):
                 drc_text = "-"
-            print(f"{block:<24} {'-':<6} {'-':>11} {'-':>10} {drc_text:>5} {'-':>9}  FAIL")
+            print(f"{block:<24} {'-':<6} {'-':>11} {'-':>10} {drc_text:>5} {'-':>9} {'-':>9} {'-':>9}  FAIL")
             failures.append(f"{block}: {error}")
             continue
         block_ok = drc == 0 and summary["unrouted_nets"] == 0
@@ -118,7 +138,7 @@ def main():
             corner_ok = drc == 0 and summary["unrouted_nets"] == 0 and setup[0] >= 0 and hold[0] >= 0
             block_ok = block_ok and corner_ok
             print(f"{block:<24} {corner:<6} {setup[0]:>11.1f} {hold[0]:>10.1f} {drc:>5} "
-                  f"{summary['unrouted_nets']:>9}  {'ok' if corner_ok else 'FAIL'}")
+                  f"{summary['unrouted_nets']:>9} {synthesized:>9} {routed:>9}  {'ok' if corner_ok else 'FAIL'}")
             for check, (slack, start, end) in (("setup", setup), ("hold", hold)):
                 if slack < 0:
                     paths.append(f"{block} {corner} {check} {slack:.1f} ps from {start} to {end}")
