@@ -43,3 +43,9 @@ export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_summary.tcl
 # Hold repair without the flow's buffer limit
 export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_post.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/global_route_post.tcl
+
+# Port clock at the clock tree delay of the block in every step that times the tree
+export PRE_CTS_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
+export PRE_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/port_clock.tcl

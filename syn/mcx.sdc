@@ -18,6 +18,7 @@ set clock_sources [get_ports -quiet $clock_port]
 if {[llength $clock_sources] > 0} {
   create_clock -name clk -period $clock_period $clock_sources
   set_clock_latency $clock_insertion [get_clocks clk]
+  set_clock_transition 20 [get_clocks clk]
 }
 
 # Port clock for the registers of the neighbouring units, which sit behind a clock tree as well.
@@ -26,7 +27,6 @@ if {[llength $clock_sources] > 0} {
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_ports]
 set_clock_uncertainty 50 [all_clocks]
-set_clock_transition 20 [all_clocks]
 
 # Data inputs and outputs
 set data_inputs [delete_from_list [all_inputs] $clock_sources]
