@@ -72,24 +72,26 @@ following:
    ``CORE_MARGIN``, 2 um, Room for the power ring and the pins.
    ``RTLMP_ARGS``, ``-halo_width 6 -halo_height 2``, "Spacing of the macro placer, see below."
 
-Five hooks add to the flow's steps, all in OpenROAD's own commands. Two of
-them change the floorplan step. ``pnr/floorplan_pre.tcl`` gives a block
-whose core would be under 16 um, or too small for its largest macro and a
-halo, a square core of that size instead, because the power grid needs room
-for its straps. It also takes the reset port ``rst_n`` out of timing until the
-end of the floorplan step (``set_false_path -from``), because the reset net
-reaches every register unbuffered until placement repairs it, and the repair
-of the floorplan step would otherwise size cells for it. ``pnr/floorplan_post.tcl``
-removes that exception again before the constraints are written, so placement,
-the clock tree, routing and the final report time the reset like any other
-input. These are the only timing exceptions of the layout.
+Six hooks add to the flow's steps, all in OpenROAD's own commands but for
+the port clock (see below). Two of them change the floorplan step.
+``pnr/floorplan_pre.tcl`` gives a block whose core would be under 16 um, or
+too small for its largest macro and a halo, a square core of that size
+instead, because the power grid needs room for its straps. It also takes the
+reset port ``rst_n`` out of timing until the end of the floorplan step
+(``set_false_path -from``), because the reset net reaches every register
+unbuffered until placement repairs it, and the repair of the floorplan step
+would otherwise size cells for it. ``pnr/floorplan_post.tcl`` removes that
+exception again before the constraints are written, so placement, the clock
+tree, routing and the final report time the reset like any other input. These
+are the only timing exceptions of the layout.
 
 ``pnr/cts_post.tcl`` and ``pnr/global_route_post.tcl`` repair hold once more
 after the clock tree and after global routing, without the flow's limit of
-hold buffers (a fifth of the cell count). A block with many ports reaches that
-limit, because every path from an input to a register needs hold buffers (see
-below). ``pnr/final_summary.tcl`` runs after the flow's final report and
-writes ``summary.txt``.
+hold buffers (a fifth of the cell count), which a block with many ports can
+reach. ``pnr/port_clock.tcl`` runs before the clock tree, global routing,
+detailed routing and the final report, and before the extra hold repair, and
+keeps the port clock on the block's clock tree. ``pnr/final_summary.tcl`` runs
+after the flow's final report and writes ``summary.txt``.
 
 The macro placer keeps 6 um on each side of a macro (``RTLMP_ARGS``), so
 neighbouring macros are 12 um apart, while the keep-out for standard cells
@@ -101,17 +103,35 @@ could not bring them out between two macros.
 The flow stops at the routed netlist and its reports. The GDS merge is not
 part of ``make pnr``.
 
-Hold at the ports
------------------
+Clocks at the ports
+-------------------
 
-The constraints give the clock no latency, so an input changes 47 ps after the
-ideal clock edge (the minimum input delay of 2 %) while the registers of a
-block see the edge 70 to 110 ps later, after the clock tree. Every path from an
-input to a register therefore needs hold buffers of about the insertion delay,
-which the layout adds. In ``mcx_parser`` they take the 2,864 cells of synthesis
-to 9,385 after routing. In the engine the launching register also sits behind
-a clock tree, so this padding is only needed at the block borders of the
-layout.
+Every port is timed against a virtual port clock (``clk_ports``) of the
+engine's period, which stands for the registers of the neighbouring units.
+Those registers sit behind a clock tree as well, so the port clock is given
+the delay of that tree as source latency. Synthesis takes the estimate of
+``syn/mcx.sdc`` (60 ps), and the engine clock carries the same delay as ideal
+latency until its tree is built. A source latency is used because every clock
+is set propagated after the clock tree, and an ideal latency on a virtual
+clock would then be dropped.
+
+In layout, ``pnr/port_clock.tcl`` sets the latency of the port clock in every
+step after placement to the arrival of the engine clock at the block's own
+registers, the earliest arrival of all corners as the early latency and the
+latest as the late one. The trees of the blocks range from about 30 ps in
+``mcx_fifo`` to about 350 ps in ``mcx_parser``, so no single figure fits them
+all. An input therefore changes at least 47 ps (the minimum input delay) after
+the clock reaches the registers, and the hold buffers at the inputs only make
+up the difference to the clock uncertainty of 50 ps and the hold time of the
+register. With port delays taken from the ideal clock edge instead, every path
+from an input to a register needs hold buffers of about the whole insertion
+delay, and ``mcx_egress`` grew from 13,956 to 42,322 cells in layout.
+
+Note that one latency spans both corners. The early latency is the tree at
+the fast corner and the late one the tree at the slow corner, so the ports are
+checked with the difference between the two as extra margin. This margin
+applies to hold at an input at the slow corner, to hold at an output at the
+fast corner and to setup at an output at the slow corner.
 
 Blocks
 ------
@@ -138,44 +158,48 @@ the engine's longest logic per stage and its largest shares of cells:
   buffer, which hold the wide selects, counters and RAM-backed tables found
   throughout the control path.
 
+The units whose logic sits almost wholly in sub-units (the ESP writer, GHASH,
+the packet store, commit and dispatch) are wiring around them, so their
+sub-units stand for the whole unit. Three sub-units are laid out at a reduced
+size, because at full size they are past 40,000 cells. The logic per entry is
+the same at both sizes, and a lookup over the entries is one level shallower.
+
+.. csv-table::
+   :header: Block, Parameter, "Engine size", "Cells at full size"
+   :widths: 30, 25, 20, 25
+
+   ``mcx_commit_tags``, ``TAG_COUNT=128``, 256 tags, "43,864"
+   ``mcx_sched_lists``, ``TENANT_COUNT=32``, 64 tenants, "about 55,000"
+   ``mcx_cache_tags``, ``SETS=32``, 128 sets, "over 40,000"
+
+The three queues of the dispatch stage are ``mcx_fifo_ram`` blocks at their
+engine widths (``mcx_dispatch_templates``, ``mcx_dispatch_checks`` and
+``mcx_dispatch_keys``). ``mcx_parser`` has grown to 99,074 cells since its stream
+sideband took the full ingress width, and it is laid out whole.
+
 A sub-unit is timed with the same port budgets as a unit (20 % of the period
 at each port). Where the engine joins two sub-units by a register this is
 stricter than the design needs, and where it joins them by logic it is looser.
+``mcx_esp_patch`` and ``mcx_esp_icv_place`` are logic from input to output,
+so each of their paths carries both port budgets.
 
 .. csv-table::
-   :header: Unit, Cells (``make synth-units``), Laid out as
-   :widths: 20, 15, 65
+   :header: Unit, Laid out as
+   :widths: 20, 80
 
-   ``mcx_gcm_lane`` (six), "not in the table", "``mcx_aes_round``, ``mcx_gf128_mul``, and ``mcx_esp_reader`` of its ``mcx_esp_frame``"
-   ``mcx_sa_cache``, "276,327", "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``"
-   ``mcx_cmd_mgr``, "89,754", "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``"
-   ``mcx_esp_frame``, "146,971", ``mcx_esp_reader``
-   ``mcx_commit``, "83,899", "``mcx_commit_pool``, ``mcx_commit_finish``"
-   ``mcx_buf``, "60,932", "``mcx_admission``, ``mcx_ingress_wr``"
-   ``mcx_stats``, "56,569", "``mcx_stats_counters``, ``mcx_stats_summary``"
-   ``mcx_seq_replay``, "43,450", "``mcx_seq_window``, ``mcx_seq_out``"
-   ``mcx_sched``, "not in the table", "``mcx_dispatch_decide``, ``mcx_drr_dir``, ``mcx_token_bucket``"
+   ``mcx_gcm_lane`` (six), "``mcx_aes_round``, ``mcx_gf128_mul``, ``mcx_ghash_stream``, and ``mcx_esp_reader`` of its ``mcx_esp_frame``"
+   ``mcx_esp_frame``, "``mcx_esp_reader``, and for the writer ``mcx_esp_cells``, ``mcx_esp_finish``, ``mcx_esp_finish_bank`` (one of two), ``mcx_esp_patch`` and ``mcx_esp_icv_place`` (one of four)"
+   ``mcx_sa_cache``, "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``, ``mcx_cache_tags`` (32 sets)"
+   ``mcx_cmd_mgr``, "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``, ``mcx_cmd_exec``"
+   ``mcx_commit``, "``mcx_commit_pool``, ``mcx_commit_finish``, ``mcx_commit_tags`` (128 tags), ``mcx_commit_link``, ``mcx_commit_decide``, ``mcx_commit_unsent``"
+   ``mcx_buf``, "``mcx_admission``, ``mcx_ingress_wr``, ``mcx_buf_wr_arb``, ``mcx_xbar``, ``mcx_buf_links``"
+   ``mcx_stats``, "``mcx_stats_counters``, ``mcx_stats_summary``"
+   ``mcx_seq_replay``, "``mcx_seq_window``, ``mcx_seq_out``"
+   ``mcx_sched``, "``mcx_dispatch_decide``, ``mcx_dispatch_ctx``, ``mcx_dispatch_handoff``, the three dispatch queues, ``mcx_esp_hdr``, ``mcx_drr_dir``, ``mcx_token_bucket``, ``mcx_sched_lists`` (32 tenants)"
 
-The following sub-units are past 40,000 cells, have no size parameter and are
-not split further in the RTL, so they are not laid out. Each needs a split or a
-size parameter before it can be.
-
-.. csv-table::
-   :header: Sub-unit, Unit, Contents
-   :widths: 25, 20, 55
-
-   ``mcx_cache_tags``, ``mcx_sa_cache``, "Line tags, pin counts, ages and idle times of 1,024 lines, read by ``mcx_cache_read``."
-   ``mcx_esp_writer``, ``mcx_esp_frame``, The writer of the framed packet into the buffer.
-   ``mcx_dispatch``, ``mcx_sched``, "The dispatch stage around ``mcx_dispatch_decide``."
-   ``mcx_sched_lists``, ``mcx_sched``, The per-tenant lists of the scheduler.
-   ``mcx_ghash``, ``mcx_gcm_lane``, "GHASH with its three multipliers, which are laid out as ``mcx_gf128_mul``."
-   ``mcx_cmd_exec``, ``mcx_cmd_mgr``, "The command executor, whose key expansion and H-power unit are laid out."
-   ``mcx_pkt_buf``, ``mcx_buf``, The page store and crossbar of the packet buffer.
-
-The logic that ``mcx_commit`` holds itself, outside its sub-units, is not laid
-out either. Smaller sub-units of the same kinds as those above (the key slots
-of a lane, the write-back and command stages of the cache, the retry and flush
-stages of the scheduler) are left out to keep the run short.
+Smaller sub-units of the same kinds as those above (the key slots of a lane,
+the write-back and command stages of the cache, the retry and flush stages of
+the scheduler) are left out to keep the run short.
 
 Results
 -------
