@@ -310,8 +310,8 @@ Such a lock takes no MSHR and reads no record, its unlock is answered at once,
 and the command completes with ``MEM_ERROR``. Other locks read the record as
 usual and return the bit with their grant, and packets that joined such a fill
 are moved as drops. The unlock frees the line of a blocked SA that was not
-deleted, so a lock cannot leave the old record cached. An install clears the bit, and so does the write-back of
-a deleted record with an OKAY response.
+deleted, so a lock cannot leave the old record cached. An install clears the
+bit, and so does the write-back of a deleted record with an OKAY response.
 
 Updates are read-modify-write and take the read port for one cycle, in which
 the tag read stage takes no item. They wait in a four-entry queue, of which
