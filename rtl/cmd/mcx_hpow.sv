@@ -43,14 +43,18 @@ module mcx_hpow #(
   logic [127:0] multiply_a;
   logic [127:0] multiply_b;
   logic [127:0] product;
+  logic [2**ROUND_W-1:0][127:0] round_key_slots;
 
   assign busy = state != IDLE;
   assign last_round = int'(round) == (aes256_q ? ROUNDS_256 : ROUNDS_128);
 
+  // Widen the round keys to every round number, so every round reads a defined key
+  assign round_key_slots = (2 ** ROUND_W * 128)'(round_keys);
+
   // H = E(K, 0), one round per cycle
   mcx_aes_round u_round (
       .state_in   (cipher_state),
-      .round_key  (round_keys[round]),
+      .round_key  (round_key_slots[round]),
       .final_round(last_round),
       .bypass     (1'b0),
       .state_out  (round_out)

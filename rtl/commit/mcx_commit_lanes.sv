@@ -18,7 +18,7 @@ module mcx_commit_lanes
   logic [LANES-1:0] grant;
   logic [LANE_W-1:0] grant_index;
   logic [LANES-1:0] held_valid;
-  lane_done_t results[LANES];
+  lane_done_t results[2**LANE_W];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // Register each lane result at the lane border, with ready from a flop, so neither the
@@ -77,6 +77,11 @@ module mcx_commit_lanes
     end else begin
       done_valid <= |grant;
     end
+  end
+
+  // Pad the results to every lane number, so every grant index reads a defined entry
+  for (genvar lane = LANES; lane < 2 ** LANE_W; lane++) begin : g_pad
+    assign results[lane] = '0;
   end
 
   always_ff @(posedge clk) begin

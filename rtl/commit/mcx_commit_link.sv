@@ -49,10 +49,14 @@ module mcx_commit_link
   commit_info_t link_info;
   chain_tail_t tail_read;
   logic [CHAIN_COUNT-1:0] tail_written;
+  logic [2**CHAIN_KEY_W-1:0] tail_written_keys;
 
   assign take_key = chain_key(
       dispatch.chain_is_sa, dispatch.chain_slot, dispatch.dir, dispatch.tenant
   );
+
+  // Widen the written flags to every key value, so every key reads a defined flag
+  assign tail_written_keys = (2 ** CHAIN_KEY_W)'(tail_written);
 
   // Register the dispatch; a tail written last cycle is forwarded around the RAM
   always_ff @(posedge clk) begin
@@ -68,7 +72,7 @@ module mcx_commit_link
       link_tag <= dispatch.free_tag;
       link_key <= take_key;
       link_bypass <= link_valid && link_key == take_key;
-      tail_known <= tail_written[take_key] || (link_valid && link_key == take_key);
+      tail_known <= tail_written_keys[take_key] || (link_valid && link_key == take_key);
       link_bypass_tail <= '{tag: link_tag, gen: link_gen};
       link_to_lane <= dispatch.to_lane;
       link_dest_net <= dispatch.dest == DEST_NET && dispatch.drop_reason == DROP_NONE;
