@@ -284,6 +284,7 @@ module mcx_cmd_exec
   assign cache.req_tenant = tenant;
   assign cache.req_sa = sa;
   assign cache.req_ctx = ctx;
+  assign cache.req_refuse_blocked = opcode == OP_SA_UPDATE || opcode == OP_STATS_READ;
   assign spi.req_valid = state == EXEC_SPI_REQ;
   assign spi.req_delete = opcode == OP_SA_DELETE;
   assign spi.req_tenant = tenant;
@@ -403,6 +404,9 @@ module mcx_cmd_exec
                 state <= EXEC_CACHE_REQ;
                 if (cache.resp_status == STATUS_OWNERSHIP || cache.resp_status == STATUS_MEM_ERROR) begin
                   status <= cache.resp_status;
+                end else if (cache.resp_blocked &&
+                             (opcode == OP_SA_UPDATE || opcode == OP_STATS_READ)) begin
+                  status <= STATUS_MEM_ERROR;
                 end else if (opcode == OP_SA_ADD) begin
                   if (fields_bad) begin
                     status <= STATUS_BAD_FIELD;
