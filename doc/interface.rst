@@ -657,8 +657,8 @@ engine acts as follows.
 
    Packet, "Dropped under ``SA_INVALID`` when it misses in the cache. No fill is issued for it."
    SA_DELETE, "Runs as usual. Its fill reads the old record, which holds the tenant, SPI and direction that the delete needs."
-   SA_ADD, "Runs as usual, so it completes with ``BAD_CONFIG`` while the record in memory is still valid. After a failed SA_DELETE write-back you must clear the record's valid byte yourself before SA_ADD of the index."
-   "SA_UPDATE, STATS_READ by SA", "Complete with ``MEM_ERROR`` and change nothing."
+   SA_ADD, "Runs as usual, so it completes with ``BAD_CONFIG`` while the record in memory is still valid, and the index stays blocked. After a failed SA_DELETE write-back you must clear the record's valid byte yourself before SA_ADD of the index."
+   "SA_UPDATE, STATS_READ by SA", "Complete with ``MEM_ERROR`` and change nothing. They read no record, so a deleted SA that is blocked also gives ``MEM_ERROR`` rather than ``NO_SA``."
    FLUSH, Leaves the bit as it is.
 
 To recover an SA after a ``MEM_ERROR`` event with access code 3, you delete it
