@@ -173,16 +173,21 @@ module tb_drr_debt;
     if (rst_n && pick_valid) begin
       int tenant;
       int expected;
-      tenant = int'(pick_queue >> 1);
+      tenant   = int'(pick_queue >> 1);
       expected = model[pick_dir].next_pick();
       if (int'(pick_queue) % 2 != int'(pick_dir)) fail("pick of a queue of the other direction");
       if (tenant != expected) begin
-        fail($sformatf("direction %0d pick %0d: tenant %0d picked, the model picks tenant %0d",
-                       pick_dir, model[pick_dir].picks, tenant, expected));
+        fail($sformatf(
+             "direction %0d pick %0d: tenant %0d picked, the model picks tenant %0d",
+             pick_dir,
+             model[pick_dir].picks,
+             tenant,
+             expected
+             ));
       end
       model[pick_dir].take();
       picks++;
-      foreach (plan[pick_dir][i]) begin
+      for (int i = 0; i < plan[pick_dir].size(); i++) begin
         int other;
         other = plan[pick_dir][i].tenant;
         if (refill[pick_dir][other] && other != tenant) begin
@@ -244,7 +249,7 @@ module tb_drr_debt;
     $display("[%0d] quantum %0d bytes, slot offered %0d %% of cycles", cycle, QUANTUM,
              allow_percent);
     for (int d = 0; d < DIRS; d++) begin
-      foreach (plan[d][i]) begin
+      for (int i = 0; i < plan[d].size(); i++) begin
         $display("  direction %0d tenant %0d: weight %0d, %0d-byte frames, %s", d,
                  plan[d][i].tenant, plan[d][i].weight, plan[d][i].length,
                  plan[d][i].kind == QUEUE_SINGLE ? "one packet at a time" : "backlogged");
@@ -254,17 +259,17 @@ module tb_drr_debt;
     // Fill every queue at once
     @(negedge clk);
     for (int d = 0; d < DIRS; d++) begin
-      foreach (plan[d][i]) queue_nonempty[2*plan[d][i].tenant+d] = 1'b1;
+      for (int i = 0; i < plan[d].size(); i++) queue_nonempty[2*plan[d][i].tenant+d] = 1'b1;
     end
     while (picks < PICKS && errors < 10) @(posedge clk);
 
     foreach (model[d]) begin
-      $display("direction %0d: %0d picks, %0d turns started in debt, %0d turns skipped for debt, %0d credits dropped",
-               d, model[d].picks, model[d].debt_turns, model[d].skipped_turns,
-               model[d].credit_dropped);
-      if (model[d].skipped_turns == 0) fail($sformatf("direction %0d never skipped a turn for debt", d));
-      if (d == DIR_OUT && model[d].credit_dropped == 0)
-        fail("no queue emptied with credit left");
+      $display(
+          "direction %0d: %0d picks, %0d turns started in debt, %0d turns skipped for debt, %0d credits dropped",
+          d, model[d].picks, model[d].debt_turns, model[d].skipped_turns, model[d].credit_dropped);
+      if (model[d].skipped_turns == 0)
+        fail($sformatf("direction %0d never skipped a turn for debt", d));
+      if (d == DIR_OUT && model[d].credit_dropped == 0) fail("no queue emptied with credit left");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -106,3 +106,17 @@ bind mcx_dispatch_ctx mcx_isolation_chk u_isolation_chk (
     .read_desc (s4_desc),
     .read_ctx  (s4_ctx)
 );
+
+bind mcx_drr_dir mcx_sched_debt_chk #(
+    .TENANT_COUNT(TENANT_COUNT)
+) u_debt_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (state),
+    .current     (current),
+    .leave       (leave),
+    .grant       (grant),
+    .grant_length(grant_length),
+    .deficit     (deficit),
+    .next_debt   (next_debt)
+);
