@@ -362,7 +362,7 @@ earlier, so the back-to-back loop on one SA is one add and a select. A lane
 takes a new packet only while its queued work is under about 64 blocks, so
 packets wait in the scheduler queues where DRR orders them.
 
-Dispatch is built from blocks that are each laid out on their own. The context
+Dispatch is built from blocks that can each be laid out on their own. The context
 stage (``mcx_dispatch_ctx``) reads the crypto context and runs the checks that
 need only the context. The check, key and template queues are RAM FIFOs
 (``mcx_fifo_ram``), the decision stage is ``mcx_dispatch_decide`` and the tag
