@@ -18,6 +18,7 @@ module mcx_cache_cmd
     input slot_t grant_slot,
     input logic grant_rec_valid,
     input logic grant_from_fill,
+    input logic grant_blocked,
     input logic grant_error,
     input crypto_ctx_t grant_ctx,
     input logic step_done,
@@ -77,6 +78,10 @@ module mcx_cache_cmd
   crypto_ctx_t ctx_q;
   slot_t slot_q;
   logic deleted_q;
+  logic blocked_q;
+  logic refuse_q;
+  logic refused_q;
+  logic refused;
   cmd_status_e status_q;
   set_t flush_set;
   mshr_t flush_overflow;
@@ -87,6 +92,9 @@ module mcx_cache_cmd
   logic read_for_update;
 
   assign cmd.req_ready = rst_n && state == CMD_IDLE;
+
+  // A lock refused for a blocked SA holds nothing, so its unlock is answered at once
+  assign refused = !grant_from_fill && grant_blocked && refuse_q;
 
   // Wait conditions of a drain
   always_comb begin
@@ -111,6 +119,7 @@ module mcx_cache_cmd
     op_item.tenant = tenant_q;
     op_item.set = set_of(sa_q);
     op_item.desc.slot = slot_q;
+    op_item.refuse_blocked = refuse_q;
     case (op_q)
       CACHE_OP_LOCK: op_item.kind = STAGE_LOCK;
       CACHE_OP_INSTALL: op_item.kind = STAGE_INSTALL;
@@ -155,6 +164,9 @@ module mcx_cache_cmd
       state <= CMD_IDLE;
       op_q <= CACHE_OP_LOCK;
       deleted_q <= 1'b0;
+      blocked_q <= 1'b0;
+      refuse_q <= 1'b0;
+      refused_q <= 1'b0;
       status_q <= STATUS_OK;
       flush_set <= '0;
       flush_overflow <= '0;
@@ -170,6 +182,9 @@ module mcx_cache_cmd
             sa_q <= cmd.req_sa;
             tenant_q <= cmd.req_tenant;
             status_q <= STATUS_OK;
+            blocked_q <= 1'b0;
+            refuse_q <= cmd.req_refuse_blocked;
+            refused_q <= 1'b0;
             flush_set <= '0;
             flush_overflow <= '0;
             flush_in_overflow <= 1'b0;
@@ -183,6 +198,7 @@ module mcx_cache_cmd
                 state <= CMD_READ;
               end
               CACHE_OP_DRAIN: state <= deleted_q ? CMD_STEP : CMD_DRAIN;
+              CACHE_OP_UNLOCK: state <= refused_q ? CMD_RESPOND : CMD_STEP;
               default: state <= CMD_STEP;
             endcase
           end
@@ -211,12 +227,16 @@ module mcx_cache_cmd
           if (grant_valid) begin
             slot_q <= grant_slot;
             deleted_q <= 1'b0;
-            if (grant_error) begin
+            blocked_q <= grant_blocked;
+            refused_q <= refused;
+            if (grant_error || refused) begin
               status_q <= STATUS_MEM_ERROR;
             end else if (!grant_rec_valid) begin
               status_q <= STATUS_NO_SA;
             end
-            if (grant_from_fill) begin
+            if (refused) begin
+              state <= CMD_RESPOND;
+            end else if (grant_from_fill) begin
               ctx_q <= grant_ctx;
               state <= CMD_RESPOND;
             end else begin
@@ -311,6 +331,7 @@ module mcx_cache_cmd
       cmd.resp_status <= status_q == STATUS_OK && ctx_q.cfg.tenant != tenant_q &&
           op_q == CACHE_OP_LOCK ? STATUS_OWNERSHIP : status_q;
       cmd.resp_slot <= slot_q;
+      cmd.resp_blocked <= blocked_q;
       cmd.resp_ctx <= ctx_q;
     end
   end
