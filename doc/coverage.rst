@@ -183,9 +183,23 @@ the checkers clear of them:
 Results
 -------
 
-The figures below are from the last full run before the memory-error and miss-path changes, in which every
-testbench built, every run passed and the target was met, with the top-level testbench running
-``top_smoke_outbound`` and ``top_smoke_inbound`` in Verilator. They have not been measured again since.
+The top-level testbench builds in Verilator again, and the two smoke tests pass there. They were measured
+alone with ``make coverage TESTS=top_smoke_outbound,top_smoke_inbound``, which gives the figures of
+``rtl/top`` below. Such a run counts only what the two tests reach, so its totals (4,804 of 5,603 lines, or
+85.7 %, and 1,579 of 1,888 branches, or 83.6 %) are not a sign-off figure. At ``-O0`` on a shared 8-core
+machine with a load average of 60 to 90, ``top_smoke_outbound`` took 267 s in Verilator and ``top_smoke_inbound``
+175 s.
+
+=========  =================  =================  ==========================================================
+Unit       Lines              Branches           Measured by
+=========  =================  =================  ==========================================================
+top        91 of 95 (95.8 %)  27 of 28 (96.4 %)  ``make coverage TESTS=top_smoke_outbound,top_smoke_inbound``
+=========  =================  =================  ==========================================================
+
+No full ``make coverage`` has finished since the memory-error and miss-path changes. The figures below are from
+the last full run before them (``make coverage``), in which every testbench built, every run passed and the
+target was met, with the top-level testbench running ``top_smoke_outbound`` and ``top_smoke_inbound`` in
+Verilator.
 
 ======  =======================  =======================
 Unit    Lines                    Branches
