@@ -90,8 +90,8 @@ it on their first seed, so the files that only the top builds (``rtl/top/``) are
 
     make coverage COVERAGE_TOP_TESTS=top_smoke_outbound,top_mixed
 
-The build produces about 110 MB of C++ and takes about five minutes on an idle 8-core machine (1,083 s of wall
-time and 467 s of CPU in ``make coverage JOBS=3`` on a heavily loaded one). Most of it is the GHASH
+The build produces about 110 MB of C++ and takes about five minutes on 8 cores (312 s of wall time and 452 s of
+CPU with ``JOBS=2`` on a shared machine). One compiler process needs up to 2.4 GB of memory. Most of it is the GHASH
 multiplier, whose loops Verilator unrolls in each of the 19 instances, and one function of 20,000 coverage
 points that registers every point. At ``-O0`` a top-level test runs several times slower than in the simulator
 (``top_mixed`` takes over four minutes), so the longer top-level tests run in the simulator only, for their
@@ -185,10 +185,10 @@ Results
 
 The top-level testbench builds in Verilator again, and the two smoke tests pass there. They were measured
 alone with ``make coverage TESTS=top_smoke_outbound,top_smoke_inbound``, which gives the figures of
-``rtl/top`` below. Such a run counts only what the two tests reach, so its totals (4,804 of 5,603 lines, or
-85.7 %, and 1,579 of 1,888 branches, or 83.6 %) are not a sign-off figure. At ``-O0`` on a shared 8-core
-machine with a load average of 60 to 90, ``top_smoke_outbound`` took 267 s in Verilator and ``top_smoke_inbound``
-175 s.
+``rtl/top`` below. Such a run counts only what the two tests reach, so its totals (4,934 of 5,747 lines, or
+85.9 %, and 1,629 of 1,944 branches, or 83.8 %) are not a sign-off figure. At ``-O0`` on a shared 8-core
+machine with a load average of about 27, ``top_smoke_outbound`` took 214 s in Verilator and
+``top_smoke_inbound`` 85 s.
 
 =========  =================  =================  ==========================================================
 Unit       Lines              Branches           Measured by
