@@ -64,13 +64,18 @@ late in the stage. A test that the table leaves out is taken as 120 s at the
 top level and 3 s in a unit. Each result line gives the number of runs done
 and the elapsed time, and once a minute the runner names the runs still going.
 A run that takes more than 900 s of wall time (``TEST_TIMEOUT``) is stopped
-and fails, even when the test is marked ``known-fail``.
+and fails, even when the test is marked ``known-fail``. The option word
+``timeout=N`` gives one test a limit of its own. The fairness tests and
+``top_isolation_miss_storm_deep`` have 2,400 s, because they simulate one or
+two windows of 65,536 cycles at full load in both directions and took up to
+22 minutes on a loaded eight-core machine.
 
 Every run starts the state of ``dut`` from random two-state values drawn from
 the seed, so an unknown value never reaches an engine output and the
 ``$isunknown`` arm of the reset check cannot fire there. The option word
 ``four-state`` in a test list runs a test without that start, so that the
 design starts from unknown values and only its reset makes the outputs known.
+``top_reset_four_state`` runs ``top_smoke_outbound`` that way.
 
 .. csv-table::
    :header: Test, Stimulus, Pass condition

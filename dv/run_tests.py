@@ -45,6 +45,10 @@ def parse_lists(pattern):
                 known_fail = "known-fail" in options
                 four_state = "four-state" in options
                 options = [word for word in options if word not in ("known-fail", "four-state")]
+                timeout = None
+                for word in [word for word in options if word.startswith("timeout=")]:
+                    timeout = int(word.split("=", 1)[1])
+                    options.remove(word)
                 for word in options:
                     if not word.startswith(("+", "-G")):
                         sys.exit(f"{path}:{number}: option {word} is neither +plusarg nor -GNAME=VALUE")
@@ -56,6 +60,7 @@ def parse_lists(pattern):
                     "options": options,
                     "known_fail": known_fail,
                     "four_state": four_state,
+                    "timeout": timeout,
                     "source": f"{path}:{number}",
                 })
     return tests
@@ -197,7 +202,7 @@ def main():
         with lock:
             running[f"{test['name']}_s{seed}"] = time.monotonic()
         try:
-            return run_one(test, seed, args.build, args.timeout)
+            return run_one(test, seed, args.build, test["timeout"] or args.timeout)
         finally:
             with lock:
                 running.pop(f"{test['name']}_s{seed}", None)

@@ -213,7 +213,7 @@ def read_run(test, seed, runs, seconds=None):
 
 def run_cover(test, seed, runs, timeout):
     """Run a top-level test as make test does, because no current run of it is there."""
-    result = run_one(test, seed, runs, timeout)
+    result = run_one(test, seed, runs, test["timeout"] or timeout)
     return read_run(test, seed, runs, result["seconds"])
 
 
