@@ -349,15 +349,17 @@ Every copy of a swapped unit in the engine then runs in gates.
    :widths: 30, 12, 18, 16, 12, 12
 
    "Full netlist, ``make gls``", "4,265,897", Pass, "18, 9,678", 603 s, "5,142 MiB"
+   "Full netlist, ``make gls GLS_TEST=top_smoke_inbound``", "4,265,897", Pass, "18, 7,321", 382 s, "5,051 MiB"
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "888,234 (six copies of 148,039)", Pass, "18, 9,678", 142 s, "1,939 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 78 s, 855 MiB
 
 The full netlist is the one of ``make synth`` at 4,265,897 cells, which holds
 ``mcx_gcm_lane`` and ``mcx_sa_cache`` as modules of their own and places the
 lane six times. It ran on two threads of a shared machine, so the times are
-long by a factor of about two (266 s of processor time in the full run).
-Each row is one seed of ``top_smoke_outbound``, which carries six outbound
-frames and reads the counters back. Because the cell models run without
+long by a factor of about two (267 s of processor time in the outbound run).
+Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
+frames and ``top_smoke_inbound`` six inbound ones, and both read the counters
+back. Because the cell models run without
 delays, these runs show that the netlist leaves reset with every control
 known and carries traffic as the RTL does, and say nothing of timing.
 
