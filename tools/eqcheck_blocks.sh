@@ -27,11 +27,30 @@ while [ $# -gt 0 ]; do
 done
 [ -n "$dir" ] && [ -n "$out" ] || usage
 case "$kind" in routed|synthesized) ;; *) usage ;; esac
-tools=$(dirname "$0")
+tools=$(cd "$(dirname "$0")" && pwd)
+[ -d "$dir" ] && dir=$(cd "$dir" && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 # Each block folder holds rtl.txt: block, top, parameters, lists, macros, and netlists relative to it
 field() {
   awk -v key="$2" '$1 == key {$1 = ""; sub(/^ /, ""); print; exit}' "$1"
+}
+
+# Folder to run a block from: here, or a copy of rtl/ at the commit its rtl.txt names when that differs
+rtl_root() {
+  local commit snapshot
+  commit=$(field "$1" commit)
+  if [ -z "$commit" ] || git diff --quiet "$commit" -- rtl 2>/dev/null; then
+    pwd
+    return
+  fi
+  snapshot=$out/rtl_at/${commit:0:12}
+  if [ ! -d "$snapshot/rtl" ]; then
+    mkdir -p "$snapshot"
+    git archive "$commit" rtl | tar -x -C "$snapshot" || return 1
+  fi
+  echo "$snapshot"
 }
 
 manifests=()
@@ -45,7 +64,6 @@ if [ ${#manifests[@]} = 0 ]; then
   exit 1
 fi
 
-mkdir -p "$out"
 failed=0
 rows=()
 passed=()
@@ -72,13 +90,21 @@ for manifest in "${manifests[@]}"; do
     continue
   fi
 
-  # Hand the block to the single check
+  # Hand the block to the single check, with the RTL it was built from
+  if ! root=$(rtl_root "$manifest"); then
+    echo "eqcheck $block: FAIL, no RTL at commit $(field "$manifest" commit)"
+    rows+=("$block $top - 0 - no-rtl-at-commit")
+    failed=$((failed + 1))
+    continue
+  fi
+  [ "$root" = "$PWD" ] || echo "eqcheck $block: RTL of commit $(field "$manifest" commit) in $root"
   args=(--top "$top" --netlist "$folder/$netlist" --out "$out/$block" --params "${params:--}"
     --macros "${macros:-rtl/macros.f}" --wall "$wall" --threads "$threads")
   [ -n "$stages" ] && [ -d "$folder/$stages" ] && args+=(--stages "$folder/$stages")
   # shellcheck disable=SC2086
-  "$tools/eqcheck.sh" "${args[@]}" $lists
+  (cd "$root" && "$tools/eqcheck.sh" "${args[@]}" $lists)
   status=$?
+  [ -f "$out/$block/result.txt" ] && echo "rtl_commit $(field "$manifest" commit)" >> "$out/$block/result.txt"
   result=$(field "$out/$block/result.txt" result 2>/dev/null)
   cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
   seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
@@ -100,7 +126,7 @@ while read -r _ manifest; do
   args=(--top "$(field "$manifest" top)" --netlist "$folder/$(field "$manifest" "$kind")"
     --out "$out/mutant_$block" --params "$(field "$manifest" parameters)" --wall "$wall" --threads "$threads" --mutate)
   # shellcheck disable=SC2086
-  "$tools/eqcheck.sh" "${args[@]}" $(field "$manifest" lists)
+  (cd "$(rtl_root "$manifest")" && "$tools/eqcheck.sh" "${args[@]}" $(field "$manifest" lists))
   case $? in
     0) mutant="found in $block"; break ;;
     3) mutant="not run, no passed block has a gate to change" ;;

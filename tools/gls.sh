@@ -181,7 +181,7 @@ else
     module=$(sed -n 's/^module \([A-Za-z0-9_]*\)(.*/\1/p' "$unit" | tail -1)
     cells=$((cells + $(count_cells "$unit" "$module")))
   done
-  echo "gls $test_name: $cells cells in one copy of each unit in gates"
+  [ ${#units[@]} = 0 ] || echo "gls $test_name: $cells cells in one copy of each unit in gates"
 fi
 
 # Run with every register unknown at the start
