@@ -300,51 +300,92 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below were measured with ``make eqcheck`` on the routed netlists
-of the table above. Cells are counted in the routed netlist, macros included.
-A block marked ``listed`` holds values that its RTL leaves unknown, and is
-proved with those values free.
+The results below were measured with ``make eqcheck`` on the routed
+netlists of the current layouts, each against the RTL that the layout was
+built from. Where a block has no routed netlist yet, its synthesized netlist
+was checked with ``make eqcheck EQCHECK_NETLIST=synthesized`` where one
+existed. Cells are counted in the checked netlist, macros included. A block
+marked ``listed`` holds values that its RTL leaves unknown, and is proved with
+those values free.
 
 .. csv-table::
-   :header: Block, Cells, RTL unknowns, Result, Time (s)
-   :widths: 30, 15, 15, 25, 15
+   :header: Block, Netlist, Cells, RTL unknowns, Result, Time (s)
+   :widths: 25, 12, 12, 12, 27, 12
 
-   ``mcx_admission``, "24,130", none, Equal, 50
-   ``mcx_aes_round``, "6,047", none, Equal, 25
-   ``mcx_arb_prio``, 13, none, Equal, 5
-   ``mcx_arb_rr``, 36, none, Equal, 6
-   ``mcx_axi_master``, "24,900", none, Equal, 20
-   ``mcx_cache_decide``, "4,196", none, Equal, 16
-   ``mcx_classify``, "28,544", none, Equal, 30
-   ``mcx_cmd_fetch``, "26,934", none, Equal, 12
-   ``mcx_commit_finish``, "6,996", none, Equal, 13
-   ``mcx_commit_pool``, "10,851", none, Equal, 19
-   ``mcx_crc32``, 344, none, Equal, 8
-   ``mcx_dispatch_decide``, "23,132", listed, Equal, 19
-   ``mcx_drr_dir``, "6,383", none, Equal, 12
-   ``mcx_egress``, "42,322", listed, Equal, 36
-   ``mcx_esp_hdr``, "17,045", none, Equal, 77
-   ``mcx_esp_reader``, "33,497", listed, Equal, 17
-   ``mcx_event_wr``, "17,807", none, Equal, 14
-   ``mcx_ffs_from``, 858, none, Equal, 4
-   ``mcx_fifo``, 222, none, Equal, 3
-   ``mcx_fifo_ram``, "2,953", listed, Equal, 4
-   ``mcx_gf128_mul``, "34,305", none, Equal, 15
-   ``mcx_hpow``, "46,286", listed, Equal, 32
-   ``mcx_key_expand``, "16,021", listed, Equal, 9
-   ``mcx_parser``, "9,385", listed, No answer, 3
-   ``mcx_ram_1r1w``, 766, none, Equal, 2
-   ``mcx_ram_sp``, 194, listed, Equal, 2
-   ``mcx_reg_slice``, 101, none, Equal, 3
-   ``mcx_regs``, "7,099", none, Equal, 14
-   ``mcx_seq_out``, "31,235", listed, Equal, 22
-   ``mcx_spi_lookup``, "34,215", listed, Equal, 33
-   ``mcx_stats_summary``, "22,893", none, Equal, 26
+   ``mcx_admission``, -, -, -, No routed netlist, -
+   ``mcx_aes_round``, -, -, -, No routed netlist, -
+   ``mcx_arb_prio``, routed, 13, none, Equal, 11
+   ``mcx_arb_rr``, routed, 35, none, Equal, 20
+   ``mcx_axi_master``, -, -, -, No routed netlist, -
+   ``mcx_buf_links``, -, -, -, No routed netlist, -
+   ``mcx_buf_wr_arb``, -, -, -, No routed netlist, -
+   ``mcx_cache_decide``, routed, "4,235", none, Equal, 65
+   ``mcx_cache_tags``, -, -, -, No routed netlist, -
+   ``mcx_classify``, -, -, -, No routed netlist, -
+   ``mcx_cmd_exec``, -, -, -, No routed netlist, -
+   ``mcx_cmd_fetch``, -, -, -, No routed netlist, -
+   ``mcx_commit_decide``, routed, 96, none, Equal, 3
+   ``mcx_commit_finish``, -, -, -, No routed netlist, -
+   ``mcx_commit_link``, -, -, -, No routed netlist, -
+   ``mcx_commit_pool``, -, -, -, No routed netlist, -
+   ``mcx_commit_tags``, -, -, -, No routed netlist, -
+   ``mcx_commit_unsent``, routed, 365, none, Equal, 4
+   ``mcx_crc32``, routed, 344, none, Equal, 3
+   ``mcx_ctx_array``, synthesized, "17,579", listed, No routed netlist, synthesized Equal, 195
+   ``mcx_dispatch_checks``, -, -, -, No routed netlist, -
+   ``mcx_dispatch_ctx``, -, -, -, No routed netlist, -
+   ``mcx_dispatch_decide``, synthesized, "8,437", listed, No routed netlist, synthesized Equal, 37
+   ``mcx_dispatch_handoff``, -, -, -, No routed netlist, -
+   ``mcx_dispatch_keys``, -, -, -, No routed netlist, -
+   ``mcx_dispatch_templates``, -, -, -, No routed netlist, -
+   ``mcx_drr_dir``, -, -, -, No routed netlist, -
+   ``mcx_egress``, synthesized, "13,678", listed, No routed netlist, synthesized Equal, 74
+   ``mcx_esp_cells``, -, -, -, No routed netlist, -
+   ``mcx_esp_finish``, -, -, -, No routed netlist, -
+   ``mcx_esp_finish_bank``, -, -, -, No routed netlist, -
+   ``mcx_esp_hdr``, -, -, -, No routed netlist, -
+   ``mcx_esp_icv_place``, routed, "4,650", none, Equal, 5
+   ``mcx_esp_patch``, -, -, -, No routed netlist, -
+   ``mcx_esp_reader``, -, -, -, No routed netlist, -
+   ``mcx_event_wr``, -, -, -, No routed netlist, -
+   ``mcx_ffs_from``, routed, 857, none, Equal, 3
+   ``mcx_fifo``, routed, 219, none, Equal, 21
+   ``mcx_fifo_ram``, -, -, -, No routed netlist, -
+   ``mcx_gf128_mul``, -, -, -, No routed netlist, -
+   ``mcx_ghash_stream``, -, -, -, No routed netlist, -
+   ``mcx_hpow``, synthesized, "38,260", listed, No routed netlist, synthesized Equal, 119
+   ``mcx_ingress_wr``, routed, "75,833", listed, Equal, 62
+   ``mcx_key_expand``, -, -, -, No routed netlist, -
+   ``mcx_mshr``, -, -, -, No routed netlist, -
+   ``mcx_parser``, routed, "182,903", listed, Equal, 475
+   ``mcx_ram_1r1w``, synthesized, 45, none, No routed netlist, synthesized Equal, 5
+   ``mcx_ram_sp``, routed, 181, listed, Equal, 20
+   ``mcx_reg_slice``, routed, 100, none, Equal, 1
+   ``mcx_regs``, -, -, -, No routed netlist, -
+   ``mcx_sched_lists``, -, -, -, No routed netlist, -
+   ``mcx_seq_out``, -, -, -, No routed netlist, -
+   ``mcx_seq_window``, routed, "45,953", listed, Equal, 176
+   ``mcx_spi_lookup``, -, -, -, No routed netlist, -
+   ``mcx_stats_counters``, -, -, -, No routed netlist, -
+   ``mcx_stats_summary``, -, -, -, No routed netlist, -
+   ``mcx_token_bucket``, routed, "34,132", none, Equal, 109
+   ``mcx_xbar``, -, -, -, No routed netlist, -
 
-Every routed block but ``mcx_parser`` is proved equal to its RTL. The
-``mcx_parser`` netlist is the partial one described above, and the checker
-finds no partner for the macros that the RTL still holds, so it gives no
-answer. The changed gate was found in every run.
+Of the 58 blocks of the layout, 15 had a routed netlist when this table was
+taken, and every one of them is proved equal to its RTL. The synthesized
+netlists of 5 more (``mcx_ctx_array``, ``mcx_dispatch_decide``,
+``mcx_egress``, ``mcx_hpow`` and ``mcx_ram_1r1w``) are proved equal. The
+remaining 38 blocks had no finished layout at that time, because they were
+still queued or running, or because the router left DRC violations and wrote
+no final report. They have no answer and count as failures of ``make
+eqcheck``.
+
+The changed gate was found in every run but one, on blocks of 13 to 75,833
+cells (``mcx_ingress_wr``), in 1 to 29 s. The exception is ``mcx_parser``,
+which was checked on its own. With its changed gate the checker found neither
+a proof nor a difference within 1,216 s and gave no answer, so that run of
+``make eqcheck`` failed. A changed gate in a block of that size can therefore
+go unreported.
 
 You run the gate-level test with ``make gls`` after ``make synth``. It
 compiles the top-level testbench against ``build/synth/mcx_top/mcx_top.v``
@@ -372,20 +413,23 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "Full netlist, ``make gls``", "4,265,897", Pass, "18, 9,678", 603 s, "5,142 MiB"
-   "Full netlist, ``make gls GLS_TEST=top_smoke_inbound``", "4,265,897", Pass, "18, 7,321", 382 s, "5,051 MiB"
-   "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "888,234 (six copies of 148,039)", Pass, "18, 9,678", 142 s, "1,939 MiB"
-   "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 78 s, 855 MiB
+   "Full netlist, ``make gls``", "4,257,533", Pass, "18, 9,678", 204 s, "5,164 MiB"
+   "Full netlist, ``make gls GLS_TEST=top_smoke_inbound``", "4,257,533", Pass, "18, 7,321", 164 s, "4,978 MiB"
+   "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
+   "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-The full netlist is the one of ``make synth`` at 4,265,897 cells, which holds
-``mcx_gcm_lane`` and ``mcx_sa_cache`` as modules of their own and places the
-lane six times. It ran on two threads of a shared machine, so the times are
-long by a factor of about two (267 s of processor time in the outbound run).
+The full netlist comes from a synthesis of ``mcx_top`` with only
+``mcx_gcm_lane`` kept as a module of its own (``SYNTH_KEEP=mcx_gcm_lane``),
+which places it six times. Each run used two threads, and the two full runs
+ran at the same time on a shared machine, so the times are only a guide. An
+earlier netlist of the same flow (4,265,897 cells, before the last changes to
+the cache, commit, ESP and scheduler RTL) passed both tests as well.
+
 Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
 frames and ``top_smoke_inbound`` six inbound ones, and both read the counters
-back. Because the cell models run without
-delays, these runs show that the netlist leaves reset with every control
-known and carries traffic as the RTL does, and say nothing of timing.
+back. Because the cell models run without delays, these runs show that the
+netlist leaves reset with every control known and carries traffic as the RTL
+does, and say nothing of timing.
 
 To show that the port check finds an unknown output, the flop of
 ``s_axil_bvalid`` in a netlist of ``mcx_regs`` was given its own output as
