@@ -302,7 +302,8 @@ its netlist, and the run fails unless that change is found.
 
 The results below were measured with ``make eqcheck`` on the routed
 netlists of the current layouts, each against the RTL that the layout was
-built from. Where a block has no routed netlist yet, its synthesized netlist
+built from. The ``rtl.txt`` files of these layouts name no commit yet, so each
+block was checked from a copy of ``rtl/`` at the commit its layout used. Where a block has no routed netlist yet, its synthesized netlist
 was checked with ``make eqcheck EQCHECK_NETLIST=synthesized`` where one
 existed. Cells are counted in the checked netlist, macros included. A block
 marked ``listed`` holds values that its RTL leaves unknown, and is proved with
