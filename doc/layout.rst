@@ -336,12 +336,12 @@ those values free.
    ``mcx_dispatch_checks``, -, -, -, No routed netlist, -
    ``mcx_dispatch_ctx``, -, -, -, No routed netlist, -
    ``mcx_dispatch_decide``, synthesized, "8,437", listed, No routed netlist, synthesized Equal, 37
-   ``mcx_dispatch_handoff``, -, -, -, No routed netlist, -
+   ``mcx_dispatch_handoff``, routed, "4,411", listed, Equal, 11
    ``mcx_dispatch_keys``, -, -, -, No routed netlist, -
    ``mcx_dispatch_templates``, -, -, -, No routed netlist, -
    ``mcx_drr_dir``, -, -, -, No routed netlist, -
    ``mcx_egress``, synthesized, "13,678", listed, No routed netlist, synthesized Equal, 74
-   ``mcx_esp_cells``, -, -, -, No routed netlist, -
+   ``mcx_esp_cells``, routed, "11,939", none, Equal, 11
    ``mcx_esp_finish``, -, -, -, No routed netlist, -
    ``mcx_esp_finish_bank``, -, -, -, No routed netlist, -
    ``mcx_esp_hdr``, -, -, -, No routed netlist, -
@@ -353,7 +353,7 @@ those values free.
    ``mcx_fifo``, routed, 219, none, Equal, 21
    ``mcx_fifo_ram``, -, -, -, No routed netlist, -
    ``mcx_gf128_mul``, -, -, -, No routed netlist, -
-   ``mcx_ghash_stream``, -, -, -, No routed netlist, -
+   ``mcx_ghash_stream``, routed, "22,555", none, Equal, 16
    ``mcx_hpow``, synthesized, "38,260", listed, No routed netlist, synthesized Equal, 119
    ``mcx_ingress_wr``, routed, "75,833", listed, Equal, 62
    ``mcx_key_expand``, -, -, -, No routed netlist, -
@@ -372,17 +372,17 @@ those values free.
    ``mcx_token_bucket``, routed, "34,132", none, Equal, 109
    ``mcx_xbar``, -, -, -, No routed netlist, -
 
-Of the 58 blocks of the layout, 15 had a routed netlist when this table was
+Of the 58 blocks of the layout, 18 had a routed netlist when this table was
 taken, and every one of them is proved equal to its RTL. The synthesized
 netlists of 5 more (``mcx_ctx_array``, ``mcx_dispatch_decide``,
 ``mcx_egress``, ``mcx_hpow`` and ``mcx_ram_1r1w``) are proved equal. The
-remaining 38 blocks had no finished layout at that time, because they were
+remaining 35 blocks had no finished layout at that time, because they were
 still queued or running, or because the router left DRC violations and wrote
 no final report. They have no answer and count as failures of ``make
 eqcheck``.
 
 The changed gate was found in every run but one, on blocks of 13 to 75,833
-cells (``mcx_ingress_wr``), in 1 to 29 s. The exception is ``mcx_parser``,
+cells (``mcx_ingress_wr``), in 1 to 339 s. The exception is ``mcx_parser``,
 which was checked on its own. With its changed gate the checker found neither
 a proof nor a difference within 1,216 s and gave no answer, so that run of
 ``make eqcheck`` failed. A changed gate in a block of that size can therefore
