@@ -379,9 +379,9 @@ netlists of 5 more (``mcx_ctx_array``, ``mcx_dispatch_decide``,
 remaining 35 blocks had no finished layout at that time, because they were
 still queued or running, or because the router left DRC violations and wrote
 no final report. They have no answer and count as failures of ``make
-eqcheck``. Of the last kind, the routed netlists of ``mcx_ram_1r1w`` (484
-cells) and ``mcx_buf_links`` (4,067 cells) were checked all the same, and both
-are equal to their RTL.
+eqcheck``. The routed netlists of ``mcx_ram_1r1w`` (484 cells) and
+``mcx_buf_links`` (4,067 cells), whose layouts left DRC violations and wrote
+no final report, were checked all the same, and both are equal to their RTL.
 
 The changed gate was found in every run but one, on blocks of 13 to 75,833
 cells (``mcx_ingress_wr``), in 1 to 339 s. The exception is ``mcx_parser``,
