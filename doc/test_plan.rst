@@ -89,8 +89,8 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
    ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
    ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, ``EVT_PROD`` stops short of the failed event slot while ``EVENTS_LOST`` counts the event and the next ``EVENTS_LOST`` record reports it, and a later MSI arrives"
    ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
-   ``top_mem_error_writeback``, "Tenant 3 holds one cache way. Inbound SA 49 passes four packets, is written back by FLUSH, passes four more, and is evicted by a miss on SA 177 while its write-back fails. Then a replay of its sixth packet and a new one, SA_UPDATE and STATS_READ of SA 49, two more packets, SA_DELETE, SA_ADD with new keys and three packets. Outbound SA 64 of tenant 4 does the same, with its write-back failing under FLUSH.", "One ``MEM_ERROR`` event (access 3) per SA. SA_UPDATE and STATS_READ complete with ``MEM_ERROR``, every packet of the blocked SA (the replay too) is ``SA_INVALID`` and its record is not read, SA_DELETE and SA_ADD complete with ``OK`` and the packets after them pass"
-   ``top_mem_error_delete_wb``, "Tenant 3 writes outbound SA 50 and inbound SA 51 back by FLUSH, passes packets on both, and deletes both while their write-backs fail. Then packets of both, STATS_READ and SA_ADD of SA 50 while its old record is still valid, more packets of SA 50, and SA_ADD of both after the driver clears the valid bytes.", "Both SA_DELETEs complete with ``MEM_ERROR`` and one ``MEM_ERROR`` event (access 3) names each SA. Packets of SA 50 are ``SA_INVALID`` and its record is not read, those of SA 51 are ``UNKNOWN_SPI``. STATS_READ completes with ``MEM_ERROR`` and SA_ADD with ``BAD_CONFIG``, the later packets still do not pass, and both SAs work once added again."
+   ``top_mem_error_writeback``, "Tenant 3 holds one cache way. Inbound SA 49 passes four packets, is written back by FLUSH, passes four more, and is evicted by a miss on SA 177 while its write-back fails. Then a replay of its sixth packet and a new one, SA_UPDATE and STATS_READ of SA 49, two more packets, SA_DELETE, SA_ADD with new keys and three packets. Outbound SA 64 of tenant 4 does the same, with its write-back failing under FLUSH.", "One ``MEM_ERROR`` event (access 3) per SA. SA_UPDATE and STATS_READ complete with ``MEM_ERROR``, every packet of the blocked SA (the replay too) is ``SA_INVALID``, and none of these packets and commands reads the SA's record. SA_DELETE and SA_ADD complete with ``OK`` and the packets after them pass."
+   ``top_mem_error_delete_wb``, "Tenant 3 writes outbound SA 50 and inbound SA 51 back by FLUSH, passes packets on both, and deletes both while their write-backs fail. Then packets of both, STATS_READ and SA_ADD of SA 50 while its old record is still valid, more packets of SA 50, and SA_ADD of both after the driver clears the valid bytes.", "Both SA_DELETEs complete with ``MEM_ERROR`` and one ``MEM_ERROR`` event (access 3) names each SA. Packets of SA 50 are ``SA_INVALID``, those of SA 51 are ``UNKNOWN_SPI``. STATS_READ completes with ``MEM_ERROR``, and neither it nor the packets read the record of SA 50. SA_ADD completes with ``BAD_CONFIG``, the later packets still do not pass, and both SAs work once added again."
    ``top_mem_error_lease_evict``, "``SEQ_LEASE`` of 8. An outbound SA's renewal fails while packets go one at a time. Then SA_UPDATE, two packets, FLUSH, two packets that fill the record again, SA_UPDATE, two packets, SA_DELETE and SA_ADD with new keys, and three packets.", "Every packet after the expiry is ``HARD_LIFE``, through both SA_UPDATEs and the fill, and counted per SA. One ``MEM_ERROR`` event (access 2) and no ``HARD_LIFE`` event. The SA added again passes."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
