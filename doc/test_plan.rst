@@ -459,8 +459,8 @@ reading.
 * The bytes of a frame cut by reset that a sender still offers afterwards
   carry no ``sof``. They are discarded once ``CONTROL.ENABLE`` is set, and no
   ingress counter counts them.
-* SA_UPDATE and STATS_READ of a blocked SA read no record, because only the
-  SA_DELETE row of the blocked-SA table names a fill. STATS_READ of an SA that
+* SA_UPDATE and STATS_READ of a blocked SA read no record, because the
+  blocked-SA table lets only SA_DELETE and SA_ADD run as usual. STATS_READ of an SA that
   is both deleted and blocked completes with ``MEM_ERROR`` and not ``NO_SA``.
 * An SA_ADD that completes with ``BAD_CONFIG`` on a blocked index leaves the
   index blocked, so the packets after it are still ``SA_INVALID``.
