@@ -204,77 +204,115 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below were measured with ``make pnr``, block by block, on one core
-each. Slack is in picoseconds, the worst of all paths at the corner, with wires
-extracted from the routed layout. Cells are the standard cells and macros of
-the synthesized and of the routed netlist, without fill and tap cells. Every
-block whose final report was written has every signal net routed.
+The results below were measured with ``make pnr-layout PNR_BLOCKS=<block>``,
+one block at a time on one core (two for ``mcx_parser``), with the port clock
+described above. Slack is in picoseconds, the worst of all paths at the
+corner, with wires extracted from the routed layout. Cells are the standard
+cells and macros of the synthesized and of the routed netlist, without fill
+and tap cells, as ``scripts/pnr_report.py`` counts them. Every block whose
+final report was written has every signal net routed.
 
 .. csv-table::
    :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
-   :widths: 20, 10, 10, 9, 9, 9, 9, 7, 9
+   :widths: 24, 10, 10, 9, 9, 9, 9, 8, 12
 
-   ``mcx_ram_sp``, "4", "194", 1573.0, 63.7, 1591.9, 3.6, 0, met
-   ``mcx_arb_prio``, "6", "13", 1187.1, 60.7, 1276.1, 28.3, 0, met
-   ``mcx_arb_rr``, "21", "36", 930.8, 19.3, 1152.9, 4.3, 0, met
-   ``mcx_ram_1r1w``, "45", "-", -, -, -, -, 658, missed
-   ``mcx_reg_slice``, "59", "101", 1523.1, 26.6, 1688.4, 7.4, 0, met
-   ``mcx_fifo``, "156", "222", 1456.2, 40.8, 1646.4, 7.9, 0, met
-   ``mcx_crc32``, "268", "344", 267.1, 185.6, 838.8, 90.0, 0, met
-   ``mcx_ffs_from``, "714", "858", 511.3, 142.8, 951.4, 68.8, 0, met
-   ``mcx_fifo_ram``, "1,181", "2,953", 927.1, 74.3, 1399.3, 7.7, 0, met
-   ``mcx_cache_decide``, "2,773", "4,196", 260.8, 3.7, 831.4, 0.2, 0, met
-   ``mcx_parser``, "2,864", "9,385", 1279.0, 71.0, 1322.3, 6.2, 0, "met, of a partial netlist"
-   ``mcx_regs``, "3,474", "7,099", 1252.5, 63.7, 1308.1, 5.7, 0, met
-   ``mcx_commit_finish``, "4,332", "6,996", 1393.3, 67.3, 1627.1, 6.3, 0, met
-   ``mcx_drr_dir``, "4,607", "6,383", 427.6, 51.4, 1180.5, 7.6, 0, met
-   ``mcx_aes_round``, "5,622", "6,047", 220.3, 86.0, 809.1, 39.2, 0, met
-   ``mcx_axi_master``, "6,933", "24,900", 640.9, 72.6, 1022.5, 7.3, 0, met
-   ``mcx_commit_pool``, "7,947", "10,851", 1049.2, 62.8, 1434.4, 7.7, 0, met
-   ``mcx_esp_hdr``, "8,111", "17,045", 302.6, 69.0, 1107.3, 4.4, 0, met
-   ``mcx_dispatch_decide``, "8,344", "23,132", 127.9, 72.1, 846.3, 6.9, 0, met
-   ``mcx_key_expand``, "8,696", "16,021", 914.1, 70.8, 1397.7, 5.8, 0, met
-   ``mcx_event_wr``, "9,873", "17,807", 203.5, 54.1, 878.6, 6.7, 0, met
-   ``mcx_stats_counters``, "12,839", -, -, -, -, -, -, not finished
-   ``mcx_egress``, "13,956", "42,322", 445.0, 17.0, 1195.8, 4.5, 0, met
-   ``mcx_cmd_fetch``, "15,090", "26,934", 60.1, 63.2, 980.3, 7.4, 0, met
-   ``mcx_classify``, "15,822", "28,544", 508.6, 69.5, 1341.0, 6.8, 0, met
-   ``mcx_seq_out``, "16,456", "-", -, -, -, -, "3,632", missed
-   ``mcx_esp_reader``, "15,778", "33,497", 993.1, 66.5, 1302.4, 6.9, 0, met
-   ``mcx_admission``, "16,769", "24,130", 158.8, 9.6, 810.9, 3.1, 0, met
-   ``mcx_ctx_array``, "-", -, -, -, -, -, -, not run
-   ``mcx_spi_lookup``, "19,210", "34,215", 218.0, 76.7, 929.4, 8.2, 0, met
-   ``mcx_stats_summary``, "17,582", "22,893", 396.5, 76.0, 1159.3, 8.5, 0, met
-   ``mcx_token_bucket``, "-", -, -, -, -, -, -, not run
-   ``mcx_seq_window``, "-", -, -, -, -, -, -, not run
-   ``mcx_gf128_mul``, "30,770", "34,305", 867.3, 70.8, 1382.7, 6.3, 0, met
-   ``mcx_mshr``, "-", -, -, -, -, -, -, not run
-   ``mcx_ingress_wr``, "-", -, -, -, -, -, -, not run
-   ``mcx_hpow``, "38,304", "46,286", 807.3, 71.1, 1498.3, 7.0, 0, met
+   ``mcx_ram_sp``, "4", "181", 1572.9, 65.0, 1592.6, 4.8, "0", met
+   ``mcx_arb_prio``, "6", "13", 1187.0, 60.3, 1276.1, 28.2, "0", met
+   ``mcx_arb_rr``, "21", "35", 923.4, 20.0, 1145.1, 9.7, "0", met
+   ``mcx_ram_1r1w``, "45", -, -, -, -, -, "595", missed
+   ``mcx_reg_slice``, "59", "100", 1525.2, 9.2, 1669.4, 7.6, "0", met
+   ``mcx_fifo``, "156", "219", 1441.2, 32.4, 1648.5, 8.8, "0", met
+   ``mcx_commit_decide``, "221", "96", 941.5, 3.6, 1164.4, 0.2, "0", met
+   ``mcx_commit_unsent``, "244", "365", 662.2, 27.8, 1248.6, 6.8, "0", met
+   ``mcx_crc32``, "268", "344", 261.2, 182.3, 836.1, 88.6, "0", met
+   ``mcx_ffs_from``, "714", "857", 526.7, 143.3, 960.2, 69.0, "0", met
+   ``mcx_buf_links``, "822", -, -, -, -, -, "1,711", missed
+   ``mcx_fifo_ram``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 77.9, 862.7, 34.3, "0", met
+   ``mcx_dispatch_handoff``, "2,600", "4,411", 146.9, 24.1, 971.0, 7.6, "0", met
+   ``mcx_cache_decide``, "2,774", "4,235", 242.9, 3.7, 826.5, 0.2, "0", met
+   ``mcx_regs``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_finish``, -, -, -, -, -, -, -, not run
+   ``mcx_drr_dir``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_cells``, "5,364", "11,939", 47.6, 19.2, 888.9, 6.2, "0", met
+   ``mcx_commit_link``, "5,395", -, -, -, -, -, "593", missed
+   ``mcx_aes_round``, -, -, -, -, -, -, -, not run
+   ``mcx_axi_master``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_pool``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_hdr``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_decide``, -, -, -, -, -, -, -, not run
+   ``mcx_key_expand``, -, -, -, -, -, -, -, not run
+   ``mcx_ghash_stream``, "9,080", "22,555", 1021.7, 21.6, 1163.8, 4.4, "0", met
+   ``mcx_event_wr``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_finish_bank``, "12,744", -, -, -, -, -, -, running
+   ``mcx_dispatch_templates``, "12,367", -, -, -, -, -, -, running
+   ``mcx_dispatch_checks``, -, -, -, -, -, -, -, not run
+   ``mcx_stats_counters``, "12,858", -, -, -, -, -, -, running
+   ``mcx_egress``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_finish``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_ctx``, -, -, -, -, -, -, -, not run
+   ``mcx_cmd_fetch``, -, -, -, -, -, -, -, not run
+   ``mcx_classify``, -, -, -, -, -, -, -, not run
+   ``mcx_seq_out``, "24,324", -, -, -, -, -, -, running
+   ``mcx_esp_reader``, -, -, -, -, -, -, -, not run
+   ``mcx_admission``, -, -, -, -, -, -, -, not run
+   ``mcx_ctx_array``, "17,579", -, -, -, -, -, -, running
+   ``mcx_spi_lookup``, -, -, -, -, -, -, -, not run
+   ``mcx_stats_summary``, -, -, -, -, -, -, -, not run
+   ``mcx_token_bucket``, "28,464", "34,132", 368.3, 8.2, 1070.2, 7.6, "0", met
+   ``mcx_seq_window``, "26,639", "45,953", 196.5, 27.5, 733.0, 7.7, "0", met
+   ``mcx_commit_tags``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_patch``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_keys``, -, -, -, -, -, -, -, not run
+   ``mcx_buf_wr_arb``, -, -, -, -, -, -, -, not run
+   ``mcx_sched_lists``, -, -, -, -, -, -, -, not run
+   ``mcx_gf128_mul``, -, -, -, -, -, -, -, not run
+   ``mcx_mshr``, "33,199", -, -, -, -, -, -, running
+   ``mcx_ingress_wr``, "36,144", "75,833", 509.5, 14.8, 967.3, 7.2, "0", met
+   ``mcx_xbar``, -, -, -, -, -, -, -, not run
+   ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
+   ``mcx_cmd_exec``, -, -, -, -, -, -, -, not run
+   ``mcx_hpow``, -, -, -, -, -, -, -, not run
+   ``mcx_parser``, "99,074", "182,903", 527.4, 39.8, 911.2, 2.7, "0", met
 
-``mcx_ram_1r1w`` was laid out twice. The first layout, before the hold repair
-without the buffer limit and before the wider macro spacing, routed with no DRC
-violation but missed hold by 93.6 ps at WC (from ``ren`` to
-``g_macro.read_row_q``) and by 72.2 ps at BC (from ``waddr[3]`` to the
-``waddr_in[3]`` pin of a ``fakeregfile_128x64``). The second left 658 DRC
-violations at the pin edge of one of its two macros, between pin wires and the
-macro's supply pins. ``mcx_fifo_ram`` routed cleanly with the same settings
-and eight macros of the same kind.
+The split and reduced sub-units are not yet in the RTL of this branch. Their
+layouts were made from the RTL of the branches that hold them, with the
+layout settings, constraints and scripts of this branch.
 
-``mcx_seq_out`` was laid out once and left 3,632 DRC violations, most of them
-on M4 at the pin edges of its macros ("more nets than tracks" and pins hemmed
-in by supply wires). Its RAM macros need more room at their pin edges than the
-macro spacing above gives.
+Every block marked "not run" has to be laid out with these constraints, and
+the blocks marked "running" were still in the flow when this table was
+taken. The machine was shared with simulation runs at a load of 40 to 100 on eight
+cores, so each layout process had well under a core, and blocks of 28,000 to
+99,000 cells took 45 to 70 minutes. Under the earlier constraints, which timed
+the ports against the ideal clock edge, 29 of the 37 blocks of the earlier list
+met every target (``mcx_parser`` of a partial netlist). ``mcx_ram_1r1w`` and
+``mcx_seq_out`` missed on DRC violations, ``mcx_stats_counters`` did not
+finish routing and five blocks were not run.
 
-The blocks marked "not run" are part of ``make pnr`` but have not been laid
-out yet, and ``mcx_stats_counters`` was still in detailed routing (15,486 DRC
-violations at its last pass) when this table was taken. The layouts in the
-table took 4 to 45 minutes each on a shared machine.
+The hold buffers are a large share of the routed cells (``mcx_parser`` grows
+from 99,074 to 182,903 cells). They come from two sources. Registers that feed
+each other directly need hold buffers at the fast corner, because the clock
+uncertainty of 50 ps and the hold time exceed a clock-to-output delay of
+about 36 ps. At the ports, the one latency of the port clock spans the trees of both corners (137 to 341 ps in
+``mcx_parser`` after the clock tree), so inputs at the slow corner and outputs
+at the fast corner are padded by about the difference between the two trees.
+A timing mode for each corner would give each its own latency, but the flow
+defines the corners in one mode.
 
-The ``mcx_parser`` row is of a partial netlist. The unit top was laid out
-before its stream interface took the ingress sideband width by default, so its
-start-of-frame bit was held at zero and synthesis removed most of the parser
-and the macros of its result buffer. The block must be laid out again.
+``mcx_ram_1r1w`` misses on DRC violations at the pin edges of its two
+``fakeregfile_128x64`` macros, 595 in the run above (658 in the earlier
+second attempt), nearly all on M4 between the pin wires and the macro's
+supply pins. The macro abstract places its M4 supply stripes 24 nm from the
+signal pins, where ``fakeregfile_64x64`` and ``fakeregfile_32x46`` leave
+72 nm, and some pins lie in line with a stripe. No placement setting removes
+that gap, and ``mcx_parser``, built from 12 ``fakeregfile_32x46``, routes
+cleanly.
+``mcx_buf_links`` (16 macros, 1,711 violations) and ``mcx_commit_link``
+(10 macros, 593 violations) miss the same way, and ``mcx_mshr`` (32),
+``mcx_seq_out`` (36) and ``mcx_stats_counters`` (126) carry the same macro.
+A 1R1W array tiled from ``fakeregfile_64x64`` instead would avoid it. The first attempt at ``mcx_ram_1r1w``, before the hold repair
+without the buffer limit and the wider macro spacing, routed cleanly but missed
+hold by 93.6 ps.
 
 Equivalence and gate-level simulation
 -------------------------------------
