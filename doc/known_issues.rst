@@ -15,8 +15,8 @@ Top-level tests that do not pass
    :widths: 35, 65
 
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
-   ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured: tenant 6 by 66,029 bytes outbound and 34,447 bytes inbound, tenant 4 by 33,015 and 33,087, against bounds of 13,312 and 11,264. Tenant 7 (594-byte frames) exceeds its outbound share by 62,552 bytes (bound 17,408). The jumbo tenants had as few as three to six frames inside the engine, because the shared buffer is full and their frames meet ``BUF_FULL`` (991 frames outbound, 761 inbound), so their queues run dry."
-   ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes and tenant 8 by 106,188 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 80,233). Seen at the ports, the debt of a queue that empties after a 9,216-byte packet seems not to carry to its next turn, which the specification requires. The cause has not been found in the RTL."
+   ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
+   ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
    ``top_isolation_miss_storm_deep``, "The cached tenants stay within the isolation limits (0.07 % and 73 cycles), but the check that every storm packet has its own context fill fails, with 632 fills for 778 frames. Each thrasher may hold 600 pages of waiting packets, more than its 120 SAs, so packets of one SA can wait together and share a fill, which is a merged miss and not a hit. The ports cannot tell the two apart. The test needs more SAs per thrasher than packets it can hold."
 
 Weaknesses found in the design
@@ -26,10 +26,7 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Cache, "A failed write-back frees the line. The record in memory keeps an older window, lease end and counters, so a later fill can accept a replayed inbound packet, and a failed SA_DELETE write-back leaves a valid record that a later packet fills again.", "Keeping the line resident until a good write-back needs a change to eviction, which replaces the line at the decision. The ``MEM_ERROR`` event names the SA, and the driver must delete it and clear the record's valid byte. This is data corruption under host memory write errors, so it blocks a release."
-   Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order, so sending only that queue back needs an in-order replay of the packets behind it. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
-   Sequencing and cache, "The cache reads an SA's statistics fields beside its sequencing read at write-back. If the statistics were read before a renewal's error response, the record misses the hard-expired bit and a later fill revives the SA, which then writes and waits for a fresh lease.", No unacknowledged number is issued. Reading the statistics after the sequencing answer would close it.
-   Sequencing, "An expiry on a lease error outlasts SA_UPDATE of the cached line, but not an eviction followed by a fill and SA_UPDATE.", The record has no flag of its own for a lease error.
+   Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order. The fix would park the waiting packet and every later packet of its tenant in a small FIFO, mask the tenant's outbound queue out of DRR meanwhile, and key the key store by a handle so that parked packets can leave out of order. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
    Event writer, "One failed event write loses every event record issued after it, up to seven, even when their writes succeed. They are counted in ``EVENTS_LOST``. The event that follows a failed ``EVENTS_LOST`` record is lost and counted too.", Keeping copies to write again would cost area. Until a new event arrives the count is seen only in the ``EVENTS_LOST`` register.
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
@@ -37,12 +34,17 @@ Weaknesses found in the design
    Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
-   Buffer, "Under two-way overload with the default buffer settings, the frames of tenants with 9,216-byte frames meet ``BUF_FULL`` more often than short frames, so their queues run dry and they lose up to 26 % of their weighted share (``top_fairness_two_way``).", "Seen at the ports. A 9,216-byte frame is lost if any of its 36 pages is refused, and a tenant's minimum of 96 pages holds only two such frames for both directions."
+   Buffer, "Admission does not share a full buffer by DRR weight. Under two-way overload the frames of high-weight tenants with short frames and of tenants with 9,216-byte frames are refused under ``BUF_FULL`` as they arrive, so their queues run dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "Seen at the ports. A 9,216-byte frame is lost if any of its 36 pages is refused, and a tenant's minimum protects only the frames it holds. Sharing the buffer by weight needs admission to know the queues' credit."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
+   Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
+   Cache, "For 256 cycles after reset the cache takes no lookups or commands while the blocked-SA store is swept to zero.", "The RAM has no reset. Frames queue behind the cache in that time."
+   Cache, "A packet fill that waited on a failed write-back of its outbound SA still writes its sequencing and statistics fields and a lease into the blocked record.", "The record is not read again until SA_DELETE and SA_ADD, so the values are never used."
+   Cache and sequencing, "A fill of a record whose flags bit 6 is set takes one cycle more, because the sequencing fill waits for the statistics fill.", "Such an SA drops every packet under ``HARD_LIFE``."
+   Lanes, "A lane enters reset one cycle after the port, while the other units are already held.", "The lane's reset tree starts at a register of its own, which the full synthesis needs. Every unit leaves reset on the same edge."
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
    Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
-   "Buffer, egress, sequencing, RAM wrappers", "Reads that can run past the end of an array: ``rtl/buf/mcx_pkt_buf.sv`` (``link_wr_page_in[link_index]`` and ``link_wr_next_in[link_index]`` of a three-entry array), ``rtl/commit/mcx_egress.sv``, ``rtl/seq/mcx_seq_out.sv``, and the single-row case of ``mcx_ram_sp`` and ``mcx_ram_1r1w``.", "Found by synthesis warnings and the equivalence checker, which proves those blocks with the values free. No test has shown an out-of-range index, but simulation gives unknown values there."
+   "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 224 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
 
 Weaknesses of the testbench
 ---------------------------
@@ -57,7 +59,10 @@ Weaknesses of the testbench
    ``top_isolation_thrash``, "Its SAs collide only if the cache set is taken from the low SA bits, and an SA returns after only about 14 carried packets of the thrasher.", "The check that every thrasher packet needs its own fill does not depend on the set function. Overflow lines can keep a thrasher's SA cached past its four ways, so ``top_isolation_thrash_in`` and the miss storms use 360 and 120 SAs."
    ``top_fairness_two_way``, "One 65,536-cycle window is measured, not every window.", A two-way run simulates too slowly for more within the 900-second limit of ``make test``.
    ``top_inbound_commands_lanes``, "At least three packets of the SA are accepted and not delivered when each command is issued, but the ports cannot show that they sit in lanes rather than in the queue.", Long packets and a 32 KiB in-flight limit make it likely.
-   Every top-level test, "The testbench's check of outputs in reset uses logical operators, so an unknown output passes it.", "The gate-level port check in ``dv/gls`` uses ``$isunknown`` and covers the same outputs."
+   Every top-level test but ``top_reset_four_state``, "The design starts from random two-state values, so the ``$isunknown`` arm of the reset check cannot fire. ``top_reset_four_state`` runs the outbound smoke test from unknown values.", "The engine masks all 14 control outputs with the port's reset, so in reset the check sees the masks and not the units. An unknown inside a unit shows only from the first edge after reset."
+   "Fairness tests", "The testbench counts a frame as accepted by its tenant when the ingress port takes it, even if admission then refuses it, so its figure of frames inside the engine overstates a tenant's backlog.", "The DRR figures themselves come from the egress ports."
+   "``top_mem_error_writeback``, ``top_mem_error_writes``", "The eviction step assumes that SA indices 128 apart share a cache set, which the specification does not state. ``top_mem_error_writes`` accepts either ``OK`` or ``NO_SA`` when it deletes an SA whose write-back failed.", "The model does not know whether that record was stored."
+   Command manager testbench, "Its cache model drives neither the blocked-SA answer of a lock nor its refusal, so the command manager's blocked-SA paths are covered at the top level only.", "``top_mem_error_writeback`` and ``top_mem_error_delete_wb`` reach them."
    ``make coverage``, "Run alone, it takes a top-level run as current from the dates of the test's file list and test list only.", Inside ``make ci`` every run is fresh.
 
 Checks not run or not complete
