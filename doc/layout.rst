@@ -244,30 +244,30 @@ final report was written has every signal net routed.
    ``mcx_key_expand``, -, -, -, -, -, -, -, not run
    ``mcx_ghash_stream``, "9,080", "22,555", 1021.7, 21.6, 1163.8, 4.4, "0", met
    ``mcx_event_wr``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_finish_bank``, "12,744", -, -, -, -, -, -, running
-   ``mcx_dispatch_templates``, "12,367", -, -, -, -, -, -, running
-   ``mcx_dispatch_checks``, -, -, -, -, -, -, -, not run
-   ``mcx_stats_counters``, "12,858", -, -, -, -, -, -, running
+   ``mcx_esp_finish_bank``, "12,744", -, -, -, -, -, -, stopped in clock tree
+   ``mcx_dispatch_templates``, "12,367", "40,757", 951.9, 17.2, 1385.1, 6.9, "0", met
+   ``mcx_dispatch_checks``, "13,042", "41,665", 1021.9, 5.5, 1382.2, 6.8, "0", met
+   ``mcx_stats_counters``, "12,858", -, -, -, -, -, "12,424", missed
    ``mcx_egress``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_finish``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_ctx``, -, -, -, -, -, -, -, not run
+   ``mcx_esp_finish``, "14,873", -, -, -, -, -, -, stopped in clock tree
+   ``mcx_dispatch_ctx``, "14,604", -, -, -, -, -, -, stopped in clock tree
    ``mcx_cmd_fetch``, -, -, -, -, -, -, -, not run
    ``mcx_classify``, -, -, -, -, -, -, -, not run
-   ``mcx_seq_out``, "24,324", -, -, -, -, -, -, running
+   ``mcx_seq_out``, "24,324", -, -, -, -, -, "3,267", missed
    ``mcx_esp_reader``, -, -, -, -, -, -, -, not run
    ``mcx_admission``, -, -, -, -, -, -, -, not run
-   ``mcx_ctx_array``, "17,579", -, -, -, -, -, -, running
+   ``mcx_ctx_array``, "17,579", -, -, -, -, -, -, stopped in clock tree
    ``mcx_spi_lookup``, -, -, -, -, -, -, -, not run
    ``mcx_stats_summary``, -, -, -, -, -, -, -, not run
    ``mcx_token_bucket``, "28,464", "34,132", 368.3, 8.2, 1070.2, 7.6, "0", met
    ``mcx_seq_window``, "26,639", "45,953", 196.5, 27.5, 733.0, 7.7, "0", met
-   ``mcx_commit_tags``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_tags``, "21,000", -, -, -, -, -, "3,010", missed
    ``mcx_esp_patch``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_keys``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_keys``, "25,926", -, -, -, -, -, -, not finished
    ``mcx_buf_wr_arb``, -, -, -, -, -, -, -, not run
    ``mcx_sched_lists``, -, -, -, -, -, -, -, not run
    ``mcx_gf128_mul``, -, -, -, -, -, -, -, not run
-   ``mcx_mshr``, "33,199", -, -, -, -, -, -, running
+   ``mcx_mshr``, "33,199", -, -, -, -, -, "3,158", missed
    ``mcx_ingress_wr``, "36,144", "75,833", 509.5, 14.8, 967.3, 7.2, "0", met
    ``mcx_xbar``, -, -, -, -, -, -, -, not run
    ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
@@ -275,13 +275,15 @@ final report was written has every signal net routed.
    ``mcx_hpow``, -, -, -, -, -, -, -, not run
    ``mcx_parser``, "99,074", "182,903", 527.4, 39.8, 911.2, 2.7, "0", met
 
-The split and reduced sub-units are not yet in the RTL of this branch. Their
-layouts were made from the RTL of the branches that hold them, with the
-layout settings, constraints and scripts of this branch.
+The split and reduced sub-units were laid out from their RTL before it was
+merged, with the layout settings, constraints and scripts of this tree.
 
-Every block marked "not run" has to be laid out with these constraints, and
-the blocks marked "running" were still in the flow when this table was
-taken. The machine was shared with simulation runs at a load of 40 to 100 on eight
+Every block marked "not run" has to be laid out with these constraints. The
+blocks marked "stopped in clock tree" ended in the hold repair of the clock
+tree step, three of them at the flow's limit of about 39,000 hold buffers and
+``mcx_ctx_array`` after 90 minutes with hold at -348.8 ps. The DRC misses are
+all at the pin edge of ``fakeregfile_128x64``, whose supply stripes start
+24 nm from its signal pins. The machine was shared with simulation runs at a load of 40 to 100 on eight
 cores, so each layout process had well under a core, and blocks of 28,000 to
 99,000 cells took 45 to 70 minutes. Under the earlier constraints, which timed
 the ports against the ideal clock edge, 29 of the 37 blocks of the earlier list

@@ -30,7 +30,7 @@ The following make variables change a run:
    ``SYNTH_TOPS``, all, "Unit tops that ``make synth-units`` builds, separated by spaces."
    ``SYNTH_THREADS``, ``nproc``, Threads of one run.
    ``SYNTH_MEMORY_MAX_BITS``, "4,096", Largest array that is built from registers. A larger array stops the run.
-   ``SYNTH_KEEP``, "``mcx_gcm_lane``, ``mcx_sa_cache``", "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
+   ``SYNTH_KEEP``, ``mcx_gcm_lane``, "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
 
 The limit of 4,096 bits is the one of the layout flow, because arrays above
 it belong behind the RAM wrappers of ``rtl/common``. To time a unit that still
