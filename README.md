@@ -53,7 +53,8 @@ the units:
   lifetimes, counters, a coalescing event ring and MSI.
 - A specified response to SLVERR and DECERR on every host memory access: failed context fills,
   lease writes and write-backs raise a `MEM_ERROR` event, failed commands complete with
-  `MEM_ERROR`, and a failed event write is counted as lost.
+  `MEM_ERROR`, and a failed event write is counted as lost. An SA whose write-back failed is
+  blocked until it is deleted or added again, so a stale record in memory is never read back.
 
 Open points, missed targets and checks not yet run are listed in `doc/known_issues.rst`.
 
@@ -82,8 +83,9 @@ are offered 105 Gb/s at once.
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
 queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). With both directions
-backlogged at once (`top_fairness_two_way`) the tenants of 9,216-byte frames fall short of their share by up
-to 66,029 bytes, because their frames meet a full buffer. This misses the target and is listed in
+overloaded at once (`top_fairness_two_way`, `top_fairness_two_way_held`) tenants miss their weighted share by up
+to 143,608 bytes, because buffer admission refuses their frames under `BUF_FULL` and their queues run dry. DRR
+carries a queue's debt as specified (`drr_debt_carry`). This misses the target and is listed in
 `doc/known_issues.rst`. The first-beat latency meets its target with no cycle to spare.
 
 | Check | Result | Measured by |
@@ -125,13 +127,17 @@ described in `tools/README.rst`.
 
 ## Physical layout
 
-`make pnr` synthesizes each layout block and lays it out with the router under the stock OpenROAD flow
-scripts on ASAP7, from one configuration (`pnr/config.mk`) and `syn/mcx.sdc`, at the slow and fast
-corners. The full engine is about four million cells, so it is laid out block by block (`doc/layout.rst`).
-The `rtl/common` primitives and every unit below 40,000 cells are laid out whole. The larger units are
-laid out as their sub-units, among them the AES round and the GF(2^128) multiplier, whose copies make up
-about 1.5 million of the engine's cells. Sub-units past 40,000 cells without a size parameter (cache tags,
-ESP writer, dispatch, scheduler lists, GHASH, command executor, packet store) are not laid out yet.
+The engine is laid out block by block on ASAP7 by the router under the stock OpenROAD flow scripts,
+from one configuration (`pnr/config.mk`) and one constraint file (`syn/mcx.sdc`) for every block, at
+the slow and the fast corner (`make pnr`, `doc/layout.rst`). The `rtl/common` primitives and the units
+below 40,000 cells are laid out whole. The larger units are laid out as their sub-units, which the RTL
+splits along the design's own structure (the ESP writer, GHASH, the packet store, commit, dispatch and
+the command executor are wiring around them). Three sub-units are laid out at a reduced size because
+they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
+tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
+round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
+blocks of their own. Every port is timed against a virtual port clock that follows the block's own
+clock tree, standing for the neighbouring registers behind the same tree.
 
 ## Repository
 
