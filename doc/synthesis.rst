@@ -80,8 +80,12 @@ Constraints
 -----------
 
 Every data port has a maximum and a minimum delay, so that setup and hold can
-both be checked at the ports. A block without a ``clk`` port is timed against a
-virtual clock of the same period.
+both be checked at the ports. The delays are given against a virtual port clock
+(``clk_ports``) of the same period, which stands for the registers of the
+neighbouring units. Those registers sit behind a clock tree too, so the port
+clock carries the expected tree delay as source latency and the engine clock
+the same delay as ideal latency until its tree is built. In layout the port
+clock follows the block's own tree (``doc/layout.rst``).
 
 .. csv-table::
    :header: Constraint, Value
@@ -89,6 +93,7 @@ virtual clock of the same period.
 
    Clock period, "2,353 ps"
    Clock uncertainty, 50 ps
+   "Clock tree delay (engine clock, ideal latency; port clock, source latency)", 60 ps
    Input delay (maximum / minimum), 20 % / 2 % of the period
    Output delay (maximum / minimum), 20 % / 0 of the period
    Input drive, ``BUFx2_ASAP7_75t_R``
