@@ -170,8 +170,6 @@ module mcx_top
   logic [ACCESS_COUNTERS-1:0][31:0] access_count;
   logic engine_ready;
   logic engine_idle;
-  logic engine_rst_n;
-  logic release_q;
   logic parser_enable;
   logic cmd_busy;
   logic mem_error;
@@ -236,9 +234,6 @@ module mcx_top
   logic axi_bready;
   logic axi_arvalid;
   logic axi_rready;
-  logic lite_awready;
-  logic lite_wready;
-  logic lite_arready;
   logic lite_bvalid;
   logic lite_rvalid;
 
@@ -287,18 +282,6 @@ module mcx_top
   assign net_in_ready = ingress_beat[NetSide].tready;
 
   // ---------------------------------------------------------------------------------------------
-  // Reset stage
-
-  // Release the units one cycle after the port, on the edge where each lane leaves reset behind
-  // its own reset register. Entry stays at once from the port, so no unit acts on its power-up
-  // state while the port holds the reset.
-  always_ff @(posedge clk) begin
-    release_q <= rst_n;
-  end
-
-  assign engine_rst_n  = rst_n && release_q;
-
-  // ---------------------------------------------------------------------------------------------
   // Parsers, buffer and classifiers
 
   assign parser_enable = cfg.enable && engine_ready;
@@ -306,7 +289,7 @@ module mcx_top
   for (genvar d = 0; d < DIRS; d++) begin : g_ingress
     mcx_parser u_parser (
         .clk    (clk),
-        .rst_n  (engine_rst_n),
+        .rst_n  (rst_n),
         .enable (parser_enable),
         .s_beat (ingress_beat[d]),
         .m_beat (parsed_beat[d]),
@@ -315,7 +298,7 @@ module mcx_top
 
     mcx_classify u_classify (
         .clk       (clk),
-        .rst_n     (engine_rst_n),
+        .rst_n     (rst_n),
         .s_stored  (stored[d]),
         .s_cfg     (tenant_cfg),
         .m_desc    (classified[d]),
@@ -332,7 +315,7 @@ module mcx_top
       .RD_SLOTS     (ReadSlots)
   ) u_buf (
       .clk        (clk),
-      .rst_n      (engine_rst_n),
+      .rst_n      (rst_n),
       .beat_in    (parsed_beat),
       .parse_in   (parse),
       .stored     (stored),
@@ -356,7 +339,7 @@ module mcx_top
 
   mcx_spi_lookup u_spi_lookup (
       .clk     (clk),
-      .rst_n   (engine_rst_n),
+      .rst_n   (rst_n),
       .in_desc (classified[NetSide]),
       .out_desc(inbound_found),
       .cmd     (spi_cmd)
@@ -364,7 +347,7 @@ module mcx_top
 
   mcx_desc_merge u_lookup_merge (
       .clk         (clk),
-      .rst_n       (engine_rst_n),
+      .rst_n       (rst_n),
       .flush_valid (flush_valid),
       .flush_tenant(flush_tenant),
       .outbound    (classified[HostSide]),
@@ -376,7 +359,7 @@ module mcx_top
       .COUNT_W(LookupCountWidth)
   ) u_admit_count (
       .clk           (clk),
-      .rst_n         (engine_rst_n),
+      .rst_n         (rst_n),
       .admit_valid   (admit_valid),
       .admit_tenant  (admit_tenant),
       .admitted_count(admitted_count)
@@ -384,7 +367,7 @@ module mcx_top
 
   mcx_sa_cache u_cache (
       .clk            (clk),
-      .rst_n          (engine_rst_n),
+      .rst_n          (rst_n),
       .ctx_base       (cfg.ctx_base),
       .ctx_epoch      (cfg.ctx_epoch),
       .cold_time      (cfg.cold_time),
@@ -410,7 +393,7 @@ module mcx_top
 
   mcx_inflight_return u_inflight_return (
       .clk          (clk),
-      .rst_n        (engine_rst_n),
+      .rst_n        (rst_n),
       .unsent_valid (unsent_valid),
       .unsent_bytes (unsent_bytes),
       .return_valid (return_valid),
@@ -420,7 +403,7 @@ module mcx_top
 
   mcx_sched u_sched (
       .clk                  (clk),
-      .rst_n                (engine_rst_n),
+      .rst_n                (rst_n),
       .drr_quantum          (cfg.drr_quantum),
       .inflight_out         (cfg.inflight_out),
       .inflight_in          (cfg.inflight_in),
@@ -461,7 +444,7 @@ module mcx_top
 
   mcx_seq_replay u_seq (
       .clk            (clk),
-      .rst_n          (engine_rst_n),
+      .rst_n          (rst_n),
       .ctx_base       (cfg.ctx_base),
       .seq_lease      (cfg.seq_lease),
       .dispatch       (seq_dispatch),
@@ -481,7 +464,7 @@ module mcx_top
 
   mcx_commit u_commit (
       .clk         (clk),
-      .rst_n       (engine_rst_n),
+      .rst_n       (rst_n),
       .dispatch    (tag),
       .lane_done   (lane_done),
       .seq         (seq_commit),
@@ -498,7 +481,7 @@ module mcx_top
       .HOST(1'b0)
   ) u_net_egress (
       .clk       (clk),
-      .rst_n     (engine_rst_n),
+      .rst_n     (rst_n),
       .release_in(net_release),
       .cell_rd   (cell_rd[NetEgressPort]),
       .link      (walk[NetEgressPort]),
@@ -515,7 +498,7 @@ module mcx_top
       .HOST(1'b1)
   ) u_host_egress (
       .clk       (clk),
-      .rst_n     (engine_rst_n),
+      .rst_n     (rst_n),
       .release_in(host_release),
       .cell_rd   (cell_rd[HostEgressPort]),
       .link      (walk[HostEgressPort]),
@@ -533,7 +516,7 @@ module mcx_top
 
   mcx_stats u_stats (
       .clk             (clk),
-      .rst_n           (engine_rst_n),
+      .rst_n           (rst_n),
       .evt_coal_count  (cfg.evt_coal_count),
       .evt_coal_timer  (cfg.evt_coal_timer),
       .life            (life),
@@ -558,7 +541,7 @@ module mcx_top
 
   mcx_event_merge u_event_merge (
       .clk     (clk),
-      .rst_n   (engine_rst_n),
+      .rst_n   (rst_n),
       .outbound(classify_event[HostSide]),
       .inbound (classify_event[NetSide]),
       .cache   (cache_events),
@@ -567,7 +550,7 @@ module mcx_top
 
   mcx_event_wr u_event_wr (
       .clk            (clk),
-      .rst_n          (engine_rst_n),
+      .rst_n          (rst_n),
       .msi_enable     (cfg.msi_enable),
       .evt_base       (cfg.evt_base),
       .evt_size_log2  (cfg.evt_size_log2),
@@ -591,7 +574,7 @@ module mcx_top
 
   mcx_cmd_mgr u_cmd_mgr (
       .clk                  (clk),
-      .rst_n                (engine_rst_n),
+      .rst_n                (rst_n),
       .cfg                  (cfg),
       .engine_ready         (engine_ready),
       .cmd_prod             (cmd_prod),
@@ -617,7 +600,7 @@ module mcx_top
 
   mcx_axi_master u_axi_master (
       .clk          (clk),
-      .rst_n        (engine_rst_n),
+      .rst_n        (rst_n),
       .fill_rd      (fill_rd),
       .cmd_rd       (cmd_rd),
       .wb_wr        (wb_wr),
@@ -658,7 +641,7 @@ module mcx_top
 
   mcx_engine_status u_status (
       .clk          (clk),
-      .rst_n        (engine_rst_n),
+      .rst_n        (rst_n),
       .frame_start  (frame_start),
       .frame_parsed (frame_parsed),
       .free_pages   (free_pages),
@@ -671,20 +654,20 @@ module mcx_top
 
   mcx_regs u_regs (
       .clk            (clk),
-      .rst_n          (engine_rst_n),
+      .rst_n          (rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (lite_awready),
+      .s_axil_awready (s_axil_awready),
       .s_axil_wdata   (s_axil_wdata),
       .s_axil_wstrb   (s_axil_wstrb),
       .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (lite_wready),
+      .s_axil_wready  (s_axil_wready),
       .s_axil_bresp   (s_axil_bresp),
       .s_axil_bvalid  (lite_bvalid),
       .s_axil_bready  (s_axil_bready),
       .s_axil_araddr  (s_axil_araddr),
       .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (lite_arready),
+      .s_axil_arready (s_axil_arready),
       .s_axil_rdata   (s_axil_rdata),
       .s_axil_rresp   (s_axil_rresp),
       .s_axil_rvalid  (lite_rvalid),
@@ -749,7 +732,7 @@ module mcx_top
       .STEP_W(AccessStepWidth)
   ) u_access_count (
       .clk  (clk),
-      .rst_n(engine_rst_n),
+      .rst_n(rst_n),
       .step (access_step),
       .count(access_count)
   );
@@ -768,9 +751,6 @@ module mcx_top
   assign m_axi_bready = rst_n && axi_bready;
   assign m_axi_arvalid = rst_n && axi_arvalid;
   assign m_axi_rready = rst_n && axi_rready;
-  assign s_axil_awready = rst_n && lite_awready;
-  assign s_axil_wready = rst_n && lite_wready;
-  assign s_axil_arready = rst_n && lite_arready;
   assign s_axil_bvalid = rst_n && lite_bvalid;
   assign s_axil_rvalid = rst_n && lite_rvalid;
 
