@@ -8,13 +8,6 @@ the wire, are checked and decrypted, and are delivered to the host. The whole
 engine runs on one clock (``clk``, 425 MHz) with one synchronous active-low
 reset (``rst_n``). The MAC and DMA clock crossings lie outside the block.
 
-Each lane takes the reset through a register at its border, so its reset
-tree starts at a flop and not at the port, and the other units are released
-one cycle after the port on the same edge as the lanes. Every unit enters
-reset with the port, except the lanes, which follow one cycle later while the
-rest is already held. The ports' valids and readies are masked by the port's
-reset at once.
-
 A beat is 64 bytes, so one stream carries 217.6 Gb/s at one beat per cycle.
 What is seen at the ports and registers is specified in the interface specification (``doc/interface.rst``). This
 document describes how the engine is built and why.
