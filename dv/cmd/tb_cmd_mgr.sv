@@ -895,8 +895,9 @@ module tb_cmd_mgr;
 
   // Cache command port model
   initial begin
-    cache.req_ready  = 1'b0;
-    cache.resp_valid = 1'b0;
+    cache.req_ready    = 1'b0;
+    cache.resp_valid   = 1'b0;
+    cache.resp_blocked = 1'b0;
     forever begin
       @(posedge clk);
       cache.resp_valid <= 1'b0;
@@ -971,6 +972,7 @@ module tb_cmd_mgr;
         cache.resp_valid <= rst_n;
         cache.resp_status <= status;
         cache.resp_ctx <= ctx;
+        cache.resp_blocked <= 1'b0;
         cache.resp_slot <= slot_of(call.sa);
         cache.req_ready <= 1'b0;
       end
