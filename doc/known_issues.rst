@@ -41,7 +41,6 @@ Weaknesses found in the design
    Cache, "For 256 cycles after reset the cache takes no lookups or commands while the blocked-SA store is swept to zero.", "The RAM has no reset. Frames queue behind the cache in that time."
    Cache, "A packet fill that waited on a failed write-back of its outbound SA still writes its sequencing and statistics fields and a lease into the blocked record.", "The record is not read again until SA_DELETE and SA_ADD, so the values are never used."
    Cache and sequencing, "A fill of a record whose flags bit 6 is set takes one cycle more, because the sequencing fill waits for the statistics fill.", "Such an SA drops every packet under ``HARD_LIFE``."
-   Lanes, "A lane enters reset one cycle after the port, while the other units are already held.", "The lane's reset tree starts at a register of its own, which the full synthesis needs. Every unit leaves reset on the same edge."
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
    Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
    "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 224 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
@@ -72,13 +71,14 @@ Checks not run or not complete
    :header: Check, Reason
    :widths: 35, 65
 
-   Top-level line coverage, "The top-level testbench no longer builds in Verilator since its host memory model gained error responses. The C++ that Verilator writes for the model's class names the AXI interface type before it is declared, and the compiler stops. No top-level test runs in Verilator, so ``rtl/top`` is excluded from line and branch coverage with that reason, and ``top_smoke_outbound`` and ``top_smoke_inbound``, which ran there before, now run in the simulator only. Every top-level test still gives its cover points from the simulator."
-   ``make ci`` run time, "The last run took 32 minutes up to the formal stage on an eight-core machine (lint 1:18, elab 0:10, test 22:36, mutants 2:54), over the half-hour aim. Four known-fail top-level tests of six to ten minutes each start late in the test stage. Coverage was then measured apart (99.5 % of lines, 98.5 % of branches, 134 of 135 planned bins), so the whole of ``make ci`` has not been timed in one run."
+   Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
+   ``make ci`` run time, "The last whole run took 55 minutes on an eight-core machine that also ran a full synthesis on six threads and layout runs (lint 1:38, elab 0:12, test 35:20, mutants 3:34, formal 2:29, coverage 11:48), over the half-hour aim. The longest test run, ``top_fairness_weights_paced``, takes 12 to 22 minutes, so the test stage cannot be shorter than that. In that run coverage failed on six Verilator runs of an RTL change that was then taken out, and on a testbench fault fixed since. After both fixes only the affected runs were repeated, so the whole of ``make ci`` has not passed in one run on the final commit."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design now passes the array limit of 4,096 bits, but its timing after the border registers has not been measured. The one integrated run was stopped by the machine's out-of-memory handler after 2,546 seconds in technology mapping at 11.5 GB, on a shared 23 GB machine. The last complete run missed 2,353 ps by 20 ps with the limit raised (``doc/synthesis.rst``)."
+   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate. Three full runs were made this way (``doc/synthesis.rst``): 19 ps with the lanes and the cache built once, on register-to-border paths whose receiving logic is short, 167 ps with only the lanes built once, on the reset into the lanes, and 12 ps with a reset register at each lane border, on the read request page from each lane into the crossbar's bank match. The reset register was taken out again, because its power-up value lets the checkers inside the lanes fire at the first clock edge in Verilator, so the current RTL has the reset of the first of the three runs, and no run has been made of exactly the current RTL. Closing the clock needs that reset register with checkers that wait for the first reset, and a shorter bank match in the crossbar (a register there would add a cycle to every read, and ``top_latency_1500`` is at its limit of 96 cycles)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 5,000 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "29 of the 37 layout blocks meet every target. ``mcx_ram_1r1w`` (658 DRC violations at a macro pin edge after two attempts; the first attempt missed hold by 93.6 ps) and ``mcx_seq_out`` (3,632 DRC violations, one attempt) miss. ``mcx_stats_counters`` did not finish routing, five blocks were not run, and the ``mcx_parser`` layout is of a partial netlist (``doc/layout.rst``). Sub-units over 40,000 cells without a size parameter (cache tags, ESP writer, dispatch, scheduler lists, GHASH, command executor, packet store) need an RTL split before they can be laid out."
-   ``make pnr`` constraints, "``syn/mcx.sdc`` gives the clock no latency, so the 47 ps minimum input delay is below the 70 to 110 ps of clock-tree delay and every input-to-register path gets hold buffers. ``mcx_egress`` grows from 13,956 to 42,322 cells in layout."
-   Equivalence, "Every routed block but ``mcx_parser`` is proved equal to its RTL (``make eqcheck``). ``mcx_parser`` gives no answer because its netlist is partial."
-   Gate-level simulation, "The full ``mcx_top`` netlist has not run, because no full synthesis finished. ``top_smoke_outbound`` and the reset check pass on the RTL with four units in gates (``make gls-rtl``, 12,060 cells)."
+   ``make pnr``, "With the port clock on each block's clock tree, 20 of the 58 layout blocks meet every target (``make pnr-layout`` per block, ``doc/layout.rst``). Seven miss on DRC at the pin edge of ``fakeregfile_128x64``, whose supply stripes start 24 nm from its signal pins (``mcx_ram_1r1w`` 595 after three layouts, ``mcx_buf_links`` 1,711, ``mcx_commit_link`` 593, ``mcx_stats_counters`` 12,424, ``mcx_seq_out`` 3,267, ``mcx_mshr`` 3,158, ``mcx_commit_tags`` 3,010). Four stop in the hold repair of the clock tree step (``mcx_esp_finish_bank``, ``mcx_dispatch_ctx``, ``mcx_esp_finish``, ``mcx_ctx_array``), one did not finish, and 26 were not laid out again after the constraint change, 20 of which met every target under the earlier constraints. ``make pnr`` was not run end to end. The machine ran simulations at a load of 40 to 100 on eight cores meanwhile."
+   ``make pnr`` constraints, "One port-clock latency spans both corners, the fast-corner tree as its early value and the slow-corner tree as its late one, so inputs at the slow corner and outputs at the fast corner get the difference as extra hold margin (137 to 341 ps in ``mcx_parser``, 496 to 902 ps in ``mcx_ctx_array``). This doubles ``mcx_parser`` in layout (99,074 to 182,903 cells) and stopped the four blocks in the clock tree step. The router also builds trees of large delay and little skew (211 ps in ``mcx_token_bucket``, 810 to 927 ps in ``mcx_ctx_array``). A timing mode per corner and trees without balancing are the next steps."
+   Layout blocks, "``mcx_parser`` (99,074 cells) is laid out whole although it is past 40,000 cells. Three sub-units are laid out at a reduced size. The logic that ``mcx_dispatch`` holds beside its sub-units (a credit counter, six key-slot counters and the lane outputs) and the four 512 x 1,024 bank RAMs of the buffer are in no block. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
+   Equivalence, "Every block with a finished layout, 18 of them up to ``mcx_parser`` (182,903 cells), and two more routed netlists are proved equal to the RTL they were built from (``make eqcheck``). Blocks without a routed netlist fail ``make eqcheck``. The check that a changed gate is found gave no answer in 1,216 s on ``mcx_parser``, so it runs on the smallest block that has a gate to change. The layouts' ``rtl.txt`` files name no commit, so each block was matched to its RTL by hand."
+   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the full netlist of the sixth synthesis run (``make gls``), whose RTL had the reset register at each lane border that was taken out again, and on the netlist of the fifth run. No netlist of exactly the current RTL has run. The runs have no delays, so they show reset and function and not timing, on one seed each."

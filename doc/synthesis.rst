@@ -30,7 +30,7 @@ The following make variables change a run:
    ``SYNTH_TOPS``, all, "Unit tops that ``make synth-units`` builds, separated by spaces."
    ``SYNTH_THREADS``, ``nproc``, Threads of one run.
    ``SYNTH_MEMORY_MAX_BITS``, "4,096", Largest array that is built from registers. A larger array stops the run.
-   ``SYNTH_KEEP``, ``mcx_gcm_lane``, "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
+   ``SYNTH_KEEP``, "``mcx_gcm_lane``, ``mcx_sa_cache``", "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
 
 The limit of 4,096 bits is the one of the layout flow, because arrays above
 it belong behind the RAM wrappers of ``rtl/common``. To time a unit that still
@@ -160,6 +160,9 @@ removed most of the parser.
    ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth`` (first run)
    ``mcx_top``, 3849161, 678377, 1018700, -418, ``u_cache/s_mshr_index[2]``, ``u_cache/u_tenants.occupancy[42][10]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (second run)
    ``mcx_top``, 4269815, 674369, 1065235, -20, ``u_lookup_merge.u_slice.out_data[410]``, ``u_cache/lookup.desc[410]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (third run)
+   ``mcx_top``, 4265897, 677212, 1070010, -19, ``u_buf.u_pkt_buf.u_xbar.ack_q[4][1]``, ``g_lane[4].u_lane/rd.req_ack[1]``, "``make synth`` with lanes and cache built once (fourth run)"
+   ``mcx_top``, 4257533, 676623, 1068785, -167, ``rst_n``, ``g_lane[4].u_lane/rst_n``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` (fifth run)"
+   ``mcx_top``, 4264802, 677175, 1066535, -12, ``g_lane[*].u_lane/u_frame.u_reader.slot_page[20]``, ``g_lane[*].u_lane/rd.req_page[20]``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` with a reset register at each lane border (sixth run)"
 
 Findings
 --------
@@ -187,8 +190,39 @@ cross the border of a module built once (``u_lookup_merge`` into
 ``u_cache/lookup.desc``, ``lane_done.done`` and ``dispatch.resp_ctx``). Each
 of them now starts or ends in a register at that border, which leaves the
 first-beat latency of a 1,500-byte outbound frame at 96 cycles
-(``top_latency_1500``). The table above holds no run of the full design with
-these registers yet.
+(``top_latency_1500``).
+
+The fourth run, with these registers and the default array limit, missed by
+19 ps on four paths across the borders of the lanes and the cache, which are
+built once for all their places. Each started at a register right at the
+border and arrived 120 to 145 ps after the edge, and on the receiving side each
+port leads to a few gates and a register (the read acknowledge and link
+response of the ESP reader, the context answer of the command manager, the
+sequencing answer of the cache write-back), or to the crossbar, which meets
+with the full 20 % port budget as a unit. The miss is the estimate's share of
+the border, not the path. A module that is built once is built for the time
+that the estimate leaves it at its ports, and over four million cells the
+paths across its border are not timed as a whole.
+
+The fifth run built only the lanes once (``SYNTH_KEEP=mcx_gcm_lane``), so the
+borders of the cache were timed with the rest, and met every one of them. It
+missed by 167 ps on the reset port into each lane, because the lanes' reset
+tree then started at the port. The sixth run added a reset register at the
+border of each lane and released the other units on the same edge, and missed
+by 12 ps only on the page of a read request, from the ESP reader's slot
+register to the lane's border, which the lane was built to deliver by 122 ps
+and which arrived at 133 ps. It took 2,070 s of CPU time and 13.1 GB on six
+threads. That reset register was taken out again, because its power-up value
+lets the checkers inside the lanes fire at the first clock edge in Verilator
+before the reset has reached them. The current RTL therefore has the reset of
+the fourth run, and ``make synth`` builds the lanes and the cache once, as it
+did. No run has been made of exactly the current RTL, which has gained the
+blocked-SA store of the cache and the splits for layout since the fourth run.
+
+To close the clock, the reset register at the lane border needs checkers that
+wait for the first reset, and the crossbar's bank match must be shortened,
+because a register there would add a cycle to every buffer read and
+``top_latency_1500`` measures exactly its limit of 96 cycles.
 
 .. csv-table::
    :header: Path, Start, End, Fix

@@ -90,15 +90,15 @@ carries a queue's debt as specified (`drr_debt_carry`). This misses the target a
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 369 of 373 runs of 184 tests pass; the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
-| Coverage | 99.5 % of the lines and 98.5 % of the branches of the unit testbenches' RTL; `rtl/top` is excluded because the top-level testbench no longer builds in Verilator (`doc/known_issues.rst`); 134 of 135 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
+| Tests | 394 of 398 runs of 196 tests pass in the last whole CI run, of the RTL with the lane reset register since taken out; the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
+| Coverage | 99.4 % of the lines and 98.4 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused. Measured in the last whole CI run, where six Verilator runs failed on a change since taken out and a testbench fault since fixed | `make coverage` |
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
-| Synthesis | every unit top met 2,353 ps at the slow corner when last synthesized; the full design now builds within the 4,096-bit array limit, but its timing after the new border registers has not been measured, because the run ran out of memory on a shared machine (`doc/synthesis.rst`) | `make synth-units`, `make synth` |
-| Layout | 29 of 37 blocks meet every target at both corners (all nets routed, no DRC violation, no negative slack); two miss on DRC at RAM macro pin edges, six have not finished (`doc/layout.rst`) | `make pnr` |
-| Equivalence | 30 of 31 routed blocks proved equal to their RTL; the partial `mcx_parser` netlist gives no answer | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and the reset check of every control output pass on the RTL with four units in gates (12,060 cells); the full netlist has not run | `make gls-rtl` |
+| Synthesis | the full design (about 4.26 million cells, 677,000 registers, 1.07 mm² with macros) misses 2,353 ps in the estimate of the layout, by 12 ps in the best run, on paths across the borders of the lanes (`doc/synthesis.rst`, `doc/known_issues.rst`); every unit top met 2,353 ps when last synthesized alone | `make synth`, `make synth-units` |
+| Layout | 20 of 58 blocks meet every target at both corners (all nets routed, no DRC violation, no negative slack); seven miss on DRC at one RAM macro's pin edge, four stop in the clock tree step, one did not finish and 26 have not been laid out with the current constraints (`doc/layout.rst`) | `make pnr-layout` |
+| Equivalence | every finished layout (18 blocks, the largest 182,903 cells) and two more routed netlists proved equal to their RTL; blocks without a layout fail the check | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on a synthesized netlist of the whole engine (4,264,802 cells, 235 s, 6.8 GB), and started from unknown values every control output is known and low in reset; that netlist is of the RTL with a reset register at each lane border, taken out again since | `make gls` |
 
 ## Building and testing
 
