@@ -37,6 +37,11 @@ if [ "$random_init" = 1 ]; then
   options+=("--two-state=random:$seed" --two-state-scope "$top.dut")
 fi
 
+# Cap the simulator's threads where the machine is shared
+if [ -n "${SIM_THREADS:-}" ]; then
+  options+=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
+fi
+
 echo "poppy ${options[*]} ${extra[*]}" > "$out/sim.log"
 poppy "${options[@]}" "${extra[@]}" >> "$out/sim.log" 2>&1
 code=$?
