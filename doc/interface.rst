@@ -623,7 +623,7 @@ Memory errors
 
 A read beat or a write response of SLVERR or DECERR is an error response.
 Every error response sets ``STATUS.MEM_ERROR``. The engine does not repeat a
-failed access, except that a failed event slot is written again by the next
+failed access, except that a failed event slot is written again by an
 ``EVENTS_LOST`` record. Beyond that the engine acts as follows for each access.
 
 .. csv-table::
@@ -635,7 +635,7 @@ failed access, except that a failed event slot is written again by the next
    Write-back, "The line is freed and the SA index is blocked. One ``MEM_ERROR`` event with access code 3 names the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. See `Blocked SAs`_."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
-   Event write, "``EVT_PROD`` does not advance over the record's slot. The event is lost and counted in ``EVENTS_LOST``, and so is every event record issued after it, because ``EVT_PROD`` cannot pass the slot. The next record written to that slot is an ``EVENTS_LOST`` record that includes them. It is written only when a new event is ready to follow it, so a slot that always fails is written once for each new event. If the ``EVENTS_LOST`` record fails too, its count is kept for the next one, and the event that was to follow it is lost and counted as well."
+   Event write, "The event is lost and counted in ``EVENTS_LOST``. Its slot is written again with an ``EVENTS_LOST`` record that counts it, at once after the failure and, if that write fails too, each time a new event is ready, so a slot that always fails is written once for each new event. Records issued after the failed one are kept. ``EVT_PROD`` stops at the failed slot and advances over it and every later record once each has an OKAY response, and records issued meanwhile count against the ring's room as usual."
    MSI write, "Nothing beyond ``STATUS.MEM_ERROR``."
 
 A ``MEM_ERROR`` event is written like every other event and is lost and
@@ -832,7 +832,7 @@ number dropped since the previous one. ``NULL_SA`` events wait in a queue of
 four. When that queue is full the event is dropped and counted the same way,
 because a packet never waits for its event. An event whose record write has an
 error response is also counted in ``EVENTS_LOST``, and its slot is filled by
-the next ``EVENTS_LOST`` record, as described in `Memory errors`_.
+an ``EVENTS_LOST`` record, as described in `Memory errors`_.
 
 MSI rule
 ~~~~~~~~
