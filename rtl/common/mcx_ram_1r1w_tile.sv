@@ -2,8 +2,8 @@
 module mcx_ram_1r1w_tile
   import mcx_ram_macro_pkg::*;
 #(
-    parameter int unsigned KIND = Rf128x64,
-    parameter int unsigned ADDR_WIDTH = 7,
+    parameter int unsigned KIND = Rf64x64,
+    parameter int unsigned ADDR_WIDTH = 6,
     parameter int unsigned DATA_WIDTH = 64
 ) (
     input  logic                  clk,
@@ -19,19 +19,6 @@ module mcx_ram_1r1w_tile
   localparam logic [DATA_WIDTH-1:0] WriteMask = '1;
 
   case (KIND)
-    Rf128x64: begin : g_128x64
-      fakeregfile_128x64 u_macro (
-          .rclk(clk),
-          .ren_in(ren),
-          .raddr_in(raddr),
-          .rdata_out(rdata),
-          .wclk(clk),
-          .wen_in(wen),
-          .waddr_in(waddr),
-          .wdata_in(wdata),
-          .wmask_in(WriteMask)
-      );
-    end
     Rf32x46: begin : g_32x46
       fakeregfile_32x46 u_macro (
           .rclk(clk),

@@ -28,11 +28,11 @@ package mcx_ram_macro_pkg;
   localparam int unsigned Sp64x28 = 8;
   localparam int unsigned SpKinds = 9;
 
-  // 1R1W macros
-  localparam int unsigned Rf128x64 = 0;
+  // 1R1W macros. fakeregfile_128x64 is left out because its supply stripes run 24 nm from its
+  // signal pins, which the router cannot reach without DRC violations.
+  localparam int unsigned Rf64x64 = 0;
   localparam int unsigned Rf32x46 = 1;
-  localparam int unsigned Rf64x64 = 2;
-  localparam int unsigned RfKinds = 3;
+  localparam int unsigned RfKinds = 2;
 
   function automatic macro_t sp_macro(int unsigned kind);
     macro_t macro;
@@ -53,9 +53,8 @@ package mcx_ram_macro_pkg;
   function automatic macro_t rf_macro(int unsigned kind);
     macro_t macro;
     case (kind)
-      Rf128x64: macro = '{depth: 128, width: 64, size_x: 836, size_y: 3360};
-      Rf32x46:  macro = '{depth: 32, width: 46, size_x: 608, size_y: 1680};
-      default:  macro = '{depth: 64, width: 64, size_x: 836, size_y: 2800};
+      Rf32x46: macro = '{depth: 32, width: 46, size_x: 608, size_y: 1680};
+      default: macro = '{depth: 64, width: 64, size_x: 836, size_y: 2800};
     endcase
     return macro;
   endfunction
