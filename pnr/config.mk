@@ -40,12 +40,12 @@ export POST_FLOORPLAN_TCL = $(PNR_ROOT)/pnr/floorplan_post.tcl
 # Summary by corner for the report script
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_summary.tcl
 
-# Hold repair without the flow's buffer limit
+# Port delays from a register of the block from the clock tree on. The clock tree step's own
+# repair is skipped and run in the hook after the tree, where the register is picked again by
+# its arrival on the built tree.
+export PRE_CTS_TCL = $(PNR_ROOT)/pnr/port_reference.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_post.tcl
-export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/global_route_post.tcl
 
-# Port clock at the clock tree delay of the block in every step that times the tree
-export PRE_CTS_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
-export PRE_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
-export PRE_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/port_clock.tcl
+# Hold repair after global routing without the flow's buffer limit
+export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/global_route_post.tcl
