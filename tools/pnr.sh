@@ -66,7 +66,12 @@ if ! gatesyn "${synth_args[@]}" > "$out/synth/synth.log" 2>&1 || [ ! -s "$out/sy
 fi
 
 # Sources for the equivalence check
+commit=$(git rev-parse HEAD)
+if [ -n "$(git status --porcelain -- rtl pnr syn)" ]; then
+  echo "pnr $block: rtl, pnr or syn differ from commit $commit"
+fi
 {
+  echo "commit $commit"
   echo "block $block"
   echo "top $top"
   echo "parameters $params"
@@ -85,9 +90,7 @@ mkdir -p "$results"
 cp "$out/synth/$top.v" "$results/1_2_yosys.v"
 cp syn/mcx.sdc "$results/1_2_yosys.sdc"
 echo "pnr $block: layout with the router on $cores cores, log in $out/flow.log"
-
-# The port clock follows the clock tree of the block through a command of laypnr's own
-PNR_PORT_CLOCK_TCL=$root/tools/pnr_port_clock.tcl make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$work" \
+make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$work" \
   PNR_BLOCK="$block" PNR_TOP="$top" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$results/6_final.v" > "$out/flow.log" 2>&1
 status=$?
