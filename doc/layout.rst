@@ -71,9 +71,9 @@ following:
    ``CORE_UTILIZATION``, 40 %, Leaves room for the clock tree and timing repair.
    ``CORE_MARGIN``, 2 um, Room for the power ring and the pins.
    ``RTLMP_ARGS``, ``-halo_width 6 -halo_height 2``, "Spacing of the macro placer, see below."
+   ``SKIP_CTS_REPAIR_TIMING``, 1, "The repair of the clock tree step runs in its hook instead, after the ports are given their reference pin (see below)."
 
-Six hooks add to the flow's steps, all in OpenROAD's own commands but for
-the port clock (see below). Two of them change the floorplan step.
+Six hooks add to the flow's steps, all in OpenROAD's own commands. Two of them change the floorplan step.
 ``pnr/floorplan_pre.tcl`` gives a block whose core would be under 16 um, or
 too small for its largest macro and a halo, a square core of that size
 instead, because the power grid needs room for its straps. It also takes the
@@ -85,19 +85,19 @@ exception again before the constraints are written, so placement, the clock
 tree, routing and the final report time the reset like any other input. These
 are the only timing exceptions of the layout.
 
-``pnr/cts_post.tcl`` and ``pnr/global_route_post.tcl`` repair hold once more
-after the clock tree and after global routing, without the flow's limit of
-hold buffers (a fifth of the cell count), which a block with many ports can
-reach. ``pnr/port_clock.tcl`` runs before the clock tree, global routing,
-detailed routing and the final report, and before the extra hold repair, and
-keeps the port clock on the block's clock tree. ``pnr/final_summary.tcl`` runs
-after the flow's final report and writes ``summary.txt``.
+``pnr/port_reference.tcl`` runs before the clock tree and again at the start
+of ``pnr/cts_post.tcl``, and times the ports from a register of the block's own
+tree (see below). ``pnr/cts_post.tcl`` then runs the flow's timing repair,
+and ``pnr/global_route_post.tcl`` repairs hold once more after global routing.
+Both repair without the flow's limit of hold buffers (a fifth of the cell
+count), which a block with many ports can reach. ``pnr/final_summary.tcl``
+runs after the flow's final report and writes ``summary.txt``.
 
 The macro placer keeps 6 um on each side of a macro (``RTLMP_ARGS``), so
 neighbouring macros are 12 um apart, while the keep-out for standard cells
 stays at the 2 um of ``MACRO_PLACE_HALO``. Every pin of the ``fakeram7_*`` and
-``fakeregfile_*`` macros sits on one edge, about 210 of them on 34 um for a
-``fakeregfile_128x64``, and with the placer's own spacing of 4 um the router
+``fakeregfile_*`` macros sits on one edge, 210 of them on 28 um for a
+``fakeregfile_64x64``, and with the placer's own spacing of 4 um the router
 could not bring them out between two macros.
 
 The flow stops at the routed netlist and its reports. The GDS merge is not
@@ -106,32 +106,43 @@ part of ``make pnr``.
 Clocks at the ports
 -------------------
 
-Every port is timed against a virtual port clock (``clk_ports``) of the
-engine's period, which stands for the registers of the neighbouring units.
-Those registers sit behind a clock tree as well, so the port clock is given
-the delay of that tree as source latency. Synthesis takes the estimate of
-``syn/mcx.sdc`` (60 ps), and the engine clock carries the same delay as ideal
-latency until its tree is built. A source latency is used because every clock
-is set propagated after the clock tree, and an ideal latency on a virtual
-clock would then be dropped.
+Every data port stands for a register of a neighbouring unit, which sits
+behind a clock tree like the block's own. Until the clock tree is built, the
+ports are timed against a virtual port clock (``clk_ports``) of the engine's
+period whose source latency is the tree delay estimate of ``syn/mcx.sdc``
+(60 ps), the same figure that the engine clock carries as ideal latency.
 
-In layout, ``pnr/port_clock.tcl`` sets the latency of the port clock in every
-step after placement to the arrival of the engine clock at the block's own
-registers, the earliest arrival of all corners as the early latency and the
-latest as the late one. The trees of the blocks range from about 30 ps in
-``mcx_fifo`` to about 350 ps in ``mcx_parser``, so no single figure fits them
-all. An input therefore changes at least 47 ps (the minimum input delay) after
-the clock reaches the registers, and the hold buffers at the inputs only make
-up the difference to the clock uncertainty of 50 ps and the hold time of the
-register. With port delays taken from the ideal clock edge instead, every path
-from an input to a register needs hold buffers of about the whole insertion
-delay, and ``mcx_egress`` grew from 13,956 to 42,322 cells in layout.
+From the clock tree step on, ``pnr/port_reference.tcl`` times every port from
+the arrival of the engine clock at one register clock pin of the block
+(``set_input_delay`` and ``set_output_delay`` with ``-reference_pin``), with
+the minimum and maximum delays of ``syn/mcx.sdc`` unchanged. It runs before
+the tree is built and again after it, when it picks the register of median
+arrival on the built tree, and the pin is kept in the constraints that every
+later step reads. Because the arrival at that pin is propagated at each corner,
+the ports at the slow corner are timed from the slow tree and those at the
+fast corner from the fast tree. A block without a register is timed from its
+clock port, and a block without a clock port keeps the port clock.
 
-Note that one latency spans both corners. The early latency is the tree at
-the fast corner and the late one the tree at the slow corner, so the ports are
-checked with the difference between the two as extra margin. This margin
-applies to hold at an input at the slow corner, to hold at an output at the
-fast corner and to setup at an output at the slow corner.
+The flow's own timing repair of the clock tree step is skipped
+(``SKIP_CTS_REPAIR_TIMING``) and runs in ``pnr/cts_post.tcl`` after the pin is
+picked, so that it repairs against the built tree.
+
+Note that the reference pin is one register, so an input that reaches a
+register on a later branch of the tree needs as much more hold margin as that
+branch is late, and an output from it has as much less setup slack. The skew
+of the trees is small against the clock uncertainty (5 ps in
+``mcx_esp_finish_bank``).
+
+A single port-clock latency cannot do the same, because it is one value for
+both corners. With the fast tree as its early value and the slow tree as its
+late value, hold at an input at the slow corner and at an output at the fast
+corner carried the difference between the trees (137 to 341 ps in
+``mcx_parser``, 496 to 902 ps in ``mcx_ctx_array``). The hold repair of the
+clock tree step then ran into the flow's limit of hold buffers in
+``mcx_esp_finish_bank``, ``mcx_esp_finish`` and ``mcx_dispatch_ctx``.
+``mcx_esp_finish_bank`` now needs 10,802 hold buffers in that step, for inputs
+whose minimum delay (47 ps) is less than the clock uncertainty and hold time of
+the register.
 
 Blocks
 ------
@@ -204,117 +215,80 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below were measured with ``make pnr-layout PNR_BLOCKS=<block>``,
-one block at a time on one core (two for ``mcx_parser``), with the port clock
-described above. Slack is in picoseconds, the worst of all paths at the
-corner, with wires extracted from the routed layout. Cells are the standard
-cells and macros of the synthesized and of the routed netlist, without fill
-and tap cells, as ``scripts/pnr_report.py`` counts them. Every block whose
-final report was written has every signal net routed.
+The results below were measured with ``make pnr-layout PNR_BLOCKS=<block>
+PNR_CORES=1`` (``PNR_CORES=2`` for ``mcx_parser``), up to three blocks at a
+time, with the port reference described above and the RTL of the commit in
+each block's ``rtl.txt``. Slack is in picoseconds, the worst of all paths at
+the corner, with wires extracted from the routed layout. Cells are the
+standard cells and macros of the synthesized and of the routed netlist,
+without fill and tap cells, as ``scripts/pnr_report.py`` counts them. Every
+block whose final report was written has every signal net routed.
 
 .. csv-table::
    :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
    :widths: 24, 10, 10, 9, 9, 9, 9, 8, 12
 
-   ``mcx_ram_sp``, "4", "181", 1572.9, 65.0, 1592.6, 4.8, "0", met
+   ``mcx_ram_sp``, "1", "181", 1573.0, 64.9, 1592.6, 3.9, "0", met
    ``mcx_arb_prio``, "6", "13", 1187.0, 60.3, 1276.1, 28.2, "0", met
-   ``mcx_arb_rr``, "21", "35", 923.4, 20.0, 1145.1, 9.7, "0", met
-   ``mcx_ram_1r1w``, "45", -, -, -, -, -, "595", missed
-   ``mcx_reg_slice``, "59", "100", 1525.2, 9.2, 1669.4, 7.6, "0", met
-   ``mcx_fifo``, "156", "219", 1441.2, 32.4, 1648.5, 8.8, "0", met
-   ``mcx_commit_decide``, "221", "96", 941.5, 3.6, 1164.4, 0.2, "0", met
-   ``mcx_commit_unsent``, "244", "365", 662.2, 27.8, 1248.6, 6.8, "0", met
-   ``mcx_crc32``, "268", "344", 261.2, 182.3, 836.1, 88.6, "0", met
-   ``mcx_ffs_from``, "714", "857", 526.7, 143.3, 960.2, 69.0, "0", met
-   ``mcx_buf_links``, "822", -, -, -, -, -, "1,711", missed
+   ``mcx_arb_rr``, "21", "35", 928.3, 28.1, 1151.9, 9.7, "0", met
+   ``mcx_ram_1r1w``, "92", -, -, -, -, -, -, running
+   ``mcx_reg_slice``, "59", -, -, -, -, -, -, running
+   ``mcx_fifo``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_decide``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_unsent``, -, -, -, -, -, -, -, not run
+   ``mcx_crc32``, -, -, -, -, -, -, -, not run
+   ``mcx_ffs_from``, -, -, -, -, -, -, -, not run
+   ``mcx_buf_links``, -, -, -, -, -, -, -, not run
    ``mcx_fifo_ram``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 77.9, 862.7, 34.3, "0", met
-   ``mcx_dispatch_handoff``, "2,600", "4,411", 146.9, 24.1, 971.0, 7.6, "0", met
-   ``mcx_cache_decide``, "2,774", "4,235", 242.9, 3.7, 826.5, 0.2, "0", met
+   ``mcx_esp_icv_place``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_handoff``, -, -, -, -, -, -, -, not run
+   ``mcx_cache_decide``, -, -, -, -, -, -, -, not run
    ``mcx_regs``, -, -, -, -, -, -, -, not run
    ``mcx_commit_finish``, -, -, -, -, -, -, -, not run
    ``mcx_drr_dir``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_cells``, "5,364", "11,939", 47.6, 19.2, 888.9, 6.2, "0", met
-   ``mcx_commit_link``, "5,395", -, -, -, -, -, "593", missed
+   ``mcx_esp_cells``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_link``, -, -, -, -, -, -, -, not run
    ``mcx_aes_round``, -, -, -, -, -, -, -, not run
    ``mcx_axi_master``, -, -, -, -, -, -, -, not run
    ``mcx_commit_pool``, -, -, -, -, -, -, -, not run
    ``mcx_esp_hdr``, -, -, -, -, -, -, -, not run
    ``mcx_dispatch_decide``, -, -, -, -, -, -, -, not run
    ``mcx_key_expand``, -, -, -, -, -, -, -, not run
-   ``mcx_ghash_stream``, "9,080", "22,555", 1021.7, 21.6, 1163.8, 4.4, "0", met
+   ``mcx_ghash_stream``, -, -, -, -, -, -, -, not run
    ``mcx_event_wr``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_finish_bank``, "12,744", -, -, -, -, -, -, stopped in clock tree
-   ``mcx_dispatch_templates``, "12,367", "40,757", 951.9, 17.2, 1385.1, 6.9, "0", met
-   ``mcx_dispatch_checks``, "13,042", "41,665", 1021.9, 5.5, 1382.2, 6.8, "0", met
-   ``mcx_stats_counters``, "12,858", -, -, -, -, -, "12,424", missed
+   ``mcx_esp_finish_bank``, "12,744", "35,701", 1009.7, 17.7, 1402.0, 2.0, "0", met
+   ``mcx_dispatch_templates``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_checks``, -, -, -, -, -, -, -, not run
+   ``mcx_stats_counters``, -, -, -, -, -, -, -, not run
    ``mcx_egress``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_finish``, "14,873", -, -, -, -, -, -, stopped in clock tree
-   ``mcx_dispatch_ctx``, "14,604", -, -, -, -, -, -, stopped in clock tree
+   ``mcx_esp_finish``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_ctx``, -, -, -, -, -, -, -, not run
    ``mcx_cmd_fetch``, -, -, -, -, -, -, -, not run
    ``mcx_classify``, -, -, -, -, -, -, -, not run
-   ``mcx_seq_out``, "24,324", -, -, -, -, -, "3,267", missed
+   ``mcx_seq_out``, -, -, -, -, -, -, -, not run
    ``mcx_esp_reader``, -, -, -, -, -, -, -, not run
    ``mcx_admission``, -, -, -, -, -, -, -, not run
-   ``mcx_ctx_array``, "17,579", -, -, -, -, -, -, stopped in clock tree
+   ``mcx_ctx_array``, -, -, -, -, -, -, -, not run
    ``mcx_spi_lookup``, -, -, -, -, -, -, -, not run
    ``mcx_stats_summary``, -, -, -, -, -, -, -, not run
-   ``mcx_token_bucket``, "28,464", "34,132", 368.3, 8.2, 1070.2, 7.6, "0", met
-   ``mcx_seq_window``, "26,639", "45,953", 196.5, 27.5, 733.0, 7.7, "0", met
-   ``mcx_commit_tags``, "21,000", -, -, -, -, -, "3,010", missed
+   ``mcx_token_bucket``, -, -, -, -, -, -, -, not run
+   ``mcx_seq_window``, -, -, -, -, -, -, -, not run
+   ``mcx_commit_tags``, -, -, -, -, -, -, -, not run
    ``mcx_esp_patch``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_keys``, "25,926", -, -, -, -, -, -, not finished
+   ``mcx_dispatch_keys``, -, -, -, -, -, -, -, not run
    ``mcx_buf_wr_arb``, -, -, -, -, -, -, -, not run
    ``mcx_sched_lists``, -, -, -, -, -, -, -, not run
    ``mcx_gf128_mul``, -, -, -, -, -, -, -, not run
-   ``mcx_mshr``, "33,199", -, -, -, -, -, "3,158", missed
-   ``mcx_ingress_wr``, "36,144", "75,833", 509.5, 14.8, 967.3, 7.2, "0", met
+   ``mcx_mshr``, -, -, -, -, -, -, -, not run
+   ``mcx_ingress_wr``, -, -, -, -, -, -, -, not run
    ``mcx_xbar``, -, -, -, -, -, -, -, not run
    ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
    ``mcx_cmd_exec``, -, -, -, -, -, -, -, not run
    ``mcx_hpow``, -, -, -, -, -, -, -, not run
-   ``mcx_parser``, "99,074", "182,903", 527.4, 39.8, 911.2, 2.7, "0", met
+   ``mcx_parser``, "98,803", -, -, -, -, -, -, running
 
-The split and reduced sub-units were laid out from their RTL before it was
-merged, with the layout settings, constraints and scripts of this tree.
-
-Every block marked "not run" has to be laid out with these constraints. The
-blocks marked "stopped in clock tree" ended in the hold repair of the clock
-tree step, three of them at the flow's limit of about 39,000 hold buffers and
-``mcx_ctx_array`` after 90 minutes with hold at -348.8 ps. The DRC misses are
-all at the pin edge of ``fakeregfile_128x64``, whose supply stripes start
-24 nm from its signal pins. The machine was shared with simulation runs at a load of 40 to 100 on eight
-cores, so each layout process had well under a core, and blocks of 28,000 to
-99,000 cells took 45 to 70 minutes. Under the earlier constraints, which timed
-the ports against the ideal clock edge, 29 of the 37 blocks of the earlier list
-met every target (``mcx_parser`` of a partial netlist). ``mcx_ram_1r1w`` and
-``mcx_seq_out`` missed on DRC violations, ``mcx_stats_counters`` did not
-finish routing and five blocks were not run.
-
-The hold buffers are a large share of the routed cells (``mcx_parser`` grows
-from 99,074 to 182,903 cells). They come from two sources. Registers that feed
-each other directly need hold buffers at the fast corner, because the clock
-uncertainty of 50 ps and the hold time exceed a clock-to-output delay of
-about 36 ps. At the ports, the one latency of the port clock spans the trees of both corners (137 to 341 ps in
-``mcx_parser`` after the clock tree), so inputs at the slow corner and outputs
-at the fast corner are padded by about the difference between the two trees.
-A timing mode for each corner would give each its own latency, but the flow
-defines the corners in one mode.
-
-``mcx_ram_1r1w`` misses on DRC violations at the pin edges of its two
-``fakeregfile_128x64`` macros, 595 in the run above (658 in the earlier
-second attempt), nearly all on M4 between the pin wires and the macro's
-supply pins. The macro abstract places its M4 supply stripes 24 nm from the
-signal pins, where ``fakeregfile_64x64`` and ``fakeregfile_32x46`` leave
-72 nm, and some pins lie in line with a stripe. No placement setting removes
-that gap, and ``mcx_parser``, built from 12 ``fakeregfile_32x46``, routes
-cleanly.
-``mcx_buf_links`` (16 macros, 1,711 violations) and ``mcx_commit_link``
-(10 macros, 593 violations) miss the same way, and ``mcx_mshr`` (32),
-``mcx_seq_out`` (36) and ``mcx_stats_counters`` (126) carry the same macro.
-A 1R1W array tiled from ``fakeregfile_64x64`` instead would avoid it. The first attempt at ``mcx_ram_1r1w``, before the hold repair
-without the buffer limit and the wider macro spacing, routed cleanly but missed
-hold by 93.6 ps.
+A block marked "not run" or "running" had no finished layout when the table
+was taken.
 
 Equivalence and gate-level simulation
 -------------------------------------
