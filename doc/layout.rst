@@ -231,36 +231,36 @@ block whose final report was written has every signal net routed.
    ``mcx_ram_sp``, "1", "181", 1573.0, 64.9, 1592.6, 3.9, "0", met
    ``mcx_arb_prio``, "6", "13", 1187.0, 60.3, 1276.1, 28.2, "0", met
    ``mcx_arb_rr``, "21", "35", 928.3, 28.1, 1151.9, 9.7, "0", met
-   ``mcx_ram_1r1w``, "92", -, -, -, -, -, -, running
-   ``mcx_reg_slice``, "59", -, -, -, -, -, -, running
-   ``mcx_fifo``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_decide``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_unsent``, -, -, -, -, -, -, -, not run
-   ``mcx_crc32``, -, -, -, -, -, -, -, not run
-   ``mcx_ffs_from``, -, -, -, -, -, -, -, not run
-   ``mcx_buf_links``, -, -, -, -, -, -, -, not run
-   ``mcx_fifo_ram``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_icv_place``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_handoff``, -, -, -, -, -, -, -, not run
-   ``mcx_cache_decide``, -, -, -, -, -, -, -, not run
-   ``mcx_regs``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_finish``, -, -, -, -, -, -, -, not run
-   ``mcx_drr_dir``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_cells``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_link``, -, -, -, -, -, -, -, not run
-   ``mcx_aes_round``, -, -, -, -, -, -, -, not run
-   ``mcx_axi_master``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_pool``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_hdr``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_decide``, -, -, -, -, -, -, -, not run
-   ``mcx_key_expand``, -, -, -, -, -, -, -, not run
-   ``mcx_ghash_stream``, -, -, -, -, -, -, -, not run
-   ``mcx_event_wr``, -, -, -, -, -, -, -, not run
+   ``mcx_ram_1r1w``, "92", "708", 1433.1, 60.6, 1546.0, 7.8, "0", met
+   ``mcx_reg_slice``, "59", "99", 1484.6, 39.4, 1667.9, 7.7, "0", met
+   ``mcx_fifo``, "156", "218", 1455.4, 45.5, 1649.9, 8.8, "0", met
+   ``mcx_commit_decide``, "221", "96", 941.5, 3.6, 1164.4, 0.2, "0", met
+   ``mcx_commit_unsent``, "244", "330", 659.1, 44.7, 1261.7, 5.0, "0", met
+   ``mcx_crc32``, "268", "344", 261.2, 182.3, 836.1, 88.6, "0", met
+   ``mcx_ffs_from``, "714", "857", 526.7, 143.3, 960.2, 69.0, "0", met
+   ``mcx_buf_links``, "984", "5,471", 848.4, 37.3, 1117.3, 8.5, "0", met
+   ``mcx_fifo_ram``, "1,403", "3,045", 963.9, 39.9, 1407.3, 7.0, "0", met
+   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 77.9, 862.7, 34.3, "0", met
+   ``mcx_dispatch_handoff``, "2,600", "3,519", 140.9, 20.8, 1011.0, 4.9, "0", met
+   ``mcx_cache_decide``, "2,827", "4,275", 243.2, 3.7, 827.4, 0.2, "0", met
+   ``mcx_regs``, "3,523", "6,560", 1237.4, 15.0, 1297.9, 2.4, "0", met
+   ``mcx_commit_finish``, "4,345", "6,253", 1296.8, 51.4, 1576.1, 7.9, "0", met
+   ``mcx_drr_dir``, "4,613", "6,303", 370.5, 62.3, 1140.3, 7.9, "0", met
+   ``mcx_esp_cells``, "5,364", "8,064", 161.5, 44.1, 1026.4, 6.3, "0", met
+   ``mcx_commit_link``, "5,463", "10,200", 989.6, 30.0, 1222.2, 8.0, "0", met
+   ``mcx_aes_round``, "5,622", "6,046", 175.4, 85.2, 787.5, 38.9, "0", met
+   ``mcx_axi_master``, "6,935", "15,038", 873.6, 23.3, 1118.9, 6.1, "0", met
+   ``mcx_commit_pool``, "7,942", "10,261", 1080.1, 46.3, 1466.5, 8.1, "0", met
+   ``mcx_esp_hdr``, "8,149", "13,081", 229.2, 23.3, 1050.5, 3.6, "0", met
+   ``mcx_dispatch_decide``, "8,437", "14,245", 152.8, 21.8, 811.8, 3.6, "0", met
+   ``mcx_key_expand``, "8,745", "15,012", 1079.3, 31.3, 1505.8, 5.3, "0", met
+   ``mcx_ghash_stream``, "9,080", "16,066", 1051.3, 19.5, 1294.5, 5.3, "0", met
+   ``mcx_event_wr``, "10,003", "15,018", 219.7, 39.4, 824.9, 7.4, "0", met
    ``mcx_esp_finish_bank``, "12,744", "35,701", 1009.7, 17.7, 1402.0, 2.0, "0", met
-   ``mcx_dispatch_templates``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_checks``, -, -, -, -, -, -, -, not run
-   ``mcx_stats_counters``, -, -, -, -, -, -, -, not run
-   ``mcx_egress``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_templates``, "12,403", "20,853", 1260.9, 30.9, 1542.0, 6.7, "0", met
+   ``mcx_dispatch_checks``, "12,972", -, -, -, -, -, -, running
+   ``mcx_stats_counters``, "17,062", -, -, -, -, -, -, running
+   ``mcx_egress``, "13,641", -, -, -, -, -, -, running
    ``mcx_esp_finish``, -, -, -, -, -, -, -, not run
    ``mcx_dispatch_ctx``, -, -, -, -, -, -, -, not run
    ``mcx_cmd_fetch``, -, -, -, -, -, -, -, not run
@@ -285,7 +285,7 @@ block whose final report was written has every signal net routed.
    ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
    ``mcx_cmd_exec``, -, -, -, -, -, -, -, not run
    ``mcx_hpow``, -, -, -, -, -, -, -, not run
-   ``mcx_parser``, "98,803", -, -, -, -, -, -, running
+   ``mcx_parser``, "98,803", "168,468", 429.6, 29.7, 1253.6, 2.6, "0", met
 
 A block marked "not run" or "running" had no finished layout when the table
 was taken.
