@@ -61,29 +61,15 @@ synth-units:
 	echo "synth-units: $$count tops, $$failed failures"; \
 	test $$failed = 0
 
-PNR := tools/pnr.sh
 PNR_BLOCKS ?=
 PNR_CORES ?= 4
+PNR_JOBS ?= 1
 
-# Synthesize and lay out every block of pnr/blocks, or those of PNR_BLOCKS
+# Synthesize and lay out every block of pnr/blocks, or those of PNR_BLOCKS, PNR_JOBS at a time
 .PHONY: pnr-layout
 pnr-layout:
-	@blocks=$$(sed 's/#.*//' pnr/blocks | awk 'NF'); \
-	test -n "$$blocks" || { echo "pnr: no blocks in pnr/blocks"; exit 1; }; \
-	for name in $(PNR_BLOCKS); do \
-	  awk -v name=$$name '$$1 == name {found = 1} END {exit !found}' <<< "$$blocks" \
-	    || { echo "pnr: block $$name is not in pnr/blocks"; exit 1; }; \
-	done; \
-	failed=0; names=""; \
-	while read -r block top params lists; do \
-	  case " $(PNR_BLOCKS) " in "  "|*" $$block "*) ;; *) continue ;; esac; \
-	  names="$$names $$block"; \
-	  $(PNR) --block $$block --top $$top --params $$params --cores $(PNR_CORES) \
-	    --out $(BUILD)/pnr/$$block $$lists || failed=$$((failed + 1)); \
-	done <<< "$$blocks"; \
-	$(PYTHON) scripts/pnr_report.py --build $(BUILD)/pnr $$names; report=$$?; \
-	echo "pnr: $$failed blocks failed in the flow"; \
-	test $$failed = 0 && test $$report = 0
+	tools/pnr_blocks.sh --jobs $(PNR_JOBS) --cores $(PNR_CORES) --build $(BUILD) --python $(PYTHON) \
+	  --blocks "$(PNR_BLOCKS)"
 
 # Equivalence and gate-level simulation, part of the layout sign-off
 EQCHECK_DIR ?= $(BUILD)/pnr
