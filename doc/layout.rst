@@ -26,10 +26,11 @@ Running it
 
 You run the layout of every block with ``make pnr`` and of a subset with, for
 example, ``make pnr PNR_BLOCKS="mcx_parser mcx_aes_round"``. Each block runs on
-``PNR_CORES`` cores (4 by default). ``$FLOW_HOME`` must point at the
+``PNR_CORES`` cores (4 by default), and ``PNR_JOBS`` blocks run at a time
+(1 by default, largest first when more). ``$FLOW_HOME`` must point at the
 flow scripts (``/opt/orfs/flow`` on the team's machines). The blocks, their
-tops, parameters and file lists are listed in ``pnr/blocks`` in the order in
-which they run, smallest first.
+tops, parameters and file lists are listed in ``pnr/blocks``, smallest
+first.
 
 Each block gets a folder of its own, ``build/pnr/<block>``, which holds the
 following files:
