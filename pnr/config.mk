@@ -49,3 +49,6 @@ export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_post.tcl
 
 # Hold repair after global routing without the flow's buffer limit
 export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/global_route_post.tcl
+
+# Repair on the extracted wires of a routed block that misses
+export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/detail_route_post.tcl
