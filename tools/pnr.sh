@@ -90,7 +90,8 @@ mkdir -p "$results"
 cp "$out/synth/$top.v" "$results/1_2_yosys.v"
 cp syn/mcx.sdc "$results/1_2_yosys.sdc"
 echo "pnr $block: layout with the router on $cores cores, log in $out/flow.log"
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$work" \
+# The routed repair of a block that misses is a command of laypnr's own
+PNR_ROUTED_REPAIR_TCL=$root/tools/pnr_routed_repair.tcl make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$work" \
   PNR_BLOCK="$block" PNR_TOP="$top" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" "$results/6_final.v" > "$out/flow.log" 2>&1
 status=$?
