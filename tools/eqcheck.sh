@@ -109,6 +109,7 @@ if ! gatesyn "${ref_args[@]}" > "$out/ref.log" 2>&1 || [ ! -s "$inputs/ref.v" ];
 fi
 
 # Let an x of the RTL take any value only where the reference has one
+[ -f "$inputs/findings.txt" ] || { echo "eqcheck $top: FAIL, the reference wrote no findings"; exit 1; }
 golden_x=free
 open_values=$(grep -cE '^(x|undriven|full_case|parallel_case) ' "$inputs/findings.txt")
 if [ "$open_values" -gt 0 ]; then
@@ -173,6 +174,7 @@ esac
   echo "result $result"
   echo "seconds $seconds"
   echo "golden_x $golden_x"
+  echo "open_values $open_values"
   echo "mutant $mutate"
   echo "verdict ${verdict:-none}"
 } > "$out/result.txt"

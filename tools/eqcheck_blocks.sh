@@ -4,7 +4,7 @@ set -uo pipefail
 
 usage() {
   echo "usage: tools/eqcheck_blocks.sh --dir BLOCKS_DIR --out DIR [--netlist routed|synthesized] [--blocks \"a b\"]" >&2
-  echo "       [--wall SECONDS] [--threads N]" >&2
+  echo "       [--wall SECONDS] [--threads N] [--mutant yes|no]" >&2
   exit 2
 }
 
@@ -14,6 +14,7 @@ kind=routed
 blocks=""
 wall=1800
 threads=3
+mutant_run=yes
 while [ $# -gt 0 ]; do
   case "$1" in
     --dir) dir="$2"; shift 2 ;;
@@ -22,33 +23,34 @@ while [ $# -gt 0 ]; do
     --blocks) blocks="$2"; shift 2 ;;
     --wall) wall="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --mutant) mutant_run="$2"; shift 2 ;;
     *) usage ;;
   esac
 done
 [ -n "$dir" ] && [ -n "$out" ] || usage
 case "$kind" in routed|synthesized) ;; *) usage ;; esac
+case "$mutant_run" in yes|no) ;; *) usage ;; esac
 tools=$(cd "$(dirname "$0")" && pwd)
 [ -d "$dir" ] && dir=$(cd "$dir" && pwd)
 mkdir -p "$out"
-out=$(cd "$out" && pwd)
+out=$(cd "$out" && pwd -P)
 
 # Each block folder holds rtl.txt: block, top, parameters, lists, macros, and netlists relative to it
 field() {
   awk -v key="$2" '$1 == key {$1 = ""; sub(/^ /, ""); print; exit}' "$1"
 }
 
-# Folder to run a block from: here, or a copy of rtl/ at the commit its rtl.txt names when that differs
+# Copy of rtl/ at the commit that rtl.txt names; a block without a known commit has no RTL to compare
 rtl_root() {
-  local commit snapshot
+  local commit sha snapshot
   commit=$(field "$1" commit)
-  if [ -z "$commit" ] || git diff --quiet "$commit" -- rtl 2>/dev/null; then
-    pwd
-    return
-  fi
-  snapshot=$out/rtl_at/${commit:0:12}
+  [ -n "$commit" ] || return 1
+  sha=$(git rev-parse --verify --quiet "$commit^{commit}") || return 1
+  snapshot=$out/rtl_at/$sha
   if [ ! -d "$snapshot/rtl" ]; then
+    rm -rf "$snapshot"
     mkdir -p "$snapshot"
-    git archive "$commit" rtl | tar -x -C "$snapshot" || return 1
+    git archive "$sha" rtl | tar -x -C "$snapshot" || { rm -rf "$snapshot"; return 1; }
   fi
   echo "$snapshot"
 }
@@ -78,38 +80,45 @@ for manifest in "${manifests[@]}"; do
   stages=$(field "$manifest" stages)
   if [ -z "$block" ] || [ -z "$top" ] || [ -z "$lists" ] || [ -z "$netlist" ]; then
     echo "eqcheck: FAIL, $manifest lacks block, top, lists or $kind"
-    rows+=("${block:-?} - - 0 - unreadable")
+    rows+=("${block:-?} - - - 0 - unreadable")
     failed=$((failed + 1))
     continue
   fi
 
   if [ ! -s "$folder/$netlist" ]; then
     echo "eqcheck $block: FAIL, $folder/$netlist is missing"
-    rows+=("$block $top - 0 - no-$kind-netlist")
+    rows+=("$block $netlist - - 0 - no-$kind-netlist")
     failed=$((failed + 1))
     continue
   fi
 
   # Hand the block to the single check, with the RTL it was built from
-  if ! root=$(rtl_root "$manifest"); then
-    echo "eqcheck $block: FAIL, no RTL at commit $(field "$manifest" commit)"
-    rows+=("$block $top - 0 - no-rtl-at-commit")
+  commit=$(field "$manifest" commit)
+  if [ -z "$commit" ]; then
+    echo "eqcheck $block: FAIL, $manifest names no commit, so the RTL of its netlist is unknown"
+    rows+=("$block $netlist - - 0 - no-commit")
     failed=$((failed + 1))
     continue
   fi
-  [ "$root" = "$PWD" ] || echo "eqcheck $block: RTL of commit $(field "$manifest" commit) in $root"
+  if ! root=$(rtl_root "$manifest"); then
+    echo "eqcheck $block: FAIL, no RTL at commit $commit"
+    rows+=("$block $netlist ${commit:0:10} - 0 - no-rtl-at-commit")
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "eqcheck $block: RTL of commit $commit in $root"
   args=(--top "$top" --netlist "$folder/$netlist" --out "$out/$block" --params "${params:--}"
     --macros "${macros:-rtl/macros.f}" --wall "$wall" --threads "$threads")
   [ -n "$stages" ] && [ -d "$folder/$stages" ] && args+=(--stages "$folder/$stages")
   # shellcheck disable=SC2086
   (cd "$root" && "$tools/eqcheck.sh" "${args[@]}" $lists)
   status=$?
-  [ -f "$out/$block/result.txt" ] && echo "rtl_commit $(field "$manifest" commit)" >> "$out/$block/result.txt"
+  [ -f "$out/$block/result.txt" ] && echo "rtl_commit $(git rev-parse "$commit^{commit}")" >> "$out/$block/result.txt"
   result=$(field "$out/$block/result.txt" result 2>/dev/null)
   cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
   seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
-  golden_x=$(field "$out/$block/result.txt" golden_x 2>/dev/null)
-  rows+=("$block $top ${cells:--} ${seconds:-0} ${golden_x:--} ${result:-failed}")
+  open_values=$(field "$out/$block/result.txt" open_values 2>/dev/null)
+  rows+=("$block $netlist ${commit:0:10} ${cells:--} ${seconds:-0} ${open_values:--} ${result:-failed}")
   if [ $status != 0 ]; then
     failed=$((failed + 1))
   else
@@ -119,29 +128,31 @@ done
 
 # Show that a changed gate is found, on the smallest block that passed and has a gate to change
 mutant="not run, no block passed"
+[ "$mutant_run" = no ] && mutant="not run, --mutant no"
 while read -r _ manifest; do
-  [ -n "$manifest" ] || continue
+  [ -n "$manifest" ] && [ "$mutant_run" = yes ] || continue
   folder=$(dirname "$manifest")
   block=$(field "$manifest" block)
+  root=$(rtl_root "$manifest") || { mutant="not run, no RTL for $block"; break; }
   args=(--top "$(field "$manifest" top)" --netlist "$folder/$(field "$manifest" "$kind")"
     --out "$out/mutant_$block" --params "$(field "$manifest" parameters)" --wall "$wall" --threads "$threads" --mutate)
   # shellcheck disable=SC2086
-  (cd "$(rtl_root "$manifest")" && "$tools/eqcheck.sh" "${args[@]}" $(field "$manifest" lists))
+  (cd "$root" && "$tools/eqcheck.sh" "${args[@]}" $(field "$manifest" lists))
   case $? in
     0) mutant="found in $block"; break ;;
     3) mutant="not run, no passed block has a gate to change" ;;
     *) mutant="NOT found in $block"; failed=$((failed + 1)); break ;;
   esac
 done < <(printf '%s\n' "${passed[@]}" | sort -n)
-[ ${#passed[@]} -gt 0 ] && [ "${mutant%%,*}" = "not run" ] && failed=$((failed + 1))
+[ "$mutant_run" = yes ] && [ ${#passed[@]} -gt 0 ] && [ "${mutant%%,*}" = "not run" ] && failed=$((failed + 1))
 
 # Table of results
 echo
 echo "eqcheck of the $kind netlists under $dir"
-printf '%-24s %-20s %10s %8s  %-10s %s\n' Block Top Cells Seconds "RTL x" Result
+printf '%-24s %-20s %-10s %10s %8s %12s  %s\n' Block Netlist Commit Cells Seconds "RTL unknowns" Result
 for row in "${rows[@]}"; do
-  read -r block top cells seconds golden_x result <<< "$row"
-  printf '%-24s %-20s %10s %8s  %-10s %s\n' "$block" "$top" "$cells" "$seconds" "$golden_x" "$result"
+  read -r block netlist commit cells seconds open_values result <<< "$row"
+  printf '%-24s %-20s %-10s %10s %8s %12s  %s\n' "$block" "$netlist" "$commit" "$cells" "$seconds" "$open_values" "$result"
 done
 echo "eqcheck: ${#manifests[@]} blocks, $failed failures, mutant $mutant"
 [ $failed = 0 ]

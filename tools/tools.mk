@@ -91,6 +91,7 @@ EQCHECK_NETLIST ?= routed
 EQCHECK_BLOCKS ?=
 EQCHECK_WALL ?= 1800
 EQCHECK_THREADS ?= 3
+EQCHECK_MUTANT ?= yes
 GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
 GLS_TEST ?= top_smoke_outbound
 GLS_SEED ?= 1
@@ -102,7 +103,8 @@ GLS_UNITS ?=
 .PHONY: eqcheck
 eqcheck:
 	tools/eqcheck_blocks.sh --dir $(EQCHECK_DIR) --out $(BUILD)/eqcheck --netlist $(EQCHECK_NETLIST) \
-	  --blocks "$(EQCHECK_BLOCKS)" --wall $(EQCHECK_WALL) --threads $(EQCHECK_THREADS)
+	  --blocks "$(EQCHECK_BLOCKS)" --wall $(EQCHECK_WALL) --threads $(EQCHECK_THREADS) \
+	  --mutant $(EQCHECK_MUTANT)
 
 # Run a top-level test on the netlist of mcx_top from unknown state
 .PHONY: gls
