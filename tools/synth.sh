@@ -62,9 +62,26 @@ if [ -z "$result" ] || [ -z "$worst" ]; then
   exit 1
 fi
 registers=$(awk '$1 == "registers" {print $2; exit}' "$log")
+
+# List the estimate's paths by slack, with the module whose estimate holds them
+paths=$(awk '
+  /^Module [^ ]+: period / {module = $2; sub(/:$/, "", module); next}
+  module != "" && /^Path from [^ ]+ to [^ ]+: starts at .*, slack -?[0-9.]+$/ {
+    end = $5
+    sub(/:$/, "", end)
+    print $NF, module, $3, end
+  }' "$log" | sed 's/\$_[A-Z0-9_]*_//g' | sort -g -k1,1)
+if [ -z "$paths" ]; then
+  echo "synth $top: FAIL, the log has no paths of the layout estimate"
+  exit 1
+fi
 echo "synth $top: done in ${seconds}s, $registers registers"
 echo "synth $top: $result"
 echo "synth $top: worst path $worst"
+echo "synth $top: five worst paths of the estimate (slack in ps, module, start, end):"
+head -5 <<< "$paths" | sed 's/^/  /'
+failing=$(awk '$1 < 0' <<< "$paths" | wc -l)
+echo "synth $top: $failing paths of the estimate have negative slack"
 echo "synth $top: netlist $out/$top.v"
 {
   echo "top $top"
@@ -73,6 +90,8 @@ echo "synth $top: netlist $out/$top.v"
        $1 == "worst" && $2 == "slack" {print "ideal_slack", $3}' "$log"
   echo "estimate $result"
   echo "worst_path $worst"
+  head -5 <<< "$paths" | sed 's/^/path /'
+  awk '$1 < 0' <<< "$paths" | sed 's/^/failing /'
   echo "netlist $out/$top.v"
 } > "$out/summary.txt"
 

@@ -112,7 +112,7 @@ puts "synth $top: writing reports to $out_dir"
 report_results
 report_memories
 report_cell_usage
-report_estimate -path_count 5
+report_estimate -path_count 4
 report_checks -path_count 1 -digits 1
 report_checks -slack_max 0 -group_path_count 200 -format end -digits 1
 write_netlist $out_dir/$top.v
