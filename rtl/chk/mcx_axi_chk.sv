@@ -37,6 +37,10 @@ module mcx_axi_chk
     input logic                  mem_error
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int unsigned Ids = 1 << AXI_ID_W;
   localparam int unsigned BurstW = $clog2(BURSTS);
   localparam int unsigned PageBytes = 4096;
@@ -131,45 +135,45 @@ module mcx_axi_chk
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid |-> bursts_open != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && wvalid |-> bursts_open != '0)
   else $error("W beat offered before its AW was accepted");
 
   a_w_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && wvalid |-> wlast == (w_beat == burst_len[burst_head]))
   else $error("W beat count differs from AWLEN+1");
 
   a_r_id_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rvalid |-> reads_open[rid] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && rvalid |-> reads_open[rid] != '0)
   else $error("R beat with ID %0d that has no read outstanding", rid);
 
   a_b_id_open :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid |-> writes_open[bid] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && bvalid |-> writes_open[bid] != '0)
   else $error("B response with ID %0d that has no write outstanding", bid);
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && arvalid |-> (araddr % PageBytes) + (arlen + 1) * AXI_STRB_W <= PageBytes)
   else $error("read burst crosses a 4 KiB boundary");
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && awvalid |-> (awaddr % PageBytes) + (awlen + 1) * AXI_STRB_W <= PageBytes)
   else $error("write burst crosses a 4 KiB boundary");
 
   a_error_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && ((b_take && bresp != 2'b00) || read_error_taken) |=> mem_error)
   else $error("error response not reported for STATUS.MEM_ERROR");
 
   a_error_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mem_error |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && mem_error |-> $past(
       (b_take && bresp != 2'b00) || read_error_taken
   ))
   else $error("memory error reported without an error response");
 
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && order_push |-> order_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && order_push |-> order_push_ready)
   else $error("write order FIFO overflow");
 
 endmodule

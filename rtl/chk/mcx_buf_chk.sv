@@ -9,6 +9,10 @@ module mcx_buf_chk
     input logic [PAGE_COUNT_W-1:0] free_pages
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   int unsigned charged;
 
   always_comb begin
@@ -22,7 +26,7 @@ module mcx_buf_chk
 
   // Every page is either charged to a tenant or free
   a_pages_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) charged + int'(free_pages) == PAGES)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) charged + int'(free_pages) == PAGES)
   else $error("charged %0d plus free %0d is not %0d pages", charged, free_pages, PAGES);
 
 endmodule

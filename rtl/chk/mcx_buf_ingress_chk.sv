@@ -16,15 +16,19 @@ module mcx_buf_ingress_chk
     input dir_e    alloc_dir
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // The writer holds the stream only while its own buffering is full. Reset is sampled in the
   // antecedent too, because disable iff sees the new value at the edge that ends reset.
   a_tready_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && !tready |-> !cell_room || !request_room || close_open)
   else $error("tready low with room in the writer");
 
   a_alloc_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       alloc_req && !alloc_grant && !alloc_deny |=> alloc_req
       && $stable(
       alloc_tenant
@@ -34,7 +38,7 @@ module mcx_buf_ingress_chk
   else $error("page request withdrawn before an answer");
 
   a_alloc_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (alloc_grant || alloc_deny) |-> alloc_req && !(alloc_grant && alloc_deny))
   else $error("page answer without a request");
 

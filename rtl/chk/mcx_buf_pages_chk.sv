@@ -19,23 +19,27 @@ module mcx_buf_pages_chk
     input page_t                    link_wr_next
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic [PAGES-1:0] allocated;
   page_t links[PAGES];
 
   // One access per bank, each in its own phase
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     a_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) !(wr_en[b] && rd_en[b]))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(wr_en[b] && rd_en[b]))
     else $error("bank %0d read and written in one cycle", b);
 
     a_read_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_en[b] |-> bank_read_phase(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_en[b] |-> bank_read_phase(
         BANK_W'(b), cycle_odd
     ))
     else $error("bank %0d read in its write phase", b);
 
     a_write_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_en[b] |-> !bank_read_phase(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_en[b] |-> !bank_read_phase(
         BANK_W'(b), cycle_odd
     ))
     else $error("bank %0d written in its read phase", b);
@@ -45,7 +49,7 @@ module mcx_buf_pages_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       allocated <= '0;
-    end else begin
+    end else if (reset_seen) begin
       logic [PAGES-1:0] next;
       page_t page;
       next = allocated;
@@ -82,7 +86,7 @@ module mcx_buf_pages_chk
   end
 
   a_splice_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) splice_accept |-> splice_pages != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) splice_accept |-> splice_pages != '0)
   else $error("empty chain released");
 
 endmodule

@@ -18,6 +18,10 @@ module mcx_buf_writers_chk
     input page_t                    walk_page   [XBAR_OUTPUTS]
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Cell writers hold their request until taken
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer
     page_t page;
@@ -34,12 +38,12 @@ module mcx_buf_writers_chk
     end
 
     a_write_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wr_valid[w] && !wr_ready[w] |=> wr_valid[w] && page == page_q && wr_cell[w] == cell_q)
     else $error("cell writer %0d withdrew its write", w);
 
     a_ready_only_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_ready[w] |-> wr_valid[w])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_ready[w] |-> wr_valid[w])
     else $error("cell writer %0d granted without a request", w);
   end
 
@@ -52,17 +56,17 @@ module mcx_buf_writers_chk
     always_ff @(posedge clk) page_q <= page;
 
     a_walk_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         walk_req[o] && !walk_grant[o] |=> walk_req[o] && page == page_q)
     else $error("walker %0d withdrew its link read", o);
   end
 
   a_walk_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(walk_grant))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(walk_grant))
   else $error("two link reads in one cycle");
 
   a_splice_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) splice_ready |-> splice_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) splice_ready |-> splice_valid)
   else $error("splice slot granted without a release");
 
 endmodule

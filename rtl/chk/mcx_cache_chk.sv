@@ -35,6 +35,10 @@ module mcx_cache_chk
     input logic                       out_ready
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic duplicate;
   line_tag_t shadow[SLOTS];
   logic snapshot_ok;
@@ -92,53 +96,53 @@ module mcx_cache_chk
   end
 
   a_one_mshr_per_sa :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !duplicate)
   else $error("two MSHRs hold one SA");
 
   a_pin_not_below_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       unpin_valid && !(pin_add && pin_same_slot) |-> unpin_pins != '0)
   else $error("unpin of a slot with no pins");
 
   a_fill_into_filling_line :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> fill_filling)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_write |-> fill_filling)
   else $error("fill completes into a line that is not being filled");
 
   a_snapshot_is_current :
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot |-> snapshot_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) snapshot |-> snapshot_ok)
   else $error("set read from the tag RAM differs from the tags written");
 
   a_row_write_is_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write && tag_slot < SLOT_W'(CACHE_LINES) |-> row_ok)
   else $error("tag row write would change ways other than its own");
 
   a_replace_unpinned_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write && replaced |->
       tag_slot_pins == '0 || (tag_slot_pins == PIN_W'(1) && tag_slot_unpin))
   else $error("line replaced while packets still pin it");
 
   a_slot_tag_is_current :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_slot_used |-> slot_tag_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) d_valid && d_slot_used |-> slot_tag_ok)
   else $error("decision reads a stale tag of its slot");
 
   a_line_slot_in_item_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_valid && d_slot < SLOT_W'(CACHE_LINES) |-> d_slot[SLOT_W-2:CACHE_WAY_W] == d_set)
   else $error("decision item reads a line outside its set");
 
   a_line_write_in_item_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write && tag_slot < SLOT_W'(CACHE_LINES) |-> tag_slot[SLOT_W-2:CACHE_WAY_W] == d_set)
   else $error("tag write outside the set of the decision item");
 
   a_write_back_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wb_push |-> wb_push_ready)
   else $error("write-back pushed into a full queue");
 
   a_output_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_ready)
   else $error("scheduler item pushed into a full queue");
 
 endmodule

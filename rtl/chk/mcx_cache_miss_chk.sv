@@ -49,6 +49,10 @@ module mcx_cache_miss_chk
     input logic fill_event_free
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic [1:0] in_stages;
   logic [TENANTS-1:0][TENANT_W:0] passed_over;
   logic [TENANTS-1:0] starved;
@@ -99,59 +103,59 @@ module mcx_cache_miss_chk
   end
 
   a_lookup_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       in_stages <= 2'd2 && !(d_done && d_lookup && in_stages == '0))
   else $error("lookup lost or decided twice between the input and the decision stage");
 
   a_lookup_pushes :
-  assert property (@(posedge clk) disable iff (!rst_n) d_done && d_lookup |-> out_push)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) d_done && d_lookup |-> out_push)
   else $error("lookup decision left no item for the scheduler");
 
   a_retry_not_parked_for_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       d_done && d_lookup && d_retry |-> !wb_short && !mshr_short)
   else $error("retry parked again for want of a write-back entry or an MSHR");
 
   a_new_miss_leaves_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wb_push && d_lookup && !d_retry |-> wb_room_miss)
   else $error("new miss took a write-back entry kept for retries");
 
   // A tenant with parked packets that stays eligible waits for at most one retry pick of each
   // other tenant
   a_retry_pick_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) starved == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) starved == '0)
   else $error("eligible tenant passed over by more retry picks than there are other tenants");
 
   a_one_write_back_per_sa :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push_valid |-> !push_same_sa)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wb_push_valid |-> !push_same_sa)
   else $error("second write-back of an SA queued while the first is in flight");
 
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> !read_behind_write)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_issue |-> !read_behind_write)
   else $error("fill read issued while a write-back of its SA is in flight");
 
   a_answer_for_sent_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_answer |-> wb_answered < wb_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wb_answer |-> wb_answered < wb_count)
   else $error("write response with no write-back waiting for one");
 
   a_command_write_backs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wb_command_count <= (WB_W + 1)'(WB_COMMAND_MAX))
   else $error("more flush or drain write-backs in flight than allowed");
 
   a_error_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && wb_error_valid && !wb_error_ready |=> wb_error_valid)
   else $error("write-back error withdrawn before its event was taken");
 
   a_unlock_frees_clean_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       unlock_unusable |-> !unlock_dirty && unlock_unpinned)
   else $error("unlock frees a line without a usable record that is dirty or pinned");
 
   a_fill_event_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_event |-> fill_event_free)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_event |-> fill_event_free)
   else $error("fill error event while the previous one is still held");
 
 endmodule

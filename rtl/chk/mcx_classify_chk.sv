@@ -16,6 +16,10 @@ module mcx_classify_chk
     input logic    null_sa
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   int unsigned in_flight;
 
   // Packets inside: the input register and the two slice entries
@@ -28,29 +32,29 @@ module mcx_classify_chk
   end
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n ##1 !rst_n |-> !in_ready)
   else $error("stored packet ready while in reset");
 
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_flight <= 3)
   else $error("%0d packets inside the classifier", in_flight);
 
   a_lost_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) event_push && !event_room |=> event_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) event_push && !event_room |=> event_lost)
   else $error("dropped event not reported");
 
   a_lost_only_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) event_lost |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) event_lost |-> $past(
       event_push && !event_room
   ))
   else $error("event loss reported without a drop");
 
   a_null_sa_not_applied :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid && null_sa |-> action != ACTION_APPLY)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_valid && null_sa |-> action != ACTION_APPLY)
   else $error("null SA packet applied");
 
   c_event_lost :
-  cover property (@(posedge clk) disable iff (!rst_n) event_lost);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) event_lost);
 
 endmodule
 

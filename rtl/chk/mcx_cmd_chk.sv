@@ -33,6 +33,10 @@ module mcx_cmd_chk
     input tenant_t            flush_tenant
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic cache_open;
   logic spi_open;
   logic stats_open;
@@ -122,15 +126,15 @@ module mcx_cmd_chk
   );
 
   a_stats_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stats_open |-> !stats_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && stats_open |-> !stats_req_valid)
   else $error("counter read while another is open");
 
   a_stats_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stats_resp_valid |-> stats_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && stats_resp_valid |-> stats_open)
   else $error("counter response with no read open");
 
   a_flush_tenant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flush_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && flush_valid && $past(
       flush_valid
   ) |-> flush_tenant == $past(
       flush_tenant
@@ -138,47 +142,47 @@ module mcx_cmd_chk
   else $error("flush tenant changed while the request was held");
 
   a_cache_flush_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && cache_req_valid && cache_req_op == CACHE_OP_FLUSH |-> flush_valid)
   else $error("cache flush outside a held flush request");
 
   a_cpl_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && cpl_data_valid && !cpl_data_ready |=> cpl_data_valid)
   else $error("completion data withdrawn before it was taken");
 
   a_cache_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cache_open |-> !cache_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && cache_open |-> !cache_req_valid)
   else $error("cache request while another is open");
 
   a_cache_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cache_resp_valid |-> cache_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && cache_resp_valid |-> cache_open)
   else $error("cache response with no request open");
 
   a_spi_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && spi_open |-> !spi_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && spi_open |-> !spi_req_valid)
   else $error("SPI request while another is open");
 
   a_spi_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && spi_resp_valid |-> spi_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && spi_resp_valid |-> spi_open)
   else $error("SPI response with no request open");
 
   a_tenant_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tenant_cfg_valid |=> !tenant_cfg_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && tenant_cfg_valid |=> !tenant_cfg_valid)
   else $error("tenant broadcast longer than one cycle");
 
   a_failed_lock_unlocks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && lock_failed && cache_req_valid |-> cache_req_op == CACHE_OP_UNLOCK)
   else $error("a command goes on after its LOCK failed on a memory error");
 
   a_failed_lock_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && lock_failed |-> !spi_req_valid && !stats_req_valid && !flush_valid)
   else $error("SPI, counter or flush request after a LOCK failed on a memory error");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && exec_idle |-> !cache_req_valid && !spi_req_valid && !stats_req_valid && !flush_valid)
   else $error("unit request with no command in progress");
 

@@ -46,6 +46,10 @@ module mcx_commit_chk
     input tag_t                              retire_tag          [RETIRE_SOURCES]
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Handshakes
   mcx_valid_ready_chk #(
       .WIDTH($bits(drop_reason_e) + $bits(dest_e) + 1)
@@ -98,51 +102,51 @@ module mcx_commit_chk
   );
 
   a_written_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       net_valid && !net_ready && net_fully_written |=> net_fully_written)
   else $error("fully_written fell while the release waited");
 
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !dispatch_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !dispatch_ready)
   else $error("dispatch accepted while in reset");
 
   // Dispatch records
   a_drop_stays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dispatch_valid && dispatch_drop_reason != DROP_NONE |-> !dispatch_to_lane &&
       dispatch_dest == DEST_NONE)
   else $error("dispatch drop sent to a lane or an egress");
 
   a_kept_has_dest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dispatch_valid && dispatch_drop_reason == DROP_NONE |-> dispatch_dest != DEST_NONE)
   else $error("packet kept with no destination");
 
   // Tag life
   a_tags_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(pool_count) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(pool_count) + $countones(
       live
   ) + int'(link_valid) == TAGS)
   else $error("tags lost or duplicated: pool %0d live %0d", pool_count, $countones(live));
 
   a_take_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       dispatch_valid && dispatch_ready |-> !live[dispatch_tag])
   else $error("tag %0d handed out while live", dispatch_tag);
 
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       result_valid |-> live[result_tag] && !lane_done_seen[result_tag])
   else $error("lane result for tag %0d not waiting on a lane", result_tag);
 
   a_free_after_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decide_done |-> live[decide_tag] && (retired[decide_tag] || retire_valid[1]))
   else $error("tag %0d freed before it retired", decide_tag);
 
   for (genvar source = 0; source < RETIRE_SOURCES; source++) begin : g_retire
     a_retire_in_turn :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         retire_valid[source] |-> live[retire_tag[source]] && pred_done[retire_tag[source]])
     else $error("tag %0d retired before its predecessor", retire_tag[source]);
   end
@@ -198,13 +202,13 @@ module mcx_commit_chk
   // One expression per source, so the same property serves the formal proof
   for (genvar source = 0; source < RETIRE_SOURCES; source++) begin : g_order
     a_commit_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !retire_valid[source] ||
         ticket[retire_tag[source]] == retired_count[chain_of[retire_tag[source]]])
     else $error("tag %0d retired out of chain order", retire_tag[source]);
 
     a_retire_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !retire_valid[source] || !retired_model[retire_tag[source]])
     else $error("tag %0d retired twice", retire_tag[source]);
   end

@@ -28,40 +28,46 @@ module mcx_drr_chk
     input logic     [    OWED_W-1:0] owed_growth_queue
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int unsigned WaitWidth = $clog2(PROGRESS_BOUND + 2);
 
   logic [WaitWidth-1:0] waited[QUEUES];
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && (grant & ~serve) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      grant
+  ) && (grant & ~serve) == '0)
   else $error("DRR granted a direction that did not ask");
 
   a_grant_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) grant != '0 |-> allow)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grant != '0 |-> allow)
   else $error("DRR picked while dispatch had no room");
 
   a_pick_backlogged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick_valid |-> queue_nonempty[pick_queue] && conforming[pick_queue])
   else $error("DRR picked an empty or non-conforming queue");
 
   a_pick_open :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> open[pick_queue[0]])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pick_valid |-> open[pick_queue[0]])
   else $error("DRR picked from a closed direction");
 
   a_return_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       return_valid |-> INFLIGHT_W'(return_length) <=
           (return_dir == DIR_OUT ? inflight_out : inflight_in))
   else $error("more bytes returned than were in flight");
 
   a_charge_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pick_valid |-> (grant[DIR_OUT] ? charge_out : charge_in) >= pick_length)
   else $error("DRR charge wrapped past the frame length");
 
   a_owed_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       growth_valid |-> (OWED_W + 1)'(owed_growth_queue) + (OWED_W + 1)'(growth_bytes) <
           (OWED_W + 1)'({OWED_W{1'b1}}))
   else $error("owed ESP growth reached its limit");
@@ -82,7 +88,7 @@ module mcx_drr_chk
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_progress
     a_progress :
-    assert property (@(posedge clk) disable iff (!rst_n) waited[q] <= WaitWidth'(PROGRESS_BOUND))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) waited[q] <= WaitWidth'(PROGRESS_BOUND))
     else $error("queue %0d waited past the DRR progress bound", q);
   end
 
@@ -103,7 +109,7 @@ module mcx_drr_chk
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_offered
     a_progress_offered :
-    assert property (@(posedge clk) disable iff (!rst_n) offered[q] <= WaitWidth'(PROGRESS_BOUND))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) offered[q] <= WaitWidth'(PROGRESS_BOUND))
     else $error("queue %0d waited past the DRR progress bound in offered slots", q);
   end
 

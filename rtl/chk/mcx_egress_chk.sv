@@ -24,6 +24,10 @@ module mcx_egress_chk
     input page_t                  free_head
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic in_frame;
 
   mcx_valid_ready_chk #(
@@ -76,20 +80,20 @@ module mcx_egress_chk
   end
 
   a_sof_first :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tuser[USER_W-1] == !in_frame)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tvalid |-> tuser[USER_W-1] == !in_frame)
   else $error("start of frame flag on the wrong beat");
 
   a_keep_full :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tvalid && !tlast |-> &tkeep)
   else $error("partial beat before the last");
 
   a_keep_packed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tvalid && tlast |-> tkeep[0] && (tkeep & (tkeep + 1'b1)) == '0)
   else $error("last beat keep not packed from byte 0");
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !tvalid && !release_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> !tvalid && !release_ready)
   else $error("egress active in reset");
 
 endmodule

@@ -26,28 +26,32 @@ module mcx_esp_chk
     input lane_done_t                   done
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic [JOB_W:0] occupancy;
   assign occupancy = in_pointer - write_pointer;
 
   // Job table bounds
   a_table_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (JOB_W + 1)'(JOB_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) occupancy <= (JOB_W + 1)'(JOB_DEPTH))
   else $error("job table holds more than its depth");
 
   a_feed_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_pointer - write_pointer <= occupancy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) feed_pointer - write_pointer <= occupancy)
   else $error("output feed ran past the accepted jobs");
 
   // Prefix data only while a job is at the feed
   a_prefix_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       prefix_valid && prefix_ready |-> feed_pointer != in_pointer)
   else $error("prefix taken with no job at the feed");
 
   // An acknowledged read slot is dropped in the next cycle
   for (genvar s = 0; s < 8; s++) begin : g_slot
     a_slot_dropped :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_req_ack[s] |=> !rd_req_valid[s])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_req_ack[s] |=> !rd_req_valid[s])
     else $error("read slot %0d still offered after its acknowledgement", s);
   end
 

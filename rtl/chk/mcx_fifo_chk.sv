@@ -12,6 +12,10 @@ module mcx_fifo_chk #(
     input logic [COUNT_WIDTH-1:0] count
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic push;
   logic pop;
 
@@ -19,20 +23,20 @@ module mcx_fifo_chk #(
   assign pop  = out_valid && out_ready;
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(count) <= DEPTH)
   else $error("count %0d above depth %0d", count, DEPTH);
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == DEPTH |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(count) == DEPTH |-> !in_ready)
   else $error("ready for a push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count == '0 |-> !out_valid)
   else $error("valid for a pop while empty");
 
   // Skip the first cycle out of reset, whose past push and pop were sampled in reset
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> int'(count) == int'($past(
       count

@@ -59,6 +59,10 @@ module mcx_gcm_core_chk #(
     input logic [JOB_DEPTH-1:0] hash_done
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int unsigned BLOCK_BYTES = 16;
 
   function automatic logic [127:0] tail_mask(input logic [4:0] bytes);
@@ -108,59 +112,59 @@ module mcx_gcm_core_chk #(
 
   // Ports in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !job_ready && !in_ready && !out_valid && !tag_valid)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !job_ready && !in_ready && !out_valid && !tag_valid)
   else $error("a port offers a transfer in reset");
 
   // Requests
   a_load_idle_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) key_load_valid |-> !slot_busy[key_load_slot])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) key_load_valid |-> !slot_busy[key_load_slot])
   else $error("key slot %0d loaded while a job uses it", key_load_slot);
 
   a_aad_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       job_valid |-> int'(job_aad_bytes) <= BLOCK_BYTES)
   else $error("AAD of %0d bytes", job_aad_bytes);
 
   a_text_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       in_valid && in_ready |-> in_last == data_last && (!in_last || in_bytes == data_bytes))
   else $error("text end (last %0b, %0d bytes) disagrees with the job length", in_last, in_bytes);
 
   // Text out
   a_out_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid |-> out_bytes != '0 && int'(out_bytes) <= BLOCK_BYTES &&
       (out_last || int'(out_bytes) == BLOCK_BYTES))
   else $error("bad output byte count %0d", out_bytes);
 
   a_out_tail_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (out_block & tail_mask(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid |-> (out_block & tail_mask(
       out_bytes
   )) == '0)
   else $error("output bytes past the count are not zero");
 
   // Keystream credits
   a_keystream_room :
-  assert property (@(posedge clk) disable iff (!rst_n) keystream_push |-> keystream_space)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) keystream_push |-> keystream_space)
   else $error("keystream pushed into a full FIFO");
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(keystream_credit) <= KEYSTREAM_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(keystream_credit) <= KEYSTREAM_DEPTH)
   else $error("keystream credit %0d above depth", keystream_credit);
 
   // E(K, J0) no later than the first counter block
   a_mask_leads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       issue_keystream || generate_done |-> generate_started || issue_tag_mask)
   else $error("keystream issued before the tag mask of its job");
 
   // Tag table entries are written once each
   a_mask_once :
-  assert property (@(posedge clk) disable iff (!rst_n) mask_valid |-> !mask_done[aes_out_job])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mask_valid |-> !mask_done[aes_out_job])
   else $error("tag mask of job %0d written twice", aes_out_job);
 
   a_hash_once :
-  assert property (@(posedge clk) disable iff (!rst_n) hash_valid |-> !hash_done[hash_job])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hash_valid |-> !hash_done[hash_job])
   else $error("hash of job %0d written twice", hash_job);
 
 endmodule

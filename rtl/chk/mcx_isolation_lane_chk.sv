@@ -11,9 +11,13 @@ module mcx_isolation_lane_chk
     input key_material_t job_keys
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Match every job taken by the lane with the context read for its own packet
   always @(posedge clk) begin
-    if (rst_n && job_valid && job_ready) begin
+    if (rst_n && reset_seen && job_valid && job_ready) begin
       if (!reads.exists(job_head)) begin
         $error("lane job for page %0d without a context read", job_head);
       end else begin

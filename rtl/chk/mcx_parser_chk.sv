@@ -21,29 +21,33 @@ module mcx_parser_chk #(
     input logic [OWED_W-1:0] owed
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n ##1 !rst_n |-> !in_ready)
   else $error("ingress ready while in reset");
 
   a_end_room :
-  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> end_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_push |-> end_ready)
   else $error("frame end record pushed into a full queue");
 
   a_hdr_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |-> hdr_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hdr_valid |-> hdr_ready)
   else $error("header result pushed into a full queue");
 
   a_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n) final_valid |-> result_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) final_valid |-> result_ready)
   else $error("parse result pushed into a full queue");
 
   a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(owed) <= RESULT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(owed) <= RESULT_DEPTH)
   else $error("more results owed than the result queue holds");
 
   // One result per ended frame, and a frame that never launched has no header result
   a_owed_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> int'(owed) == int'($past(
       owed
@@ -55,11 +59,11 @@ module mcx_parser_chk #(
   else $error("results owed do not follow frame ends and results");
 
   a_no_stray_header :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_ready && !pair_launched |-> !hdr_head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pair_ready && !pair_launched |-> !hdr_head_valid)
   else $error("header result waiting beside a frame that never launched one");
 
   c_abort_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_ready && !pair_launched);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pair_ready && !pair_launched);
 
 endmodule
 

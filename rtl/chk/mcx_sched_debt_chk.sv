@@ -16,6 +16,10 @@ module mcx_sched_debt_chk
     input logic        [          DEBT_W-1:0] next_debt
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   logic [DEBT_W-1:0] expected_debt[TENANT_COUNT];
   logic granted;
   logic signed [SIGNED_DEFICIT_W-1:0] charged;
@@ -30,7 +34,7 @@ module mcx_sched_debt_chk
   end
 
   a_debt_carried :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       state == DRR_LOAD |-> next_debt == expected_debt[current])
   else
     $error(
@@ -51,10 +55,10 @@ module mcx_sched_debt_chk
   end
 
   a_grant_charged :
-  assert property (@(posedge clk) disable iff (!rst_n) granted |-> deficit == charged)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) granted |-> deficit == charged)
   else $error("a pick was not charged to the deficit");
 
   c_debt_carried :
-  cover property (@(posedge clk) disable iff (!rst_n) state == DRR_LOAD && next_debt != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) state == DRR_LOAD && next_debt != '0);
 
 endmodule

@@ -28,6 +28,10 @@ module mcx_seq_chk
     input logic report_room
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   int unsigned commits_open;
 
   always_ff @(posedge clk) begin
@@ -40,29 +44,31 @@ module mcx_seq_chk
 
   // Pre-check answers three cycles after acceptance
   a_check_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) check_accept |-> ##3 check_answer)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_accept |-> ##3 check_answer)
   else $error("pre-check not answered three cycles after acceptance");
 
   a_check_no_stray :
-  assert property (@(posedge clk) disable iff (!rst_n) check_answer |-> $past(check_accept, 3))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_answer |-> $past(
+      check_accept, 3
+  ))
   else $error("pre-check answer without a request");
 
   // Commit answers follow requests
   a_commit_order :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_answer |-> commits_open != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_answer |-> commits_open != 0)
   else $error("commit answer without an open request");
 
   // Lease queue and responses
   a_lease_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lease_push |-> lease_queue_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lease_push |-> lease_queue_ready)
   else $error("lease push into a full queue");
 
   a_lease_response :
-  assert property (@(posedge clk) disable iff (!rst_n) lease_done |-> lease_sent_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lease_done |-> lease_sent_valid)
   else $error("lease write response with no write sent");
 
   a_lease_addr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mem_req_valid && !mem_req_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && mem_req_valid && !mem_req_ready |=>
       mem_req_valid && $stable(
       mem_req_addr
   ))
@@ -70,29 +76,29 @@ module mcx_seq_chk
 
   // A write-back never reads a number whose lease is unanswered
   a_wb_after_lease :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_answer |-> !wb_slot_pending)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wb_answer |-> !wb_slot_pending)
   else $error("write-back answered while the slot's lease write is open");
 
   // The window port serves one access a cycle
   a_window_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(window_write && window_read_granted))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(window_write && window_read_granted))
   else $error("window array written and read in one cycle");
 
   // An aged pre-check waits only for the commit writes already in flight
   a_check_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) not (check_waiting [* mcx_seq_pkg::PRECHECK_AGE + 4]))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) not (check_waiting [* mcx_seq_pkg::PRECHECK_AGE + 4]))
   else $error("pre-check waited past its bound");
 
   // Every error response expires its slot once and keeps a place for its event. A fill of a
   // record expired on a lease error raises the expiry again, once no error response needs the port.
   a_error_expires :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_valid == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) expire_valid == ($past(
       lease_error
   ) || expire_restore))
   else $error("expiry out of step with the lease error responses");
 
   a_report_room :
-  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> report_room)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_push |-> report_room)
   else $error("lease error report lost on a full queue");
 
 endmodule

@@ -21,38 +21,42 @@ module mcx_stats_chk
     input logic ready
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_life_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && life_req_valid |=> life_resp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && life_req_valid |=> life_resp_valid)
   else $error("lifetime read not answered on the next cycle");
 
   a_life_no_extra_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !life_req_valid |=> !life_resp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && !life_req_valid |=> !life_resp_valid)
   else $error("lifetime answer without a read");
 
   // Dispatch owns both ports of the outbound array whenever it uses them
   a_wb_yields :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wb_go && life_req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(wb_go && life_req_valid))
   else $error("write-back read took the port from dispatch");
 
   a_fill_yields :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fill_go && life_write_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(fill_go && life_write_valid))
   else $error("fill took the write port from dispatch");
 
   a_rd_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_req_valid && rd_req_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && rd_req_valid && rd_req_ready |=>
       rd_resp_valid)
   else $error("STATS_READ not answered on the next cycle");
 
   a_wb_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wb_go |=> wb_resp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && wb_go |=> wb_resp_valid)
   else $error("write-back read not answered on the next cycle");
 
   a_no_traffic_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !rd_req_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ready |-> !rd_req_ready)
   else $error("STATS_READ accepted before the counters were cleared");
 
   a_summary_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       event_valid && event_kind == EVT_DROP_SUMMARY |-> event_count != '0)
   else $error("empty drop summary");
 

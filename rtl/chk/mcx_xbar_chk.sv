@@ -15,6 +15,10 @@ module mcx_xbar_chk
     input logic [       BANKS-1:0] bank_rd_en
 );
 
+  // Arm the checks at the first reset, because every flop starts at a random value before it
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_out
     logic [WINDOW-1:0] out_ack;
     logic [WINDOW-1:0] out_requested;
@@ -37,23 +41,23 @@ module mcx_xbar_chk
     end
 
     a_ack_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_ack))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(out_ack))
     else $error("output %0d given two cells in one cycle", o);
 
     a_ack_requested :
-    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> (requested_q & out_ack) == out_ack)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_ack != '0 |-> (requested_q & out_ack) == out_ack)
     else $error("output %0d acknowledged a slot it did not request", o);
 
     a_ack_not_repeated :
-    assert property (@(posedge clk) disable iff (!rst_n) (out_ack & ack_q) == '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (out_ack & ack_q) == '0)
     else $error("output %0d slot acknowledged twice", o);
 
     a_resp_after_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[o] |-> ack_qq == WINDOW'(1) << out_slot)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) resp_valid[o] |-> ack_qq == WINDOW'(1) << out_slot)
     else $error("output %0d response for slot %0d without its ack two cycles earlier", o, out_slot);
 
     a_resp_follows_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) out_ack != '0 |-> ##2 resp_valid[o])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_ack != '0 |-> ##2 resp_valid[o])
     else $error("output %0d response missing", o);
   end
 
@@ -68,11 +72,13 @@ module mcx_xbar_chk
   end
 
   a_one_match_per_output :
-  assert property (@(posedge clk) disable iff (!rst_n) acks_total == $countones(bank_rd_en))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acks_total == $countones(
+      bank_rd_en
+  ))
   else $error("bank reads and matched outputs differ, two banks served one output");
 
   a_two_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_rd_en) <= 2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(bank_rd_en) <= 2)
   else $error("more than two banks read in one cycle");
 
 endmodule
