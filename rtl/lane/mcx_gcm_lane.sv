@@ -47,15 +47,26 @@ module mcx_gcm_lane
   logic core_tag_ready;
   logic [AES_BLOCK_W-1:0] core_tag;
 
+  logic lane_rst_n;
+
+  // Reset stage
+
+  // Take the reset through a lane register, so the reset tree of the lane starts at a register
+  // and not at the engine's reset port. The lane enters reset one cycle after the engine's port
+  // and leaves it on the same edge as the other units, which the top releases one cycle late.
+  always_ff @(posedge clk) begin
+    lane_rst_n <= rst_n;
+  end
+
   // Job input register
 
   // Register every job with its keys here, so the key slot selects the busy bit and the slot to
   // load from a lane flop and ready depends on lane state alone. No path from dispatch then runs
   // on into the framer or the core.
-  assign lane_job.ready = rst_n && (!held_valid || held_issue);
+  assign lane_job.ready = lane_rst_n && (!held_valid || held_issue);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!lane_rst_n) begin
       held_valid <= 1'b0;
     end else if (lane_job.ready) begin
       held_valid <= lane_job.valid;
@@ -76,7 +87,7 @@ module mcx_gcm_lane
 
   mcx_esp_frame u_frame (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (lane_rst_n),
       .job_valid          (frame_job_valid),
       .job_ready          (frame_job_ready),
       .job                (held_job),
@@ -117,7 +128,7 @@ module mcx_gcm_lane
       .TEXT_BYTES_W(PKT_LEN_W)
   ) u_core (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (lane_rst_n),
       .key_load_valid     (held_issue && held_job.key_load),
       .key_load_slot      (held_job.key_slot),
       .key_load_aes256    (held_keys.aes256),

@@ -170,6 +170,8 @@ module mcx_top
   logic [ACCESS_COUNTERS-1:0][31:0] access_count;
   logic engine_ready;
   logic engine_idle;
+  logic engine_rst_n;
+  logic release_q;
   logic parser_enable;
   logic cmd_busy;
   logic mem_error;
@@ -282,6 +284,20 @@ module mcx_top
   assign net_in_ready = ingress_beat[NetSide].tready;
 
   // ---------------------------------------------------------------------------------------------
+  // Reset stage
+
+  // Release the units one cycle after the port, on the edge where each lane leaves reset behind
+  // its own reset register. Entry stays at once from the port, so no unit acts on its power-up
+  // state while the port holds the reset. The cache takes release_q itself, not engine_rst_n, so
+  // its reset tree starts at a register like those of the lanes. The register port stays on the
+  // port reset, so it accepts an access in the first cycle after reset.
+  always_ff @(posedge clk) begin
+    release_q <= rst_n;
+  end
+
+  assign engine_rst_n  = rst_n && release_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Parsers, buffer and classifiers
 
   assign parser_enable = cfg.enable && engine_ready;
@@ -289,7 +305,7 @@ module mcx_top
   for (genvar d = 0; d < DIRS; d++) begin : g_ingress
     mcx_parser u_parser (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (engine_rst_n),
         .enable (parser_enable),
         .s_beat (ingress_beat[d]),
         .m_beat (parsed_beat[d]),
@@ -298,7 +314,7 @@ module mcx_top
 
     mcx_classify u_classify (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (engine_rst_n),
         .s_stored  (stored[d]),
         .s_cfg     (tenant_cfg),
         .m_desc    (classified[d]),
@@ -315,7 +331,7 @@ module mcx_top
       .RD_SLOTS     (ReadSlots)
   ) u_buf (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (engine_rst_n),
       .beat_in    (parsed_beat),
       .parse_in   (parse),
       .stored     (stored),
@@ -339,7 +355,7 @@ module mcx_top
 
   mcx_spi_lookup u_spi_lookup (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (engine_rst_n),
       .in_desc (classified[NetSide]),
       .out_desc(inbound_found),
       .cmd     (spi_cmd)
@@ -347,7 +363,7 @@ module mcx_top
 
   mcx_desc_merge u_lookup_merge (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (engine_rst_n),
       .flush_valid (flush_valid),
       .flush_tenant(flush_tenant),
       .outbound    (classified[HostSide]),
@@ -359,7 +375,7 @@ module mcx_top
       .COUNT_W(LookupCountWidth)
   ) u_admit_count (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (engine_rst_n),
       .admit_valid   (admit_valid),
       .admit_tenant  (admit_tenant),
       .admitted_count(admitted_count)
@@ -367,7 +383,7 @@ module mcx_top
 
   mcx_sa_cache u_cache (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (release_q),
       .ctx_base       (cfg.ctx_base),
       .ctx_epoch      (cfg.ctx_epoch),
       .cold_time      (cfg.cold_time),
@@ -393,7 +409,7 @@ module mcx_top
 
   mcx_inflight_return u_inflight_return (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (engine_rst_n),
       .unsent_valid (unsent_valid),
       .unsent_bytes (unsent_bytes),
       .return_valid (return_valid),
@@ -403,7 +419,7 @@ module mcx_top
 
   mcx_sched u_sched (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (engine_rst_n),
       .drr_quantum          (cfg.drr_quantum),
       .inflight_out         (cfg.inflight_out),
       .inflight_in          (cfg.inflight_in),
@@ -444,7 +460,7 @@ module mcx_top
 
   mcx_seq_replay u_seq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (engine_rst_n),
       .ctx_base       (cfg.ctx_base),
       .seq_lease      (cfg.seq_lease),
       .dispatch       (seq_dispatch),
@@ -464,7 +480,7 @@ module mcx_top
 
   mcx_commit u_commit (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (engine_rst_n),
       .dispatch    (tag),
       .lane_done   (lane_done),
       .seq         (seq_commit),
@@ -481,7 +497,7 @@ module mcx_top
       .HOST(1'b0)
   ) u_net_egress (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (engine_rst_n),
       .release_in(net_release),
       .cell_rd   (cell_rd[NetEgressPort]),
       .link      (walk[NetEgressPort]),
@@ -498,7 +514,7 @@ module mcx_top
       .HOST(1'b1)
   ) u_host_egress (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (engine_rst_n),
       .release_in(host_release),
       .cell_rd   (cell_rd[HostEgressPort]),
       .link      (walk[HostEgressPort]),
@@ -516,7 +532,7 @@ module mcx_top
 
   mcx_stats u_stats (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (engine_rst_n),
       .evt_coal_count  (cfg.evt_coal_count),
       .evt_coal_timer  (cfg.evt_coal_timer),
       .life            (life),
@@ -541,7 +557,7 @@ module mcx_top
 
   mcx_event_merge u_event_merge (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (engine_rst_n),
       .outbound(classify_event[HostSide]),
       .inbound (classify_event[NetSide]),
       .cache   (cache_events),
@@ -550,7 +566,7 @@ module mcx_top
 
   mcx_event_wr u_event_wr (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (engine_rst_n),
       .msi_enable     (cfg.msi_enable),
       .evt_base       (cfg.evt_base),
       .evt_size_log2  (cfg.evt_size_log2),
@@ -574,7 +590,7 @@ module mcx_top
 
   mcx_cmd_mgr u_cmd_mgr (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (engine_rst_n),
       .cfg                  (cfg),
       .engine_ready         (engine_ready),
       .cmd_prod             (cmd_prod),
@@ -600,7 +616,7 @@ module mcx_top
 
   mcx_axi_master u_axi_master (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (engine_rst_n),
       .fill_rd      (fill_rd),
       .cmd_rd       (cmd_rd),
       .wb_wr        (wb_wr),
@@ -641,7 +657,7 @@ module mcx_top
 
   mcx_engine_status u_status (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (engine_rst_n),
       .frame_start  (frame_start),
       .frame_parsed (frame_parsed),
       .free_pages   (free_pages),
@@ -732,7 +748,7 @@ module mcx_top
       .STEP_W(AccessStepWidth)
   ) u_access_count (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(engine_rst_n),
       .step (access_step),
       .count(access_count)
   );
