@@ -8,6 +8,16 @@ the wire, are checked and decrypted, and are delivered to the host. The whole
 engine runs on one clock (``clk``, 425 MHz) with one synchronous active-low
 reset (``rst_n``). The MAC and DMA clock crossings lie outside the block.
 
+The reset reaches the engine in two stages. Each lane takes ``rst_n`` through
+a register at its border, and the context cache takes it from a register in
+the top, so the reset trees of these kept modules start at a flop and not at
+the port. The other units enter reset with the port and are released one cycle
+after it, on the same edge as the lanes and the cache. The lanes and the cache
+enter reset one cycle after the port, while the rest of the engine is already
+held. The register port stays on the port reset, so it accepts an access in
+the first cycle after reset. Every valid and ready output is masked by the
+port reset at once.
+
 A beat is 64 bytes, so one stream carries 217.6 Gb/s at one beat per cycle.
 What is seen at the ports and registers is specified in the interface specification (``doc/interface.rst``). This
 document describes how the engine is built and why.
