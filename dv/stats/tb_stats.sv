@@ -117,25 +117,31 @@ module tb;
   write_t records[$];
   int msi_count = 0;
   int ready_percent = 70;
+  int min_delay = 0;
   int max_delay = 40;
 
   // Writes answered with an error response: every fail_every-th record from the first, every other
-  // MSI when fail_msis is set, and the next fail_slot_times record writes to fail_slot (all when
+  // MSI when fail_msis is set, and the next fail_times[slot] record writes to a slot (all when
   // negative)
   int fail_every = 0;
   logic fail_msis = 1'b0;
-  int fail_slot = -1;
-  int fail_slot_times = 0;
+  int fail_times[int];
   int records_taken = 0;
   int msis_taken = 0;
   int msi_failures = 0;
   int slot_writes[int];
 
-  // Driver's view: EVT_PROD may step over a slot only on an OKAY answer to a write of that slot,
-  // in ring order, and the records it steps over are those the driver reads
+  // Driver's view: EVT_PROD may step over a slot only once a write of that slot has an OKAY answer,
+  // in ring order, and the records it steps over are those the driver reads. A slot whose first
+  // write failed owes an EVENTS_LOST record of the failed record's loss, and every later write of
+  // it must be that record.
   write_t covered[$];
   int model_prod = 0;
   int covered_at_msi[$];
+  write_t answered_ok[int];
+  int slot_owed[int];
+  int failed_events[$];
+  int prod_lag_cycles = 0;
 
   logic data_ready_draw;
   int addresses_waiting = 0;
@@ -159,6 +165,9 @@ module tb;
       addresses_waiting = 0;
       records.delete();
       covered.delete();
+      answered_ok.delete();
+      slot_owed.delete();
+      failed_events.delete();
       model_prod = 0;
     end else begin
       if (mem.req_valid && mem.req_ready) begin
@@ -171,7 +180,7 @@ module tb;
           w.addr  = aw_queue.pop_front();
           w.data  = mem.data;
           w.strb  = mem.data_strb;
-          w.due   = cycle + $urandom_range(max_delay);
+          w.due   = cycle + $urandom_range(max_delay, min_delay);
           w.error = 1'b0;
           if (w.addr == (MSI_ADDR & ~64'h3f)) begin
             // An MSI must follow the answers of every record it covers
@@ -184,9 +193,9 @@ module tb;
           end else begin
             slot = int'((w.addr - EVT_BASE) >> 6);
             w.error = fail_every != 0 && records_taken % fail_every == 0;
-            if (slot == fail_slot && fail_slot_times != 0) begin
+            if (fail_times.exists(slot) && fail_times[slot] != 0) begin
               w.error = 1'b1;
-              if (fail_slot_times > 0) fail_slot_times--;
+              if (fail_times[slot] > 0) fail_times[slot]--;
             end
             records_taken++;
             if (slot_writes.exists(slot)) slot_writes[slot]++;
@@ -203,21 +212,64 @@ module tb;
         if (w.addr == (MSI_ADDR & ~64'h3f) && w.error) msi_failures++;
         if (w.addr != (MSI_ADDR & ~64'h3f)) begin
           records.push_back(w);
-          if (!w.error && w.addr == EVT_BASE + 64 * (model_prod % (1 << evt_size_log2))) begin
-            covered.push_back(w);
-            model_prod++;
-          end
+          answer_record(w);
         end
       end
     end
   end
 
-  // EVT_PROD follows the driver's view
-  always @(posedge clk) begin
-    // The writer sees a response one cycle after this model sends it, and counts it a cycle later
-    if (rst_n && (model_prod - int'(evt_prod) < 0 || model_prod - int'(evt_prod) > 2)) begin
-      error($sformatf("EVT_PROD %0d with %0d records covered", evt_prod, model_prod));
+  // Place an answered record write at its ring position and step the driver's view
+  function automatic void answer_record(write_t w);
+    int   size;
+    int   position;
+    int   count;
+    logic lost;
+    size = 1 << evt_size_log2;
+    position = model_prod + ((int'((w.addr - EVT_BASE) >> 6) - model_prod) % size + size) % size;
+    lost = record_field(w.data, EVT_OFF_TYPE, 1) == EVT_EVENTS_LOST;
+    count = record_field(w.data, EVT_OFF_COUNT, 4);
+
+    // Check a rewrite against the loss its slot owes
+    if (slot_owed.exists(position)) begin
+      if (!lost || count != slot_owed[position])
+        error($sformatf(
+              "slot %0d written again with type %0d count %0d, owes EVENTS_LOST of %0d",
+              position % size,
+              record_field(
+                  w.data, EVT_OFF_TYPE, 1
+              ),
+              count,
+              slot_owed[position]
+              ));
+    end else if (w.error) begin
+      slot_owed[position] = lost ? count : 1;
+      if (!lost) failed_events.push_back(record_event_index(w.data));
     end
+
+    if (position >= int'(evt_cons) + size)
+      error($sformatf("record written to ring position %0d with EVT_CONS %0d", position, evt_cons));
+    if (!w.error) begin
+      if (answered_ok.exists(position))
+        error($sformatf("slot %0d written again after an OKAY answer", position % size));
+      answered_ok[position] = w;
+    end
+    while (answered_ok.exists(
+        model_prod
+    )) begin
+      covered.push_back(answered_ok[model_prod]);
+      answered_ok.delete(model_prod);
+      model_prod++;
+    end
+  endfunction
+
+  // EVT_PROD never passes the driver's view, and it catches up within a bounded time. The writer
+  // sees a response one cycle after this model sends it, and counts it a cycle later.
+  always @(posedge clk) begin
+    if (rst_n && model_prod - int'(evt_prod) < 0)
+      error($sformatf("EVT_PROD %0d with only %0d records covered", evt_prod, model_prod));
+    prod_lag_cycles = rst_n && model_prod - int'(evt_prod) > 2 ? prod_lag_cycles + 1 : 0;
+    if (prod_lag_cycles == (4 << evt_size_log2) + 64)
+      error($sformatf("EVT_PROD %0d behind %0d records covered", evt_prod, model_prod));
   end
 
   // A driver that reads every record as soon as EVT_PROD covers it
@@ -907,6 +959,8 @@ module tb;
 
   // Walk the records EVT_PROD covers. Events appear once and in order, and the EVENTS_LOST
   // records ahead of each event add up to the events missing before it.
+  int missing_events[$];
+
   function automatic void check_driver_view(string what);
     logic [AXI_DATA_W-1:0] data;
     int next;
@@ -918,6 +972,7 @@ module tb;
     next = 0;
     reported = 0;
     missing = 0;
+    missing_events.delete();
     lost_records = 0;
     foreach (covered[i]) begin
       data = covered[i].data;
@@ -933,6 +988,7 @@ module tb;
         continue;
       end
       missing += index - next;
+      for (int m = next; m < index; m++) missing_events.push_back(m);
       if (reported != missing + upstream_at_offer[index]) begin
         error($sformatf(
               "%s: before event %0d, %0d events reported lost, %0d missing and %0d lost upstream",
@@ -947,6 +1003,7 @@ module tb;
       next = index + 1;
     end
     missing += offered.size() - next;
+    for (int m = next; m < offered.size(); m++) missing_events.push_back(m);
     if (reported != missing + upstream_lost)
       error($sformatf(
             "%s: %0d events reported lost, %0d missing and %0d lost upstream",
@@ -983,15 +1040,71 @@ module tb;
     return record_field(covered[position].data, EVT_OFF_COUNT, 4);
   endfunction
 
+  // Check that the events missing from the driver's view are the failed ones and the dropped ones
+  function automatic void check_missing(string what, int dropped_count);
+    int failed_missing;
+    failed_missing = 0;
+    foreach (failed_events[i]) begin
+      if (!(failed_events[i] inside {missing_events}))
+        error($sformatf("%s: event %0d failed but is present", what, failed_events[i]));
+      else failed_missing++;
+    end
+    if (missing_events.size() != failed_missing + dropped_count)
+      error($sformatf(
+            "%s: %0d events missing, %0d failed and %0d dropped",
+            what,
+            missing_events.size(),
+            failed_missing,
+            dropped_count
+            ));
+  endfunction
+
+  function automatic void expect_writes(string what, int slot, int start, int count);
+    if (writes_to(slot) - start != count)
+      error($sformatf(
+            "%s: %0d writes to slot %0d, expected %0d", what, writes_to(slot) - start, slot, count
+            ));
+  endfunction
+
+  function automatic void expect_lost_record(string what, int position, int count);
+    if (covered_lost_count(position) != count)
+      error($sformatf(
+            "%s: ring position %0d holds EVENTS_LOST of %0d, expected %0d",
+            what,
+            position,
+            covered_lost_count(
+                position
+            ),
+            count
+            ));
+  endfunction
+
+  function automatic void expect_lost_register(string what, int start, int count);
+    if (int'(events_lost) - start != count)
+      error($sformatf(
+            "%s: EVENTS_LOST rose by %0d, expected %0d", what, int'(events_lost) - start, count));
+  endfunction
+
+  // Each MSI follows one more covered record at least, and the last follows them all
+  task automatic check_msis(string what);
+    repeat (2500) @(posedge clk);
+    foreach (covered_at_msi[i]) begin
+      if (covered_at_msi[i] < i + 1)
+        error($sformatf("%s: MSI %0d with %0d records covered", what, i, covered_at_msi[i]));
+    end
+    if (msi_count == 0 || covered_at_msi[msi_count-1] != model_prod)
+      error($sformatf("%s: no MSI after the timer for the last records", what));
+    $display("%s: %0d records covered, %0d MSIs, %0d failed", what, model_prod, msi_count,
+             msi_failures);
+  endtask
+
   task automatic evt_mem_errors();
     localparam int Slots = 64;
     int slot;
     int position;
     int writes_before;
-    int writes_idle;
-    int lost_before;
     int failed;
-    int failed_lost_count;
+    int lost_before;
 
     msi_enable  = 1'b1;
     coal_count  = 16'd4;
@@ -1010,101 +1123,309 @@ module tb;
     $display("evt_mem_errors: %0d record writes, %0d failed", records.size(), failed);
     for (int i = 0; i < 2; i++) push_next_event(100);
     check_driver_view("every fourth write failing");
+    check_missing("every fourth write failing", 0);
 
-    $display("evt_mem_errors: two failures in a row on one slot, the second an EVENTS_LOST record");
+    // A classifier loss arrives while the failed slot waits for its rewrite
+    $display("evt_mem_errors: classifier loss while a failed slot waits for a new event");
     position = model_prod;
-    slot = position % Slots;
-    writes_before = writes_to(slot);
-    fail_slot = slot;
-    fail_slot_times = 2;
-    for (int i = 0; i < 4; i++) push_next_event(100);
-    check_driver_view("two failures on one slot");
-    if (writes_to(slot) - writes_before != 3)
-      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
-    failed_lost_count = -1;
-    foreach (records[i]) begin
-      if (records[i].error && records[i].addr == EVT_BASE + 64 * slot && record_field(
-              records[i].data, EVT_OFF_TYPE, 1
-          ) == EVT_EVENTS_LOST)
-        failed_lost_count = record_field(records[i].data, EVT_OFF_COUNT, 4);
-    end
-    if (failed_lost_count != 1)
-      error($sformatf(
-            "failed EVENTS_LOST record on slot %0d counts %0d, expected 1", slot, failed_lost_count
-            ));
-    if (covered_lost_count(position) != 2)
-      error($sformatf(
-            "slot %0d holds EVENTS_LOST of %0d, expected 2", slot, covered_lost_count(position)));
-
-    // A classifier loss keeps the carrier waiting behind the EVENTS_LOST record, which then fails
-    $display("evt_mem_errors: carrier held back by a new loss while its EVENTS_LOST record fails");
-    position = model_prod;
-    slot = position % Slots;
-    writes_before = writes_to(slot);
-    lost_before = upstream_lost;
-    fail_slot = slot;
-    fail_slot_times = 2;
-    push_next_event(100);
-    @(negedge clk);
-    classify_lost = 1'b1;
-    push_next_event(0);
-    classify_lost = 1'b0;
-    lost_before   = upstream_lost - lost_before;
-    repeat (100) @(posedge clk);
-    push_next_event(100);
-    check_driver_view("carrier held back");
-    if (writes_to(slot) - writes_before != 3)
-      error($sformatf("%0d writes to slot %0d, expected 3", writes_to(slot) - writes_before, slot));
-    if (covered_lost_count(position) != 2 + lost_before)
-      error($sformatf(
-            "slot %0d holds EVENTS_LOST of %0d, expected %0d",
-            slot,
-            covered_lost_count(
-                position
-            ),
-            2 + lost_before
-            ));
-
-    $display("evt_mem_errors: every write to one slot fails, 10 events, then the slot heals");
-    position = model_prod + 2;
     slot = position % Slots;
     writes_before = writes_to(slot);
     lost_before = int'(events_lost);
-    fail_slot = slot;
-    fail_slot_times = -1;
-    for (int i = 0; i < 10; i++) push_next_event(100);
-    repeat (200) @(posedge clk);
-    if (model_prod != position)
-      error($sformatf("%0d records covered with slot %0d failing", model_prod, slot));
-    if (int'(events_lost) - lost_before != 8)
-      error($sformatf("EVENTS_LOST rose by %0d, expected 8", int'(events_lost) - lost_before));
-    if (writes_to(slot) - writes_before != 8)
-      error($sformatf("%0d writes to slot %0d for 8 events", writes_to(slot) - writes_before, slot
-            ));
-    writes_idle = records_taken;
-    repeat (3000) @(posedge clk);
-    if (records_taken != writes_idle)
-      error($sformatf("%0d record writes with no new event", records_taken - writes_idle));
-    $display("evt_mem_errors: %0d writes to the failing slot, none while idle", writes_to(slot
-             ) - writes_before);
-    fail_slot_times = 0;
-    for (int i = 0; i < 2; i++) push_next_event(100);
-    check_driver_view("one slot always failing");
-    if (covered_lost_count(position) != 8)
-      error($sformatf(
-            "slot %0d holds EVENTS_LOST of %0d, expected 8", slot, covered_lost_count(position)));
-
-    // Each MSI follows one more covered record at least, and the last follows them all
-    repeat (2500) @(posedge clk);
-    foreach (covered_at_msi[i]) begin
-      if (covered_at_msi[i] < i + 1)
-        error($sformatf("MSI %0d with %0d records covered", i, covered_at_msi[i]));
-    end
-    if (msi_count == 0 || covered_at_msi[msi_count-1] != model_prod)
-      error("no MSI after the timer for the last records");
+    fail_times[slot] = 2;
+    push_next_event(100);
+    @(negedge clk);
+    classify_lost = 1'b1;
+    @(negedge clk);
+    classify_lost = 1'b0;
+    repeat (100) @(posedge clk);
+    expect_writes("classifier loss", slot, writes_before, 2);
+    push_next_event(100);
+    check_driver_view("classifier loss");
+    check_missing("classifier loss", 0);
+    expect_writes("classifier loss", slot, writes_before, 3);
+    expect_lost_record("classifier loss", position, 1);
+    expect_lost_record("classifier loss", position + 1, 1);
+    expect_lost_register("classifier loss", lost_before, 2);
+    check_msis("evt_mem_errors");
     if (msi_failures == 0) error("no MSI write failed");
-    $display("evt_mem_errors: %0d records covered, %0d MSIs, %0d failed", model_prod, msi_count,
-             msi_failures);
+  endtask
+
+  // One failed write, with later records in flight and answered first
+  task automatic evt_fail_one();
+    localparam int Slots = 64;
+    int position;
+    int writes_before;
+    int lost_before;
+
+    consume_all = 1'b1;
+    min_delay   = 20;
+    for (int round = 0; round < 4; round++) begin
+      $display("evt_fail_one: round %0d, the third of 6 events fails, the rest in flight", round);
+      position = model_prod + 2;
+      writes_before = writes_to(position % Slots);
+      lost_before = int'(events_lost);
+      fail_times[position%Slots] = 1;
+      for (int i = 0; i < 6; i++) push_next_event(0);
+      repeat (300) @(posedge clk);
+      check_driver_view("third event failing");
+      check_missing("third event failing", 0);
+      expect_writes("third event failing", position % Slots, writes_before, 2);
+      expect_lost_record("third event failing", position, 1);
+      expect_lost_register("third event failing", lost_before, 1);
+    end
+
+    // The slot is written again with no new event to follow
+    $display("evt_fail_one: the last event fails and no event follows");
+    position = model_prod + 1;
+    writes_before = writes_to(position % Slots);
+    fail_times[position%Slots] = 1;
+    for (int i = 0; i < 2; i++) push_next_event(0);
+    repeat (300) @(posedge clk);
+    check_driver_view("last event failing");
+    check_missing("last event failing", 0);
+    expect_writes("last event failing", position % Slots, writes_before, 2);
+    expect_lost_record("last event failing", position, 1);
+    $display("evt_fail_one: %0d records covered, %0d events failed", model_prod,
+             failed_events.size());
+  endtask
+
+  // The rewrite fails too, and waits for a new event
+  task automatic evt_fail_rewrite();
+    localparam int Slots = 64;
+    int position;
+    int slot;
+    int writes_before;
+    int lost_before;
+    int records_before;
+
+    consume_all = 1'b1;
+    for (int i = 0; i < 3; i++) push_next_event(20);
+    repeat (100) @(posedge clk);
+    for (int round = 0; round < 3; round++) begin
+      $display("evt_fail_rewrite: round %0d, first write and rewrite fail", round);
+      position = model_prod;
+      slot = position % Slots;
+      writes_before = writes_to(slot);
+      lost_before = int'(events_lost);
+      fail_times[slot] = 2;
+      push_next_event(300);
+      expect_writes("failed rewrite", slot, writes_before, 2);
+      records_before = records_taken;
+      repeat (2000) @(posedge clk);
+      if (records_taken != records_before)
+        error($sformatf("%0d record writes with no new event", records_taken - records_before));
+      if (model_prod != position || int'(evt_prod) != position)
+        error($sformatf(
+              "EVT_PROD %0d, %0d records covered, slot %0d failed", evt_prod, model_prod, position
+              ));
+
+      $display("evt_fail_rewrite: a new event brings the third write");
+      push_next_event(300);
+      check_driver_view("failed rewrite");
+      check_missing("failed rewrite", 0);
+      expect_writes("failed rewrite", slot, writes_before, 3);
+      expect_lost_record("failed rewrite", position, 1);
+      expect_lost_register("failed rewrite", lost_before, 1);
+    end
+  endtask
+
+  // Two failed slots with records in flight between them, healed in either order
+  task automatic evt_fail_two();
+    localparam int Slots = 64;
+    int first;
+    int second;
+    int first_before;
+    int second_before;
+    int lost_before;
+
+    consume_all = 1'b1;
+    min_delay   = 20;
+    for (int round = 0; round < 4; round++) begin
+      first = model_prod + 1;
+      second = model_prod + 3 + round % 2;
+      first_before = writes_to(first % Slots);
+      second_before = writes_to(second % Slots);
+      lost_before = int'(events_lost);
+      fail_times[first%Slots] = round < 2 ? 1 : 2;
+      fail_times[second%Slots] = 1;
+      $display("evt_fail_two: round %0d, positions %0d and %0d fail, the first %0s", round, first,
+               second, round < 2 ? "once" : "twice");
+      for (int i = 0; i < 7; i++) push_next_event(0);
+      repeat (300) @(posedge clk);
+      if (round >= 2) begin
+        // The later slot is healed, but EVT_PROD waits at the earlier one
+        if (model_prod != first || int'(evt_prod) != first)
+          error($sformatf(
+                "EVT_PROD %0d, %0d covered, slot %0d still failing", evt_prod, model_prod, first));
+        push_next_event(300);
+      end
+      check_driver_view("two failures");
+      check_missing("two failures", 0);
+      expect_writes("two failures", first % Slots, first_before, round < 2 ? 2 : 3);
+      expect_writes("two failures", second % Slots, second_before, 2);
+      expect_lost_record("two failures", first, 1);
+      expect_lost_record("two failures", second, 1);
+      expect_lost_register("two failures", lost_before, 2);
+    end
+  endtask
+
+  // A slot that always fails holds EVT_PROD, lets the ring fill behind it and is written once for
+  // each new event
+  task automatic evt_fail_stuck();
+    localparam int SizeLog2 = 5;
+    localparam int Slots = 1 << SizeLog2;
+    localparam int Events = 40;
+    int position;
+    int slot;
+    int writes_before;
+    int lost_before;
+    int records_before;
+
+    evt_size_log2 = 5'(SizeLog2);
+    consume_all   = 1'b1;
+    for (int i = 0; i < 5; i++) push_next_event(10);
+    repeat (100) @(posedge clk);
+    position = model_prod;
+    slot = position % Slots;
+    writes_before = writes_to(slot);
+    lost_before = int'(events_lost);
+    fail_times[slot] = -1;
+    $display("evt_fail_stuck: every write to slot %0d fails, %0d events in a ring of %0d", slot,
+             Events, Slots);
+    push_next_event(300);
+    expect_writes("stuck slot", slot, writes_before, 2);
+    for (int i = 0; i < Events; i++) push_next_event(60);
+    repeat (300) @(posedge clk);
+    if (model_prod != position || int'(evt_prod) != position)
+      error($sformatf(
+            "EVT_PROD %0d, %0d covered, slot %0d always failing", evt_prod, model_prod, position));
+    expect_writes("stuck slot", slot, writes_before, 2 + Events);
+    expect_lost_register("stuck slot", lost_before, 1 + Events - (Slots - 1));
+    records_before = records_taken;
+    repeat (3000) @(posedge clk);
+    if (records_taken != records_before)
+      error($sformatf("%0d record writes with no new event", records_taken - records_before));
+    $display("evt_fail_stuck: %0d writes to slot %0d, none while idle, EVENTS_LOST %0d", writes_to(
+             slot) - writes_before, slot, events_lost);
+
+    $display("evt_fail_stuck: the slot heals, and the next event brings its EVENTS_LOST record");
+    fail_times.delete(slot);
+    for (int i = 0; i < 3; i++) push_next_event(300);
+    check_driver_view("stuck slot");
+    check_missing("stuck slot", Events - (Slots - 1) + 1);
+    expect_lost_record("stuck slot", position, 1);
+    expect_lost_record("stuck slot", position + Slots, Events - (Slots - 1) + 1);
+  endtask
+
+  // The ring fills while a failed slot waits, and its rewrite goes out on a dropped event
+  task automatic evt_fail_ring_full();
+    int writes_before;
+    int lost_before;
+
+    $display("evt_fail_ring_full: ring of 4, the fourth record and its rewrite fail");
+    evt_size_log2 = 5'd2;
+    msi_enable = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      @(negedge clk);
+      evt_cons = evt_prod;
+      while (model_prod % 4 != 0) push_next_event(60);
+      @(negedge clk);
+      evt_cons = evt_prod;
+      writes_before = writes_to(3);
+      lost_before = int'(events_lost);
+      for (int i = 0; i < 3; i++) push_next_event(60);
+      fail_times[3] = 2;
+      push_next_event(300);
+      expect_writes("ring full", 3, writes_before, 2);
+      if (model_prod % 4 != 3) error($sformatf("%0d records covered before slot 3", model_prod));
+
+      // Drop three events on the full ring, the first of which brings the rewrite
+      for (int i = 0; i < 3; i++) push_next_event(100);
+      expect_writes("ring full", 3, writes_before, 3);
+      if (int'(evt_prod) != int'(evt_cons) + 4 || model_prod != int'(evt_cons) + 4)
+        error($sformatf(
+              "EVT_PROD %0d, %0d covered, ring full from %0d", evt_prod, model_prod, evt_cons));
+      expect_lost_register("ring full", lost_before, 4);
+
+      $display("evt_fail_ring_full: round %0d, the driver frees the ring", round);
+      @(negedge clk);
+      evt_cons = evt_prod;
+      for (int i = 0; i < 2; i++) push_next_event(100);
+      check_driver_view("ring full");
+      check_missing("ring full", 3 * (round + 1));
+      expect_lost_record("ring full", int'(evt_cons) - 1, 1);
+      expect_lost_record("ring full", int'(evt_cons), 3);
+    end
+  endtask
+
+  // Every record write fails for a while, so the table of failed slots fills and later events are
+  // dropped and counted
+  task automatic evt_fail_all();
+    localparam int Events = 40;
+    int writes_before;
+    int lost_before;
+
+    consume_all = 1'b1;
+    for (int i = 0; i < 3; i++) push_next_event(20);
+    repeat (100) @(posedge clk);
+    writes_before = records_taken;
+    lost_before   = int'(events_lost);
+    $display("evt_fail_all: every record write fails, %0d events", Events);
+    fail_every = 1;
+    for (int i = 0; i < Events; i++) push_next_event($urandom_range(10));
+    repeat (300) @(posedge clk);
+    if (int'(evt_prod) != 3) error($sformatf("EVT_PROD %0d with every write failing", evt_prod));
+    if (int'(events_lost) - lost_before <= 16)
+      error($sformatf(
+            "EVENTS_LOST rose by %0d, no event dropped on a full table",
+            int'(events_lost) - lost_before
+            ));
+    if (records_taken - writes_before > Events * 17)
+      error($sformatf("%0d record writes for %0d events", records_taken - writes_before, Events));
+    $display("evt_fail_all: %0d record writes, EVENTS_LOST rose by %0d",
+             records_taken - writes_before, int'(events_lost) - lost_before);
+
+    $display("evt_fail_all: memory heals, and new events bring the rewrites");
+    fail_every = 0;
+    for (int i = 0; i < 3; i++) push_next_event(300);
+    check_driver_view("every write failing");
+  endtask
+
+  // No MSI while EVT_PROD waits at a failed slot, whatever records behind it were answered
+  task automatic evt_fail_msi();
+    localparam int Slots = 64;
+    int position;
+    int msis_before;
+
+    msi_enable  = 1'b1;
+    coal_count  = 16'd1;
+    coal_timer  = 24'd100000;
+    consume_all = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      push_next_event(300);
+      position = model_prod;
+      fail_times[position%Slots] = -1;
+      $display("evt_fail_msi: round %0d, position %0d fails until healed", round, position);
+      for (int i = 0; i < 4; i++) push_next_event(20);
+      repeat (500) @(posedge clk);
+      msis_before = msi_count;
+      repeat (1000) @(posedge clk);
+      if (msi_count != msis_before)
+        error($sformatf("%0d MSIs while EVT_PROD waits at %0d", msi_count - msis_before, position));
+      if (covered_at_msi[msi_count-1] > position)
+        error($sformatf(
+              "MSI with %0d records covered, EVT_PROD held at %0d",
+              covered_at_msi[msi_count-1],
+              position
+              ));
+      fail_times.delete(position % Slots);
+      push_next_event(300);
+      if (msi_count == msis_before) error("no MSI after the failed slot was written again");
+      check_driver_view("MSI after a rewrite");
+      check_missing("MSI after a rewrite", 0);
+      expect_lost_record("MSI after a rewrite", position, 1);
+    end
+    check_msis("evt_fail_msi");
   endtask
 
   // Offer classifier events back to back, each in the cycle after the one before is taken
@@ -1235,7 +1556,7 @@ module tb;
   task automatic life_read(input slot_t slot, output life_count_t count);
     @(negedge clk);
     life.req_valid = 1'b1;
-    life.req_slot = slot;
+    life.req_slot  = slot;
     @(posedge clk);
     #0.5 life.req_valid = 1'b0;
     if (!life.resp_valid) error("lifetime read without response");
@@ -1259,11 +1580,11 @@ module tb;
 
   task automatic check_expired(input string step, input slot_t slot, input logic want);
     life_count_t count;
-    counters_t stats;
+    counters_t   stats;
     life_read(slot, count);
     if (count.hard_expired !== want)
-      error($sformatf("%s: slot %0d reads hard-expired %0b at dispatch", step, slot,
-                      count.hard_expired));
+      error($sformatf(
+            "%s: slot %0d reads hard-expired %0b at dispatch", step, slot, count.hard_expired));
     read_back(slot, count, stats);
     if (count.hard_expired !== want)
       error($sformatf("%s: slot %0d writes back hard-expired %0b", step, slot, count.hard_expired));
@@ -1278,7 +1599,7 @@ module tb;
     rounds = 20;
     $display("life_lease_expire: %0d rounds of lease error, update and refill", rounds);
     for (int r = 0; r < rounds; r++) begin
-      slot  = slot_t'($urandom_range(SLOTS - 1));
+      slot = slot_t'($urandom_range(SLOTS - 1));
       other = slot_t'((int'(slot) + 1 + $urandom_range(SLOTS - 2)) % SLOTS);
       fill.dir = DIR_OUT;
       fill_slot(slot, sa_t'(r), '0, '0);
@@ -1295,7 +1616,8 @@ module tb;
       #0.5 lease_expire.valid = 1'b0;
       life.req_valid = 1'b0;
       count = life.resp_count;
-      if (!count.hard_expired) error($sformatf("slot %0d: read beside the error not expired", slot));
+      if (!count.hard_expired)
+        error($sformatf("slot %0d: read beside the error not expired", slot));
       repeat ($urandom_range(3)) @(posedge clk);
       check_expired("after error", slot, 1'b1);
       check_expired("other slot", other, 1'b0);
@@ -1330,6 +1652,13 @@ module tb;
       "evt_coal_timer": evt_coalesce(1'b1);
       "evt_mem_errors": evt_mem_errors();
       "evt_ring_refill": evt_ring_refill();
+      "evt_fail_one": evt_fail_one();
+      "evt_fail_rewrite": evt_fail_rewrite();
+      "evt_fail_two": evt_fail_two();
+      "evt_fail_stuck": evt_fail_stuck();
+      "evt_fail_ring_full": evt_fail_ring_full();
+      "evt_fail_msi": evt_fail_msi();
+      "evt_fail_all": evt_fail_all();
       default: error({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

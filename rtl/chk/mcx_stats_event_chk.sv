@@ -1,122 +1,242 @@
 // Event writer checker
 
-module mcx_stats_event_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [16:0] used,
-    input logic [16:0] ring_size,
-    input logic [16:0] waiting,
-    input logic        load_msi,
-    input logic        req_valid,
-    input logic        req_ready,
-    input logic [63:0] req_addr,
-    input logic        data_valid,
-    input logic        data_ready,
-    input logic        done_valid,
-    input logic        done_error,
-    input logic        kind_valid,
-    input logic        done_record,
-    input logic        done_lost,
-    input logic        rewinding,
-    input logic        load_record,
-    input logic        load_lost,
-    input logic        lost_wait,
-    input logic        carried,
-    input logic        source_any,
-    input logic [16:0] issued,
-    input logic [16:0] evt_prod,
-    input logic [31:0] unsent_lost,
-    input logic [31:0] sent_lost,
-    input logic [31:0] events_lost
+module mcx_stats_event_chk
+  import mcx_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [          16:0] used,
+    input logic [          16:0] ring_size,
+    input logic [          16:0] waiting,
+    input logic                  load_msi,
+    input logic [AXI_ADDR_W-1:0] evt_base,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic [AXI_ADDR_W-1:0] req_addr,
+    input logic                  data_valid,
+    input logic                  data_ready,
+    // Only the type and count bytes are checked
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [AXI_DATA_W-1:0] data,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [AXI_STRB_W-1:0] data_strb,
+    input logic                  done_valid,
+    input logic                  done_error,
+    input logic                  tag_valid,
+    input logic                  source_take,
+    input logic                  dropped,
+    input logic [          16:0] issued,
+    input logic [          16:0] answered,
+    input logic [          16:0] evt_prod,
+    input logic [          31:0] unsent_lost,
+    input logic [          31:0] events_lost
 );
 
   localparam int unsigned Outstanding = 8;
+  localparam int unsigned PointerWidth = $clog2(Outstanding);
+  localparam int unsigned FailSlots = 16;
 
-  // A lost count rises by four at most in a cycle, for three losses and one failed record
-  localparam int unsigned LostStep = 4;
+  typedef logic [AXI_ADDR_W-1:0] address_t;
+  typedef logic [PointerWidth:0] write_number_t;
 
-  logic record_ok;
-  logic lost_ack;
-  logic [31:0] lost_total;
+  typedef struct packed {
+    logic        record;
+    logic        lost;
+    logic [31:0] count;
+  } beat_info_t;
 
-  assign record_ok  = done_valid && kind_valid && done_record && !done_error && !rewinding;
-  assign lost_ack   = record_ok && done_lost;
-  assign lost_total = unsent_lost + sent_lost;
+  // Writes in flight, paired by their order on each channel
+  address_t address_queue[Outstanding];
+  beat_info_t beat_queue[Outstanding];
+  write_number_t req_number;
+  write_number_t data_number;
+  write_number_t done_number;
+  address_t done_address;
+  beat_info_t done_beat;
+  logic done_record;
+
+  // Slots whose last write failed, as seen on the bus
+  logic [FailSlots-1:0] failed_valid;
+  logic [FailSlots-1:0] failed_waiting;
+  logic [FailSlots-1:0] waiting_next;
+  address_t failed_address[FailSlots];
+  logic [FailSlots-1:0] done_hit;
+  logic [FailSlots-1:0] req_hit;
+  logic [FailSlots-1:0] prod_hit;
+  logic [FailSlots-1:0] free_pick;
+  logic table_full;
+  logic [16:0] prod_index;
+  address_t prod_address;
+
+  // Slots answered at least once, and the losses that acknowledged EVENTS_LOST records report
+  logic [16:0] first_answers;
+  logic [31:0] reported;
+  logic settled;
+
+  // -----------------------------------------------------------------------------------------
+  // Pair addresses, beats and responses
+
+  assign done_address = address_queue[done_number[PointerWidth-1:0]];
+  assign done_beat = beat_queue[done_number[PointerWidth-1:0]];
+  assign done_record = done_valid && done_beat.record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_number  <= '0;
+      data_number <= '0;
+      done_number <= '0;
+    end else begin
+      if (req_valid && req_ready) begin
+        address_queue[req_number[PointerWidth-1:0]] <= req_addr;
+        req_number <= req_number + 1'b1;
+      end
+      if (data_valid && data_ready) begin
+        beat_queue[data_number[PointerWidth-1:0]] <= '{
+            record: &data_strb,
+            lost: data[8*EVT_OFF_TYPE+:8] == EVT_EVENTS_LOST,
+            count: data[8*EVT_OFF_COUNT+:32]
+        };
+        data_number <= data_number + 1'b1;
+      end
+      if (done_valid) begin
+        done_number <= done_number + 1'b1;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Track failed slots from the responses
+
+  assign prod_index   = evt_prod & (ring_size - 1'b1);
+  assign prod_address = evt_base + (AXI_ADDR_W'(prod_index) << 6);
+
+  always_comb begin
+    for (int f = 0; f < FailSlots; f++) begin
+      done_hit[f] = failed_valid[f] && failed_address[f] == done_address;
+      req_hit[f]  = failed_valid[f] && failed_address[f] == req_addr;
+      prod_hit[f] = failed_valid[f] && failed_address[f] == prod_address;
+    end
+  end
+
+  assign free_pick  = ~failed_valid & (failed_valid + 1'b1);
+  assign table_full = &failed_valid;
+
+  // Clear the waiting marks on each new event, taken or dropped
+  always_comb begin
+    waiting_next = source_take ? '0 : failed_waiting;
+    if (done_record && done_error) begin
+      waiting_next = done_hit != '0 ? waiting_next | done_hit : waiting_next & ~free_pick;
+    end else if (done_record) begin
+      waiting_next = waiting_next & ~done_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_valid   <= '0;
+      failed_waiting <= '0;
+      first_answers  <= '0;
+      reported       <= '0;
+    end else begin
+      failed_waiting <= waiting_next;
+      if (done_record && done_hit == '0) begin
+        first_answers <= first_answers + 1'b1;
+      end
+      if (done_record && done_error && done_hit == '0) begin
+        failed_valid <= failed_valid | free_pick;
+      end else if (done_record && !done_error) begin
+        failed_valid <= failed_valid & ~done_hit;
+        if (done_beat.lost) begin
+          reported <= reported + done_beat.count;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FailSlots; f++) begin
+      if (done_record && done_error && done_hit == '0 && free_pick[f]) begin
+        failed_address[f] <= done_address;
+      end
+    end
+  end
+
+  assign settled = req_number == done_number && !req_valid && failed_valid == '0 &&
+      unsent_lost == '0 && !dropped;
+
+  // -----------------------------------------------------------------------------------------
+  // Ring and responses
 
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) used <= ring_size)
   else $error("more records issued than the ring holds");
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) 17'(issued - evt_prod) <= 17'(Outstanding))
-  else $error("EVT_PROD passed the records issued");
+  assert property (@(posedge clk) disable iff (!rst_n) 17'(issued - answered) <= 17'(Outstanding))
+  else $error("more new records in flight than the writer tracks");
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_number_t'(req_number - done_number) <= write_number_t'(Outstanding))
+  else $error("more writes in flight than the writer tracks");
+
+  a_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> tag_valid)
+  else $error("write response with no write outstanding");
 
   a_msi_covers :
   assert property (@(posedge clk) disable iff (!rst_n) load_msi |-> waiting != '0)
-  else $error("MSI with no answered record to signal");
+  else $error("MSI with no covered record to signal");
 
-  a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> kind_valid)
-  else $error("write response with no write outstanding");
+  // -----------------------------------------------------------------------------------------
+  // EVT_PROD
 
-  // EVT_PROD steps over a record only on its OKAY response, with no hole before it
-  a_prod_on_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && record_ok |=> evt_prod == $past(
+  a_prod_single_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> evt_prod == $past(
+      evt_prod
+  ) || evt_prod == $past(
       evt_prod
   ) + 1'b1)
-  else $error("acknowledged record without an EVT_PROD step");
+  else $error("EVT_PROD moved by more than one record");
 
-  a_prod_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !record_ok |=> evt_prod == $past(
+  a_prod_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) 17'(first_answers - evt_prod) <= ring_size)
+  else $error("EVT_PROD passed a record with no write response");
+
+  a_prod_not_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && prod_hit != '0 |=> evt_prod == $past(
       evt_prod
   ))
-  else $error("EVT_PROD moved without an acknowledged record");
+  else $error("EVT_PROD stepped over a slot whose last write failed");
 
-  a_prod_not_on_error :
+  // -----------------------------------------------------------------------------------------
+  // Failed slots
+
+  a_table_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && done_valid && done_error |=> evt_prod == $past(
-      evt_prod
-  ))
-  else $error("EVT_PROD advanced on an error response");
+      done_record && done_error && done_hit == '0 |-> !table_full)
+  else $error("more failed slots at once than the writer holds");
 
-  a_hole_first :
-  assert property (@(posedge clk) disable iff (!rst_n) rewinding |-> !load_record)
-  else $error("record issued behind a hole before the hole was refilled");
-
-  // The lost count only falls by the count of an acknowledged EVENTS_LOST record
-  a_lost_kept :
+  // A failed rewrite is repeated only after a new event
+  a_again_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !lost_ack |=> 32'(lost_total - $past(
-      lost_total
-  )) <= 32'(LostStep))
-  else $error("lost count fell without an acknowledged EVENTS_LOST record");
+      req_valid && req_ready |-> (req_hit & failed_waiting) == '0)
+  else $error("failed slot written again with no new event");
 
-  a_lost_acked :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && lost_ack |=> 32'(lost_total - $past(
-      lost_total
-  ) + $past(
-      sent_lost
-  )) <= 32'(LostStep))
-  else $error("lost count fell by more than the acknowledged EVENTS_LOST record");
+  // -----------------------------------------------------------------------------------------
+  // Lost count
 
-  a_register_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> 32'(events_lost - $past(
-      events_lost
-  )) <= 32'(LostStep))
-  else $error("EVENTS_LOST register fell");
+  a_lost_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(events_lost - reported) < 32'h8000_0000)
+  else $error("EVENTS_LOST records report more events than were lost");
 
-  // A failed record's count is written again only ahead of a new event
-  a_retry_carried :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_lost && lost_wait |-> source_any && !carried)
-  else $error("EVENTS_LOST record retried with no new event to carry it");
-
-  a_wait_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_wait |-> unsent_lost != '0)
-  else $error("waiting for a carrier with no count to send");
+  a_lost_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> events_lost == reported)
+  else $error("EVENTS_LOST register differs from the acknowledged EVENTS_LOST records");
 
   mcx_valid_ready_chk #(
-      .WIDTH(64)
+      .WIDTH(AXI_ADDR_W)
   ) u_req_chk (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -126,13 +246,13 @@ module mcx_stats_event_chk (
   );
 
   mcx_valid_ready_chk #(
-      .WIDTH(1)
+      .WIDTH(AXI_STRB_W)
   ) u_data_chk (
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (data_valid),
       .ready  (data_ready),
-      .payload(1'b0)
+      .payload(data_strb)
   );
 
 endmodule

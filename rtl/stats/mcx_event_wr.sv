@@ -34,9 +34,15 @@ module mcx_event_wr
   localparam int unsigned DataFifoDepth = 4;
   localparam int unsigned IndexWidth = 17;
   localparam int unsigned LostWidth = 32;
+  localparam int unsigned FailSlots = 16;
+  localparam int unsigned FailIndexWidth = $clog2(FailSlots);
+  localparam int unsigned FlightWidth = $clog2(FailSlots) + 1;
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [LostWidth-1:0] lost_t;
+  typedef logic [FailSlots-1:0] fail_mask_t;
+  typedef logic [FailIndexWidth-1:0] fail_index_t;
+  typedef logic [FlightWidth-1:0] flight_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -46,8 +52,16 @@ module mcx_event_wr
   typedef enum logic [1:0] {
     WRITE_MSI,
     WRITE_EVENT,
-    WRITE_LOST
+    WRITE_LOST,
+    WRITE_AGAIN
   } write_kind_e;
+
+  // The count rides with a new EVENTS_LOST record and the table entry with a rewrite
+  typedef struct packed {
+    write_kind_e kind;
+    fail_index_t entry;
+    lost_t       count;
+  } write_tag_t;
 
   // Source arbitration
   logic [Sources-1:0] source_valid;
@@ -59,55 +73,69 @@ module mcx_event_wr
 
   // Ring state
   index_t issued;
-  index_t issued_next;
-  index_t issued_kept;
+  index_t answered;
   index_t ring_size;
   index_t ring_mask;
   index_t used;
+  index_t record_slot;
   index_t record_index;
+  flight_t in_flight;
   logic room;
-  logic rewinding;
+  logic fail_room;
+  logic record_room;
   logic event_dropped;
   logic dropped;
-  logic [2:0] lost_arriving;
-
-  // Lost count, split into the part not yet sent and the part in flight
+  logic [1:0] lost_arriving;
   lost_t unsent_lost;
-  lost_t sent_lost;
-  lost_t lost_kept;
-  lost_t lost_restart;
   logic lost_in_flight;
-  logic lost_wait;
-  logic carried;
-  logic lost_ready;
+
+  // Failed slots, each waiting for an OKAY answer to an EVENTS_LOST record
+  fail_mask_t fail_valid;
+  fail_mask_t fail_armed;
+  fail_mask_t fail_busy;
+  index_t fail_slot[FailSlots];
+  lost_t fail_count[FailSlots];
+  flight_t fail_total;
+  fail_mask_t fail_free;
+  fail_mask_t fail_new;
+  fail_mask_t again_pick;
+  fail_mask_t again_sent;
+  fail_mask_t again_done;
+  fail_mask_t again_healed;
+  fail_mask_t fail_rearm;
+  fail_index_t again_entry;
+  index_t again_slot;
+  lost_t again_count;
+  logic again_any;
+  logic prod_blocked;
+  logic prod_step;
 
   // Write issue
   logic load;
   logic load_slot;
+  logic load_again;
   logic load_lost;
   logic load_event;
   logic load_record;
   logic load_msi;
-  write_kind_e load_kind;
+  write_tag_t load_tag;
   logic [AXI_ADDR_W-1:0] load_addr;
   beat_t load_beat;
   logic beat_room;
-  logic kind_room;
+  logic tag_room;
 
   // Write responses
-  logic kind_valid;
-  logic [1:0] kind_bits;
-  write_kind_e done_kind;
+  logic tag_valid;
+  write_tag_t done_tag;
   logic record_resp;
-  logic record_fail;
-  logic record_ok;
+  logic first_resp;
+  logic first_fail;
   logic event_fail;
-  logic lost_fail;
-  logic lost_ok;
+  logic again_resp;
 
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(DataFifoDepth+1)-1:0] beat_count;
-  logic [$clog2(Outstanding+1)-1:0] kind_count;
+  logic [$clog2(Outstanding+1)-1:0] tag_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Coalescing
@@ -151,35 +179,64 @@ module mcx_event_wr
   assign ring_mask = (ring_size << 1) - 1'b1;
   assign used = (issued - evt_cons) & ring_mask;
   assign room = used < ring_size;
-  assign record_index = issued & (ring_size - 1'b1);
 
-  // After a failed record, the lost count waits for a new event to carry it, so that a slot that
-  // always fails is not written again and again
-  assign lost_in_flight = sent_lost != '0;
-  assign lost_ready = unsent_lost != '0 && !lost_in_flight &&
-      (!lost_wait || (source_any && !carried));
+  // Issue a new record only while the table can take every record in flight should it fail.
+  // With no failure in the table this never binds, because fewer records are in flight.
+  assign in_flight = flight_t'(issued - answered);
+  assign fail_room = fail_total + in_flight < flight_t'(FailSlots);
+  assign record_room = room && fail_room;
 
-  // The MSI goes first so that a stream of events cannot hold it back
-  assign load = (!mem.req_valid || mem.req_ready) && beat_room && kind_room;
+  // -----------------------------------------------------------------------------------------
+  // Choose the next write
+
+  mcx_arb_prio #(
+      .N(FailSlots)
+  ) u_again_pick (
+      .req  (fail_armed),
+      .grant(again_pick)
+  );
+
+  assign again_any = |fail_armed;
+
+  always_comb begin
+    again_entry = '0;
+    again_slot  = '0;
+    again_count = '0;
+    for (int f = 0; f < FailSlots; f++) begin
+      if (again_pick[f]) begin
+        again_entry = fail_index_t'(f);
+        again_slot  = fail_slot[f];
+        again_count = fail_count[f];
+      end
+    end
+  end
+
+  // The MSI goes first so that a stream of events cannot hold it back, then a failed slot
+  assign load = (!mem.req_valid || mem.req_ready) && beat_room && tag_room;
   assign load_msi = load && msi_due;
-  assign load_slot = load && !msi_due && !rewinding;
-  assign load_lost = load_slot && room && lost_ready && !dropped;
-  assign load_event = load_slot && room && unsent_lost == '0 && source_any && !dropped;
+  assign load_again = load && !msi_due && again_any;
+  assign load_slot = load && !msi_due && !again_any;
+  assign load_lost = load_slot && record_room && unsent_lost != '0 && !lost_in_flight && !dropped;
+  assign load_event = load_slot && record_room && unsent_lost == '0 && source_any && !dropped;
   assign load_record = load_lost || load_event;
 
-  // Drop the event on a full ring, and drop a carrier whose lost record failed before it was
-  // written, because it cannot go ahead of that record
-  assign event_dropped = load_slot && source_any && (!room || (lost_wait && carried));
+  // Drop the event on a full ring or a full table of failed slots
+  assign event_dropped = load_slot && source_any && !record_room;
   assign source_take = load_event || event_dropped;
 
   always_comb begin
-    load_kind = WRITE_EVENT;
+    load_tag = '{kind: WRITE_EVENT, entry: again_entry, count: unsent_lost};
     if (load_msi) begin
-      load_kind = WRITE_MSI;
+      load_tag.kind = WRITE_MSI;
+    end else if (load_again) begin
+      load_tag.kind = WRITE_AGAIN;
     end else if (load_lost) begin
-      load_kind = WRITE_LOST;
+      load_tag.kind = WRITE_LOST;
     end
   end
+
+  assign record_slot  = load_again ? again_slot : issued;
+  assign record_index = record_slot & (ring_size - 1'b1);
 
   always_comb begin
     load_beat = '{data: '0, strb: '1};
@@ -188,6 +245,8 @@ module mcx_event_wr
       load_addr = {msi_addr[AXI_ADDR_W-1:6], 6'd0};
       load_beat.data = AXI_DATA_W'(msi_data) << {msi_addr[5:2], 5'd0};
       load_beat.strb = AXI_STRB_W'(4'hf) << {msi_addr[5:2], 2'd0};
+    end else if (load_again) begin
+      load_beat.data = pack_record(EVT_EVENTS_LOST, '0, '0, again_count);
     end else if (load_lost) begin
       load_beat.data = pack_record(EVT_EVENTS_LOST, '0, '0, unsent_lost);
     end else begin
@@ -199,7 +258,7 @@ module mcx_event_wr
     if (!rst_n) begin
       mem.req_valid <= 1'b0;
     end else if (load) begin
-      mem.req_valid <= load_msi || load_record;
+      mem.req_valid <= load_msi || load_again || load_record;
     end else if (mem.req_ready) begin
       mem.req_valid <= 1'b0;
     end
@@ -219,7 +278,7 @@ module mcx_event_wr
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (load_msi || load_record),
+      .in_valid (load_msi || load_again || load_record),
       .in_ready (beat_room),
       .in_data  (load_beat),
       .out_valid(mem.data_valid),
@@ -232,49 +291,104 @@ module mcx_event_wr
 
   // Responses come back in request order on the writer's own ID
   mcx_fifo #(
-      .WIDTH($bits(write_kind_e)),
+      .WIDTH($bits(write_tag_t)),
       .DEPTH(Outstanding)
-  ) u_kinds (
+  ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (load_msi || load_record),
-      .in_ready (kind_room),
-      .in_data  (load_kind),
-      .out_valid(kind_valid),
+      .in_valid (load_msi || load_again || load_record),
+      .in_ready (tag_room),
+      .in_data  (load_tag),
+      .out_valid(tag_valid),
       .out_ready(mem.done_valid),
-      .out_data (kind_bits),
-      .count    (kind_count)
+      .out_data (done_tag),
+      .count    (tag_count)
   );
-
-  assign done_kind = write_kind_e'(kind_bits);
 
   // -----------------------------------------------------------------------------------------
   // Record responses
 
-  // A failed record leaves a hole at its slot, so every record issued behind it is discarded too
-  assign record_resp = mem.done_valid && kind_valid && done_kind != WRITE_MSI;
-  assign record_fail = record_resp && (mem.done_error || rewinding);
-  assign record_ok = record_resp && !record_fail;
-  assign event_fail = record_fail && done_kind == WRITE_EVENT;
-  assign lost_fail = record_fail && done_kind == WRITE_LOST;
-  assign lost_ok = record_ok && done_kind == WRITE_LOST;
+  // The first answer of each new record comes in slot order, so a counter names its slot
+  assign record_resp = mem.done_valid && tag_valid && done_tag.kind != WRITE_MSI;
+  assign first_resp  = record_resp && done_tag.kind != WRITE_AGAIN;
+  assign first_fail  = first_resp && mem.done_error;
+  assign event_fail  = first_fail && done_tag.kind == WRITE_EVENT;
+  assign again_resp  = record_resp && done_tag.kind == WRITE_AGAIN;
 
-  assign issued_kept = issued - index_t'(record_fail);
-  assign issued_next = issued_kept + index_t'(load_record);
-
-  // Issue no record until the discarded ones are answered, then refill the hole
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issued <= '0;
-      evt_prod <= '0;
-      rewinding <= 1'b0;
+      issued   <= '0;
+      answered <= '0;
     end else begin
-      issued <= issued_next;
-      if (record_ok) begin
-        evt_prod <= evt_prod + 1'b1;
+      issued   <= issued + index_t'(load_record);
+      answered <= answered + index_t'(first_resp);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Failed slot table
+
+  // Take a free entry for a new record that failed
+  mcx_arb_prio #(
+      .N(FailSlots)
+  ) u_free_pick (
+      .req  (~fail_valid),
+      .grant(fail_free)
+  );
+
+  assign fail_new = first_fail ? fail_free : '0;
+  assign again_sent = load_again ? again_pick : '0;
+  assign again_done = again_resp ? fail_mask_t'(1) << done_tag.entry : '0;
+  assign again_healed = mem.done_error ? '0 : again_done;
+
+  // A slot whose rewrite failed is armed again by the next event, taken or dropped. No entry is
+  // armed while an event is taken, so each event sends one rewrite per waiting slot at most.
+  assign fail_rearm = source_take ? fail_valid & ~fail_busy : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid <= '0;
+      fail_armed <= '0;
+      fail_busy  <= '0;
+      fail_total <= '0;
+    end else begin
+      fail_valid <= (fail_valid | fail_new) & ~again_healed;
+      fail_armed <= (fail_armed & ~again_sent) | fail_rearm | fail_new;
+      fail_busy  <= (fail_busy | again_sent) & ~again_done;
+      fail_total <= fail_total + flight_t'(first_fail) - flight_t'(again_healed != '0);
+    end
+  end
+
+  // Keep the slot and the count that its EVENTS_LOST record must carry
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FailSlots; f++) begin
+      if (fail_new[f]) begin
+        fail_slot[f]  <= answered;
+        fail_count[f] <= done_tag.kind == WRITE_EVENT ? lost_t'(1) : done_tag.count;
       end
-      // A record issued now lies behind the hole, so it keeps the rewind going without a compare
-      rewinding <= (rewinding || record_fail) && (load_record || issued_kept != evt_prod);
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // EVT_PROD steps over one answered slot a cycle, never over a failed one
+
+  always_comb begin
+    prod_blocked = 1'b0;
+    for (int f = 0; f < FailSlots; f++) begin
+      if (fail_valid[f] && fail_slot[f] == evt_prod) begin
+        prod_blocked = 1'b1;
+      end
+    end
+  end
+
+  // Step on the answer itself when EVT_PROD has caught up, as before any failure
+  assign prod_step = evt_prod == answered ? first_resp && !mem.done_error : !prod_blocked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_prod <= '0;
+    end else if (prod_step) begin
+      evt_prod <= evt_prod + 1'b1;
     end
   end
 
@@ -291,42 +405,34 @@ module mcx_event_wr
     end
   end
 
-  assign lost_arriving = 3'(dropped) + 3'(classify_lost) + 3'(stats_lost) + 3'(event_fail);
+  assign lost_arriving = 2'(dropped) + 2'(classify_lost) + 2'(stats_lost);
 
-  // A failed EVENTS_LOST record gives its count back, so no count is dropped
-  assign lost_kept = unsent_lost + lost_t'(lost_arriving) + (lost_fail ? sent_lost : '0);
-  assign lost_restart = lost_t'(lost_arriving);
-
-  // Keep the lost count, or restart it behind an EVENTS_LOST record issued now
+  // Keep one new EVENTS_LOST record in flight at most, so that a stream of upstream losses does
+  // not fill the ring with records of one loss each
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unsent_lost <= '0;
-      sent_lost   <= '0;
-      events_lost <= '0;
-    end else begin
-      unsent_lost <= load_lost ? lost_restart : lost_kept;
-      if (load_lost) begin
-        sent_lost <= unsent_lost;
-      end else if (lost_ok || lost_fail) begin
-        sent_lost <= '0;
-      end
-      events_lost <= events_lost + 32'(lost_arriving);
+      lost_in_flight <= 1'b0;
+    end else if (load_lost) begin
+      lost_in_flight <= 1'b1;
+    end else if (first_resp && done_tag.kind == WRITE_LOST) begin
+      lost_in_flight <= 1'b0;
     end
   end
 
-  // Track whether a waiting count has been sent ahead of an event not yet taken
+  // Restart the unsent count behind an EVENTS_LOST record issued now. A failed event is counted
+  // by its own slot, not by the next record.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lost_wait <= 1'b0;
-      carried   <= 1'b0;
+      unsent_lost <= '0;
+      events_lost <= '0;
     end else begin
-      lost_wait <= record_fail || (lost_wait && !load_lost);
-      carried   <= (lost_wait && load_lost) || (carried && source_any && !source_take);
+      unsent_lost <= (load_lost ? '0 : unsent_lost) + lost_t'(lost_arriving);
+      events_lost <= events_lost + 32'(lost_arriving) + 32'(event_fail);
     end
   end
 
   // -----------------------------------------------------------------------------------------
-  // Coalescing: records answered and not yet signalled, and the age of the oldest
+  // Coalescing: records covered by EVT_PROD and not yet signalled, and the age of the oldest
 
   assign msi_due = msi_enable && waiting != '0 &&
       (coal_count == '0 || coal_timer == '0 || waiting >= 17'(coal_count) || age >= coal_timer);
@@ -337,9 +443,9 @@ module mcx_event_wr
       age <= '0;
     end else begin
       if (load_msi) begin
-        waiting <= 17'(record_ok);
+        waiting <= 17'(prod_step);
         age <= '0;
-      end else if (record_ok && msi_enable) begin
+      end else if (prod_step && msi_enable) begin
         waiting <= waiting + 1'b1;
         if (waiting == '0) begin
           age <= '0;
