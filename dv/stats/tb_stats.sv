@@ -218,6 +218,22 @@ module tb;
     end
   end
 
+  // Ring positions of EVT_PROD and EVT_CONS, which count modulo twice the ring size and lie at
+  // most one ring behind the driver's view
+  function automatic int behind_view(logic [16:0] index);
+    int wrap;
+    wrap = 2 << evt_size_log2;
+    return ((model_prod - int'(index)) % wrap + wrap) % wrap;
+  endfunction
+
+  function automatic int prod_position();
+    return model_prod - behind_view(evt_prod);
+  endfunction
+
+  function automatic int cons_position();
+    return model_prod - behind_view(evt_cons);
+  endfunction
+
   // Place an answered record write at its ring position and step the driver's view
   function automatic void answer_record(write_t w);
     int   size;
@@ -246,7 +262,7 @@ module tb;
       if (!lost) failed_events.push_back(record_event_index(w.data));
     end
 
-    if (position >= int'(evt_cons) + size)
+    if (position >= cons_position() + size)
       error($sformatf("record written to ring position %0d with EVT_CONS %0d", position, evt_cons));
     if (!w.error) begin
       if (answered_ok.exists(position))
@@ -265,9 +281,11 @@ module tb;
   // EVT_PROD never passes the driver's view, and it catches up within a bounded time. The writer
   // sees a response one cycle after this model sends it, and counts it a cycle later.
   always @(posedge clk) begin
-    if (rst_n && model_prod - int'(evt_prod) < 0)
+    if (rst_n && evt_prod >= 17'(2 << evt_size_log2))
+      error($sformatf("EVT_PROD %0d past twice the ring size", evt_prod));
+    if (rst_n && behind_view(evt_prod) > 1 << evt_size_log2)
       error($sformatf("EVT_PROD %0d with only %0d records covered", evt_prod, model_prod));
-    prod_lag_cycles = rst_n && model_prod - int'(evt_prod) > 2 ? prod_lag_cycles + 1 : 0;
+    prod_lag_cycles = rst_n && behind_view(evt_prod) > 2 ? prod_lag_cycles + 1 : 0;
     if (prod_lag_cycles == (4 << evt_size_log2) + 64)
       error($sformatf("EVT_PROD %0d behind %0d records covered", evt_prod, model_prod));
   end
@@ -1020,7 +1038,7 @@ module tb;
             missing,
             upstream_lost
             ));
-    if (int'(evt_prod) != model_prod)
+    if (prod_position() != model_prod)
       error($sformatf("%s: EVT_PROD %0d, %0d records covered", what, evt_prod, model_prod));
     $display("%s: %0d of %0d events in %0d records, %0d lost and %0d lost upstream in %0d %s",
              what, offered.size() - missing, offered.size(), covered.size(), missing,
@@ -1214,7 +1232,7 @@ module tb;
       repeat (2000) @(posedge clk);
       if (records_taken != records_before)
         error($sformatf("%0d record writes with no new event", records_taken - records_before));
-      if (model_prod != position || int'(evt_prod) != position)
+      if (model_prod != position || prod_position() != position)
         error($sformatf(
               "EVT_PROD %0d, %0d records covered, slot %0d failed", evt_prod, model_prod, position
               ));
@@ -1254,7 +1272,7 @@ module tb;
       repeat (300) @(posedge clk);
       if (round >= 2) begin
         // The later slot is healed, but EVT_PROD waits at the earlier one
-        if (model_prod != first || int'(evt_prod) != first)
+        if (model_prod != first || prod_position() != first)
           error($sformatf(
                 "EVT_PROD %0d, %0d covered, slot %0d still failing", evt_prod, model_prod, first));
         push_next_event(300);
@@ -1283,7 +1301,8 @@ module tb;
 
     evt_size_log2 = 5'(SizeLog2);
     consume_all   = 1'b1;
-    for (int i = 0; i < 5; i++) push_next_event(10);
+    // Start far enough in that EVT_PROD wraps at twice the ring size once the slot heals
+    for (int i = 0; i < 30; i++) push_next_event(10);
     repeat (100) @(posedge clk);
     position = model_prod;
     slot = position % Slots;
@@ -1296,7 +1315,7 @@ module tb;
     expect_writes("stuck slot", slot, writes_before, 2);
     for (int i = 0; i < Events; i++) push_next_event(60);
     repeat (300) @(posedge clk);
-    if (model_prod != position || int'(evt_prod) != position)
+    if (model_prod != position || prod_position() != position)
       error($sformatf(
             "EVT_PROD %0d, %0d covered, slot %0d always failing", evt_prod, model_prod, position));
     expect_writes("stuck slot", slot, writes_before, 2 + Events);
@@ -1342,7 +1361,7 @@ module tb;
       // Drop three events on the full ring, the first of which brings the rewrite
       for (int i = 0; i < 3; i++) push_next_event(100);
       expect_writes("ring full", 3, writes_before, 3);
-      if (int'(evt_prod) != int'(evt_cons) + 4 || model_prod != int'(evt_cons) + 4)
+      if (prod_position() != cons_position() + 4 || model_prod != cons_position() + 4)
         error($sformatf(
               "EVT_PROD %0d, %0d covered, ring full from %0d", evt_prod, model_prod, evt_cons));
       expect_lost_register("ring full", lost_before, 4);
@@ -1353,8 +1372,8 @@ module tb;
       for (int i = 0; i < 2; i++) push_next_event(100);
       check_driver_view("ring full");
       check_missing("ring full", 3 * (round + 1));
-      expect_lost_record("ring full", int'(evt_cons) - 1, 1);
-      expect_lost_record("ring full", int'(evt_cons), 3);
+      expect_lost_record("ring full", cons_position() - 1, 1);
+      expect_lost_record("ring full", cons_position(), 3);
     end
   endtask
 
@@ -1454,7 +1473,7 @@ module tb;
       @(negedge clk);
       evt_cons = evt_prod;
       push_next_event(60);
-      while (model_prod - int'(evt_cons) < 4) push_next_event(60);
+      while (model_prod - cons_position() < 4) push_next_event(60);
 
       // Stream events and free the ring right after the first is dropped
       fork

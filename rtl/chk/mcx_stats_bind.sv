@@ -41,6 +41,7 @@ bind mcx_event_wr mcx_stats_event_chk u_event_chk (
     .dropped    (dropped),
     .issued     (issued),
     .answered   (answered),
+    .produced   (produced),
     .evt_prod   (evt_prod),
     .unsent_lost(unsent_lost),
     .events_lost(events_lost)

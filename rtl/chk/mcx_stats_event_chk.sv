@@ -27,6 +27,7 @@ module mcx_stats_event_chk
     input logic                  dropped,
     input logic [          16:0] issued,
     input logic [          16:0] answered,
+    input logic [          16:0] produced,
     input logic [          16:0] evt_prod,
     input logic [          31:0] unsent_lost,
     input logic [          31:0] events_lost
@@ -65,6 +66,7 @@ module mcx_stats_event_chk
   logic [FailSlots-1:0] prod_hit;
   logic [FailSlots-1:0] free_pick;
   logic table_full;
+  logic [16:0] ring_mask;
   logic [16:0] prod_index;
   address_t prod_address;
 
@@ -107,7 +109,8 @@ module mcx_stats_event_chk
   // -----------------------------------------------------------------------------------------
   // Track failed slots from the responses
 
-  assign prod_index   = evt_prod & (ring_size - 1'b1);
+  assign ring_mask    = 17'((18'(ring_size) << 1) - 1'b1);
+  assign prod_index   = produced & (ring_size - 1'b1);
   assign prod_address = evt_base + (AXI_ADDR_W'(prod_index) << 6);
 
   always_comb begin
@@ -191,22 +194,28 @@ module mcx_stats_event_chk
   // -----------------------------------------------------------------------------------------
   // EVT_PROD
 
+  // The register counts modulo twice the ring size, the writer's own count modulo 2^17
+  a_prod_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      18'(evt_prod) < 18'(ring_size) << 1 && (17'(produced - evt_prod) & ring_mask) == '0)
+  else $error("EVT_PROD outside twice the ring size");
+
   a_prod_single_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> evt_prod == $past(
-      evt_prod
-  ) || evt_prod == $past(
-      evt_prod
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> produced == $past(
+      produced
+  ) || produced == $past(
+      produced
   ) + 1'b1)
   else $error("EVT_PROD moved by more than one record");
 
   a_prod_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) 17'(first_answers - evt_prod) <= ring_size)
+  assert property (@(posedge clk) disable iff (!rst_n) 17'(first_answers - produced) <= ring_size)
   else $error("EVT_PROD passed a record with no write response");
 
   a_prod_not_failed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && prod_hit != '0 |=> evt_prod == $past(
-      evt_prod
+      rst_n && prod_hit != '0 |=> produced == $past(
+      produced
   ))
   else $error("EVT_PROD stepped over a slot whose last write failed");
 

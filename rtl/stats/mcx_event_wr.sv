@@ -71,8 +71,9 @@ module mcx_event_wr
   logic source_take;
   logic [Sources-1:0] source_ready;
 
-  // Ring state
+  // Ring state, in counters that run modulo 2^17 and so also modulo twice any ring size
   index_t issued;
+  index_t produced;
   index_t answered;
   index_t ring_size;
   index_t ring_mask;
@@ -375,22 +376,24 @@ module mcx_event_wr
   always_comb begin
     prod_blocked = 1'b0;
     for (int f = 0; f < FailSlots; f++) begin
-      if (fail_valid[f] && fail_slot[f] == evt_prod) begin
+      if (fail_valid[f] && fail_slot[f] == produced) begin
         prod_blocked = 1'b1;
       end
     end
   end
 
   // Step on the answer itself when EVT_PROD has caught up, as before any failure
-  assign prod_step = evt_prod == answered ? first_resp && !mem.done_error : !prod_blocked;
+  assign prod_step = produced == answered ? first_resp && !mem.done_error : !prod_blocked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt_prod <= '0;
+      produced <= '0;
     end else if (prod_step) begin
-      evt_prod <= evt_prod + 1'b1;
+      produced <= produced + 1'b1;
     end
   end
+
+  assign evt_prod = produced & ring_mask;
 
   // -----------------------------------------------------------------------------------------
   // Lost events
