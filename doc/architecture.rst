@@ -366,6 +366,32 @@ old keys. SA_DELETE likewise removes the SPI and marks the line deleted after
 the snapshot is reached. Both complete when the old count (the pin count, for
 delete) reaches zero.
 
+Event ring
+----------
+
+The event writer takes one event a cycle from the classifier, the statistics
+unit and the sequencing unit in turn, and writes each as one 64-byte record in
+ring order. Up to eight writes are in flight, and their answers return in
+order. Ring room counts every record issued since ``EVT_CONS``, answered or
+not.
+
+A slot whose record write has an error response enters a table of 16 failed
+slots, together with the loss it owes (one for an event, the count for an
+``EVENTS_LOST`` record). The slot is written again at once with an
+``EVENTS_LOST`` record of that count. If that write also fails, the slot waits
+for the next event taken or dropped, so an event that arrives while a rewrite is
+in flight does not add a write. Records behind a failed slot are written and
+answered as usual. ``EVT_PROD`` steps over one answered slot a cycle and stops
+at a slot in the table, and an MSI signals only records that ``EVT_PROD`` has
+passed. After a long stop, ``EVT_PROD`` therefore needs one cycle for each
+record that it catches up.
+
+A new record is issued only while the table could take every new record in
+flight if each of them failed. With eight records in flight at most, this
+limit binds only once nine or more failed slots are waiting. You will see it
+when memory refuses every event write for a while. Events that arrive while it
+binds are dropped and counted in ``EVENTS_LOST``, as on a full ring.
+
 Scheduling and dispatch
 -----------------------
 
