@@ -1417,18 +1417,18 @@ module tb;
     int msis_before;
 
     msi_enable  = 1'b1;
-    coal_count  = 16'd1;
-    coal_timer  = 24'd100000;
+    coal_count  = 16'd4;
+    coal_timer  = 24'd1000;
     consume_all = 1'b1;
     for (int round = 0; round < 3; round++) begin
-      push_next_event(300);
+      // Let the timer signal the one record before the failed slot
+      push_next_event(1500);
       position = model_prod;
       fail_times[position%Slots] = -1;
       $display("evt_fail_msi: round %0d, position %0d fails until healed", round, position);
       for (int i = 0; i < 4; i++) push_next_event(20);
-      repeat (500) @(posedge clk);
       msis_before = msi_count;
-      repeat (1000) @(posedge clk);
+      repeat (1500) @(posedge clk);
       if (msi_count != msis_before)
         error($sformatf("%0d MSIs while EVT_PROD waits at %0d", msi_count - msis_before, position));
       if (covered_at_msi[msi_count-1] > position)
@@ -1437,9 +1437,22 @@ module tb;
               covered_at_msi[msi_count-1],
               position
               ));
+
+      // Expect one MSI for the six records that EVT_PROD covers at once, and none left for the
+      // timer
       fail_times.delete(position % Slots);
-      push_next_event(300);
-      if (msi_count == msis_before) error("no MSI after the failed slot was written again");
+      push_next_event(1500);
+      if (msi_count - msis_before != 1)
+        error(
+            $sformatf(
+            "%0d MSIs after the failed slot was written again, expected 1", msi_count - msis_before
+            ));
+      if (covered_at_msi[msi_count-1] != model_prod)
+        error($sformatf(
+              "MSI with %0d records covered, %0d covered in all",
+              covered_at_msi[msi_count-1],
+              model_prod
+              ));
       check_driver_view("MSI after a rewrite");
       check_missing("MSI after a rewrite", 0);
       expect_lost_record("MSI after a rewrite", position, 1);

@@ -63,12 +63,11 @@ module mcx_stats_event_chk
   address_t failed_address[FailSlots];
   logic [FailSlots-1:0] done_hit;
   logic [FailSlots-1:0] req_hit;
-  logic [FailSlots-1:0] prod_hit;
   logic [FailSlots-1:0] free_pick;
   logic table_full;
   logic [16:0] ring_mask;
-  logic [16:0] prod_index;
-  address_t prod_address;
+  logic [16:0] failed_index;
+  logic [16:0] stop_bound;
 
   // Slots answered at least once, and the losses that acknowledged EVENTS_LOST records report
   logic [16:0] first_answers;
@@ -109,15 +108,12 @@ module mcx_stats_event_chk
   // -----------------------------------------------------------------------------------------
   // Track failed slots from the responses
 
-  assign ring_mask    = 17'((18'(ring_size) << 1) - 1'b1);
-  assign prod_index   = produced & (ring_size - 1'b1);
-  assign prod_address = evt_base + (AXI_ADDR_W'(prod_index) << 6);
+  assign ring_mask = 17'((18'(ring_size) << 1) - 1'b1);
 
   always_comb begin
     for (int f = 0; f < FailSlots; f++) begin
       done_hit[f] = failed_valid[f] && failed_address[f] == done_address;
       req_hit[f]  = failed_valid[f] && failed_address[f] == req_addr;
-      prod_hit[f] = failed_valid[f] && failed_address[f] == prod_address;
     end
   end
 
@@ -164,6 +160,17 @@ module mcx_stats_event_chk
     end
   end
 
+  // Find how far EVT_PROD may move before the nearest failed slot
+  always_comb begin
+    stop_bound = ring_size;
+    for (int f = 0; f < FailSlots; f++) begin
+      failed_index = (17'((failed_address[f] - evt_base) >> 6) - produced) & (ring_size - 1'b1);
+      if (failed_valid[f] && failed_index < stop_bound) begin
+        stop_bound = failed_index;
+      end
+    end
+  end
+
   assign settled = req_number == done_number && !req_valid && failed_valid == '0 &&
       unsent_lost == '0 && !dropped;
 
@@ -200,24 +207,23 @@ module mcx_stats_event_chk
       18'(evt_prod) < 18'(ring_size) << 1 && (17'(produced - evt_prod) & ring_mask) == '0)
   else $error("EVT_PROD outside twice the ring size");
 
-  a_prod_single_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> produced == $past(
+  a_prod_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> 17'(produced - $past(
       produced
-  ) || produced == $past(
-      produced
-  ) + 1'b1)
-  else $error("EVT_PROD moved by more than one record");
+  )) <= ring_size)
+  else $error("EVT_PROD moved back");
 
   a_prod_answered :
   assert property (@(posedge clk) disable iff (!rst_n) 17'(first_answers - produced) <= ring_size)
   else $error("EVT_PROD passed a record with no write response");
 
   a_prod_not_failed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && prod_hit != '0 |=> produced == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> 17'(produced - $past(
       produced
+  )) <= $past(
+      stop_bound
   ))
-  else $error("EVT_PROD stepped over a slot whose last write failed");
+  else $error("EVT_PROD passed a slot whose last write failed");
 
   // -----------------------------------------------------------------------------------------
   // Failed slots

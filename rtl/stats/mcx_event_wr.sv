@@ -108,8 +108,9 @@ module mcx_event_wr
   index_t again_slot;
   lost_t again_count;
   logic again_any;
-  logic prod_blocked;
-  logic prod_step;
+  index_t stop_distance[FailSlots];
+  index_t prod_reach;
+  index_t prod_advance;
 
   // Write issue
   logic load;
@@ -371,25 +372,35 @@ module mcx_event_wr
   end
 
   // -----------------------------------------------------------------------------------------
-  // EVT_PROD steps over one answered slot a cycle, never over a failed one
+  // EVT_PROD moves at once to the nearest failed slot or the first slot not yet answered
 
-  always_comb begin
-    prod_blocked = 1'b0;
-    for (int f = 0; f < FailSlots; f++) begin
-      if (fail_valid[f] && fail_slot[f] == produced) begin
-        prod_blocked = 1'b1;
+  // Take the least distance in a tree, to keep the compare chain short
+  function automatic index_t nearest(input index_t distance[FailSlots]);
+    index_t level[FailSlots];
+    level = distance;
+    for (int width = FailSlots / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = level[2*i+1] < level[2*i] ? level[2*i+1] : level[2*i];
       end
     end
+    return level[0];
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < FailSlots; f++) begin
+      stop_distance[f] = fail_valid[f] ? fail_slot[f] - produced : answered - produced;
+    end
+    prod_reach = nearest(stop_distance);
   end
 
   // Step on the answer itself when EVT_PROD has caught up, as before any failure
-  assign prod_step = produced == answered ? first_resp && !mem.done_error : !prod_blocked;
+  assign prod_advance = produced == answered ? index_t'(first_resp && !mem.done_error) : prod_reach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       produced <= '0;
-    end else if (prod_step) begin
-      produced <= produced + 1'b1;
+    end else begin
+      produced <= produced + prod_advance;
     end
   end
 
@@ -446,10 +457,10 @@ module mcx_event_wr
       age <= '0;
     end else begin
       if (load_msi) begin
-        waiting <= 17'(prod_step);
+        waiting <= prod_advance;
         age <= '0;
-      end else if (prod_step && msi_enable) begin
-        waiting <= waiting + 1'b1;
+      end else if (prod_advance != '0 && msi_enable) begin
+        waiting <= waiting + prod_advance;
         if (waiting == '0) begin
           age <= '0;
         end else if (age != '1) begin
