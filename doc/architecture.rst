@@ -381,10 +381,10 @@ slots, together with the loss it owes (one for an event, the count for an
 ``EVENTS_LOST`` record of that count. If that write also fails, the slot waits
 for the next event taken or dropped, so an event that arrives while a rewrite is
 in flight does not add a write. Records behind a failed slot are written and
-answered as usual. ``EVT_PROD`` steps over one answered slot a cycle and stops
-at a slot in the table, and an MSI signals only records that ``EVT_PROD`` has
-passed. After a long stop, ``EVT_PROD`` therefore needs one cycle for each
-record that it catches up.
+answered as usual. ``EVT_PROD`` stops at a slot in the table. Once that slot
+is answered OKAY, ``EVT_PROD`` moves in one step to the next failed slot or the
+first record not yet answered, so the records it passes are signalled by one
+MSI when they reach ``EVT_COAL_COUNT``.
 
 A new record is issued only while the table could take every new record in
 flight if each of them failed. With eight records in flight at most, this

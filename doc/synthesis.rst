@@ -144,7 +144,7 @@ removed most of the parser.
    ``mcx_commit``, 83899, 18572, 17236, 16, ``net_release.started_tag[0]``, ``succ[165][1]``, ``make synth-units``
    ``mcx_egress``, 9874, 2911, 3408, 15, ``u_packets.read_pointer[0]``, ``u_rd.used[3]``, ``make synth-units``
    ``mcx_stats``, 56569, 10742, 71096, 13, ``u_sa.u_rmw.u_ram.g_macro.read_row_q[2]``, ``u_sa.u_rmw.s2_next[127]``, ``make synth-units``
-   ``mcx_event_wr``, 14489, 3494, 2069, 4, ``evt_cons[0]``, ``u_tags.g_slice[0].slots[1][35]``, ``make synth-units``
+   ``mcx_event_wr``, 15999, 3494, 2272, 32, ``produced[0]``, ``produced[14]``, ``make synth-units``
    ``mcx_regs``, 3483, 739, 491, 603, ``rst_n``, ``s_axil_arready``, ``make synth-units``
    ``mcx_axi_master``, 6933, 1843, 1041, 328, ``u_order.read_pointer[0]``, ``event_wr.data_ready``, ``make synth-units``
    ``mcx_ram_sp``, 4, 1, 344, 1535, ``g_macro.g_row[0].g_col[0].u_tile.g_256x32.u_macro/rd_out[0]``, ``rdata[0]``, ``make synth-units``
