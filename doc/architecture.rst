@@ -211,6 +211,13 @@ are fully written. The write side is a plain arbiter per bank over the two
 ingress writers, which take priority because the MAC cannot be held for long,
 and the six lane write-back ports.
 
+Each reader sets a one-hot bank register for a slot when it issues the cell and
+clears it on the ack, and it gives the oldest slot it may still consume as the
+head. The crossbar matches on these registered bank bits and takes the page
+only for the bank address, so the match at the lane border starts at
+registers. If you add a reader, it must keep the bank bits equal to the bank of
+the requested page and cell (the crossbar checker asserts this).
+
 SA contexts and coherence
 -------------------------
 

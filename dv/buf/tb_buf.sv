@@ -463,6 +463,13 @@ module tb_buf;
       walk[r].wr_next = '0;
     end
 
+    // Give the bank one-hot of each requested cell
+    for (genvar s = 0; s < RD_SLOTS; s++) begin : g_bank
+      assign cell_rd[r].req_bank[s] = cell_rd[r].req_valid[s] ? BANKS'(1) << cell_bank(
+          cell_rd[r].req_page[s], cell_rd[r].req_cell[s]
+      ) : '0;
+    end
+
     // Check that every response answers an ack of its slot two cycles earlier, also right after reset
     logic [RD_SLOTS-1:0] ack_seen[2];
     bit reset_seen;

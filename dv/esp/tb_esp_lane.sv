@@ -116,6 +116,18 @@ module tb_esp_lane;
     end else begin
       picks.delete();
       live = rd_if.req_valid & ~ack;
+
+      // Check the bank one-hot of every slot against its page
+      for (int s = 0; s < 8; s++) begin
+        logic [BANKS-1:0] expected_bank;
+        expected_bank = rd_if.req_valid[s] ?
+            BANKS'(1) << cell_bank(rd_if.req_page[s], rd_if.req_cell[s]) : '0;
+        if (rd_if.req_bank[s] !== expected_bank) begin
+          fail($sformatf("slot %0d asks bank one-hot %b, its page gives %b", s, rd_if.req_bank[s],
+                         expected_bank));
+        end
+      end
+
       ack <= '0;
       for (int s = 0; s < 8; s++) if (live[s]) picks.push_back(s);
       resp_valid_pipe[1] <= resp_valid_pipe[0];

@@ -6,13 +6,16 @@ module mcx_xbar_chk
     parameter  int unsigned WINDOW    = 8,
     localparam int unsigned SlotWidth = $clog2(WINDOW)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [      WINDOW-1:0] requested [XBAR_OUTPUTS],
-    input logic [      WINDOW-1:0] ack       [XBAR_OUTPUTS],
-    input logic [XBAR_OUTPUTS-1:0] resp_valid,
-    input logic [   SlotWidth-1:0] resp_slot [XBAR_OUTPUTS],
-    input logic [       BANKS-1:0] bank_rd_en
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic  [      WINDOW-1:0]            requested     [XBAR_OUTPUTS],
+    input logic  [      WINDOW-1:0][BANKS-1:0] requested_bank[XBAR_OUTPUTS],
+    input page_t [      WINDOW-1:0]            requested_page[XBAR_OUTPUTS],
+    input logic  [      WINDOW-1:0]            requested_cell[XBAR_OUTPUTS],
+    input logic  [      WINDOW-1:0]            ack           [XBAR_OUTPUTS],
+    input logic  [XBAR_OUTPUTS-1:0]            resp_valid,
+    input logic  [   SlotWidth-1:0]            resp_slot     [XBAR_OUTPUTS],
+    input logic  [       BANKS-1:0]            bank_rd_en
 );
 
   for (genvar o = 0; o < XBAR_OUTPUTS; o++) begin : g_out
@@ -34,6 +37,27 @@ module mcx_xbar_chk
       requested_q <= out_requested;
       ack_q <= out_ack;
       ack_qq <= ack_q;
+    end
+
+    for (genvar s = 0; s < WINDOW; s++) begin : g_slot
+      logic [BANKS-1:0] slot_bank;
+      logic [BANKS-1:0] expected_bank;
+
+      assign slot_bank = requested_bank[o][s];
+      assign expected_bank = requested[o][s] ? BANKS'(1) << cell_bank(
+          requested_page[o][s], requested_cell[o][s]
+      ) : '0;
+
+      a_bank_of_page :
+      assert property (@(posedge clk) disable iff (!rst_n) slot_bank == expected_bank)
+      else
+        $error(
+            "output %0d slot %0d asks bank one-hot %b, its page gives %b",
+            o,
+            s,
+            slot_bank,
+            expected_bank
+        );
     end
 
     a_ack_onehot :

@@ -25,6 +25,7 @@ module mcx_egress_rd
   logic [READ_SLOTS-1:0] full;
   page_t [READ_SLOTS-1:0] pages;
   logic [READ_SLOTS-1:0] cells;
+  logic [READ_SLOTS-1:0][BANKS-1:0] banks;
   logic [SlotWidth-1:0] alloc;
   logic [SlotWidth-1:0] head;
   logic [CountWidth-1:0] used;
@@ -48,6 +49,7 @@ module mcx_egress_rd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       asking <= '0;
+      banks <= '0;
       full <= '0;
       alloc <= '0;
       head <= '0;
@@ -57,8 +59,10 @@ module mcx_egress_rd
       for (int s = 0; s < READ_SLOTS; s++) begin
         if (push && alloc == SlotWidth'(s)) begin
           asking[s] <= 1'b1;
+          banks[s]  <= BANKS'(1) << cell_bank(req_page, req_cell);
         end else if (cell_rd.req_ack[s]) begin
           asking[s] <= 1'b0;
+          banks[s]  <= '0;
         end
         if (cell_rd.resp_valid && cell_rd.resp_slot == SlotWidth'(s) && !pass) begin
           full[s] <= 1'b1;
@@ -101,6 +105,7 @@ module mcx_egress_rd
   assign cell_rd.req_valid = asking;
   assign cell_rd.req_page  = pages;
   assign cell_rd.req_cell  = cells;
+  assign cell_rd.req_bank  = banks;
   assign cell_rd.req_head  = head;
 
   // Cells wait here in slot order

@@ -90,9 +90,11 @@ module mcx_esp_reader
   logic [READ_SLOTS-1:0][CELL_BLOCK_W:0] slot_blocks;
   page_t [READ_SLOTS-1:0] slot_page;
   logic [READ_SLOTS-1:0] slot_cell;
+  logic [READ_SLOTS-1:0][BANKS-1:0] slot_bank;
 
   // Serializer
   logic [SLOT_INDEX_W-1:0] consume_slot;
+  logic [SLOT_INDEX_W-1:0] offer_head;
   logic [CELL_BLOCK_W-1:0] consume_block;
   logic consume_end;
   logic [BlockIndexWidth-1:0] packet_block;
@@ -216,6 +218,17 @@ module mcx_esp_reader
       end
     end
 
+    // Hold the bank one-hot while the slot requests
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_bank[s] <= '0;
+      end else if (issue && issue_slot == SLOT_INDEX_W'(s)) begin
+        slot_bank[s] <= BANKS'(1) << cell_bank(read_entry.page, read_second);
+      end else if (rd.req_ack[s]) begin
+        slot_bank[s] <= '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (issue && issue_slot == SLOT_INDEX_W'(s)) begin
         slot_page[s] <= read_entry.page;
@@ -230,21 +243,21 @@ module mcx_esp_reader
     end
   end
 
-  // Offer the slots to the crossbar, oldest first
+  // Offer the slots to the crossbar
+  // The head is a copy of the consume slot, kept apart from the serializer select that loads the
+  // original. Slots between it and the oldest request are waiting or full and never match, so the
+  // crossbar picks the same cell as from the oldest request, without a search here.
   always_comb begin
     rd.req_valid = '0;
     rd.req_page  = '0;
     rd.req_cell  = '0;
-    rd.req_head  = XBAR_SLOT_W'(consume_slot);
+    rd.req_bank  = '0;
+    rd.req_head  = XBAR_SLOT_W'(offer_head);
     for (int s = 0; s < READ_SLOTS; s++) begin
       rd.req_valid[s] = slot_state[s] == SLOT_REQUEST;
       rd.req_page[s]  = slot_page[s];
       rd.req_cell[s]  = slot_cell[s];
-    end
-    for (int k = READ_SLOTS - 1; k >= 0; k--) begin
-      if (slot_state[SLOT_INDEX_W'(consume_slot+SLOT_INDEX_W'(k))] == SLOT_REQUEST) begin
-        rd.req_head = XBAR_SLOT_W'(consume_slot + SLOT_INDEX_W'(k));
-      end
+      rd.req_bank[s]  = slot_bank[s];
     end
   end
 
@@ -260,11 +273,13 @@ module mcx_esp_reader
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       consume_slot  <= '0;
+      offer_head    <= '0;
       consume_block <= '0;
       packet_block  <= '0;
     end else if (block_valid && block_ready) begin
       consume_block <= consume_end ? '0 : consume_block + 1'b1;
       consume_slot  <= consume_end ? consume_slot + 1'b1 : consume_slot;
+      offer_head    <= consume_end ? consume_slot + 1'b1 : consume_slot;
       packet_block  <= block_last ? '0 : packet_block + 1'b1;
     end
   end
