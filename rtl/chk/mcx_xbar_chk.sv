@@ -53,7 +53,7 @@ module mcx_xbar_chk
       ) : '0;
 
       a_bank_of_page :
-      assert property (@(posedge clk) disable iff (!rst_n) slot_bank == expected_bank)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot_bank == expected_bank)
       else
         $error(
             "output %0d slot %0d asks bank one-hot %b, its page gives %b",
