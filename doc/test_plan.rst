@@ -106,11 +106,12 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_command_status``, "Commands that fail at each step of the order of checks, NOP, an unknown opcode and FLUSH, then traffic on the SAs", "Each status matches the model and the traffic is unchanged"
    ``top_mem_error_fill``, "Tenant 3 warms an outbound and an inbound SA and is flushed. Four packets on each SA then miss while both record fills are answered with an error after 1,500 cycles (every beat of one, beat 9 alone of the other), and four more packets follow.", "The packets on the failed fills are ``SA_INVALID``, each record is read once, one ``MEM_ERROR`` event (access 1) names each SA, and the later packets fill again and pass"
    ``top_mem_error_command``, "Fetch errors on NOP, SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ and FLUSH, then SA_DELETE and SA_UPDATE on flushed SAs whose record fills fail", "Each completes with ``MEM_ERROR`` and changes nothing. The SA that SA_ADD failed to add is added afterwards, the old keys stay, the failed FLUSH evicts nothing, and one ``MEM_ERROR`` event (access 1) names each SA of a failed fill."
-   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, ``EVT_PROD`` stops short of the failed event slot while ``EVENTS_LOST`` counts the event and the next ``EVENTS_LOST`` record reports it, and a later MSI arrives"
+   ``top_mem_error_writes``, "Tenant 3 holds one cache way. A miss on SA 176 evicts SA 48, whose write-back fails. SA_DELETE of tenant 3 and FLUSH of tenant 4 meet write-back errors, then a completion, an event record and an MSI write fail.", "One ``MEM_ERROR`` event (access 3) per SA, SA_DELETE and FLUSH complete with ``MEM_ERROR`` after taking effect, no refused write is repeated, ``CPL_PROD`` advances past the lost completion, the failed event slot is written again at once with an ``EVENTS_LOST`` record of one that ``EVT_PROD`` then covers, and a later MSI arrives"
    ``top_mem_error_lease``, "``SEQ_LEASE`` of 8. Packets of one SA, one at a time, while its lease renewal fails, and a FLUSH before a fill whose lease write fails on a second SA.", "No number past the last acknowledged lease end, every later packet of either SA is ``HARD_LIFE``, one ``MEM_ERROR`` event (access 2) per SA and no ``HARD_LIFE`` event"
    ``top_mem_error_writeback``, "Tenant 3 holds one cache way. Inbound SA 49 passes four packets, is written back by FLUSH, passes four more, and is evicted by a miss on SA 177 while its write-back fails. Then a replay of its sixth packet and a new one, SA_UPDATE and STATS_READ of SA 49, two more packets, SA_DELETE, SA_ADD with new keys and three packets. Outbound SA 64 of tenant 4 does the same, with its write-back failing under FLUSH.", "One ``MEM_ERROR`` event (access 3) per SA. SA_UPDATE and STATS_READ complete with ``MEM_ERROR``, every packet of the blocked SA (the replay too) is ``SA_INVALID``, and none of these packets and commands reads the SA's record. SA_DELETE and SA_ADD complete with ``OK`` and the packets after them pass."
    ``top_mem_error_delete_wb``, "Tenant 3 writes outbound SA 50 and inbound SA 51 back by FLUSH, passes packets on both, and deletes both while their write-backs fail. Then packets of both, STATS_READ and SA_ADD of SA 50 while its old record is still valid, more packets of SA 50, and SA_ADD of both after the driver clears the valid bytes.", "Both SA_DELETEs complete with ``MEM_ERROR`` and one ``MEM_ERROR`` event (access 3) names each SA. Packets of SA 50 are ``SA_INVALID``, those of SA 51 are ``UNKNOWN_SPI``. STATS_READ completes with ``MEM_ERROR``, and neither it nor the packets read the record of SA 50. SA_ADD completes with ``BAD_CONFIG``, the later packets still do not pass, and both SAs work once added again."
    ``top_mem_error_lease_evict``, "``SEQ_LEASE`` of 8. An outbound SA's renewal fails while packets go one at a time. Then SA_UPDATE, two packets, FLUSH, two packets that fill the record again, SA_UPDATE, two packets, SA_DELETE and SA_ADD with new keys, and three packets.", "Every packet after the expiry is ``HARD_LIFE``, through both SA_UPDATEs and the fill, and counted per SA. One ``MEM_ERROR`` event (access 2) and no ``HARD_LIFE`` event. The SA added again passes."
+   ``top_mem_error_events``, "A ring of 16 records, ``EVT_COAL_COUNT`` of 4 and host ingress at 80 Gb/s. Groups of null-SA frames of tenants 3 and 4, policy drops of tenants 5 and 6 and packets of tenant 3 on a fill that fails, while memory refuses chosen event record writes after 200 cycles: one slot, one slot and its first rewrite, and two slots three apart. Then one slot is refused always while 24 null-SA events, a NOP, a STATS_READ and three packets go through, and memory takes it again.", "Each refused slot is written again within 500 cycles and holds an ``EVENTS_LOST`` record of one, and at least one record (three for the two slots) was issued behind the refusal. ``EVENTS_LOST`` rises by the events refused. With the slot always refused, ``EVT_PROD`` stays at it, exactly 15 records are kept behind it, ``EVENTS_LOST`` rises by the events raised less those kept, the slot is written at most once per new event, and the commands and packets complete. Once memory takes the slot, ``EVT_PROD`` covers the ring and the first record after room is an ``EVENTS_LOST`` record of every loss not yet reported."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
@@ -249,19 +250,30 @@ SAs may pass one another. Elsewhere the summaries are compared as a total.
 
 The tests with ``+event_order`` check the event ring more strictly than the
 end-of-test check of the other tests. Records of one SA, and the null-SA
-records of one tenant, must be the model's in order. Records that are missing
-must equal the counts of the ``EVENTS_LOST`` records and the ``EVENTS_LOST``
-register. A null-SA record carries ports only for TCP, UDP and SCTP that are
-not fragments.
+records of one tenant, must be the model's in order. A record whose write memory
+refused is taken from the write data and matched in its place, and it counts as
+lost. Records that are lost must equal the counts of the ``EVENTS_LOST`` records
+and the ``EVENTS_LOST`` register. A refused ``EVENTS_LOST`` record is not itself
+an event, so it is neither matched nor counted. A null-SA record carries ports
+only for TCP, UDP and SCTP that are not fragments.
+
+Host memory numbers the event slots from reset and notes each write and its
+response. It fails a test when a slot is written past the room that the driver
+has given, written again after an OKAY response or while its write is
+outstanding, or written again after a refusal with anything but an
+``EVENTS_LOST`` record. The driver fails a test when ``EVT_PROD`` covers a slot
+without a record answered OKAY, and it overwrites each record it takes with a
+type that no event has, so that a slot covered twice shows up.
 
 Host memory checks every MSI write (``MSI_DATA`` in exactly the four bytes at
-``MSI_ADDR``) and the coalescing rule over the run. An MSI must cover at least
-one newly answered record, and must not come before ``EVT_COAL_COUNT`` records
-wait or the oldest has waited ``EVT_COAL_TIMER`` cycles. Every record must be
-signalled within ``EVT_COAL_TIMER`` cycles of its write, or as soon as the
-count is reached, or at once with a count of zero. Each bound allows 64 cycles
-for the write channel and the engine's own pipeline, which the specification
-does not state.
+``MSI_ADDR``) and the coalescing rule over the run, on records in ring order as
+``EVT_PROD`` may cover them. An MSI must cover at least one newly covered
+record, and must not come before ``EVT_COAL_COUNT`` records wait or the oldest
+has waited ``EVT_COAL_TIMER`` cycles. Every record must be signalled within
+``EVT_COAL_TIMER`` cycles of its write, or as soon as the count is reached, or
+at once with a count of zero. A record covered later than that is due when it is
+covered. Each bound allows 64 cycles for the write channel and the engine's own
+pipeline, which the specification does not state.
 
 Memory error tests
 ------------------
@@ -271,7 +283,7 @@ with an address range, reads or writes, a strobe pattern and a number of
 bursts. The strobe pattern is any, full beats only, or partial beats, which
 picks out lease and MSI writes. Every beat of a matching burst carries the
 error, or a read rule names one beat, and data of a refused write is not
-stored. Every other access is answered OKAY with the usual latency and order.
+stored. A rule can hold its response back for a number of cycles. Every other access is answered OKAY with the usual latency and order.
 An error on a context record is handed to the reference model as it is
 answered: a fill read raises a ``MEM_ERROR`` event with access code 1, a lease
 write expires the SA and raises access code 2, and a full write-back raises

@@ -1532,10 +1532,57 @@ def mem_error_lease_evict(scenario):
         mem_outbound(scenario, again, 6)
 
 
+def mem_error_events(scenario):
+    """Tenant 3 with an outbound SA whose fills fail, null-SA frames of tenants 3 and 4 and policy
+    drops of tenants 5 and 6, in groups sent while chosen event record writes are refused."""
+    rng = scenario.rng
+    mem_error_background(scenario, 300)
+    scenario.tenant(3, DEFAULT_EXCEPTION, 48, 16)
+    scenario.tenant(4, DEFAULT_BYPASS, 64, 16)
+    scenario.tenant(5, DEFAULT_DROP, 80, 16)
+    scenario.tenant(6, DEFAULT_DROP, 96, 16)
+    filled = scenario.add_sa(48, 3, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+
+    def null_sa(tenant, group):
+        mem_group(scenario.outbound_plain(tenant, APPLY, sa_valid=0, length=rng.randrange(300, 500)),
+                  group)
+
+    def discard(tenant, group):
+        mem_group(scenario.outbound_plain(tenant, DISCARD, sa_index=tenant * 16,
+                                          length=rng.randrange(300, 500)), group)
+
+    # Mix the events of several tenants behind packets that wait on a failing fill
+    def burst(group):
+        for _ in range(2):
+            mem_outbound(scenario, filled, group, dropped=True, reason=DROP_SA_INVALID)
+        senders = [(null_sa, 3)] * 3 + [(null_sa, 4)] * 3 + [(discard, 5)] * 4 + [(discard, 6)] * 4
+        rng.shuffle(senders)
+        for sender, tenant in senders:
+            sender(tenant, group)
+
+    for _ in range(2):
+        mem_outbound(scenario, filled, 1)
+    burst(2)
+    for tenant in (3, 3, 4, 4):
+        null_sa(tenant, 3)
+    for _ in range(4):
+        discard(5, 3)
+    null_sa(4, 4)
+    burst(5)
+    for _ in range(24):
+        null_sa(4, 6)
+    for _ in range(3):
+        mem_outbound(scenario, filled, 7)
+    for _ in range(2):
+        null_sa(4, 8)
+    for _ in range(3):
+        null_sa(4, 9)
+
+
 SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_command,
                  mem_error_writes=mem_error_writes, mem_error_lease=mem_error_lease,
                  mem_error_writeback=mem_error_writeback, mem_error_delete_wb=mem_error_delete_wb,
-                 mem_error_lease_evict=mem_error_lease_evict)
+                 mem_error_lease_evict=mem_error_lease_evict, mem_error_events=mem_error_events)
 
 
 def main():

@@ -693,31 +693,51 @@ module tb_top;
     $display("events: %0d expected, MSI writes %0d", model.events.size(), memory.msi_count);
   endtask
 
+  // Records of the ring in slot order, with the refused ones before the record of their slot
+  function automatic void ring_records(ref event_c records[$]);
+    int next;
+    next = 0;
+    records.delete();
+    foreach (driver.events[j]) begin
+      while (next < memory.evt_lost.size() && memory.evt_lost[next].slot <= driver.events[j].slot)
+        records.push_back(memory.evt_lost[next++]);
+      records.push_back(driver.events[j]);
+    end
+    while (next < memory.evt_lost.size()) records.push_back(memory.evt_lost[next++]);
+  endfunction
+
   // Check events in model order
+  // A record whose write was refused is matched like any other, and counts as lost.
   task automatic check_events_in_order();
     event_c expected_by_key[string][$];
     event_c seen_by_key[string][$];
     event_c summaries[int][$];
+    event_c ring[$];
     longint unsigned lost_reported;
     longint unsigned lost_expected;
     logic [31:0] lost_register;
     int written;
+    int refused;
     cycles(coal_timer + 1500);
     driver.collect_events();
+    ring_records(ring);
     lost_reported = 0;
     lost_expected = 0;
     written = 0;
+    refused = 0;
     foreach (model.events[i]) expected_by_key[model.events[i].key()].push_back(model.events[i]);
-    foreach (driver.events[j]) begin
-      event_c seen = driver.events[j];
+    foreach (ring[j]) begin
+      event_c seen = ring[j];
+      if (seen.failed) refused++;
       if (seen.kind == EVT_DROP_SUMMARY) begin
         summaries[seen.tenant].push_back(seen);
+        if (seen.failed) lost_expected++;
       end else if (seen.kind == EVT_EVENTS_LOST) begin
-        $display("events lost record %0d: %0d events", j, seen.count);
+        $display("events lost record in slot %0d: %0d events", seen.slot, seen.count);
         lost_reported += seen.count;
       end else begin
         seen_by_key[seen.key()].push_back(seen);
-        written++;
+        if (!seen.failed) written++;
       end
     end
 
@@ -736,17 +756,21 @@ module tb_top;
       expected = expected_by_key[key];
       if (seen_by_key.exists(key)) seen = seen_by_key[key];
       foreach (expected[i]) begin
-        if (next < seen.size() && seen[next].same(expected[i])) next++;
-        else lost_expected++;
+        if (next < seen.size() && seen[next].same(expected[i])) begin
+          if (seen[next].failed) lost_expected++;
+          next++;
+        end else begin
+          lost_expected++;
+        end
       end
       for (int j = next; j < seen.size(); j++)
         fail($sformatf("%s: event out of order or unexpected: %s", key, seen[j].text()));
     end
     registers.read_ok(REG_EVENTS_LOST, lost_register);
-    $display("events: %0d raised, %0d written, %0d missing, %0d reported lost, EVENTS_LOST %0d",
-             model.events.size(), written, lost_expected, lost_reported, lost_register);
+    $display("events: %0d raised, %0d written, %0d refused, %0d lost, %0d reported lost, EVENTS_LOST %0d",
+             model.events.size(), written, refused, lost_expected, lost_reported, lost_register);
     if (lost_reported != lost_expected || lost_register != lost_expected)
-      fail($sformatf("%0d events missing, but %0d reported lost and EVENTS_LOST reads %0d",
+      fail($sformatf("%0d events lost, but %0d reported lost and EVENTS_LOST reads %0d",
                      lost_expected, lost_reported, lost_register));
     if (first_after_consume >= 0) begin
       if (first_after_consume >= driver.events.size())
@@ -1739,9 +1763,8 @@ module tb_top;
     int total;
     int status;
     int msi_before;
-    logic [31:0] lost;
     logic [31:0] lost_before;
-    logic [31:0] produced;
+    longint slot;
     longint start;
     evicted = victim(48);
     deleted = victim(50);
@@ -1787,25 +1810,18 @@ module tb_top;
     check_mem_status("completion write");
     mem_command("NOP after a failed completion", record, STATUS_OK);
 
-    // Event write, which leaves EVT_PROD short of its slot and counts the event as lost
-    // The model keeps the event, and the end-of-test check finds it missing and reported by the
-    // EVENTS_LOST record that the next event brings into the slot.
+    // Event write, whose slot then holds an EVENTS_LOST record of one
     cycles(2 * coal_timer + 2000);
     driver.collect_events();
     registers.read_ok(REG_EVENTS_LOST, lost_before);
+    slot = memory.evt_covered_upto;
     total = memory.errors.size() + 1;
     memory.fail_writes(driver.evt_base, driver.evt_base + (64 << driver.evt_log2), STROBES_ANY, 1, 3);
     mem_send(5, 3);
     expect_mem_errors(total, "event write");
     cycles(2000);
-    registers.read_ok(REG_EVT_PROD, produced);
-    registers.read_ok(REG_EVENTS_LOST, lost);
-    if (produced != driver.evt_cons)
-      fail($sformatf("EVT_PROD moved from %0d to %0d over a failed event write", driver.evt_cons,
-                     produced));
-    if (lost != lost_before + 1)
-      fail($sformatf("EVENTS_LOST reads %0d after a failed event write, expected %0d", lost,
-                     lost_before + 1));
+    driver.collect_events();
+    check_event_slots("event write", '{slot}, '{1}, lost_before, 0);
     check_mem_status("event write");
 
     // MSI write, then one that memory accepts
@@ -2066,6 +2082,300 @@ module tb_top;
     mem_send(6, 3);
   endtask
 
+  // Event record writes that memory refuses
+  // A rewrite later than this after the refusal is not taken as written at once.
+  localparam int REWRITE_CYCLES = 500;
+  localparam int EVENT_ERROR_DELAY = 200;
+
+  // Refuse the writes of an event slot, counted from the first slot not yet covered
+  function automatic longint fail_event_slot(int ahead, int count, int resp, int delay);
+    longint slot;
+    longint unsigned address;
+    slot = memory.evt_covered_upto + ahead;
+    address = driver.evt_base + (slot % (1 << driver.evt_log2)) * 64;
+    memory.fail_writes(address, address + 64, STROBES_ANY, count, resp, delay);
+    $display("[%0d] event slot %0d: the next %0d writes are refused", tb_top_pkg::cycle, slot, count);
+    return slot;
+  endfunction
+
+  // Send a group of several tenants' frames and wait until each tenant settles
+  task automatic event_send(int group);
+    frame_c sent[$];
+    bit tenants[int];
+    foreach (scenario.frames[i]) begin
+      if (scenario.frames[i].mem_group != group) continue;
+      push(scenario.frames[i]);
+      sent.push_back(scenario.frames[i]);
+      tenants[scenario.frames[i].tenant] = 1;
+    end
+    if (sent.size() == 0) fail($sformatf("group %0d has no frames", group));
+    $display("[%0d] group %0d: %0d frames sent", tb_top_pkg::cycle, group, sent.size());
+    foreach (sent[i]) while (!sent[i].accepted) cycles(1);
+    foreach (tenants[tenant]) mem_settle(tenant);
+  endtask
+
+  // Let drop summaries, rewrites and MSIs finish, then take the records
+  task automatic event_quiet();
+    cycles(coal_timer + 1500);
+    driver.collect_events();
+  endtask
+
+  // Absolute event slot that EVT_PROD names
+  task automatic read_event_producer(output longint slot);
+    logic [31:0] produced;
+    int size;
+    int ahead;
+    size = 1 << driver.evt_log2;
+    driver.read_producer(produced);
+    ahead = (produced - driver.evt_cons) % (2 * size);
+    if (ahead < 0) ahead += 2 * size;
+    if (ahead > size)
+      fail($sformatf("EVT_PROD %0d is %0d records past EVT_CONS %0d in a ring of %0d", produced,
+                     ahead, driver.evt_cons, size));
+    slot = memory.evt_consumed + ahead;
+  endtask
+
+  // EVT_PROD never passes a slot without a record answered OKAY
+  task automatic watch_event_producer();
+    longint last;
+    last = 0;
+    forever begin
+      longint slot;
+      cycles(48);
+      read_event_producer(slot);
+      if (slot > memory.evt_covered_upto)
+        fail($sformatf("EVT_PROD covers event slot %0d, but slot %0d has no record answered OKAY",
+                       slot - 1, memory.evt_covered_upto));
+      if (slot < last) fail($sformatf("EVT_PROD moves back from slot %0d to %0d", last, slot));
+      last = slot;
+    end
+  endtask
+
+  // EVT_PROD covers every record answered OKAY and none is in flight
+  task automatic check_ring_settled(string step);
+    longint slot;
+    cycles(200);
+    read_event_producer(slot);
+    if (slot != memory.evt_covered_upto || memory.evt_in_flight.size() != 0)
+      fail($sformatf("%s: EVT_PROD at slot %0d, %0d slots covered, %0d writes in flight", step, slot,
+                     memory.evt_covered_upto, memory.evt_in_flight.size()));
+  endtask
+
+  // Sum of the counts of the EVENTS_LOST records taken so far
+  function automatic longint unsigned lost_reported();
+    longint unsigned total;
+    total = 0;
+    foreach (driver.events[j]) if (driver.events[j].kind == EVT_EVENTS_LOST) total += driver.events[j].count;
+    return total;
+  endfunction
+
+  function automatic event_c record_in_slot(longint slot);
+    foreach (driver.events[j]) if (driver.events[j].slot == slot) return driver.events[j];
+    return null;
+  endfunction
+
+  // Each refused slot holds an EVENTS_LOST record that counts its event
+  // Events lost another way in the step (on a full NULL_SA queue) may be counted in the same
+  // record, so the count may exceed one by as many. At least the given number of records must be
+  // issued behind the first refused write, or the step tests nothing.
+  task automatic check_event_slots(string step, longint slots[$], int refusals[$],
+                                   longint unsigned lost_before, int behind);
+    logic [31:0] lost;
+    longint unsigned extra;
+    registers.read_ok(REG_EVENTS_LOST, lost);
+    extra = lost - lost_before - slots.size();
+    $display("[%0d] %s: EVENTS_LOST %0d, %0d more than before, %0d slots refused", tb_top_pkg::cycle,
+             step, lost, lost - lost_before, slots.size());
+    if (lost < lost_before + slots.size()) begin
+      fail($sformatf("%s: EVENTS_LOST reads %0d, expected at least %0d", step, lost,
+                     lost_before + slots.size()));
+      extra = 0;
+    end
+    foreach (slots[i]) begin
+      longint slot;
+      event_c item;
+      int writes;
+      slot = slots[i];
+      writes = memory.evt_writes.exists(slot) ? memory.evt_writes[slot] : 0;
+      item = record_in_slot(slot);
+      if (!memory.evt_failures.exists(slot) || memory.evt_failures[slot] != refusals[i]) begin
+        fail($sformatf("%s: slot %0d has %0d refused writes, expected %0d", step, slot,
+                       memory.evt_failures.exists(slot) ? memory.evt_failures[slot] : 0, refusals[i]));
+        continue;
+      end
+      $display("[%0d] %s: slot %0d written %0d times, rewritten %0d cycles after the refusal, %0d records issued behind it",
+               tb_top_pkg::cycle, step, slot, writes,
+               memory.evt_rewrite_at.exists(slot) ? memory.evt_rewrite_at[slot] - memory.evt_failed_at[slot] : -1,
+               memory.issued_behind(slot));
+      if (writes != refusals[i] + 1)
+        fail($sformatf("%s: slot %0d written %0d times, expected %0d", step, slot, writes,
+                       refusals[i] + 1));
+      if (!memory.evt_rewrite_at.exists(slot) ||
+          memory.evt_rewrite_at[slot] - memory.evt_failed_at[slot] > REWRITE_CYCLES)
+        fail($sformatf("%s: slot %0d is not written again within %0d cycles of its refusal", step,
+                       slot, REWRITE_CYCLES));
+      if (i == 0 && memory.issued_behind(slot) < behind)
+        fail($sformatf("%s: %0d records issued behind the refused write of slot %0d, expected at least %0d",
+                       step, memory.issued_behind(slot), slot, behind));
+      if (item == null)
+        fail($sformatf("%s: the driver never took slot %0d", step, slot));
+      else if (item.kind != EVT_EVENTS_LOST || item.count < 1 || item.count > 1 + extra)
+        fail($sformatf("%s: slot %0d holds %s, expected EVENTS_LOST of %0d", step, slot, item.text(),
+                       1 + extra));
+      else
+        $display("[%0d] %s: slot %0d holds EVENTS_LOST of %0d", tb_top_pkg::cycle, step, slot,
+                 item.count);
+    end
+    check_ring_settled(step);
+  endtask
+
+  // Refuse one slot, then a slot and its rewrite, then two slots with records between them
+  task automatic mem_error_events();
+    sa_c filled;
+    logic [31:0] lost_before;
+    longint slots[$];
+    int total;
+    filled = victim(48);
+    fork
+      watch_event_producer();
+    join_none
+
+    // Warm the SA, then flush it so that its packets fill again
+    mem_send(1, 3);
+    mem_flush(3, STATUS_OK, "warm");
+    event_quiet();
+    check_ring_settled("start");
+
+    // Refuse one slot, with a fill error beside it
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
+    total = memory.errors.size() + 2;
+    fail_record_read(filled, 2, 300);
+    slots = '{fail_event_slot(2, 1, 2, EVENT_ERROR_DELAY)};
+    event_send(2);
+    expect_mem_errors(total, "one refused slot");
+    event_quiet();
+    check_event_slots("one refused slot", slots, '{1}, lost_before, 1);
+    check_mem_status("one refused slot");
+
+    // Refuse a slot and its first rewrite
+    // The second rewrite waits for a new event, which the last group brings if the first did not.
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
+    total = memory.errors.size() + 2;
+    slots = '{fail_event_slot(1, 2, 3, EVENT_ERROR_DELAY)};
+    event_send(3);
+    expect_mem_errors(total, "refused rewrite");
+    event_quiet();
+    if (!memory.evt_answered_at.exists(slots[0])) begin
+      longint slot;
+      read_event_producer(slot);
+      $display("[%0d] refused rewrite: slot %0d waits for a new event, EVT_PROD at slot %0d",
+               tb_top_pkg::cycle, slots[0], slot);
+      if (slot != slots[0])
+        fail($sformatf("refused rewrite: EVT_PROD at slot %0d, expected it to stop at slot %0d",
+                       slot, slots[0]));
+    end
+    event_send(4);
+    event_quiet();
+    check_event_slots("refused rewrite", slots, '{2}, lost_before, 1);
+    check_mem_status("refused rewrite");
+
+    // Refuse two slots with records between them, and fail a fill
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
+    total = memory.errors.size() + 3;
+    fail_record_read(filled, 3, 300);
+    slots = '{fail_event_slot(1, 1, 2, EVENT_ERROR_DELAY), fail_event_slot(4, 1, 3, 20)};
+    event_send(5);
+    expect_mem_errors(total, "two refused slots");
+    event_quiet();
+    check_event_slots("two refused slots", slots, '{1, 1}, lost_before, 3);
+    check_mem_status("two refused slots");
+    mem_always_refused();
+  endtask
+
+  // A slot that memory always refuses, while traffic and commands go on and the ring fills
+  task automatic mem_always_refused();
+    byte unsigned record[128];
+    logic [31:0] lost_before;
+    logic [31:0] lost;
+    longint unsigned reported;
+    longint slot;
+    longint producer;
+    int size;
+    int raised;
+    int kept;
+    int writes;
+    int first;
+    size = 1 << driver.evt_log2;
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
+    raised = model.events.size();
+    slot = fail_event_slot(0, -1, 2, 0);
+    event_send(6);
+    command_record(OP_NOP, 3, 0, record);
+    mem_command("NOP beside the refused slot", record, STATUS_OK);
+    command_record(OP_STATS_READ, 4, 0, record);
+    record[CMD_OFF_FLAGS] = 1 << CMD_FLAG_BY_TENANT;
+    mem_command("STATS_READ beside the refused slot", record, STATUS_OK);
+    mem_send(7, 3);
+    event_quiet();
+
+    // Check that EVT_PROD stops at the slot and the ring fills behind it
+    raised = model.events.size() - raised;
+    read_event_producer(producer);
+    registers.read_ok(REG_EVENTS_LOST, lost);
+    kept = 0;
+    for (longint later = slot + 1; later < slot + size; later++)
+      if (memory.evt_answered_at.exists(later)) kept++;
+    writes = memory.evt_writes.exists(slot) ? memory.evt_writes[slot] : 0;
+    $display("[%0d] refused slot %0d: EVT_PROD at slot %0d, %0d events raised, %0d kept behind it, slot written %0d times, EVENTS_LOST %0d",
+             tb_top_pkg::cycle, slot, producer, raised, kept, writes, lost);
+    if (producer != slot)
+      fail($sformatf("always refused: EVT_PROD at slot %0d, expected it to stop at slot %0d", producer,
+                     slot));
+    if (raised < size + 4)
+      fail($sformatf("always refused: only %0d events raised, too few to fill a ring of %0d", raised,
+                     size));
+    if (kept != size - 1)
+      fail($sformatf("always refused: %0d records kept behind the slot, expected %0d", kept, size - 1));
+    if (lost - lost_before != raised - kept)
+      fail($sformatf("always refused: EVENTS_LOST rose by %0d, expected %0d (%0d raised, %0d kept)",
+                     lost - lost_before, raised - kept, raised, kept));
+    if (writes < 2 || writes > 2 + raised)
+      fail($sformatf("always refused: slot %0d written %0d times for %0d events", slot, writes, raised));
+    if (memory.evt_answered_at.exists(slot)) fail("always refused: the slot was answered OKAY");
+    check_mem_status("always refused");
+
+    // Take the slot again, so that the next event has it written
+    memory.clear_errors();
+    event_send(8);
+    event_quiet();
+    if (!memory.evt_answered_at.exists(slot)) begin
+      fail($sformatf("recovered: slot %0d is not written once memory takes it", slot));
+    end else begin
+      event_c item;
+      item = record_in_slot(slot);
+      if (item == null || item.kind != EVT_EVENTS_LOST || item.count < 1)
+        fail($sformatf("recovered: slot %0d holds %s, expected an EVENTS_LOST record", slot,
+                       item == null ? "nothing taken" : item.text()));
+    end
+    check_ring_settled("recovered");
+
+    // Check that the first record with room reports every loss not yet reported
+    registers.read_ok(REG_EVENTS_LOST, lost);
+    reported = lost_reported();
+    first = driver.events.size();
+    event_send(9);
+    event_quiet();
+    $display("[%0d] room again: EVENTS_LOST %0d, %0d reported before", tb_top_pkg::cycle, lost, reported);
+    if (lost > reported) begin
+      if (first >= driver.events.size())
+        fail("room again: no record follows");
+      else if (driver.events[first].kind != EVT_EVENTS_LOST || driver.events[first].count != lost - reported)
+        fail($sformatf("room again: first record %s, expected EVENTS_LOST of %0d",
+                       driver.events[first].text(), lost - reported));
+    end
+    check_ring_settled("room again");
+  endtask
+
   task automatic drive_mem_error();
     logic [31:0] status;
     registers.read_ok(REG_STATUS, status);
@@ -2082,6 +2392,7 @@ module tb_top;
       "mem_error_writeback": mem_error_writeback();
       "mem_error_delete_wb": mem_error_delete_wb();
       "mem_error_lease_evict": mem_error_lease_evict();
+      "mem_error_events": mem_error_events();
       default: fail($sformatf("no steps for %s", test_name));
     endcase
     $display("[%0d] steps done, %0d error responses answered", tb_top_pkg::cycle,

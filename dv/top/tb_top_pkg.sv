@@ -255,6 +255,8 @@ package tb_top_pkg;
     longint unsigned count;
     byte unsigned src[16];
     byte unsigned dst[16];
+    longint slot = -1;
+    bit failed;
 
     function string text();
       return $sformatf("type %0d tenant %0d sa %0d proto %0d reason %0d ports %0d/%0d count %0d",
@@ -275,6 +277,25 @@ package tb_top_pkg;
           $sformatf("tenant %0d sa %0d", tenant, sa);
     endfunction
   endclass
+
+  // Decode one event record
+  function automatic event_c parse_event(byte unsigned bytes[64]);
+    event_c item = new();
+    item.kind = bytes[EVT_OFF_TYPE];
+    item.tenant = bytes[EVT_OFF_TENANT];
+    item.sa = bytes[EVT_OFF_SA] | (bytes[EVT_OFF_SA+1] << 8);
+    item.proto = bytes[EVT_OFF_PROTO];
+    item.reason = bytes[EVT_OFF_REASON];
+    item.src_port = bytes[EVT_OFF_SRC_PORT] | (bytes[EVT_OFF_SRC_PORT+1] << 8);
+    item.dst_port = bytes[EVT_OFF_DST_PORT] | (bytes[EVT_OFF_DST_PORT+1] << 8);
+    item.count = 0;
+    for (int i = 3; i >= 0; i--) item.count = (item.count << 8) | bytes[EVT_OFF_COUNT+i];
+    for (int i = 0; i < 16; i++) begin
+      item.src[i] = bytes[EVT_OFF_SRC_ADDR+i];
+      item.dst[i] = bytes[EVT_OFF_DST_ADDR+i];
+    end
+    return item;
+  endfunction
 
   class tenant_c;
     int number;
@@ -1683,6 +1704,9 @@ package tb_top_pkg;
   localparam int STROBES_FULL = 1;
   localparam int STROBES_PARTIAL = 2;
 
+  // Event type written over each record the driver has taken
+  localparam int EVT_TYPE_CONSUMED = 8'hee;
+
   // Host memory bursts and error responses
   // Declare these outside host_memory_c. Verilator writes a struct declared in a class into the class's C++
   // header, and the header of tb_top then includes it before the AXI interface type is declared.
@@ -1692,7 +1716,7 @@ package tb_top_pkg;
     int len;
     longint ready_at;
     longint accepted_at;
-    bit event_record;
+    longint event_slot;
     int resp;
     int error_beat;
     bit partial;
@@ -1749,14 +1773,30 @@ package tb_top_pkg;
     longint last_event_write_cycle;
     longint unsigned evt_base;
     longint unsigned evt_bytes;
+
+    // Event ring slots, numbered from reset
+    // A slot is covered once it and every slot before it hold a record answered OKAY, and
+    // EVT_PROD may never pass the first slot that is not covered.
+    longint evt_covered_upto;
+    longint evt_consumed;
+    longint evt_answered_at[longint];
+    longint evt_issued_at[longint];
+    bit evt_in_flight[longint];
+    int evt_writes[longint];
+    int evt_failures[longint];
+    longint evt_failed_at[longint];
+    longint evt_failed_issued[longint];
+    longint evt_rewrite_at[longint];
+    longint evt_accepts[$];
+    event_c evt_lost[$];
+    longint covered_at[$];
+    longint covered_written[$];
     int reads_seen;
     int writes_seen;
     bit requests_since_reset;
     longint unsigned ctx_base;
     int context_fills;
     longint unsigned msi_data;
-    longint record_written[$];
-    longint record_answered[$];
     longint msi_issued[$];
     error_rule_t error_rules[$];
     error_seen_t errors[$];
@@ -1796,6 +1836,16 @@ package tb_top_pkg;
       reading = 0;
       responding = 0;
       requests_since_reset = 0;
+      evt_covered_upto = 0;
+      evt_consumed = 0;
+      evt_answered_at.delete();
+      evt_issued_at.delete();
+      evt_in_flight.delete();
+      evt_writes.delete();
+      evt_failures.delete();
+      evt_failed_at.delete();
+      evt_failed_issued.delete();
+      evt_rewrite_at.delete();
     endfunction
 
     function void check_burst(string kind, longint unsigned addr, int len, int size, int burst);
@@ -1820,10 +1870,10 @@ package tb_top_pkg;
     endfunction
 
     function void fail_writes(longint unsigned low, longint unsigned high, int strobes, int count,
-                              int resp = 2);
+                              int resp = 2, int delay = 0);
       error_rule_t rule;
-      rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count, delay: 0,
-               beat: -1};
+      rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count,
+               delay: delay, beat: -1};
       error_rules.push_back(rule);
     endfunction
 
@@ -1970,7 +2020,7 @@ package tb_top_pkg;
       if (bus.bvalid && bus.bready) begin
         void'(responses[response.id].pop_front());
         responding = 0;
-        if (response.event_record) record_answered.push_back(cycle);
+        if (response.event_slot >= 0) event_answered(response);
         if (response.resp != 0) log_error(response, 1);
         else if (response.lease_sa >= 0) lease_acked[response.lease_sa] = response.lease;
       end
@@ -2036,12 +2086,10 @@ package tb_top_pkg;
           msi_issued.push_back(request.accepted_at);
           check_msi_write(wstrb_q[0], wdata_q[0], msi_addr - request.addr);
         end
-        // Only records that memory accepts are signalled
-        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes &&
-            request.resp == 0) begin
-          last_event_write_cycle = cycle;
-          record_written.push_back(request.accepted_at);
-          request.event_record = 1;
+        request.event_slot = -1;
+        if (evt_bytes != 0 && request.addr >= evt_base && request.addr < evt_base + evt_bytes) begin
+          if (request.resp == 0) last_event_write_cycle = cycle;
+          event_written(request);
         end
         for (int i = 0; i <= request.len; i++) begin
           void'(wdata_q.pop_front());
@@ -2049,9 +2097,91 @@ package tb_top_pkg;
           void'(wlast_q.pop_front());
         end
         void'(writes.pop_front());
-        request.ready_at = cycle + $urandom_range(30, 2);
+        request.ready_at = cycle + (delay > 0 ? delay : $urandom_range(30, 2));
         responses[request.id].push_back(request);
       end
+    endfunction
+
+    // Slot of an event ring address, counted from the first slot not yet covered
+    // Every slot that the engine may write lies within one ring of it.
+    function longint event_slot(longint unsigned addr);
+      longint slots;
+      longint offset;
+      slots = evt_bytes / 64;
+      offset = (addr - evt_base) / 64;
+      return evt_covered_upto + (offset - evt_covered_upto % slots + slots) % slots;
+    endfunction
+
+    // Check an event record write against the ring's room and the failed-slot rule
+    function void event_written(ref burst_t request);
+      request.event_slot = event_slot(request.addr);
+      for (int beat_index = 0; beat_index <= request.len; beat_index++) begin
+        longint slot;
+        byte unsigned bytes[64];
+        event_c item;
+        slot = request.event_slot + beat_index;
+        for (int i = 0; i < 64; i++) bytes[i] = wdata_q[beat_index][8*i+:8];
+        item = parse_event(bytes);
+        item.slot = slot;
+        evt_accepts.push_back(request.accepted_at);
+        if (slot >= evt_consumed + evt_bytes / 64)
+          fail($sformatf("event record written to slot %0d, but the driver has consumed only %0d of a ring of %0d",
+                         slot, evt_consumed, evt_bytes / 64));
+        if (evt_in_flight.exists(slot))
+          fail($sformatf("event slot %0d written again before its write has a response", slot));
+        if (evt_answered_at.exists(slot))
+          fail($sformatf("event slot %0d written again after an OKAY response: %s", slot, item.text()));
+        if (evt_failures.exists(slot) && item.kind != EVT_EVENTS_LOST)
+          fail($sformatf("failed event slot %0d written again with %s, expected an EVENTS_LOST record",
+                         slot, item.text()));
+        if (evt_failures.exists(slot) && !evt_rewrite_at.exists(slot))
+          evt_rewrite_at[slot] = request.accepted_at;
+        evt_writes[slot] = evt_writes.exists(slot) ? evt_writes[slot] + 1 : 1;
+        evt_in_flight[slot] = 1;
+
+        // Keep every refused event, which the engine must count as lost
+        if (request.resp != 0 && item.kind != EVT_EVENTS_LOST) begin
+          item.failed = 1;
+          evt_lost.push_back(item);
+        end
+        if (trace)
+          $display("[%0d] event slot %0d written (%s), answer %0d", cycle, slot, item.text(),
+                   request.resp);
+      end
+    endfunction
+
+    // Take the response of an event record write and advance the covered slots
+    function void event_answered(burst_t request);
+      for (int beat_index = 0; beat_index <= request.len; beat_index++) begin
+        longint slot;
+        slot = request.event_slot + beat_index;
+        evt_in_flight.delete(slot);
+        if (request.resp == 0) begin
+          evt_answered_at[slot] = cycle;
+          evt_issued_at[slot] = request.accepted_at;
+        end else if (!evt_failures.exists(slot)) begin
+          evt_failures[slot] = 1;
+          evt_failed_at[slot] = cycle;
+          evt_failed_issued[slot] = request.accepted_at;
+        end else begin
+          evt_failures[slot]++;
+        end
+      end
+      while (evt_answered_at.exists(evt_covered_upto)) begin
+        covered_at.push_back(cycle);
+        covered_written.push_back(evt_issued_at[evt_covered_upto]);
+        evt_covered_upto++;
+      end
+    endfunction
+
+    // Event record writes accepted after a slot's first refused write and before its response
+    function int issued_behind(longint slot);
+      int count;
+      count = 0;
+      if (!evt_failed_at.exists(slot)) return 0;
+      foreach (evt_accepts[i])
+        if (evt_accepts[i] > evt_failed_issued[slot] && evt_accepts[i] < evt_failed_at[slot]) count++;
+      return count;
     endfunction
 
     // Check MSI strobes and data
@@ -2062,7 +2192,7 @@ package tb_top_pkg;
         fail($sformatf("MSI write data %h, expected %h", data[8*offset+:32], msi_data[31:0]));
     endfunction
 
-    // Check the coalescing rule
+    // Check the coalescing rule on records as EVT_PROD may cover them
     // Slack covers the write channel and the engine's own pipeline, which the rule leaves open.
     function void check_coalescing(int count, int timer, int slack);
       int next;
@@ -2072,13 +2202,13 @@ package tb_top_pkg;
         longint oldest;
         covered = 0;
         oldest = -1;
-        while (next < record_answered.size() && record_answered[next] < msi_issued[k]) begin
-          if (oldest < 0) oldest = record_written[next];
+        while (next < covered_at.size() && covered_at[next] < msi_issued[k]) begin
+          if (oldest < 0) oldest = covered_written[next];
           covered++;
           next++;
         end
         if (covered == 0) begin
-          fail($sformatf("MSI %0d at cycle %0d covers no newly answered event record", k,
+          fail($sformatf("MSI %0d at cycle %0d covers no newly covered event record", k,
                          msi_issued[k]));
         end else if (count > 0 && covered < count && msi_issued[k] - oldest < timer - slack) begin
           fail($sformatf("MSI %0d at cycle %0d: %0d records waiting and the oldest written %0d cycles before, count %0d timer %0d",
@@ -2089,23 +2219,25 @@ package tb_top_pkg;
       end
 
       // Find late MSIs
-      for (int i = 0; i < record_answered.size(); i++) begin
+      // A record behind a failed slot is due once it is covered, however long ago it was written.
+      for (int i = 0; i < covered_at.size(); i++) begin
         longint limit;
         longint signalled;
         signalled = -1;
         foreach (msi_issued[k]) begin
-          if (msi_issued[k] > record_answered[i]) begin
+          if (msi_issued[k] > covered_at[i]) begin
             signalled = msi_issued[k];
             break;
           end
         end
-        limit = count == 0 ? record_answered[i] + slack : record_written[i] + timer + slack;
-        if (count > 0 && i + count - 1 < record_answered.size() &&
-            record_answered[i+count-1] + slack < limit)
-          limit = record_answered[i+count-1] + slack;
+        limit = covered_written[i] + timer;
+        if (count > 0 && i + count - 1 < covered_at.size() && covered_at[i+count-1] < limit)
+          limit = covered_at[i+count-1];
+        if (count == 0 || limit < covered_at[i]) limit = covered_at[i];
+        limit += slack;
         if (signalled < 0 || signalled > limit)
-          fail($sformatf("event record %0d answered at cycle %0d is signalled at %0d, latest allowed %0d",
-                         i, record_answered[i], signalled, limit));
+          fail($sformatf("event record %0d covered at cycle %0d is signalled at %0d, latest allowed %0d",
+                         i, covered_at[i], signalled, limit));
       end
     endfunction
 
@@ -2240,6 +2372,7 @@ package tb_top_pkg;
     bit fetch_error_armed;
     bit completion_error_armed;
     bit completion_lost;
+    bit producer_range_seen;
     event_c events[$];
     std::semaphore ring_lock;
 
@@ -2471,30 +2604,39 @@ package tb_top_pkg;
       end
     endtask
 
+    // Read EVT_PROD, which counts modulo twice the ring
+    task read_producer(output logic [31:0] produced);
+      lite.read_ok(REG_EVT_PROD, produced);
+      if (produced >= (2 << evt_log2)) begin
+        if (!producer_range_seen)
+          fail($sformatf("EVT_PROD reads %0d, outside 0 to %0d for a ring of %0d (reported once)",
+                         produced, (2 << evt_log2) - 1, 1 << evt_log2));
+        producer_range_seen = 1;
+        produced = produced % (2 << evt_log2);
+      end
+    endtask
+
     // Take every event record up to EVT_PROD
+    // Each slot taken is overwritten with a type that no event has, so that a slot that EVT_PROD
+    // covers again without a new record shows up as an unexpected event.
     task collect_events();
       logic [31:0] produced;
-      lite.read_ok(REG_EVT_PROD, produced);
+      read_producer(produced);
       while (evt_cons != produced) begin
-        event_c item = new();
+        event_c item;
+        byte unsigned bytes[64];
         longint unsigned base;
         base = evt_base + (evt_cons % (1 << evt_log2)) * 64;
-        item.kind = memory.read8(base + EVT_OFF_TYPE);
-        item.tenant = memory.read8(base + EVT_OFF_TENANT);
-        item.sa = memory.read8(base + EVT_OFF_SA) | (memory.read8(base + EVT_OFF_SA + 1) << 8);
-        item.proto = memory.read8(base + EVT_OFF_PROTO);
-        item.reason = memory.read8(base + EVT_OFF_REASON);
-        item.src_port = memory.read8(base + EVT_OFF_SRC_PORT) |
-            (memory.read8(base + EVT_OFF_SRC_PORT + 1) << 8);
-        item.dst_port = memory.read8(base + EVT_OFF_DST_PORT) |
-            (memory.read8(base + EVT_OFF_DST_PORT + 1) << 8);
-        item.count = memory.read64(base + EVT_OFF_COUNT) & 'hffff_ffff;
-        for (int i = 0; i < 16; i++) begin
-          item.src[i] = memory.read8(base + EVT_OFF_SRC_ADDR + i);
-          item.dst[i] = memory.read8(base + EVT_OFF_DST_ADDR + i);
-        end
+        for (int i = 0; i < 64; i++) bytes[i] = memory.read8(base + i);
+        item = parse_event(bytes);
+        item.slot = memory.evt_consumed;
+        if (!memory.evt_answered_at.exists(item.slot))
+          fail($sformatf("EVT_PROD %0d covers event slot %0d, which has no record answered OKAY",
+                         produced, item.slot));
+        memory.write8(base + EVT_OFF_TYPE, EVT_TYPE_CONSUMED);
         events.push_back(item);
         evt_cons = (evt_cons + 1) % (2 << evt_log2);
+        memory.evt_consumed++;
       end
       lite.write_ok(REG_EVT_CONS, evt_cons);
     endtask
