@@ -111,7 +111,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_mem_error_writeback``, "Tenant 3 holds one cache way. Inbound SA 49 passes four packets, is written back by FLUSH, passes four more, and is evicted by a miss on SA 177 while its write-back fails. Then a replay of its sixth packet and a new one, SA_UPDATE and STATS_READ of SA 49, two more packets, SA_DELETE, SA_ADD with new keys and three packets. Outbound SA 64 of tenant 4 does the same, with its write-back failing under FLUSH.", "One ``MEM_ERROR`` event (access 3) per SA. SA_UPDATE and STATS_READ complete with ``MEM_ERROR``, every packet of the blocked SA (the replay too) is ``SA_INVALID``, and none of these packets and commands reads the SA's record. SA_DELETE and SA_ADD complete with ``OK`` and the packets after them pass."
    ``top_mem_error_delete_wb``, "Tenant 3 writes outbound SA 50 and inbound SA 51 back by FLUSH, passes packets on both, and deletes both while their write-backs fail. Then packets of both, STATS_READ and SA_ADD of SA 50 while its old record is still valid, more packets of SA 50, and SA_ADD of both after the driver clears the valid bytes.", "Both SA_DELETEs complete with ``MEM_ERROR`` and one ``MEM_ERROR`` event (access 3) names each SA. Packets of SA 50 are ``SA_INVALID``, those of SA 51 are ``UNKNOWN_SPI``. STATS_READ completes with ``MEM_ERROR``, and neither it nor the packets read the record of SA 50. SA_ADD completes with ``BAD_CONFIG``, the later packets still do not pass, and both SAs work once added again."
    ``top_mem_error_lease_evict``, "``SEQ_LEASE`` of 8. An outbound SA's renewal fails while packets go one at a time. Then SA_UPDATE, two packets, FLUSH, two packets that fill the record again, SA_UPDATE, two packets, SA_DELETE and SA_ADD with new keys, and three packets.", "Every packet after the expiry is ``HARD_LIFE``, through both SA_UPDATEs and the fill, and counted per SA. One ``MEM_ERROR`` event (access 2) and no ``HARD_LIFE`` event. The SA added again passes."
-   ``top_mem_error_events``, "A ring of 16 records, ``EVT_COAL_COUNT`` of 4 and host ingress at 80 Gb/s. Groups of null-SA frames of tenants 3 and 4, policy drops of tenants 5 and 6 and packets of tenant 3 on a fill that fails, while memory refuses chosen event record writes after 200 cycles: one slot, one slot and its first rewrite, and two slots three apart. Then one slot is refused always while 24 null-SA events, a NOP, a STATS_READ and three packets go through, and memory takes it again.", "Each refused slot is written again within 500 cycles and holds an ``EVENTS_LOST`` record of one, and at least one record (three for the two slots) was issued behind the refusal. ``EVENTS_LOST`` rises by the events refused. With the slot always refused, ``EVT_PROD`` stays at it, exactly 15 records are kept behind it, ``EVENTS_LOST`` rises by the events raised less those kept, the slot is written at most once per new event, and the commands and packets complete. Once memory takes the slot, ``EVT_PROD`` covers the ring and the first record after room is an ``EVENTS_LOST`` record of every loss not yet reported."
+   ``top_mem_error_events``, "A ring of 16 records, ``EVT_COAL_COUNT`` of 4 and host ingress at 80 Gb/s. Groups of null-SA frames of tenants 3 and 4, policy drops of tenants 5 and 6 and packets of tenant 3 on a fill that fails, while memory refuses chosen event record writes after 200 cycles: one slot, one slot and its first rewrite, the same early in a burst with a refusal after 20 cycles, and two slots three apart. Then one slot is refused always while 24 null-SA events, a NOP, a STATS_READ and three packets go through, and memory takes it again.", "Each refused slot is written again within 500 cycles, once more for a refused rewrite, and holds an ``EVENTS_LOST`` record of one. Behind the first refusal of each step held for 200 cycles, at least one record was issued (three in the step of two slots). ``EVENTS_LOST`` rises by the events refused. With the slot always refused, ``EVT_PROD`` stays at it, exactly 15 records are kept behind it, ``EVENTS_LOST`` rises by the events raised less those kept, the slot is written at most once per new event, and the commands and packets complete. Once memory takes the slot, ``EVT_PROD`` covers the ring and the first record after room is an ``EVENTS_LOST`` record of every loss not yet reported."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
@@ -267,12 +267,15 @@ type that no event has, so that a slot covered twice shows up.
 
 Host memory checks every MSI write (``MSI_DATA`` in exactly the four bytes at
 ``MSI_ADDR``) and the coalescing rule over the run, on records in ring order as
-``EVT_PROD`` may cover them. An MSI must cover at least one newly covered
-record, and must not come before ``EVT_COAL_COUNT`` records wait or the oldest
-has waited ``EVT_COAL_TIMER`` cycles. Every record must be signalled within
-``EVT_COAL_TIMER`` cycles of its write, or as soon as the count is reached, or
-at once with a count of zero. A record covered later than that is due when it is
-covered. Each bound allows 64 cycles for the write channel and the engine's own
+``EVT_PROD`` may cover them. The covered records must split among the MSIs in
+order so that every MSI has at least one record of its own, and fewer than
+``EVT_COAL_COUNT`` only once the oldest of them has waited ``EVT_COAL_TIMER``
+cycles. A record covered shortly before an MSI's handshake may fall to that MSI
+or to the next one, because the MSI may have been decided before the record was
+covered. Every record must be signalled within ``EVT_COAL_TIMER`` cycles of its
+write, or as soon as the count is reached, or at once with a count of zero. A
+record covered later than that is due when it is covered. Each bound, and
+"shortly" above, allows 64 cycles for the write channel and the engine's own
 pipeline, which the specification does not state.
 
 Memory error tests

@@ -1551,9 +1551,9 @@ def mem_error_events(scenario):
         mem_group(scenario.outbound_plain(tenant, DISCARD, sa_index=tenant * 16,
                                           length=rng.randrange(300, 500)), group)
 
-    # Mix the events of several tenants behind packets that wait on a failing fill
-    def burst(group):
-        for _ in range(2):
+    # Mix the events of several tenants, behind packets that wait on a failing fill if asked
+    def burst(group, fills=2):
+        for _ in range(fills):
             mem_outbound(scenario, filled, group, dropped=True, reason=DROP_SA_INVALID)
         senders = [(null_sa, 3)] * 3 + [(null_sa, 4)] * 3 + [(discard, 5)] * 4 + [(discard, 6)] * 4
         rng.shuffle(senders)
@@ -1577,6 +1577,8 @@ def mem_error_events(scenario):
         null_sa(4, 8)
     for _ in range(3):
         null_sa(4, 9)
+    burst(10, fills=0)
+    null_sa(3, 11)
 
 
 SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_command,

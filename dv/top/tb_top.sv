@@ -2279,6 +2279,22 @@ module tb_top;
     check_event_slots("refused rewrite", slots, '{2}, lost_before, 1);
     check_mem_status("refused rewrite");
 
+    // Refuse a slot and its first rewrite early in a burst, so that a later event of the burst
+    // brings the second rewrite
+    registers.read_ok(REG_EVENTS_LOST, lost_before);
+    total = memory.errors.size() + 2;
+    slots = '{fail_event_slot(1, 2, 2, 20)};
+    event_send(10);
+    expect_mem_errors(total, "refused rewrite in a burst");
+    event_quiet();
+    $display("[%0d] refused rewrite in a burst: slot %0d %s", tb_top_pkg::cycle, slots[0],
+             memory.evt_answered_at.exists(slots[0]) ? "written within the burst" :
+             "waits for the next event");
+    event_send(11);
+    event_quiet();
+    check_event_slots("refused rewrite in a burst", slots, '{2}, lost_before, 0);
+    check_mem_status("refused rewrite in a burst");
+
     // Refuse two slots with records between them, and fail a fill
     registers.read_ok(REG_EVENTS_LOST, lost_before);
     total = memory.errors.size() + 3;

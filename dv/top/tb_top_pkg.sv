@@ -2196,6 +2196,9 @@ package tb_top_pkg;
     // Slack covers the write channel and the engine's own pipeline, which the rule leaves open.
     function void check_coalescing(int count, int timer, int slack);
       int next;
+      int lower[$];
+      int upper[$];
+      bit reach[int][int];
       next = 0;
       foreach (msi_issued[k]) begin
         int covered;
@@ -2207,15 +2210,47 @@ package tb_top_pkg;
           covered++;
           next++;
         end
-        if (covered == 0) begin
-          fail($sformatf("MSI %0d at cycle %0d covers no newly covered event record", k,
-                         msi_issued[k]));
-        end else if (count > 0 && covered < count && msi_issued[k] - oldest < timer - slack) begin
-          fail($sformatf("MSI %0d at cycle %0d: %0d records waiting and the oldest written %0d cycles before, count %0d timer %0d",
-                         k, msi_issued[k], covered, msi_issued[k] - oldest, count, timer));
-        end
         $display("MSI %0d at cycle %0d covers %0d records, oldest written %0d cycles before", k,
                  msi_issued[k], covered, msi_issued[k] - oldest);
+      end
+
+      // Split the covered records among the MSIs in order
+      // An MSI may be decided up to slack cycles before its handshake, so a record covered in that
+      // time may be signalled by it or by the next one. Every MSI needs a record of its own, and
+      // fewer than the count only once the oldest of them has waited for the timer.
+      foreach (msi_issued[k]) begin
+        int early;
+        int covered;
+        early = 0;
+        covered = 0;
+        foreach (covered_at[i]) begin
+          if (covered_at[i] < msi_issued[k]) covered = i + 1;
+          if (covered_at[i] < msi_issued[k] - slack) early = i + 1;
+        end
+        lower.push_back(early);
+        upper.push_back(covered);
+      end
+      foreach (msi_issued[k]) begin
+        bit found;
+        found = 0;
+        for (int upto = lower[k]; upto <= upper[k]; upto++) begin
+          for (int taken = 0; taken < upto; taken++) begin
+            bit allowed;
+            if (k == 0 ? taken != 0 : !reach[k-1].exists(taken)) continue;
+            allowed = count == 0 || upto - taken >= count ||
+                msi_issued[k] - covered_written[taken] >= timer - slack;
+            if (allowed) begin
+              reach[k][upto] = 1;
+              found = 1;
+              break;
+            end
+          end
+        end
+        if (!found) begin
+          fail($sformatf("MSI %0d at cycle %0d signals no new record, or fewer than %0d before the oldest has waited %0d cycles, whichever records the MSIs before it took",
+                         k, msi_issued[k], count, timer));
+          reach[k][upper[k]] = 1;
+        end
       end
 
       // Find late MSIs
