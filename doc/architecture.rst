@@ -8,6 +8,16 @@ the wire, are checked and decrypted, and are delivered to the host. The whole
 engine runs on one clock (``clk``, 425 MHz) with one synchronous active-low
 reset (``rst_n``). The MAC and DMA clock crossings lie outside the block.
 
+The reset reaches the engine in two stages. Each lane takes ``rst_n`` through
+a register at its border, and the context cache takes it from a register in
+the top, so the reset trees of these kept modules start at a flop and not at
+the port. The other units enter reset with the port and are released one cycle
+after it, on the same edge as the lanes and the cache. The lanes and the cache
+enter reset one cycle after the port, while the rest of the engine is already
+held. The register port stays on the port reset, so it accepts an access in
+the first cycle after reset. Every valid and ready output is masked by the
+port reset at once.
+
 A beat is 64 bytes, so one stream carries 217.6 Gb/s at one beat per cycle.
 What is seen at the ports and registers is specified in the interface specification (``doc/interface.rst``). This
 document describes how the engine is built and why.
@@ -211,6 +221,13 @@ are fully written. The write side is a plain arbiter per bank over the two
 ingress writers, which take priority because the MAC cannot be held for long,
 and the six lane write-back ports.
 
+Each reader sets a one-hot bank register for a slot when it issues the cell and
+clears it on the ack, and it gives the oldest slot it may still consume as the
+head. The crossbar matches on these registered bank bits and takes the page
+only for the bank address, so the match at the lane border starts at
+registers. If you add a reader, it must keep the bank bits equal to the bank of
+the requested page and cell (the crossbar checker asserts this).
+
 SA contexts and coherence
 -------------------------
 
@@ -365,6 +382,32 @@ with the old version read the old-context table at dispatch and finish with the
 old keys. SA_DELETE likewise removes the SPI and marks the line deleted after
 the snapshot is reached. Both complete when the old count (the pin count, for
 delete) reaches zero.
+
+Event ring
+----------
+
+The event writer takes one event a cycle from the classifier, the statistics
+unit and the sequencing unit in turn, and writes each as one 64-byte record in
+ring order. Up to eight writes are in flight, and their answers return in
+order. Ring room counts every record issued since ``EVT_CONS``, answered or
+not.
+
+A slot whose record write has an error response enters a table of 16 failed
+slots, together with the loss it owes (one for an event, the count for an
+``EVENTS_LOST`` record). The slot is written again at once with an
+``EVENTS_LOST`` record of that count. If that write also fails, the slot waits
+for the next event taken or dropped, so an event that arrives while a rewrite is
+in flight does not add a write. Records behind a failed slot are written and
+answered as usual. ``EVT_PROD`` stops at a slot in the table. Once that slot
+is answered OKAY, ``EVT_PROD`` moves in one step to the next failed slot or the
+first record not yet answered, so the records it passes are signalled by one
+MSI when they reach ``EVT_COAL_COUNT``.
+
+A new record is issued only while the table could take every new record in
+flight if each of them failed. With eight records in flight at most, this
+limit binds only once nine or more failed slots are waiting. You will see it
+when memory refuses every event write for a while. Events that arrive while it
+binds are dropped and counted in ``EVENTS_LOST``, as on a full ring.
 
 Scheduling and dispatch
 -----------------------
