@@ -74,7 +74,8 @@ following:
    ``RTLMP_ARGS``, ``-halo_width 6 -halo_height 2``, "Spacing of the macro placer, see below."
    ``SKIP_CTS_REPAIR_TIMING``, 1, "The repair of the clock tree step runs in its hook instead, after the ports are given their reference pin (see below)."
 
-Six hooks add to the flow's steps, all in OpenROAD's own commands. Two of them change the floorplan step.
+Seven hooks add to the flow's steps, all in OpenROAD's own commands but for
+the routed repair. Two of them change the floorplan step.
 ``pnr/floorplan_pre.tcl`` gives a block whose core would be under 16 um, or
 too small for its largest macro and a halo, a square core of that size
 instead, because the power grid needs room for its straps. It also takes the
@@ -91,8 +92,14 @@ of ``pnr/cts_post.tcl``, and times the ports from a register of the block's own
 tree (see below). ``pnr/cts_post.tcl`` then runs the flow's timing repair,
 and ``pnr/global_route_post.tcl`` repairs hold once more after global routing.
 Both repair without the flow's limit of hold buffers (a fifth of the cell
-count), which a block with many ports can reach. ``pnr/final_summary.tcl``
-runs after the flow's final report and writes ``summary.txt``.
+count), which a block with many ports can reach. ``pnr/detail_route_post.tcl``
+extracts the routed wires after detailed routing, and only where setup or hold
+then fails does it repair them with the router's own routed repair, which
+routes and extracts again after each round. The estimate of global routing
+can leave a few picoseconds of hold open (``mcx_ctx_array`` missed by 6.8 ps
+without this step). A block that meets keeps its routing as it is.
+``pnr/final_summary.tcl`` runs after the flow's final report and writes
+``summary.txt``.
 
 The macro placer keeps 6 um on each side of a macro (``RTLMP_ARGS``), so
 neighbouring macros are 12 um apart, while the keep-out for standard cells
@@ -259,28 +266,28 @@ block whose final report was written has every signal net routed.
    ``mcx_event_wr``, "10,003", "15,018", 219.7, 39.4, 824.9, 7.4, "0", met
    ``mcx_esp_finish_bank``, "12,744", "35,701", 1009.7, 17.7, 1402.0, 2.0, "0", met
    ``mcx_dispatch_templates``, "12,403", "20,853", 1260.9, 30.9, 1542.0, 6.7, "0", met
-   ``mcx_dispatch_checks``, "12,972", -, -, -, -, -, -, running
-   ``mcx_stats_counters``, "17,062", -, -, -, -, -, -, running
-   ``mcx_egress``, "13,641", -, -, -, -, -, -, running
-   ``mcx_esp_finish``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_ctx``, -, -, -, -, -, -, -, not run
-   ``mcx_cmd_fetch``, -, -, -, -, -, -, -, not run
-   ``mcx_classify``, -, -, -, -, -, -, -, not run
-   ``mcx_seq_out``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_reader``, -, -, -, -, -, -, -, not run
-   ``mcx_admission``, -, -, -, -, -, -, -, not run
-   ``mcx_ctx_array``, -, -, -, -, -, -, -, not run
-   ``mcx_spi_lookup``, -, -, -, -, -, -, -, not run
-   ``mcx_stats_summary``, -, -, -, -, -, -, -, not run
-   ``mcx_token_bucket``, -, -, -, -, -, -, -, not run
-   ``mcx_seq_window``, -, -, -, -, -, -, -, not run
-   ``mcx_commit_tags``, -, -, -, -, -, -, -, not run
-   ``mcx_esp_patch``, -, -, -, -, -, -, -, not run
-   ``mcx_dispatch_keys``, -, -, -, -, -, -, -, not run
-   ``mcx_buf_wr_arb``, -, -, -, -, -, -, -, not run
-   ``mcx_sched_lists``, -, -, -, -, -, -, -, not run
-   ``mcx_gf128_mul``, -, -, -, -, -, -, -, not run
-   ``mcx_mshr``, -, -, -, -, -, -, -, not run
+   ``mcx_dispatch_checks``, "12,972", "21,413", 1259.8, 34.8, 1511.9, 6.9, "0", met
+   ``mcx_stats_counters``, "17,062", "45,323", 255.2, 22.9, 1115.7, 10.0, "0", met
+   ``mcx_egress``, "13,641", "23,069", 515.8, 24.1, 1212.4, 5.0, "0", met
+   ``mcx_esp_finish``, "14,873", "37,238", 623.4, 28.7, 1080.0, 4.9, "0", met
+   ``mcx_dispatch_ctx``, "14,604", "29,331", 338.9, 22.9, 1100.3, 3.5, "0", met
+   ``mcx_cmd_fetch``, "15,095", "21,921", 346.1, 31.1, 1117.3, 7.4, "0", met
+   ``mcx_classify``, "15,817", "23,319", 536.1, 33.4, 1317.5, 7.0, "0", met
+   ``mcx_seq_out``, "27,682", "42,286", 339.9, 40.1, 891.2, 7.5, "0", met
+   ``mcx_esp_reader``, "15,787", "22,388", 1101.8, 31.8, 1290.1, 7.9, "0", met
+   ``mcx_admission``, "16,859", "22,328", 161.4, 15.8, 850.1, 5.0, "0", met
+   ``mcx_ctx_array``, "17,406", "89,122", 169.9, 9.9, 900.7, 9.0, "0", met
+   ``mcx_spi_lookup``, "19,985", "26,739", 184.7, 28.7, 1031.5, 5.0, "0", met
+   ``mcx_stats_summary``, "17,662", "22,396", 396.6, 72.9, 1175.1, 8.4, "0", met
+   ``mcx_token_bucket``, "28,464", "33,122", 345.4, 59.5, 1161.3, 7.7, "0", met
+   ``mcx_seq_window``, "28,246", "40,795", 109.2, 23.1, 1075.4, 7.8, "0", met
+   ``mcx_commit_tags``, "21,000", "26,113", 479.4, 68.4, 930.6, 8.3, "0", met
+   ``mcx_esp_patch``, "25,702", "33,474", 109.5, 48.7, 763.8, 8.8, "0", met
+   ``mcx_dispatch_keys``, "25,414", "51,171", 1284.7, 28.8, 1532.3, 8.6, "0", met
+   ``mcx_buf_wr_arb``, "27,547", -, -, -, -, -, -, running
+   ``mcx_sched_lists``, "26,147", -, -, -, -, -, -, running
+   ``mcx_gf128_mul``, "30,708", -, -, -, -, -, -, running
+   ``mcx_mshr``, "34,975", -, -, -, -, -, -, running
    ``mcx_ingress_wr``, -, -, -, -, -, -, -, not run
    ``mcx_xbar``, -, -, -, -, -, -, -, not run
    ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
