@@ -193,7 +193,7 @@ the same at both sizes, and a lookup over the entries is one level shallower.
 
 The three queues of the dispatch stage are ``mcx_fifo_ram`` blocks at their
 engine widths (``mcx_dispatch_templates``, ``mcx_dispatch_checks`` and
-``mcx_dispatch_keys``). ``mcx_parser`` has grown to 99,074 cells since its stream
+``mcx_dispatch_keys``). ``mcx_parser`` has grown to 98,803 cells since its stream
 sideband took the full ingress width, and it is laid out whole.
 
 A sub-unit is timed with the same port budgets as a unit (20 % of the period
@@ -263,18 +263,18 @@ block whose final report was written has every signal net routed.
    ``mcx_dispatch_decide``, "8,437", "14,245", 152.8, 21.8, 811.8, 3.6, "0", met
    ``mcx_key_expand``, "8,745", "15,012", 1079.3, 31.3, 1505.8, 5.3, "0", met
    ``mcx_ghash_stream``, "9,080", "16,066", 1051.3, 19.5, 1294.5, 5.3, "0", met
-   ``mcx_event_wr``, "10,003", "15,018", 219.7, 39.4, 824.9, 7.4, "0", met
+   ``mcx_event_wr``, "15,999", "23,010", 103.0, 40.9, 874.5, 7.4, "0", met
    ``mcx_esp_finish_bank``, "12,744", "35,701", 1009.7, 17.7, 1402.0, 2.0, "0", met
    ``mcx_dispatch_templates``, "12,403", "20,853", 1260.9, 30.9, 1542.0, 6.7, "0", met
    ``mcx_dispatch_checks``, "12,972", "21,413", 1259.8, 34.8, 1511.9, 6.9, "0", met
    ``mcx_stats_counters``, "17,062", "45,323", 255.2, 22.9, 1115.7, 10.0, "0", met
-   ``mcx_egress``, "13,641", "23,069", 515.8, 24.1, 1212.4, 5.0, "0", met
+   ``mcx_egress``, "13,778", "23,101", 549.6, 33.9, 1212.0, 5.2, "0", met
    ``mcx_esp_finish``, "14,873", "37,238", 623.4, 28.7, 1080.0, 4.9, "0", met
    ``mcx_dispatch_ctx``, "14,604", "29,331", 338.9, 22.9, 1100.3, 3.5, "0", met
    ``mcx_cmd_fetch``, "15,095", "21,921", 346.1, 31.1, 1117.3, 7.4, "0", met
    ``mcx_classify``, "15,817", "23,319", 536.1, 33.4, 1317.5, 7.0, "0", met
    ``mcx_seq_out``, "27,682", "42,286", 339.9, 40.1, 891.2, 7.5, "0", met
-   ``mcx_esp_reader``, "15,787", "22,388", 1101.8, 31.8, 1290.1, 7.9, "0", met
+   ``mcx_esp_reader``, "15,867", "22,442", 1087.5, 35.5, 1287.2, 8.2, "0", met
    ``mcx_admission``, "16,859", "22,328", 161.4, 15.8, 850.1, 5.0, "0", met
    ``mcx_ctx_array``, "17,406", "89,122", 169.9, 9.9, 900.7, 9.0, "0", met
    ``mcx_spi_lookup``, "19,985", "26,739", 184.7, 28.7, 1031.5, 5.0, "0", met
@@ -284,12 +284,12 @@ block whose final report was written has every signal net routed.
    ``mcx_commit_tags``, "21,000", "26,113", 479.4, 68.4, 930.6, 8.3, "0", met
    ``mcx_esp_patch``, "25,702", "33,474", 109.5, 48.7, 763.8, 8.8, "0", met
    ``mcx_dispatch_keys``, "25,414", "51,171", 1284.7, 28.8, 1532.3, 8.6, "0", met
-   ``mcx_buf_wr_arb``, "27,547", -, -, -, -, -, -, running
-   ``mcx_sched_lists``, "26,147", -, -, -, -, -, -, running
+   ``mcx_buf_wr_arb``, "27,547", "53,478", 397.0, 36.6, 872.2, 5.7, "0", met
+   ``mcx_sched_lists``, "26,147", "46,340", 434.3, 50.6, 917.4, 8.6, "0", met
    ``mcx_gf128_mul``, "30,708", -, -, -, -, -, -, running
-   ``mcx_mshr``, "34,975", -, -, -, -, -, -, running
-   ``mcx_ingress_wr``, -, -, -, -, -, -, -, not run
-   ``mcx_xbar``, -, -, -, -, -, -, -, not run
+   ``mcx_mshr``, "34,975", "68,961", 330.8, 19.9, 862.6, 5.0, "0", met
+   ``mcx_ingress_wr``, "36,144", -, -, -, -, -, -, running
+   ``mcx_xbar``, "29,253", "66,604", 520.7, 53.5, 1197.3, 6.2, "0", met
    ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
    ``mcx_cmd_exec``, -, -, -, -, -, -, -, not run
    ``mcx_hpow``, -, -, -, -, -, -, -, not run
