@@ -635,7 +635,7 @@ failed access, except that a failed event slot is written again by an
    Write-back, "The line is freed and the SA index is blocked. One ``MEM_ERROR`` event with access code 3 names the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. See `Blocked SAs`_."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
-   Event write, "The event is lost and counted in ``EVENTS_LOST``. Its slot is written again with an ``EVENTS_LOST`` record that counts it, at once after the failure and, if that write fails too, each time a new event is ready, so a slot that always fails is written once for each new event. Records issued after the failed one are kept. ``EVT_PROD`` stops at the failed slot and advances over it and every later record once each has an OKAY response, and records issued meanwhile count against the ring's room as usual."
+   Event write, "The event is lost and counted in ``EVENTS_LOST``. Its slot is written again with an ``EVENTS_LOST`` record that counts it, at once after the failure and, if that write fails too, each time a new event is ready, so a slot that always fails is written at most once for each new event. Records issued after the failed one are kept. ``EVT_PROD`` stops at the failed slot and advances over it and every later record once each has an OKAY response, and records issued meanwhile count against the ring's room as usual."
    MSI write, "Nothing beyond ``STATUS.MEM_ERROR``."
 
 A ``MEM_ERROR`` event is written like every other event and is lost and

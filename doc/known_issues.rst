@@ -17,8 +17,6 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
-   ``top_mem_error_writes``, "The event write step expects the failed slot to be written again at once with an ``EVENTS_LOST`` record of one. The event writer of this build leaves the slot empty until the next event, so ``EVT_PROD`` stops short of it."
-   ``top_mem_error_events``, "Written for the same rule of a failed event write. The event writer of this build loses the records issued after a refused slot, so the test fails at its first one."
    ``top_isolation_miss_storm_deep``, "The cached tenants stay within the isolation limits (0.07 % and 73 cycles), but the check that every storm packet has its own context fill fails, with 632 fills for 778 frames. Each thrasher may hold 600 pages of waiting packets, more than its 120 SAs, so packets of one SA can wait together and share a fill, which is a merged miss and not a hit. The ports cannot tell the two apart. The test needs more SAs per thrasher than packets it can hold."
 
 Weaknesses found in the design
@@ -29,7 +27,7 @@ Weaknesses found in the design
    :widths: 15, 45, 40
 
    Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order. The fix would park the waiting packet and every later packet of its tenant in a small FIFO, mask the tenant's outbound queue out of DRR meanwhile, and key the key store by a handle so that parked packets can leave out of order. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
-   Event writer, "One failed event write loses every event record issued after it, up to seven, even when their writes succeed. They are counted in ``EVENTS_LOST``. The event that follows a failed ``EVENTS_LOST`` record is lost and counted too.", Keeping copies to write again would cost area. Until a new event arrives the count is seen only in the ``EVENTS_LOST`` register.
+   Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
    Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap or the occupancy cap, so the occupancy cap does not bound a tenant's cached footprint. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."

@@ -356,7 +356,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
-   "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
+   "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``, ``top_mem_error_events``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
    "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
