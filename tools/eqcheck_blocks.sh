@@ -4,7 +4,7 @@ set -uo pipefail
 
 usage() {
   echo "usage: tools/eqcheck_blocks.sh --dir BLOCKS_DIR --out DIR [--netlist routed|synthesized] [--blocks \"a b\"]" >&2
-  echo "       [--wall SECONDS] [--threads N] [--mutant yes|no]" >&2
+  echo "       [--wall SECONDS] [--threads N] [--jobs N] [--mutant yes|no]" >&2
   exit 2
 }
 
@@ -14,6 +14,7 @@ kind=routed
 blocks=""
 wall=1800
 threads=3
+jobs=1
 mutant_run=yes
 while [ $# -gt 0 ]; do
   case "$1" in
@@ -23,6 +24,7 @@ while [ $# -gt 0 ]; do
     --blocks) blocks="$2"; shift 2 ;;
     --wall) wall="$2"; shift 2 ;;
     --threads) threads="$2"; shift 2 ;;
+    --jobs) jobs="$2"; shift 2 ;;
     --mutant) mutant_run="$2"; shift 2 ;;
     *) usage ;;
   esac
@@ -30,6 +32,7 @@ done
 [ -n "$dir" ] && [ -n "$out" ] || usage
 case "$kind" in routed|synthesized) ;; *) usage ;; esac
 case "$mutant_run" in yes|no) ;; *) usage ;; esac
+[[ "$jobs" =~ ^[1-9][0-9]*$ ]] || usage
 tools=$(cd "$(dirname "$0")" && pwd)
 [ -d "$dir" ] && dir=$(cd "$dir" && pwd)
 mkdir -p "$out"
@@ -66,10 +69,34 @@ if [ ${#manifests[@]} = 0 ]; then
   exit 1
 fi
 
-failed=0
-rows=()
-passed=()
+# Prove one block and leave its row, and the cell count of a pass, in files of their own
+check_block() {
+  local index=$1 manifest=$2 block=$3 netlist=$4 commit=$5 root=$6 status result cells seconds open_values
+  shift 6
+  if [ "$jobs" = 1 ]; then
+    (cd "$root" && "$tools/eqcheck.sh" "$@")
+    status=$?
+  else
+    (cd "$root" && "$tools/eqcheck.sh" "$@") > "$out/logs/$block.log" 2>&1
+    status=$?
+    grep -E "^eqcheck [^ ]+: (FAIL|.* after [0-9]+s)" "$out/logs/$block.log"
+  fi
+  [ -f "$out/$block/result.txt" ] && echo "rtl_commit $(git rev-parse "$commit^{commit}")" >> "$out/$block/result.txt"
+  result=$(field "$out/$block/result.txt" result 2>/dev/null)
+  cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
+  seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
+  open_values=$(field "$out/$block/result.txt" open_values 2>/dev/null)
+  echo "$block $netlist ${commit:0:10} ${cells:--} ${seconds:-0} ${open_values:--} ${result:-failed}" > "$out/rows/$index"
+  [ $status = 0 ] && echo "$cells $manifest" > "$out/passed/$index"
+}
+
+rm -rf "$out/rows" "$out/passed" "$out/logs"
+mkdir -p "$out/rows" "$out/passed" "$out/logs"
+[ "$jobs" = 1 ] || echo "eqcheck: ${#manifests[@]} blocks, $jobs at a time, logs in $out/logs"
+index=0
 for manifest in "${manifests[@]}"; do
+  index=$((index + 1))
+  row=$out/rows/$(printf '%04d' $index)
   folder=$(dirname "$manifest")
   block=$(field "$manifest" block)
   top=$(field "$manifest" top)
@@ -80,49 +107,58 @@ for manifest in "${manifests[@]}"; do
   stages=$(field "$manifest" stages)
   if [ -z "$block" ] || [ -z "$top" ] || [ -z "$lists" ] || [ -z "$netlist" ]; then
     echo "eqcheck: FAIL, $manifest lacks block, top, lists or $kind"
-    rows+=("${block:-?} - - - 0 - unreadable")
-    failed=$((failed + 1))
+    echo "${block:-?} - - - 0 - unreadable" > "$row"
     continue
   fi
 
   if [ ! -s "$folder/$netlist" ]; then
     echo "eqcheck $block: FAIL, $folder/$netlist is missing"
-    rows+=("$block $netlist - - 0 - no-$kind-netlist")
-    failed=$((failed + 1))
+    echo "$block $netlist - - 0 - no-$kind-netlist" > "$row"
     continue
   fi
 
-  # Hand the block to the single check, with the RTL it was built from
+  # Take the RTL the block was built from, before any job starts, so no two jobs unpack one commit
   commit=$(field "$manifest" commit)
   if [ -z "$commit" ]; then
     echo "eqcheck $block: FAIL, $manifest names no commit, so the RTL of its netlist is unknown"
-    rows+=("$block $netlist - - 0 - no-commit")
-    failed=$((failed + 1))
+    echo "$block $netlist - - 0 - no-commit" > "$row"
     continue
   fi
   if ! root=$(rtl_root "$manifest"); then
     echo "eqcheck $block: FAIL, no RTL at commit $commit"
-    rows+=("$block $netlist ${commit:0:10} - 0 - no-rtl-at-commit")
-    failed=$((failed + 1))
+    echo "$block $netlist ${commit:0:10} - 0 - no-rtl-at-commit" > "$row"
     continue
   fi
   echo "eqcheck $block: RTL of commit $commit in $root"
   args=(--top "$top" --netlist "$folder/$netlist" --out "$out/$block" --params "${params:--}"
     --macros "${macros:-rtl/macros.f}" --wall "$wall" --threads "$threads")
   [ -n "$stages" ] && [ -d "$folder/$stages" ] && args+=(--stages "$folder/$stages")
-  # shellcheck disable=SC2086
-  (cd "$root" && "$tools/eqcheck.sh" "${args[@]}" $lists)
-  status=$?
-  [ -f "$out/$block/result.txt" ] && echo "rtl_commit $(git rev-parse "$commit^{commit}")" >> "$out/$block/result.txt"
-  result=$(field "$out/$block/result.txt" result 2>/dev/null)
-  cells=$(field "$out/$block/result.txt" cells 2>/dev/null)
-  seconds=$(field "$out/$block/result.txt" seconds 2>/dev/null)
-  open_values=$(field "$out/$block/result.txt" open_values 2>/dev/null)
-  rows+=("$block $netlist ${commit:0:10} ${cells:--} ${seconds:-0} ${open_values:--} ${result:-failed}")
-  if [ $status != 0 ]; then
-    failed=$((failed + 1))
+
+  # Hand the block to the single check, in the background when several run at once
+  if [ "$jobs" = 1 ]; then
+    # shellcheck disable=SC2086
+    check_block "$(basename "$row")" "$manifest" "$block" "$netlist" "$commit" "$root" "${args[@]}" $lists
   else
-    passed+=("$cells $manifest")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    echo "eqcheck $block: started, log in $out/logs/$block.log"
+    # shellcheck disable=SC2086
+    check_block "$(basename "$row")" "$manifest" "$block" "$netlist" "$commit" "$root" "${args[@]}" $lists &
+  fi
+done
+wait
+
+# Collect the rows in block order
+rows=()
+passed=()
+failed=0
+for row in "$out"/rows/*; do
+  rows+=("$(cat "$row")")
+  if [ -f "$out/passed/$(basename "$row")" ]; then
+    passed+=("$(cat "$out/passed/$(basename "$row")")")
+  else
+    failed=$((failed + 1))
   fi
 done
 

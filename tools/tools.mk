@@ -92,6 +92,7 @@ EQCHECK_BLOCKS ?=
 EQCHECK_WALL ?= 1800
 EQCHECK_THREADS ?= 3
 EQCHECK_MUTANT ?= yes
+EQCHECK_JOBS ?= 1
 GLS_NETLIST ?= $(BUILD)/synth/mcx_top/mcx_top.v
 GLS_TEST ?= top_smoke_outbound
 GLS_SEED ?= 1
@@ -104,7 +105,7 @@ GLS_UNITS ?=
 eqcheck:
 	tools/eqcheck_blocks.sh --dir $(EQCHECK_DIR) --out $(BUILD)/eqcheck --netlist $(EQCHECK_NETLIST) \
 	  --blocks "$(EQCHECK_BLOCKS)" --wall $(EQCHECK_WALL) --threads $(EQCHECK_THREADS) \
-	  --mutant $(EQCHECK_MUTANT)
+	  --jobs $(EQCHECK_JOBS) --mutant $(EQCHECK_MUTANT)
 
 # Run a top-level test on the netlist of mcx_top from unknown state
 .PHONY: gls
