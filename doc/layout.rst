@@ -166,7 +166,7 @@ the engine's longest logic per stage and its largest shares of cells:
   the design and which every lane repeats (two blocks of 14 rounds and three
   multipliers a lane, six lanes, and one of each in the command manager's
   H-power unit). At the cell counts of the synthesis step of ``make pnr``
-  (5,622 and 30,770) their 169 and 19 copies make up about 1.5 million of the
+  (5,622 and 30,708) their 169 and 19 copies make up about 1.5 million of the
   engine's 4.3 million cells,
 * the ESP reader, the key expansion and the H-power unit, which use the same
   logic in their own context,
@@ -286,17 +286,52 @@ block whose final report was written has every signal net routed.
    ``mcx_dispatch_keys``, "25,414", "51,171", 1284.7, 28.8, 1532.3, 8.6, "0", met
    ``mcx_buf_wr_arb``, "27,547", "53,478", 397.0, 36.6, 872.2, 5.7, "0", met
    ``mcx_sched_lists``, "26,147", "46,340", 434.3, 50.6, 917.4, 8.6, "0", met
-   ``mcx_gf128_mul``, "30,708", -, -, -, -, -, -, running
+   ``mcx_gf128_mul``, "30,708", "33,677", 855.7, 50.3, 1347.5, 8.7, "0", met
    ``mcx_mshr``, "34,975", "68,961", 330.8, 19.9, 862.6, 5.0, "0", met
-   ``mcx_ingress_wr``, "36,144", -, -, -, -, -, -, running
+   ``mcx_ingress_wr``, "36,144", "54,906", 500.8, 33.2, 1117.1, 6.5, "0", met
    ``mcx_xbar``, "29,253", "66,604", 520.7, 53.5, 1197.3, 6.2, "0", met
-   ``mcx_cache_tags``, -, -, -, -, -, -, -, not run
-   ``mcx_cmd_exec``, -, -, -, -, -, -, -, not run
+   ``mcx_cache_tags``, "33,758", -, -, -, -, -, -, running
+   ``mcx_cmd_exec``, "36,321", -, -, -, -, -, -, running
    ``mcx_hpow``, -, -, -, -, -, -, -, not run
    ``mcx_parser``, "98,803", "168,468", 429.6, 29.7, 1253.6, 2.6, "0", met
 
-A block marked "not run" or "running" had no finished layout when the table
-was taken.
+Each block was synthesized from the RTL of the commit named in its
+``rtl.txt``. The RTL of the layout blocks did not change between those
+commits, except that ``mcx_xbar``, ``mcx_esp_reader``, ``mcx_egress`` and
+``mcx_event_wr`` were laid out from the crossbar and event writer changes
+(commit ``11fe784``).
+
+The routed repair of ``pnr/detail_route_post.tcl`` was added while the
+blocks ran. Eleven blocks went through it from the start (``mcx_buf_wr_arb``,
+``mcx_event_wr``, ``mcx_egress``, ``mcx_esp_reader``, ``mcx_xbar``,
+``mcx_sched_lists``, ``mcx_gf128_mul``, ``mcx_ingress_wr``,
+``mcx_cache_tags``, ``mcx_cmd_exec`` and ``mcx_hpow``), and two were taken on
+from their own global routing through it. ``mcx_ctx_array`` had missed hold
+at the slow corner by 6.8 ps without it, on a path from a register-file macro
+into a register, and ``mcx_mshr`` had stopped at detailed routing because its
+run started before the step was complete. The other blocks did not go through
+it, and their final reports meet every target. Note that the extraction of
+the repair step finds more hold violations than the final report does. It
+found hold misses of 0.5 to 44.0 ps in every block that went through it but
+``mcx_esp_reader``, among them 27.4 ps in ``mcx_ctx_array``, where the final
+report of a routing from the same global routing gave 6.8 ps. The step
+therefore changed nearly every block that went through it, and it would
+likely change the blocks laid out without it.
+
+Most of the growth from the synthesized to the routed netlist is hold and
+port buffers. Across the blocks, 572,317 synthesized cells became about one
+million routed cells, with 228,315 hold buffers and 103,842 buffers at the
+ports. Every data input needs hold buffers, because its minimum delay (47 ps)
+is less than the clock uncertainty of 50 ps and the hold time of the
+register, and registers that feed each other directly need them at the fast
+corner as well. In the blocks with RAM macros the clock tree reaches the
+macros up to 365 ps before the registers (``mcx_stats_counters``,
+``mcx_ctx_array`` 360 ps, ``mcx_seq_window`` 315 ps), so each macro read path
+is padded for hold. Blocks without macros have a skew of 15 ps or less.
+
+Each block took 40 s to about 23 minutes on one core, and ``mcx_parser``
+16 minutes on two, with two or three blocks running beside simulations on
+eight cores.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -322,95 +357,85 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below were measured with ``make eqcheck`` on the routed
-netlists of the current layouts, each against the RTL that the layout was
-built from. The ``rtl.txt`` files of these layouts name no commit yet, so each
-block was checked from a copy of ``rtl/`` at the commit its layout used. Where a block has no routed netlist yet, its synthesized netlist
-was checked with ``make eqcheck EQCHECK_NETLIST=synthesized`` where one
-existed. Cells are counted in the checked netlist, macros included. A block
-marked ``listed`` holds values that its RTL leaves unknown, and is proved with
-those values free.
+The results below were measured with ``make eqcheck
+EQCHECK_BLOCKS=<block>`` on three threads, on the routed netlist of each
+layout in the results table above, against the RTL of the commit in its
+``rtl.txt``. Cells are counted in the checked netlist, macros included. RTL
+unknowns counts the places where the RTL leaves a value unknown, which are
+proved with those values free.
 
 .. csv-table::
-   :header: Block, Netlist, Cells, RTL unknowns, Result, Time (s)
-   :widths: 25, 12, 12, 12, 27, 12
+   :header: Block, Netlist, RTL commit, Cells, RTL unknowns, Result, Time (s)
+   :widths: 24, 10, 10, 10, 10, 24, 10
 
-   ``mcx_admission``, -, -, -, No routed netlist, -
-   ``mcx_aes_round``, -, -, -, No routed netlist, -
-   ``mcx_arb_prio``, routed, 13, none, Equal, 11
-   ``mcx_arb_rr``, routed, 35, none, Equal, 20
-   ``mcx_axi_master``, -, -, -, No routed netlist, -
-   ``mcx_buf_links``, -, -, -, No routed netlist, -
-   ``mcx_buf_wr_arb``, -, -, -, No routed netlist, -
-   ``mcx_cache_decide``, routed, "4,235", none, Equal, 65
-   ``mcx_cache_tags``, -, -, -, No routed netlist, -
-   ``mcx_classify``, -, -, -, No routed netlist, -
-   ``mcx_cmd_exec``, -, -, -, No routed netlist, -
-   ``mcx_cmd_fetch``, -, -, -, No routed netlist, -
-   ``mcx_commit_decide``, routed, 96, none, Equal, 3
-   ``mcx_commit_finish``, -, -, -, No routed netlist, -
-   ``mcx_commit_link``, -, -, -, No routed netlist, -
-   ``mcx_commit_pool``, -, -, -, No routed netlist, -
-   ``mcx_commit_tags``, -, -, -, No routed netlist, -
-   ``mcx_commit_unsent``, routed, 365, none, Equal, 4
-   ``mcx_crc32``, routed, 344, none, Equal, 3
-   ``mcx_ctx_array``, synthesized, "17,579", listed, No routed netlist, synthesized Equal, 195
-   ``mcx_dispatch_checks``, -, -, -, No routed netlist, -
-   ``mcx_dispatch_ctx``, -, -, -, No routed netlist, -
-   ``mcx_dispatch_decide``, synthesized, "8,437", listed, No routed netlist, synthesized Equal, 37
-   ``mcx_dispatch_handoff``, routed, "4,411", listed, Equal, 11
-   ``mcx_dispatch_keys``, -, -, -, No routed netlist, -
-   ``mcx_dispatch_templates``, -, -, -, No routed netlist, -
-   ``mcx_drr_dir``, -, -, -, No routed netlist, -
-   ``mcx_egress``, synthesized, "13,678", listed, No routed netlist, synthesized Equal, 74
-   ``mcx_esp_cells``, routed, "11,939", none, Equal, 11
-   ``mcx_esp_finish``, -, -, -, No routed netlist, -
-   ``mcx_esp_finish_bank``, -, -, -, No routed netlist, -
-   ``mcx_esp_hdr``, -, -, -, No routed netlist, -
-   ``mcx_esp_icv_place``, routed, "4,650", none, Equal, 5
-   ``mcx_esp_patch``, -, -, -, No routed netlist, -
-   ``mcx_esp_reader``, -, -, -, No routed netlist, -
-   ``mcx_event_wr``, -, -, -, No routed netlist, -
-   ``mcx_ffs_from``, routed, 857, none, Equal, 3
-   ``mcx_fifo``, routed, 219, none, Equal, 21
-   ``mcx_fifo_ram``, -, -, -, No routed netlist, -
-   ``mcx_gf128_mul``, -, -, -, No routed netlist, -
-   ``mcx_ghash_stream``, routed, "22,555", none, Equal, 16
-   ``mcx_hpow``, synthesized, "38,260", listed, No routed netlist, synthesized Equal, 119
-   ``mcx_ingress_wr``, routed, "75,833", listed, Equal, 62
-   ``mcx_key_expand``, -, -, -, No routed netlist, -
-   ``mcx_mshr``, -, -, -, No routed netlist, -
-   ``mcx_parser``, routed, "182,903", listed, Equal, 475
-   ``mcx_ram_1r1w``, synthesized, 45, none, No routed netlist, synthesized Equal, 5
-   ``mcx_ram_sp``, routed, 181, listed, Equal, 20
-   ``mcx_reg_slice``, routed, 100, none, Equal, 1
-   ``mcx_regs``, -, -, -, No routed netlist, -
-   ``mcx_sched_lists``, -, -, -, No routed netlist, -
-   ``mcx_seq_out``, -, -, -, No routed netlist, -
-   ``mcx_seq_window``, routed, "45,953", listed, Equal, 176
-   ``mcx_spi_lookup``, -, -, -, No routed netlist, -
-   ``mcx_stats_counters``, -, -, -, No routed netlist, -
-   ``mcx_stats_summary``, -, -, -, No routed netlist, -
-   ``mcx_token_bucket``, routed, "34,132", none, Equal, 109
-   ``mcx_xbar``, -, -, -, No routed netlist, -
+   ``mcx_admission``, routed, ba19d21, "22,328", none, Equal, 39
+   ``mcx_aes_round``, routed, 9d4a72d, "6,046", none, Equal, 5
+   ``mcx_arb_prio``, routed, 5fae08c, 13, none, Equal, 4
+   ``mcx_arb_rr``, routed, 5fae08c, 35, none, Equal, 2
+   ``mcx_axi_master``, routed, 9d4a72d, "15,038", none, Equal, 20
+   ``mcx_buf_links``, routed, 9d4a72d, "5,471", none, Equal, 7
+   ``mcx_buf_wr_arb``, routed, f4e341b, "53,478", none, Equal, 16
+   ``mcx_cache_decide``, routed, 9d4a72d, "4,275", none, Equal, 8
+   ``mcx_cache_tags``, -, -, -, -, Not checked yet, -
+   ``mcx_classify``, routed, ba19d21, "23,319", none, Equal, 6
+   ``mcx_cmd_exec``, -, -, -, -, Not checked yet, -
+   ``mcx_cmd_fetch``, routed, ba19d21, "21,921", none, Equal, 7
+   ``mcx_commit_decide``, routed, 9d4a72d, 96, none, Equal, 2
+   ``mcx_commit_finish``, routed, 9d4a72d, "6,253", none, Equal, 6
+   ``mcx_commit_link``, routed, 9d4a72d, "10,200", none, Equal, 5
+   ``mcx_commit_pool``, routed, 9d4a72d, "10,261", none, Equal, 18
+   ``mcx_commit_tags``, routed, ba19d21, "26,113", none, Equal, 24
+   ``mcx_commit_unsent``, routed, 9d4a72d, 330, none, Equal, 5
+   ``mcx_crc32``, routed, 9d4a72d, 344, none, Equal, 5
+   ``mcx_ctx_array``, routed, ba19d21, "89,079", none, Equal, 52
+   ``mcx_dispatch_checks``, routed, 9d4a72d, "21,413", 1, Equal, 7
+   ``mcx_dispatch_ctx``, routed, ba19d21, "29,331", none, Equal, 6
+   ``mcx_dispatch_decide``, routed, 9d4a72d, "14,245", 1, Equal, 4
+   ``mcx_dispatch_handoff``, routed, 9d4a72d, "3,519", 2, Equal, 7
+   ``mcx_dispatch_keys``, routed, ba19d21, "51,171", 2, Equal, 32
+   ``mcx_dispatch_templates``, routed, 9d4a72d, "20,853", 1, Equal, 8
+   ``mcx_drr_dir``, routed, 9d4a72d, "6,303", none, Equal, 5
+   ``mcx_egress``, routed, 11fe784, "23,101", none, Equal, 9
+   ``mcx_esp_cells``, routed, 9d4a72d, "8,064", none, Equal, 6
+   ``mcx_esp_finish``, routed, ba19d21, "37,238", 1, Equal, 10
+   ``mcx_esp_finish_bank``, routed, 7876ef5, "35,701", none, Equal, 13
+   ``mcx_esp_hdr``, routed, 9d4a72d, "13,081", none, Equal, 45
+   ``mcx_esp_icv_place``, routed, 9d4a72d, "4,650", none, Equal, 8
+   ``mcx_esp_patch``, routed, ba19d21, "33,474", none, Equal, 34
+   ``mcx_esp_reader``, routed, 11fe784, "22,442", 1, Equal, 5
+   ``mcx_event_wr``, routed, 11fe784, "23,010", none, Equal, 9
+   ``mcx_ffs_from``, routed, 9d4a72d, 857, none, Equal, 5
+   ``mcx_fifo``, routed, 9d4a72d, 218, none, Equal, 2
+   ``mcx_fifo_ram``, routed, 9d4a72d, "3,045", 1, Equal, 7
+   ``mcx_gf128_mul``, routed, 11fe784, "33,677", none, Equal, 39
+   ``mcx_ghash_stream``, routed, 9d4a72d, "16,066", none, Equal, 4
+   ``mcx_hpow``, -, -, -, -, Not checked yet, -
+   ``mcx_ingress_wr``, routed, 11fe784, "54,906", 1, Equal, 55
+   ``mcx_key_expand``, routed, 9d4a72d, "15,012", 1, Equal, 4
+   ``mcx_mshr``, -, -, -, -, Not checked yet, -
+   ``mcx_parser``, routed, 5fae08c, "168,468", 1, Equal, 136
+   ``mcx_ram_1r1w``, routed, 5fae08c, 708, none, Equal, 3
+   ``mcx_ram_sp``, routed, 5fae08c, 181, none, Equal, 7
+   ``mcx_reg_slice``, routed, 5fae08c, 99, none, Equal, 3
+   ``mcx_regs``, routed, 9d4a72d, "6,560", none, Equal, 12
+   ``mcx_sched_lists``, routed, 11fe784, "46,340", 1, Equal, 213
+   ``mcx_seq_out``, routed, ba19d21, "42,286", 1, Equal, 41
+   ``mcx_seq_window``, routed, ba19d21, "40,795", none, Equal, 18
+   ``mcx_spi_lookup``, routed, ba19d21, "26,739", 1, Equal, 20
+   ``mcx_stats_counters``, routed, 9d4a72d, "45,323", 1, Equal, 43
+   ``mcx_stats_summary``, routed, ba19d21, "22,396", none, Equal, 13
+   ``mcx_token_bucket``, routed, ba19d21, "33,122", none, Equal, 48
+   ``mcx_xbar``, routed, 11fe784, "66,604", none, Equal, 93
 
-Of the 58 blocks of the layout, 18 had a routed netlist when this table was
-taken, and every one of them is proved equal to its RTL. The synthesized
-netlists of 5 more (``mcx_ctx_array``, ``mcx_dispatch_decide``,
-``mcx_egress``, ``mcx_hpow`` and ``mcx_ram_1r1w``) are proved equal. The
-remaining 35 blocks had no finished layout at that time, because they were
-still queued or running, or because the router left DRC violations and wrote
-no final report. They have no answer and count as failures of ``make
-eqcheck``. The routed netlists of ``mcx_ram_1r1w`` (484 cells) and
-``mcx_buf_links`` (4,067 cells), whose layouts left DRC violations and wrote
-no final report, were checked all the same, and both are equal to their RTL.
+Of the 58 blocks, 54 are proved equal to their RTL on the layouts above.
+A block marked "not checked yet" had no result from the checker when this
+table was taken.
 
-The changed gate was found in every run but one, on blocks of 13 to 75,833
-cells (``mcx_ingress_wr``), in 1 to 339 s. The exception is ``mcx_parser``,
-which was checked on its own. With its changed gate the checker found neither
-a proof nor a difference within 1,216 s and gave no answer, so that run of
-``make eqcheck`` failed. A changed gate in a block of that size can therefore
-go unreported.
+The changed-gate check ran on ``mcx_arb_prio``, the smallest passed block with
+a gate. Its first ``AND2x2`` was replaced by an ``OR2x2`` in a copy of the
+routed netlist, and the checker found the difference in 5 s. In an earlier
+run the checker gave no answer within 1,216 s on a changed gate in
+``mcx_parser``, so a changed gate in a block of that size can go unreported.
 
 You run the gate-level test with ``make gls`` after ``make synth``. It
 compiles the top-level testbench against ``build/synth/mcx_top/mcx_top.v``
