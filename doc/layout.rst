@@ -290,10 +290,14 @@ block whose final report was written has every signal net routed.
    ``mcx_mshr``, "34,975", "68,961", 330.8, 19.9, 862.6, 5.0, "0", met
    ``mcx_ingress_wr``, "36,144", "54,906", 500.8, 33.2, 1117.1, 6.5, "0", met
    ``mcx_xbar``, "29,253", "66,604", 520.7, 53.5, 1197.3, 6.2, "0", met
-   ``mcx_cache_tags``, "33,758", -, -, -, -, -, -, running
-   ``mcx_cmd_exec``, "36,321", -, -, -, -, -, -, running
-   ``mcx_hpow``, -, -, -, -, -, -, -, not run
+   ``mcx_cache_tags``, "33,758", "40,880", 247.8, 50.4, 820.2, 8.2, "0", met
+   ``mcx_cmd_exec``, "36,321", "83,503", 344.7, 18.0, 1097.2, 7.0, "0", met
+   ``mcx_hpow``, "38,363", "44,459", 1019.9, 41.4, 1558.4, 8.1, "0", met
    ``mcx_parser``, "98,803", "168,468", 429.6, 29.7, 1253.6, 2.6, "0", met
+
+All 58 blocks meet every target: every signal net is routed, the router
+reports no DRC violation, and setup and hold slack are positive at both
+corners. ``scripts/pnr_report.py`` passes on all of them.
 
 Each block was synthesized from the RTL of the commit named in its
 ``rtl.txt``. The RTL of the layout blocks did not change between those
@@ -310,18 +314,18 @@ from their own global routing through it. ``mcx_ctx_array`` had missed hold
 at the slow corner by 6.8 ps without it, on a path from a register-file macro
 into a register, and ``mcx_mshr`` had stopped at detailed routing because its
 run started before the step was complete. The other blocks did not go through
-it, and their final reports meet every target. Note that the extraction of
-the repair step finds more hold violations than the final report does. It
-found hold misses of 0.5 to 44.0 ps in every block that went through it but
-``mcx_esp_reader``, among them 27.4 ps in ``mcx_ctx_array``, where the final
-report of a routing from the same global routing gave 6.8 ps. The step
-therefore changed nearly every block that went through it, and it would
-likely change the blocks laid out without it.
+it, and their final reports meet every target. Note that the timing of the repair step and that of the final report
+disagree. The step sees less hold slack and more setup slack, for example
+2.9 ps of hold and 1,211.9 ps of setup in ``mcx_esp_reader``, where the final
+report gives 8.2 ps and 1,087.5 ps, and it saw a hold miss of 27.4 ps in
+``mcx_ctx_array`` where the final report of a routing from the same global
+routing gave 6.8 ps. The final report decides. The step found hold misses of
+0.5 to 44.0 ps in every block that went through it but ``mcx_esp_reader``
+and repaired them, so it would likely change the blocks laid out without it.
 
 Most of the growth from the synthesized to the routed netlist is hold and
-port buffers. Across the blocks, 572,317 synthesized cells became about one
-million routed cells, with 228,315 hold buffers and 103,842 buffers at the
-ports. Every data input needs hold buffers, because its minimum delay (47 ps)
+port buffers. Across the blocks, 871,746 synthesized cells became 1,503,444
+routed cells, with 325,885 hold buffers and 167,030 buffers at the ports. Every data input needs hold buffers, because its minimum delay (47 ps)
 is less than the clock uncertainty of 50 ps and the hold time of the
 register, and registers that feed each other directly need them at the fast
 corner as well. In the blocks with RAM macros the clock tree reaches the
@@ -329,9 +333,10 @@ macros up to 365 ps before the registers (``mcx_stats_counters``,
 ``mcx_ctx_array`` 360 ps, ``mcx_seq_window`` 315 ps), so each macro read path
 is padded for hold. Blocks without macros have a skew of 15 ps or less.
 
-Each block took 40 s to about 23 minutes on one core, and ``mcx_parser``
-16 minutes on two, with two or three blocks running beside simulations on
-eight cores.
+Each block took about one minute (``mcx_commit_unsent``) to 23 minutes
+(``mcx_ctx_array``) on one core, and ``mcx_parser`` 16 minutes on two, with
+two or three blocks running beside simulations on eight cores. All blocks
+together took 18,542 s.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -376,9 +381,9 @@ proved with those values free.
    ``mcx_buf_links``, routed, 9d4a72d, "5,471", none, Equal, 7
    ``mcx_buf_wr_arb``, routed, f4e341b, "53,478", none, Equal, 16
    ``mcx_cache_decide``, routed, 9d4a72d, "4,275", none, Equal, 8
-   ``mcx_cache_tags``, -, -, -, -, Not checked yet, -
+   ``mcx_cache_tags``, routed, bc9446a, "40,880", 1, Equal, 42
    ``mcx_classify``, routed, ba19d21, "23,319", none, Equal, 6
-   ``mcx_cmd_exec``, -, -, -, -, Not checked yet, -
+   ``mcx_cmd_exec``, routed, bc9446a, "83,503", 1, Equal, 19
    ``mcx_cmd_fetch``, routed, ba19d21, "21,921", none, Equal, 7
    ``mcx_commit_decide``, routed, 9d4a72d, 96, none, Equal, 2
    ``mcx_commit_finish``, routed, 9d4a72d, "6,253", none, Equal, 6
@@ -387,7 +392,7 @@ proved with those values free.
    ``mcx_commit_tags``, routed, ba19d21, "26,113", none, Equal, 24
    ``mcx_commit_unsent``, routed, 9d4a72d, 330, none, Equal, 5
    ``mcx_crc32``, routed, 9d4a72d, 344, none, Equal, 5
-   ``mcx_ctx_array``, routed, ba19d21, "89,079", none, Equal, 52
+   ``mcx_ctx_array``, routed, ba19d21, "89,122", none, Equal, 71
    ``mcx_dispatch_checks``, routed, 9d4a72d, "21,413", 1, Equal, 7
    ``mcx_dispatch_ctx``, routed, ba19d21, "29,331", none, Equal, 6
    ``mcx_dispatch_decide``, routed, 9d4a72d, "14,245", 1, Equal, 4
@@ -409,10 +414,10 @@ proved with those values free.
    ``mcx_fifo_ram``, routed, 9d4a72d, "3,045", 1, Equal, 7
    ``mcx_gf128_mul``, routed, 11fe784, "33,677", none, Equal, 39
    ``mcx_ghash_stream``, routed, 9d4a72d, "16,066", none, Equal, 4
-   ``mcx_hpow``, -, -, -, -, Not checked yet, -
+   ``mcx_hpow``, routed, 1ecf08b, "44,459", 1, Equal, 12
    ``mcx_ingress_wr``, routed, 11fe784, "54,906", 1, Equal, 55
    ``mcx_key_expand``, routed, 9d4a72d, "15,012", 1, Equal, 4
-   ``mcx_mshr``, -, -, -, -, Not checked yet, -
+   ``mcx_mshr``, routed, 037bf20, "68,961", 1, Equal, 47
    ``mcx_parser``, routed, 5fae08c, "168,468", 1, Equal, 136
    ``mcx_ram_1r1w``, routed, 5fae08c, 708, none, Equal, 3
    ``mcx_ram_sp``, routed, 5fae08c, 181, none, Equal, 7
@@ -427,7 +432,7 @@ proved with those values free.
    ``mcx_token_bucket``, routed, ba19d21, "33,122", none, Equal, 48
    ``mcx_xbar``, routed, 11fe784, "66,604", none, Equal, 93
 
-Of the 58 blocks, 54 are proved equal to their RTL on the layouts above.
+Of the 58 blocks, 58 are proved equal to their RTL on the layouts above.
 A block marked "not checked yet" had no result from the checker when this
 table was taken.
 
