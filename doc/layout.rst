@@ -42,9 +42,9 @@ following files:
    ``synth/<top>.v``, "The synthesized netlist, with its log and the inner stages that guide the equivalence checker."
    ``flow/``, "The flow's own results, logs and reports."
    ``6_final.v``, The routed netlist.
-   ``rtl.txt``, "The top, its parameters and its RTL file lists, for the equivalence check of the routed netlist."
+   ``rtl.txt``, "The commit, the top, its parameters and its RTL file lists, for the equivalence check of the routed netlist."
    ``summary.txt``, "The worst setup and hold path at each corner, with start and end, and the count of unrouted signal nets."
-   ``route.log``, ``route_drc.rpt``, "The router's log and its list of DRC violations."
+   "``route.log``, ``route_drc.rpt``", "The router's log and its list of DRC violations."
 
 Once every block has run, ``scripts/pnr_report.py`` reads these files and
 prints one line per block and corner with the worst setup and hold slack, the
