@@ -36,7 +36,7 @@ SYNTH_SDC ?= syn/mcx.sdc
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_MEMORY_MAX_BITS ?= 4096
 SYNTH_TOPS ?=
-SYNTH_KEEP ?= mcx_gcm_lane,mcx_sa_cache
+SYNTH_KEEP ?= mcx_gcm_lane
 SYNTH_MOCK_LARGE_MEMORIES ?= 0
 SYNTH_OPTIONS = --sdc $(SYNTH_SDC) --macros rtl/macros.f --threads $(SYNTH_THREADS) \
   --memory-bits $(SYNTH_MEMORY_MAX_BITS) $(if $(filter 1,$(SYNTH_MOCK_LARGE_MEMORIES)),--mock-memories)
