@@ -18,8 +18,11 @@ Running it
 You synthesize the full design with ``make synth`` and every unit top listed in
 ``rtl/*/tops`` with ``make synth-units``. Each top gets a folder of its own,
 ``build/synth/<top>``, which holds the netlist, the log with its timing
-reports, and ``summary.txt`` with the figures of the table below. A run fails
-when a source does not build or when the clock is missed.
+reports, and ``summary.txt`` with the figures of the tables below, the five
+worst paths of the estimate and every path of the estimate that fails. A run
+fails when a source does not build or when the clock is missed. The netlist
+is written in both cases, so you can run ``make gls`` on a netlist that misses
+the clock.
 
 The following make variables change a run:
 
@@ -30,7 +33,7 @@ The following make variables change a run:
    ``SYNTH_TOPS``, all, "Unit tops that ``make synth-units`` builds, separated by spaces."
    ``SYNTH_THREADS``, ``nproc``, Threads of one run.
    ``SYNTH_MEMORY_MAX_BITS``, "4,096", Largest array that is built from registers. A larger array stops the run.
-   ``SYNTH_KEEP``, "``mcx_gcm_lane``, ``mcx_sa_cache``", "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept."
+   ``SYNTH_KEEP``, ``mcx_gcm_lane``, "Modules of ``mcx_top`` that are built once for all their instances, with their ports kept, separated by commas."
 
 The limit of 4,096 bits is the one of the layout flow, because arrays above
 it belong behind the RAM wrappers of ``rtl/common``. To time a unit that still
@@ -63,13 +66,13 @@ take the two writes. If each count is split into a sum of adds and a sum of
 unpins, held in two arrays whose difference is the count, each array has a
 single writer. Each array still has three readers in every cycle (the set row,
 the decision slot and the read of its own update), so it must be held three
-times. The six copies come to 128 rows of 80 bits each, twelve
-``fakeregfile_128x64`` tiles of 275 µm² (3,302 µm²), for 10,560 bits of
-state. A RAM has no reset, so each array also needs a flag per row that marks
+times. The six copies come to 128 rows of 80 bits each. The 1R1W wrapper
+tiles them from ``fakeregfile_64x64`` (two rows and two columns of tiles for
+each copy), 24 tiles of 229 µm² (5,504 µm²) for 10,560 bits of state. A RAM has no reset, so each array also needs a flag per row that marks
 it cleared, and every copy needs a bypass of the write made on the edge of its
 read. The flop file, whose default parameters are those of the cache, takes
 8,671 µm² as a unit top (the table below), so the split form would save about
-5,000 µm², 0.5 % of the engine.
+3,200 µm², 0.3 % of the engine.
 
 Two copies would be enough if the read stage handed the counts of its set to
 the decision stage, which would then fold every add and unpin in flight into
@@ -113,14 +116,134 @@ unbuffered nets, so it shows large negative slack where a single gate drives
 the address pins of many macro tiles. Such a net is buffered during placement,
 and the estimate is the figure to compare.
 
+Full design
+-----------
+
+The full design was synthesized twice on the current RTL, each time with six
+threads on a clean checkout of the commit below. The first run built the
+lanes and the cache once. The second built only the lanes once, so the
+borders of the cache were timed with the logic around them, and this is now
+the default of ``SYNTH_KEEP``. The RTL of the two commits differs only in a
+checker. No register array is above the default limit of 4,096 bits apart
+from the pin count file described above, so both runs keep that limit.
+
+.. csv-table::
+   :header: Figure, Lanes and cache built once, Lanes built once
+   :widths: 30, 35, 35
+
+   Commit, ``4a74070``, ``3fcaac0``
+   Make target, "``make synth SYNTH_THREADS=6 SYNTH_KEEP=mcx_gcm_lane,mcx_sa_cache``", ``make synth SYNTH_THREADS=6``
+   Cells, "4,286,941", "4,281,567"
+   Registers, "678,462", "678,402"
+   Area (µm²) with macros, "1,136,149", "1,136,021"
+   Worst slack of the estimate, -36 ps, -32 ps
+   Worst path, "``release_q`` to ``u_cache/rst_n``", "``u_frame.u_reader.slot_bank[13]`` to ``rd.req_bank[13]`` in ``mcx_gcm_lane``"
+   Paths of the estimate with negative slack, 14, 8
+   Run time, "937 s (1,726 s of CPU time)", "710 s (1,729 s of CPU time)"
+   Peak memory, 13.6 GB, 13.7 GB
+
+The second netlist holds 1,151 RAM macros (779 ``fakeregfile_64x64``, 238
+``fakeregfile_32x46``, 122 ``fakeram7_256x256`` and 12 ``fakeram7_2048x39``),
+and the first netlist one ``fakeregfile_32x46`` fewer. The area is about 69,500 µm²
+above the earlier runs, because the 1R1W arrays are now tiled from
+``fakeregfile_64x64`` in place of ``fakeregfile_128x64``.
+
+The second run misses the clock by 32 ps, 1.4 % of the period. Every path of
+its estimate with negative slack is listed below. Slack is in ps, and the
+module is the one whose estimate holds the path, so a name without ``/`` lies
+inside that module.
+
+.. csv-table::
+   :header: Slack, Module, Start, End
+   :widths: 10, 18, 36, 36
+
+   -32.4, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[13]``, ``rd.req_bank[13]`` (port)
+   -32.4, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[14]``, ``rd.req_bank[14]`` (port)
+   -32.3, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[9]``, ``rd.req_bank[9]`` (port)
+   -32.3, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[10]``, ``rd.req_bank[10]`` (port)
+   -12.5, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[4]``, ``g_lane[4].u_lane/link.rd_resp_valid``
+   -12.4, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[3]``, ``g_lane[3].u_lane/link.rd_resp_valid``
+   -11.7, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[5]``, ``g_lane[5].u_lane/link.rd_resp_valid``
+   -11.6, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[1]``, ``g_lane[1].u_lane/link.rd_resp_valid``
+
+Each of these paths is one flop and one inverter on the sending side of a lane
+border, and arrives 126 to 140 ps after the edge. The miss is therefore the
+budget that the estimate leaves the border, because a module that is built
+once is timed in two parts and the far side takes the rest of the period. The
+crossbar needs the bank request of every lane by 108 ps, against 122 ps for
+the page bits in the run before the bank was registered in the reader. The
+lanes need the link response of the buffer by 114 ps.
+
+The border closes when the receiving side starts at a register. For the bank
+request that is a register in the crossbar, or the bank register of the reader
+moved across the border into the crossbar. A register adds a cycle to every
+buffer read, and ``top_latency_1500`` measures 95 of its 96 cycles, so only
+one such cycle is left. The link response needs a register at the link input
+of the lane.
+
+The first run missed by 36 ps on 14 paths. Four of them were the bank
+request of the lanes, 25 ps short. Seven were border paths of the same kind at
+the cache, from its context and blocked answers (``dispatch.resp_ctx``,
+``cmd.resp_ctx``, ``cmd.resp_blocked``) and from the context of the command
+manager into it (``cmd.req_ctx``). The worst was the reset of the cache, which
+takes the release register of the top (``release_q``) while ``rst_n`` masks
+several of its outputs through gates, so its port needed the reset by 255 ps
+and got it at 291 ps. The last two ran from ``events.ready``, which reaches
+the cache at 1,274 ps, to the write-back wait index of its MSHRs. None of the
+paths at the cache remain in the second run.
+
+The estimate reports at most four paths of each kind in each module, so more
+paths of these kinds can fail than are listed.
+
+Gate-level simulation
+---------------------
+
+The netlists of both runs were simulated with ``make gls``, from unknown values
+in every register and without delays. A run passes when the test passes and
+the port check finds every control output known from the first reset on and
+low during reset. The tests take their default ``GLS_NETLIST``, the netlist
+that ``make synth`` wrote on the commit given.
+
+.. csv-table::
+   :header: Commit, Test, Make target, Result, "Edges in reset, after", Run time, Peak memory
+   :widths: 10, 20, 28, 8, 12, 10, 12
+
+   ``4a74070``, ``top_smoke_outbound``, ``make gls``, Pass, "18, 9,678", 91 s, "6,274 MiB"
+   ``4a74070``, ``top_smoke_inbound``, ``make gls GLS_TEST=top_smoke_inbound``, Pass, "18, 7,321", 105 s, "5,562 MiB"
+   ``3fcaac0``, ``top_smoke_outbound``, ``make gls``, Pass, "18, 9,678", 539 s, "4,918 MiB"
+   ``3fcaac0``, ``top_smoke_inbound``, ``make gls GLS_TEST=top_smoke_inbound``, Pass, "18, 7,321", 325 s, "7,438 MiB"
+
+Every test ran on seed 1 only. The runs on ``3fcaac0`` shared the machine with
+a full regression, which explains their longer run times. The runs show reset
+and function, not timing.
+
+What was not run
+----------------
+
+The following checks were not made on either commit.
+
+* No run with more synthesis effort (``--effort 3``), which the tool proposes
+  for a miss within 3 % of the period, because it takes three to six times as
+  long.
+* No timing of the whole design after layout. The layout is done block by
+  block (``doc/layout.rst``), and the paths across the borders of the blocks
+  are timed only in this estimate.
+* No equivalence check of the full netlist. Equivalence is proved on every
+  laid out block instead (``make eqcheck``).
+* No gate-level run with delays, on another seed or of another test.
+* No unit top was synthesized again on these commits. The unit table below
+  holds earlier measurements.
+
 Results of the units
 --------------------
 
 The unit figures were measured with ``make synth-units
-SYNTH_MEMORY_MAX_BITS=32768`` and the full design with ``make synth
 SYNTH_MEMORY_MAX_BITS=32768``. Area is in square micrometres and includes the
 macros. The worst path is given by the names of its start and end in the
-netlist, where ``/`` separates a module that is built once.
+netlist. The row of ``mcx_sa_cache`` was measured again on commit
+``53e1bac``, whose cache RTL is that of ``3fcaac0``, with the default array
+limit (``make synth-units SYNTH_TOPS=mcx_sa_cache``). No row of
+``mcx_gcm_lane`` is given, because its RTL changed after its last unit run.
 
 The rows of ``mcx_parser`` and ``mcx_buf`` were measured again once the stream
 interface took the width of the ingress sideband by default. Their earlier rows
@@ -135,7 +258,7 @@ removed most of the parser.
    ``mcx_parser``, 100467, 35134, 17148, 20, ``u_hdr.u_l3.net_hdr[1]``, ``u_hdr.u_ipv4_sum.g_level[2].node[2][16]``, ``make synth-units``
    ``mcx_classify``, 15687, 4581, 2335, 310, ``held_pkt[17]``, ``u_desc_slice.skid_data[343]``, ``make synth-units``
    ``mcx_spi_lookup``, 19134, 3781, 43052, 55, ``u_table.g_table[0].u_ram.g_macro.g_row[0].g_col[4].u_tile.g_2048x39.u_macro/rd_out[18]``, ``u_insert.group_bucket[0][35]``, ``make synth-units``
-   ``mcx_sa_cache``, 276327, 61187, 233948, 17, ``d_item[17]``, ``u_tenants.pending_nonzero[51]``, ``make synth-units``
+   ``mcx_sa_cache``, 291110, 64546, 243582, 20, ``u_read.fwd_slot[2]``, ``u_wb.count[6]``, ``make synth-units SYNTH_TOPS=mcx_sa_cache``
    ``mcx_cmd_mgr``, 89754, 14407, 11983, 18, ``cpl_cons[0]``, ``u_exec.status[6]``, ``make synth-units``
    ``mcx_buf``, 159732, 37873, 116444, 50, ``release_in[2].valid``, ``u_admission.above_min[10]``, ``make synth-units``
    ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
@@ -157,19 +280,12 @@ removed most of the parser.
    ``mcx_arb_prio``, 6, 0, 0, 1169, ``req[0]``, ``grant[3]``, ``make synth-units``
    ``mcx_ffs_from``, 714, 0, 63, 356, ``start[3]``, ``index[1]``, ``make synth-units``
    ``mcx_crc32``, 268, 0, 42, 3, ``data[0]``, ``crc[7]``, ``make synth-units``
-   ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth`` (first run)
-   ``mcx_top``, 3849161, 678377, 1018700, -418, ``u_cache/s_mshr_index[2]``, ``u_cache/u_tenants.occupancy[42][10]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (second run)
-   ``mcx_top``, 4269815, 674369, 1065235, -20, ``u_lookup_merge.u_slice.out_data[410]``, ``u_cache/lookup.desc[410]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (third run)
-   ``mcx_top``, 4265897, 677212, 1070010, -19, ``u_buf.u_pkt_buf.u_xbar.ack_q[4][1]``, ``g_lane[4].u_lane/rd.req_ack[1]``, "``make synth`` with lanes and cache built once (fourth run)"
-   ``mcx_top``, 4257533, 676623, 1068785, -167, ``rst_n``, ``g_lane[4].u_lane/rst_n``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` (fifth run)"
-   ``mcx_top``, 4264802, 677175, 1066535, -12, ``g_lane[*].u_lane/u_frame.u_reader.slot_page[20]``, ``g_lane[*].u_lane/rd.req_page[20]``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` with a reset register at each lane border (sixth run)"
 
-Findings
---------
+Earlier runs of the full design
+-------------------------------
 
-The full design holds no register array above the default limit of 4,096
-bits, apart from the pin count file described above, so ``make synth`` runs
-without raising it. The arrays that stopped it before were placed as follows.
+The arrays that stopped earlier runs at the default limit of 4,096 bits were
+placed as follows.
 
 .. csv-table::
    :header: Array, Size (bits), Placement
@@ -180,49 +296,34 @@ without raising it. The arrays that stopped it before were placed as follows.
    ``u_sched.u_dispatch.u_key_queue`` prefetch buffer, "7,299", "Slices under the limit inside ``mcx_fifo_ram``"
    ``u_buf.g_writer[*].u_writer.u_cells``, "8,216 each", "Column slices under the limit inside ``mcx_fifo``"
 
-The first run found the paths below, and each has since been given the
-register stage listed. The second run missed by 418 ps on the path from the
-cache's MSHR index register to the per-tenant occupancy counters. The cache
-then stopped stalling its decision stage, precomputes the victim and slot in
-its read stage, registers its tenant counter and pin updates and takes lookup
-ready from a skid register. The third run missed by 20 ps on three paths that
-cross the border of a module built once (``u_lookup_merge`` into
-``u_cache/lookup.desc``, ``lane_done.done`` and ``dispatch.resp_ctx``). Each
-of them now starts or ends in a register at that border, which leaves the
-first-beat latency of a 1,500-byte outbound frame at 96 cycles
-(``top_latency_1500``).
+The runs before the two above are listed below, oldest first. They were made
+on earlier RTL and show how the misses moved.
 
-The fourth run, with these registers and the default array limit, missed by
-19 ps on four paths across the borders of the lanes and the cache, which are
-built once for all their places. Each started at a register right at the
-border and arrived 120 to 145 ps after the edge, and on the receiving side each
-port leads to a few gates and a register (the read acknowledge and link
-response of the ESP reader, the context answer of the command manager, the
-sequencing answer of the cache write-back), or to the crossbar, which meets
-with the full 20 % port budget as a unit. The miss is the estimate's share of
-the border, not the path. A module that is built once is built for the time
-that the estimate leaves it at its ports, and over four million cells the
-paths across its border are not timed as a whole.
+.. csv-table::
+   :header: Top, Cells, Registers, Area, Worst slack (ps), Worst path start, Worst path end, Target
+   :widths: 12, 8, 8, 8, 8, 22, 22, 12
 
-The fifth run built only the lanes once (``SYNTH_KEEP=mcx_gcm_lane``), so the
-borders of the cache were timed with the rest, and met every one of them. It
-missed by 167 ps on the reset port into each lane, because the lanes' reset
-tree then started at the port. The sixth run added a reset register at the
-border of each lane and released the other units on the same edge, and missed
-by 12 ps only on the page of a read request, from the ESP reader's slot
-register to the lane's border, which the lane was built to deliver by 122 ps
-and which arrived at 133 ps. It took 2,070 s of CPU time and 13.1 GB on six
-threads. That reset register was taken out again, because its power-up value
-lets the checkers inside the lanes fire at the first clock edge in Verilator
-before the reset has reached them. The current RTL therefore has the reset of
-the fourth run, and ``make synth`` builds the lanes and the cache once, as it
-did. No run has been made of exactly the current RTL, which has gained the
-blocked-SA store of the cache and the splits for layout since the fourth run.
+   ``mcx_top``, 3834713, 674354, 1016770, -540, ``u_cache/s_mshr_index[0]``, ``u_cache/u_tags.ages[35][3]``, ``make synth`` (first run)
+   ``mcx_top``, 3849161, 678377, 1018700, -418, ``u_cache/s_mshr_index[2]``, ``u_cache/u_tenants.occupancy[42][10]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (second run)
+   ``mcx_top``, 4269815, 674369, 1065235, -20, ``u_lookup_merge.u_slice.out_data[410]``, ``u_cache/lookup.desc[410]``, ``make synth SYNTH_MEMORY_MAX_BITS=32768`` (third run)
+   ``mcx_top``, 4265897, 677212, 1070010, -19, ``u_buf.u_pkt_buf.u_xbar.ack_q[4][1]``, ``g_lane[4].u_lane/rd.req_ack[1]``, "``make synth`` with lanes and cache built once (fourth run)"
+   ``mcx_top``, 4257533, 676623, 1068785, -167, ``rst_n``, ``g_lane[4].u_lane/rst_n``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` (fifth run)"
+   ``mcx_top``, 4264802, 677175, 1066535, -12, ``g_lane[*].u_lane/u_frame.u_reader.slot_page[20]``, ``g_lane[*].u_lane/rd.req_page[20]``, "``make synth SYNTH_KEEP=mcx_gcm_lane`` with a reset register at each lane border (sixth run)"
 
-To close the clock, the reset register at the lane border needs checkers that
-wait for the first reset, and the crossbar's bank match must be shortened,
-because a register there would add a cycle to every buffer read and
-``top_latency_1500`` measures exactly its limit of 96 cycles.
+The first run missed by 540 ps on the least-recently-used update of the cache,
+and the second by 418 ps from the MSHR index register of the cache to its
+per-tenant occupancy counters. The paths below were then given the register
+stage listed. The third run missed by 20 ps on three paths that crossed the
+border of a module built once, and each of them now starts or ends in a
+register at that border. The fourth run missed by 19 ps on four paths across
+the borders of the lanes and the cache, each from a register at the border.
+The fifth run built only the lanes once and missed by 167 ps on the reset
+port into each lane, whose reset tree then started at the port. The sixth run
+added a reset register at the border of each lane and missed by 12 ps on the
+page of a read request from the ESP reader into the crossbar. That reset
+register came back with checkers that wait for the first reset, and the
+crossbar now matches on a bank that the reader registers, both in the two runs
+above.
 
 .. csv-table::
    :header: Path, Start, End, Fix
