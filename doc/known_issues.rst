@@ -43,6 +43,10 @@ Weaknesses found in the design
    Cache and sequencing, "A fill of a record whose flags bit 6 is set takes one cycle more, because the sequencing fill waits for the statistics fill.", "Such an SA drops every packet under ``HARD_LIFE``."
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
    Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
+   Reset, "For one cycle after the reset port is asserted, the lanes and the cache still run on their state from before it, while every unit around them is already in reset and the ports are masked.", "Their reset passes a register at their border for timing. A lane's buffer write in that cycle is harmless, because the buffer is cleared."
+   Reset, "The lane reset registers and the release register have no reset of their own, so before the reset port has been held for one clock edge the lanes and the cache can run from their power-up values.", "The reset port must be held for at least two edges, as for any synchronous reset."
+   Crossbar, "The crossbar matches reads on the one-hot bank that each reader registers beside its page, and trusts it. A reader whose bank disagrees with its page is caught only by the crossbar checker in simulation.", "The bank register takes the decode off the crossbar's match path."
+   ESP reader, "The reader offers the crossbar the oldest slot from a register copied from the consume slot. That the crossbar then picks the same cells as before rests on reasoning and on the top-level tests, and a side-by-side run of the old and the new crossbar over one million random cycles.", "Slots between the consume slot and the oldest request never match. The side-by-side testbench is not kept, because it needs the old module."
    "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 224 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
 
 Weaknesses of the testbench
@@ -62,6 +66,8 @@ Weaknesses of the testbench
    "Fairness tests", "The testbench counts a frame as accepted by its tenant when the ingress port takes it, even if admission then refuses it, so its figure of frames inside the engine overstates a tenant's backlog.", "The DRR figures themselves come from the egress ports."
    "``top_mem_error_writeback``, ``top_mem_error_writes``", "The eviction step assumes that SA indices 128 apart share a cache set, which the specification does not state. ``top_mem_error_writes`` accepts either ``OK`` or ``NO_SA`` when it deletes an SA whose write-back failed.", "The model does not know whether that record was stored."
    Command manager testbench, "Its cache model drives neither the blocked-SA answer of a lock nor its refusal, so the command manager's blocked-SA paths are covered at the top level only.", "``top_mem_error_writeback`` and ``top_mem_error_delete_wb`` reach them."
+   ``top_mem_error_events``, "A refused slot must be written again within 500 cycles (4 to 5 were seen), and a refused ``EVENTS_LOST`` record is taken as not counting as an event.", "The specification says ""at once"" and does not say whether such a record counts."
+   ``top_mem_error_events``, "An MSI may cover records that ``EVT_PROD`` covered up to 64 cycles before its handshake, so an MSI that signals only part of them, with another for the rest, is not caught. Drop summaries lost on a full ring cannot be seen from the ports, so the full-ring step raises no drops.", "Which event lands in a refused slot depends on timing, and only seeds 1 and 2 run."
    ``make coverage``, "Run alone, it takes a top-level run as current from the dates of the test's file list and test list only.", Inside ``make ci`` every run is fresh.
 
 Checks not run or not complete
@@ -75,10 +81,10 @@ Checks not run or not complete
    ``make ci`` run time, "The last whole run took 55 minutes on an eight-core machine that also ran a full synthesis on six threads and layout runs (lint 1:38, elab 0:12, test 35:20, mutants 3:34, formal 2:29, coverage 11:48), over the half-hour aim. The longest test run, ``top_fairness_weights_paced``, takes 12 to 22 minutes, so the test stage cannot be shorter than that. In that run coverage failed on six Verilator runs of an RTL change that was then taken out, and on a testbench fault fixed since. After both fixes only the affected runs were repeated, so the whole of ``make ci`` has not passed in one run on the final commit."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate. Three full runs were made this way (``doc/synthesis.rst``): 19 ps with the lanes and the cache built once, on register-to-border paths whose receiving logic is short, 167 ps with only the lanes built once, on the reset into the lanes, and 12 ps with a reset register at each lane border, on the read request page from each lane into the crossbar's bank match. The reset register was taken out again, because its power-up value lets the checkers inside the lanes fire at the first clock edge in Verilator, so the current RTL has the reset of the first of the three runs, and no run has been made of exactly the current RTL. Closing the clock needs that reset register with checkers that wait for the first reset, and a shorter bank match in the crossbar (a register there would add a cycle to every read, and ``top_latency_1500`` is at its limit of 96 cycles)."
-   Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 5,000 square micrometres, but it changes the cache pipeline and was not built."
+   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 32 ps (``make synth``, the lanes built once, 4,281,567 cells). Every failing path runs from one register through one inverter to a lane border: the registered bank request ``rd.req_bank`` of each lane's ESP reader into the crossbar (32 ps) and the buffer's registered link response ``link.rd_resp_valid`` into each lane (12 ps). The lane is built once for the time its places leave its ports, so the miss is the share of the period that the estimate gives the border, not logic that a change on the sending side can shorten. With the cache built once as well the run missed by 36 ps on the same kind of path at the cache's borders and on the release register into its reset. Closing it needs a register on the receiving side of these ports, or the bank register moved across the border into the crossbar. A register in the crossbar costs a read cycle, and ``top_latency_1500`` measures 95 of its 96 cycles. The best run of the earlier RTL missed by 12 ps (``doc/synthesis.rst``)."
+   Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "With the port clock on each block's clock tree, 20 of the 58 layout blocks meet every target (``make pnr-layout`` per block, ``doc/layout.rst``). Seven miss on DRC at the pin edge of ``fakeregfile_128x64``, whose supply stripes start 24 nm from its signal pins (``mcx_ram_1r1w`` 595 after three layouts, ``mcx_buf_links`` 1,711, ``mcx_commit_link`` 593, ``mcx_stats_counters`` 12,424, ``mcx_seq_out`` 3,267, ``mcx_mshr`` 3,158, ``mcx_commit_tags`` 3,010). Four stop in the hold repair of the clock tree step (``mcx_esp_finish_bank``, ``mcx_dispatch_ctx``, ``mcx_esp_finish``, ``mcx_ctx_array``), one did not finish, and 26 were not laid out again after the constraint change, 20 of which met every target under the earlier constraints. ``make pnr`` was not run end to end. The machine ran simulations at a load of 40 to 100 on eight cores meanwhile."
    ``make pnr`` constraints, "One port-clock latency spans both corners, the fast-corner tree as its early value and the slow-corner tree as its late one, so inputs at the slow corner and outputs at the fast corner get the difference as extra hold margin (137 to 341 ps in ``mcx_parser``, 496 to 902 ps in ``mcx_ctx_array``). This doubles ``mcx_parser`` in layout (99,074 to 182,903 cells) and stopped the four blocks in the clock tree step. The router also builds trees of large delay and little skew (211 ps in ``mcx_token_bucket``, 810 to 927 ps in ``mcx_ctx_array``). A timing mode per corner and trees without balancing are the next steps."
    Layout blocks, "``mcx_parser`` (99,074 cells) is laid out whole although it is past 40,000 cells. Three sub-units are laid out at a reduced size. The logic that ``mcx_dispatch`` holds beside its sub-units (a credit counter, six key-slot counters and the lane outputs) and the four 512 x 1,024 bank RAMs of the buffer are in no block. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Equivalence, "Every block with a finished layout, 18 of them up to ``mcx_parser`` (182,903 cells), and two more routed netlists are proved equal to the RTL they were built from (``make eqcheck``). Blocks without a routed netlist fail ``make eqcheck``. The check that a changed gate is found gave no answer in 1,216 s on ``mcx_parser``, so it runs on the smallest block that has a gate to change. The layouts' ``rtl.txt`` files name no commit, so each block was matched to its RTL by hand."
-   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the full netlist of the sixth synthesis run (``make gls``), whose RTL had the reset register at each lane border that was taken out again, and on the netlist of the fifth run. No netlist of exactly the current RTL has run. The runs have no delays, so they show reset and function and not timing, on one seed each."
+   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the netlists of both full synthesis runs of the current RTL (``make gls``), and every control output is known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each."
