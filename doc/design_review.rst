@@ -66,7 +66,7 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-30,"Tenant 9 parks a miss for want of MSHRs and its next packet hits. One row of the interface lets the hit go, another makes it wait.",M,The parked tenant's own later packets join its list. Other tenants go on.,"``cache_miss_storm``, passing"
    DR-31,"Every overflow line is held by an unpinned dirty SA. If a release needs a free overflow-line MSHR, nothing ever frees one and retries and commands stop.",H,An overflow release needs only a write-back entry and enters ahead of retries.,"``cache_miss_storm``, passing"
    DR-32,"FLUSH of a tenant with 512 dirty ways keeps the write-back entries below five for about 15,000 cycles, so every other tenant's dirty misses park.",H,FLUSH and delete write-backs keep to the new-miss threshold and at most eight are in flight.,"``cache_flush_isolation``, passing"
-   DR-33,"At a write latency of 4,000 cycles new misses need 65 entries, but they may use only 60 of the 64.",M,The architecture states the supported write latency (about 3,700 cycles).,Arithmetic in ``architecture.rst``
+   DR-33,"At a write latency of 4,000 cycles new misses need 65 entries, but they may use only 60 of the 64.",M,"The architecture states the supported write latency (about 3,700 cycles).",Arithmetic in ``architecture.rst``
    DR-34,"An inbound SA's write-back fails and its line is freed. A replayed packet misses, the fill reads the older window and the replay is accepted. A failed SA_DELETE write-back leaves a valid record, so a later packet revives the SA.",H,"The failed write-back blocks the SA index. A miss of a blocked SA is dropped with no fill, a fill that waited on the failed write-back is discarded, and SA_UPDATE and STATS_READ fail until SA_DELETE and SA_ADD.","``cache_blocked_miss``, ``cache_blocked_inflight``, ``cache_blocked_commands``, ``cache_blocked_reset``, passing"
    DR-35,"An SA expires on a lease error and then SA_UPDATE clears its expiry. The sequence number meets the frozen lease end with no write in flight and dispatch stops for good.",H,"An expiry on a lease error is kept in the record (flags bit 6), so it outlasts SA_UPDATE, eviction and fill.","``life_lease_expire``, ``cache_lease_expired_kept``, ``seq_lease_expired_fill``, passing"
    DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response, and its statistics read follows the sequencing answer.","``seq_lease_error_fill``, ``seq_lease_error_renew``, ``cache_wb_after_renewal_error``, passing"

@@ -47,6 +47,7 @@ Weaknesses found in the design
    Reset, "The lane reset registers and the release register have no reset of their own, so before the reset port has been held for one clock edge the lanes and the cache can run from their power-up values.", "The reset port must be held for at least two edges, as for any synchronous reset."
    Crossbar, "The crossbar matches reads on the one-hot bank that each reader registers beside its page, and trusts it. A reader whose bank disagrees with its page is caught only by the crossbar checker in simulation.", "The bank register takes the decode off the crossbar's match path."
    ESP reader, "The reader offers the crossbar the oldest slot from a register copied from the consume slot. That the crossbar then picks the same cells as before rests on reasoning and on the top-level tests, and a side-by-side run of the old and the new crossbar over one million random cycles.", "Slots between the consume slot and the oldest request never match. The side-by-side testbench is not kept, because it needs the old module."
+   RAM wrapper, "The 1R1W wrapper tiles its arrays from ``fakeregfile_64x64`` and ``fakeregfile_32x46`` only, so the engine has 917 such macros in place of 574 (about 187,600 in place of 124,600 square micrometres of macro outline), and arrays that were one macro deep now have a row select after the read.", "The supply stripes of ``fakeregfile_128x64`` start 24 nm from its signal pins, and the router could not reach them without DRC violations in any of seven blocks."
    "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 224 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
 
 Weaknesses of the testbench
@@ -83,8 +84,7 @@ Checks not run or not complete
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 32 ps (``make synth``, the lanes built once, 4,281,567 cells). Every failing path runs from one register through one inverter to a lane border: the registered bank request ``rd.req_bank`` of each lane's ESP reader into the crossbar (32 ps) and the buffer's registered link response ``link.rd_resp_valid`` into each lane (12 ps). The lane is built once for the time its places leave its ports, so the miss is the share of the period that the estimate gives the border, not logic that a change on the sending side can shorten. With the cache built once as well the run missed by 36 ps on the same kind of path at the cache's borders and on the release register into its reset. Closing it needs a register on the receiving side of these ports, or the bank register moved across the border into the crossbar. A register in the crossbar costs a read cycle, and ``top_latency_1500`` measures 95 of its 96 cycles. The best run of the earlier RTL missed by 12 ps (``doc/synthesis.rst``)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "With the port clock on each block's clock tree, 20 of the 58 layout blocks meet every target (``make pnr-layout`` per block, ``doc/layout.rst``). Seven miss on DRC at the pin edge of ``fakeregfile_128x64``, whose supply stripes start 24 nm from its signal pins (``mcx_ram_1r1w`` 595 after three layouts, ``mcx_buf_links`` 1,711, ``mcx_commit_link`` 593, ``mcx_stats_counters`` 12,424, ``mcx_seq_out`` 3,267, ``mcx_mshr`` 3,158, ``mcx_commit_tags`` 3,010). Four stop in the hold repair of the clock tree step (``mcx_esp_finish_bank``, ``mcx_dispatch_ctx``, ``mcx_esp_finish``, ``mcx_ctx_array``), one did not finish, and 26 were not laid out again after the constraint change, 20 of which met every target under the earlier constraints. ``make pnr`` was not run end to end. The machine ran simulations at a load of 40 to 100 on eight cores meanwhile."
-   ``make pnr`` constraints, "One port-clock latency spans both corners, the fast-corner tree as its early value and the slow-corner tree as its late one, so inputs at the slow corner and outputs at the fast corner get the difference as extra hold margin (137 to 341 ps in ``mcx_parser``, 496 to 902 ps in ``mcx_ctx_array``). This doubles ``mcx_parser`` in layout (99,074 to 182,903 cells) and stopped the four blocks in the clock tree step. The router also builds trees of large delay and little skew (211 ps in ``mcx_token_bucket``, 810 to 927 ps in ``mcx_ctx_array``). A timing mode per corner and trees without balancing are the next steps."
-   Layout blocks, "``mcx_parser`` (99,074 cells) is laid out whole although it is past 40,000 cells. Three sub-units are laid out at a reduced size. The logic that ``mcx_dispatch`` holds beside its sub-units (a credit counter, six key-slot counters and the lane outputs) and the four 512 x 1,024 bank RAMs of the buffer are in no block. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "Every block with a finished layout, 18 of them up to ``mcx_parser`` (182,903 cells), and two more routed netlists are proved equal to the RTL they were built from (``make eqcheck``). Blocks without a routed netlist fail ``make eqcheck``. The check that a changed gate is found gave no answer in 1,216 s on ``mcx_parser``, so it runs on the smallest block that has a gate to change. The layouts' ``rtl.txt`` files name no commit, so each block was matched to its RTL by hand."
+   ``make pnr``, "All 58 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
+   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers add about 490,000 cells to the 872,000 synthesized cells of the blocks, because every data input's minimum delay (47 ps) is below the clock uncertainty of 50 ps, which is kept for hold as for setup, plus the hold time. Blocks with many ports get large, sparse cores."
+   Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells. Three sub-units are laid out at a reduced size. The logic that ``mcx_dispatch`` holds beside its sub-units (a credit counter, six key-slot counters and the lane outputs) and the four 512 x 1,024 bank RAMs of the buffer are in no block. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the netlists of both full synthesis runs of the current RTL (``make gls``), and every control output is known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each."

@@ -53,7 +53,8 @@ the units:
   lifetimes, counters, a coalescing event ring and MSI.
 - A specified response to SLVERR and DECERR on every host memory access: failed context fills,
   lease writes and write-backs raise a `MEM_ERROR` event, failed commands complete with
-  `MEM_ERROR`, and a failed event write is counted as lost. An SA whose write-back failed is
+  `MEM_ERROR`, and a failed event write loses only its own event, which is counted, while the records
+  after it are kept. An SA whose write-back failed is
   blocked until it is deleted or added again, so a stale record in memory is never read back.
 
 Open points, missed targets and checks not yet run are listed in `doc/known_issues.rst`.
@@ -95,10 +96,10 @@ carries a queue's debt as specified (`drr_debt_carry`). This misses the target a
 | Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
-| Synthesis | the full design (about 4.26 million cells, 677,000 registers, 1.07 mm² with macros) misses 2,353 ps in the estimate of the layout, by 12 ps in the best run, on paths across the borders of the lanes (`doc/synthesis.rst`, `doc/known_issues.rst`); every unit top met 2,353 ps when last synthesized alone | `make synth`, `make synth-units` |
-| Layout | 20 of 58 blocks meet every target at both corners (all nets routed, no DRC violation, no negative slack); seven miss on DRC at one RAM macro's pin edge, four stop in the clock tree step, one did not finish and 26 have not been laid out with the current constraints (`doc/layout.rst`) | `make pnr-layout` |
-| Equivalence | every finished layout (18 blocks, the largest 182,903 cells) and two more routed netlists proved equal to their RTL; blocks without a layout fail the check | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on a synthesized netlist of the whole engine (4,264,802 cells, 235 s, 6.8 GB), and started from unknown values every control output is known and low in reset; that netlist is of the RTL with a reset register at each lane border, taken out again since | `make gls` |
+| Synthesis | the full design (4,281,567 cells, 678,402 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 32 ps, on paths from a register through an inverter to the border of a lane, whose share of the period the estimate sets (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
+| Layout | all 58 blocks meet every target at both corners (all nets routed, no DRC violation, no negative setup or hold slack), each laid out on its own; `make pnr` has not run end to end on one commit (`doc/layout.rst`, `doc/known_issues.rst`) | `make pnr-layout` |
+| Equivalence | every one of the 58 routed block netlists, the largest 168,468 cells, proved equal to its RTL, and a changed gate is found | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine (4,281,567 cells, up to 7.4 GB), and started from unknown values every control output is known and low in reset | `make gls` |
 
 ## Building and testing
 
@@ -136,8 +137,10 @@ the command executor are wiring around them). Three sub-units are laid out at a 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own. Every port is timed against a virtual port clock that follows the block's own
-clock tree, standing for the neighbouring registers behind the same tree.
+blocks of their own. The parser (98,803 cells) is laid out whole, past the 40,000-cell guide. From the
+clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
+uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
+is repaired on its extracted wires.
 
 ## Repository
 
