@@ -468,20 +468,18 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "Full netlist of the sixth synthesis run, ``make gls``", "4,264,802", Pass, "18, 10,141", 235 s, "6,758 MiB"
-   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,264,802", Pass, "18, 9,896", 194 s, "5,278 MiB"
-   "Full netlist of the fifth synthesis run, ``make gls``", "4,257,533", Pass, "18, 9,678", 204 s, "5,164 MiB"
-   "Full netlist, ``make gls GLS_TEST=top_smoke_inbound``", "4,257,533", Pass, "18, 7,321", 164 s, "4,978 MiB"
+   "Full netlist of the current RTL, lanes kept (``make synth``), ``make gls``", "4,281,567", Pass, "18, 9,678", 539 s, "4,918 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,281,567", Pass, "18, 7,321", 325 s, "7,438 MiB"
+   "Full netlist of the current RTL, lanes and cache kept, ``make gls``", "4,286,941", Pass, "18, 9,678", 91 s, "6,274 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,286,941", Pass, "18, 7,321", 105 s, "5,562 MiB"
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-Both full netlists come from a synthesis of ``mcx_top`` with only
-``mcx_gcm_lane`` kept as a module of its own (``SYNTH_KEEP=mcx_gcm_lane``),
-which places it six times (``doc/synthesis.rst``). The RTL of the sixth run
-had a reset register at each lane border, which was taken out again. Each run used two threads, and the two full runs
-ran at the same time on a shared machine, so the times are only a guide. An
-earlier netlist of the same flow (4,265,897 cells, before the last changes to
-the cache, commit, ESP and scheduler RTL) passed both tests as well.
+The full netlists come from the two synthesis runs of the current RTL in
+``doc/synthesis.rst``, one with only ``mcx_gcm_lane`` built once (the default
+of ``SYNTH_KEEP``) and one with ``mcx_sa_cache`` built once as well. Each run
+used three threads, and the first two rows ran beside CI, so the times are
+only a guide. The two ``make gls-rtl`` rows are of earlier RTL.
 
 Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
 frames and ``top_smoke_inbound`` six inbound ones, and both read the counters
