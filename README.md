@@ -91,9 +91,9 @@ carries a queue's debt as specified (`drr_debt_carry`). This misses the target a
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 394 of 398 runs of 196 tests pass in the last whole CI run, of the RTL with the lane reset register since taken out; the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
-| Coverage | 99.4 % of the lines and 98.4 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused. Measured in the last whole CI run, where six Verilator runs failed on a change since taken out and a testbench fault since fixed | `make coverage` |
-| Mutants | 30 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
+| Tests | 419 of 423 runs of 205 tests pass in the last whole CI run (`make ci`, 37:35 on eight cores: lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49); the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
+| Coverage | 99.4 % of the lines and 98.4 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
+| Mutants | 36 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
 | Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
 | Synthesis | the full design (4,281,567 cells, 678,402 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 32 ps, on paths from a register through an inverter to the border of a lane, whose share of the period the estimate sets (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
