@@ -7,6 +7,10 @@ set clock_port clk
 # Clock-tree delay from the clock port to the registers of a block
 set clock_insertion 60
 
+# Clock uncertainty of setup and of hold
+set setup_uncertainty 50
+set hold_uncertainty 10
+
 # Port budgets
 set input_delay_max [expr {0.20 * $clock_period}]
 set input_delay_min [expr {0.02 * $clock_period}]
@@ -26,7 +30,10 @@ if {[llength $clock_sources] > 0} {
 # tree and an ideal latency on a virtual clock would then be dropped.
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_ports]
-set_clock_uncertainty 50 [all_clocks]
+
+# Clock uncertainty, smaller for hold because jitter does not enter a same-edge hold check
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # Data inputs and outputs
 set data_inputs [delete_from_list [all_inputs] $clock_sources]

@@ -33,6 +33,8 @@ module mcx_xbar
   logic   [      WINDOW-1:0]            requested_cell        [XBAR_OUTPUTS];
   // verilator lint_on UNUSEDSIGNAL
   logic   [      WINDOW-1:0][BANKS-1:0] requested_bank        [XBAR_OUTPUTS];
+  logic   [      WINDOW-1:0][BANKS-1:0] held_bank             [XBAR_OUTPUTS];
+  logic   [   SlotWidth-1:0]            held_head             [XBAR_OUTPUTS];
   page_t  [      WINDOW-1:0]            requested_page        [XBAR_OUTPUTS];
   logic   [      WINDOW-1:0]            ack_q                 [XBAR_OUTPUTS];
   logic   [      WINDOW-1:0]            ack_port_q            [XBAR_OUTPUTS];
@@ -96,11 +98,26 @@ module mcx_xbar
     assign requested_page[o] = rd[o].req_page;
     assign requested_cell[o] = rd[o].req_cell;
 
+    // Register the bank requests and the window head at the border, so that the match starts
+    // from crossbar flops. The copy is one cycle old, so a slot acked in the last cycle is masked
+    // on the way in as well as at the match, until its owner has cleared the request.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_bank[o] <= '0;
+        held_head[o] <= '0;
+      end else begin
+        for (int s = 0; s < WINDOW; s++) begin
+          held_bank[o][s] <= ack_q[o][s] ? '0 : requested_bank[o][s];
+        end
+        held_head[o] <= rd[o].req_head;
+      end
+    end
+
     for (genvar k = 0; k < PAIR; k++) begin : g_pair
       logic [WINDOW-1:0] hit;
 
       for (genvar s = 0; s < WINDOW; s++) begin : g_slot
-        assign hit[s] = requested_bank[o][s][{k[0], read_parity}] && !ack_q[o][s];
+        assign hit[s] = held_bank[o][s][{k[0], read_parity}] && !ack_q[o][s];
       end
 
       assign want[k][o] = hit != '0;
@@ -111,7 +128,7 @@ module mcx_xbar
           .N(WINDOW)
       ) u_pick (
           .vector(hit),
-          .start (rd[o].req_head),
+          .start (held_head[o]),
           .found (),
           .index (pick[o][k])
       );

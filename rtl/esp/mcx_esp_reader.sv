@@ -64,6 +64,8 @@ module mcx_esp_reader
   pkt_len_t walk_bytes_left;
   logic walk_push;
   logic walk_last_page;
+  logic link_resp_valid;
+  page_t link_resp_next;
   read_entry_t walk_entry;
   logic read_fifo_ready;
   logic page_fifo_ready;
@@ -98,6 +100,20 @@ module mcx_esp_reader
   logic [CELL_BLOCK_W-1:0] consume_block;
   logic consume_end;
   logic [BlockIndexWidth-1:0] packet_block;
+
+  // Take the link response into lane flops, because the buffer drives it from a register and
+  // the lane border has no time left for the walk logic behind it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_resp_valid <= 1'b0;
+    end else begin
+      link_resp_valid <= link.rd_resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    link_resp_next <= link.rd_next;
+  end
 
   // Walk the chain, one link read in flight
   assign walk_last_page = walk_pages_left == PAGE_COUNT_W'(1);
@@ -141,10 +157,10 @@ module mcx_esp_reader
       if (link.rd_valid && link.rd_ready) begin
         walk_link_wait <= 1'b1;
       end
-      if (link.rd_resp_valid && walk_link_wait) begin
+      if (link_resp_valid && walk_link_wait) begin
         walk_link_wait <= 1'b0;
         walk_have_page <= 1'b1;
-        walk_page <= link.rd_next;
+        walk_page <= link_resp_next;
       end
     end
   end

@@ -479,8 +479,9 @@ module mcx_parser
   parse_out_t result_head;
 
   mcx_fifo_ram #(
-      .WIDTH($bits(parse_out_t)),
-      .DEPTH(RESULT_DEPTH)
+      .WIDTH ($bits(parse_out_t)),
+      .DEPTH (RESULT_DEPTH),
+      .BYPASS(1'b1)
   ) u_result_fifo (
       .clk(clk),
       .rst_n(rst_n),
