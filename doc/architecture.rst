@@ -569,34 +569,109 @@ cached SA and no UDP encapsulation over IPv6, from the first input beat to the
 first output beat. Host ingress is driven at one beat per cycle and network
 egress never deasserts ``tready``.
 
+The planned cycles of each step stand beside those measured with
+``make test TESTS=top_latency_1500`` (seed 1). The measured step ends at the
+first cycle of the event named in the last column, counted from the first
+input beat as cycle 0.
+
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 10 10 10 10 20
 
    * - Step
-     - Cycles
-     - Total
+     - Planned
+     - Planned total
+     - Measured
+     - Measured total
+     - Measured step ends at
    * - 24 input beats, stored before classification
      - 24
      - 24
+     - 23
+     - 23
+     - Last input beat accepted
    * - Last cell write, descriptor, classify, cache hit
      - 6
      - 30
+     - 19
+     - 42
+     - Descriptor enqueued after the hit
    * - Enqueue and DRR pick
      - 4
      - 34
+     - 5
+     - 47
+     - Context read request of dispatch
    * - Dispatch (context read, sequence number, header, lane choice)
      - 6
      - 40
+     - 9
+     - 56
+     - Lane job accepted
    * - AES pipeline (keystream started at dispatch) and alignment
      - 18
      - 58
+     - 20
+     - 76
+     - First block out of the core
    * - First output cell framed and written
      - 8
      - 66
+     - 5
+     - 81
+     - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
+     - 12
+     - 93
+     - First output beat
+
+The testbench probe of ``top_latency_1500`` prints the first cycle of every
+stage below for each packet (lines ``latency probe:`` of the simulator log).
+The pass or fail check stays at the ports.
+
+.. csv-table::
+   :header: Cycle, Stage
+   :widths: 10, 90
+
+   0, First input beat accepted
+   23, Last input beat accepted
+   25, Last beat leaves the parser
+   26, Last cell written by the ingress writer
+   29, Frame chained
+   34, Parse result ready
+   35, Stored descriptor accepted by the classifier
+   37, Classified descriptor accepted
+   38, Lookup descriptor accepted by the cache
+   42, Descriptor enqueued after the cache hit
+   47, Context read request of dispatch
+   49, Context read response
+   56, Lane job accepted
+   57, Job taken by the framer and by the core
+   61, First cell request of the lane
+   63, First cell request acknowledged by the crossbar
+   65, First cell response
+   66, First block from the reader
+   68, First block offered to the core
+   75, First block taken by the core
+   76, First block out of the core
+   81, First cell written by the lane
+   85, Network release accepted
+   87, First egress cell request
+   91, First egress cell response
+   93, First output beat
+
+Most of the cycles beyond the plan are spent in the parser, which gives its
+result 11 cycles after the last beat because the frame tail passes the
+checksum tree and the length checks first, in dispatch, and in egress. The
+parser's result FIFO passes a result to its output in the cycle after it is
+written while the FIFO is empty, which took back two cycles (95 before). The
+crossbar registers every read request at its border, which can add a cycle to
+a buffer read. On this packet it costs none: the lane's first block waits 7
+cycles for its keystream at the core anyway, and the egress read still takes
+4 cycles from request to response, because the registered request meets the
+read phase of its bank.
 
 The target is 96 cycles. At the slow corner an AES round, a 128-bit
 find-first-set and half a GF(2^128) multiply must each fit in one stage of

@@ -28,7 +28,7 @@ You run the layout of every block with ``make pnr`` and of a subset with, for
 example, ``make pnr PNR_BLOCKS="mcx_parser mcx_aes_round"``. Each block runs on
 ``PNR_CORES`` cores (4 by default), and ``PNR_JOBS`` blocks run at a time
 (1 by default, largest first when more). ``$FLOW_HOME`` must point at the
-flow scripts (``/opt/orfs/flow`` on the team's machines). The blocks, their
+OpenROAD flow scripts. The blocks, their
 tops, parameters and file lists are listed in ``pnr/blocks``, smallest
 first.
 
@@ -148,9 +148,9 @@ corner carried the difference between the trees (137 to 341 ps in
 ``mcx_parser``, 496 to 902 ps in ``mcx_ctx_array``). The hold repair of the
 clock tree step then ran into the flow's limit of hold buffers in
 ``mcx_esp_finish_bank``, ``mcx_esp_finish`` and ``mcx_dispatch_ctx``.
-``mcx_esp_finish_bank`` now needs 10,802 hold buffers in that step, for inputs
-whose minimum delay (47 ps) is less than the clock uncertainty and hold time of
-the register.
+``mcx_esp_finish_bank`` needed 10,802 hold buffers in that step, for inputs
+whose minimum delay (47 ps) was less than the hold uncertainty of the time
+(50 ps) and the hold time of the register.
 
 Blocks
 ------
@@ -211,10 +211,17 @@ so each of their paths carries both port budgets.
    ``mcx_sa_cache``, "``mcx_cache_decide``, ``mcx_ctx_array``, ``mcx_mshr``, ``mcx_cache_tags`` (32 sets)"
    ``mcx_cmd_mgr``, "``mcx_key_expand``, ``mcx_hpow``, ``mcx_cmd_fetch``, ``mcx_cmd_exec``"
    ``mcx_commit``, "``mcx_commit_pool``, ``mcx_commit_finish``, ``mcx_commit_tags`` (128 tags), ``mcx_commit_link``, ``mcx_commit_decide``, ``mcx_commit_unsent``"
-   ``mcx_buf``, "``mcx_admission``, ``mcx_ingress_wr``, ``mcx_buf_wr_arb``, ``mcx_xbar``, ``mcx_buf_links``"
+   ``mcx_buf``, "``mcx_admission``, ``mcx_ingress_wr``, ``mcx_buf_wr_arb``, ``mcx_xbar``, ``mcx_buf_links``, ``mcx_buf_bank`` (one of four banks)"
    ``mcx_stats``, "``mcx_stats_counters``, ``mcx_stats_summary``"
    ``mcx_seq_replay``, "``mcx_seq_window``, ``mcx_seq_out``"
-   ``mcx_sched``, "``mcx_dispatch_decide``, ``mcx_dispatch_ctx``, ``mcx_dispatch_handoff``, the three dispatch queues, ``mcx_esp_hdr``, ``mcx_drr_dir``, ``mcx_token_bucket``, ``mcx_sched_lists`` (32 tenants)"
+   ``mcx_sched``, "``mcx_dispatch`` (whole), ``mcx_dispatch_decide``, ``mcx_dispatch_ctx``, ``mcx_dispatch_handoff``, the three dispatch queues, ``mcx_esp_hdr``, ``mcx_drr_dir``, ``mcx_token_bucket``, ``mcx_sched_lists`` (32 tenants)"
+
+One bank of the packet buffer is a block of its own, ``mcx_buf_bank``. It is
+the single-port wrapper ``mcx_ram_sp`` at the size of a bank, 512 words of
+1,024 bits, which the wrapper tiles from ``fakeram7_256x256`` macros. The
+four banks are alike, so one stands for all. ``mcx_dispatch`` is laid out
+whole, with its sub-units, so that the logic it holds beside them (a credit
+counter, six key-slot counters and the lane outputs) lies in a block as well.
 
 Smaller sub-units of the same kinds as those above (the key slots of a lane,
 the write-back and command stages of the cache, the retry and flush stages of
@@ -325,10 +332,15 @@ and repaired them, so it would likely change the blocks laid out without it.
 
 Most of the growth from the synthesized to the routed netlist is hold and
 port buffers. Across the blocks, 871,746 synthesized cells became 1,503,444
-routed cells, with 325,885 hold buffers and 167,030 buffers at the ports. Every data input needs hold buffers, because its minimum delay (47 ps)
-is less than the clock uncertainty of 50 ps and the hold time of the
-register, and registers that feed each other directly need them at the fast
-corner as well. In the blocks with RAM macros the clock tree reaches the
+routed cells, with 325,885 hold buffers and 167,030 buffers at the ports.
+These blocks were laid out with a hold uncertainty of 50 ps, the same as for
+setup, so every data input needed hold buffers, because its minimum delay
+(47 ps) was less than that uncertainty and the hold time of the register, and
+registers that feed each other directly needed them at the fast corner as
+well. ``syn/mcx.sdc`` now gives hold an uncertainty of 10 ps, because jitter
+does not enter a hold check, which launches and captures on the same edge.
+The blocks of the table have not been laid out again with it, so their
+buffer counts are those of the old figure. In the blocks with RAM macros the clock tree reaches the
 macros up to 365 ps before the registers (``mcx_stats_counters``,
 ``mcx_ctx_array`` 360 ps, ``mcx_seq_window`` 315 ps), so each macro read path
 is padded for hold. Blocks without macros have a skew of 15 ps or less.

@@ -132,8 +132,9 @@ The engine is laid out block by block on ASAP7 by the router under the stock Ope
 from one configuration (`pnr/config.mk`) and one constraint file (`syn/mcx.sdc`) for every block, at
 the slow and the fast corner (`make pnr`, `doc/layout.rst`). The `rtl/common` primitives and the units
 below 40,000 cells are laid out whole. The larger units are laid out as their sub-units, which the RTL
-splits along the design's own structure (the ESP writer, GHASH, the packet store, commit, dispatch and
-the command executor are wiring around them). Three sub-units are laid out at a reduced size because
+splits along the design's own structure (the ESP writer, GHASH, the packet store, commit and
+the command executor are wiring around them). One bank RAM of the buffer with its wrapper, and the whole
+of dispatch, are blocks of their own. Three sub-units are laid out at a reduced size because
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
@@ -141,6 +142,22 @@ blocks of their own. The parser (98,803 cells) is laid out whole, past the 40,00
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
+
+The modules below lie in no block. Their logic is timed only in the synthesis of the full design
+(`make synth`), because the blocks were chosen for the deepest logic and the largest shares of cells of
+each unit, and every further block lengthens the layout run.
+
+| Unit | Modules in no block |
+|---|---|
+| Top | `mcx_top`, `mcx_access_count`, `mcx_admit_count`, `mcx_desc_merge`, `mcx_engine_status`, `mcx_event_merge`, `mcx_inflight_return` |
+| Packet buffer | `mcx_buf`, `mcx_pkt_buf` (wiring around their blocks) |
+| Context cache | `mcx_sa_cache`, `mcx_cache_read`, `mcx_cache_wb`, `mcx_cache_cmd`, `mcx_cache_tenants`, `mcx_cache_blocked`, `mcx_cache_event`, `mcx_cache_skid` |
+| Command manager | `mcx_cmd_mgr`, `mcx_cmd_cpl` |
+| Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush` |
+| Lanes | `mcx_gcm_lane`, `mcx_gcm_core`, `mcx_aes_pipe`, `mcx_ghash`, `mcx_key_slots` |
+| ESP framer | `mcx_esp_frame`, `mcx_esp_writer`, `mcx_esp_align`, `mcx_esp_packer` |
+| Commit | `mcx_commit`, `mcx_commit_lanes`, `mcx_commit_pick` |
+| Sequencing, statistics | `mcx_seq_replay`, `mcx_stats`, `mcx_stats_life_in` |
 
 ## Repository
 
