@@ -85,7 +85,7 @@ Checks not run or not complete
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 32 ps (``make synth``, the lanes built once, 4,281,567 cells). Every failing path runs from one register through one inverter to a lane border: the registered bank request ``rd.req_bank`` of each lane's ESP reader into the crossbar (32 ps) and the buffer's registered link response ``link.rd_resp_valid`` into each lane (12 ps). The lane is built once for the time its places leave its ports, so the miss is the share of the period that the estimate gives the border, not logic that a change on the sending side can shorten. With the cache built once as well the run missed by 36 ps on the same kind of path at the cache's borders and on the release register into its reset. Closing it needs a register on the receiving side of these ports, or the bank register moved across the border into the crossbar. A register in the crossbar costs a read cycle, and ``top_latency_1500`` measures 95 of its 96 cycles. The best run of the earlier RTL missed by 12 ps (``doc/synthesis.rst``). The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "All 58 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
-   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers add about 490,000 cells to the 872,000 synthesized cells of the blocks, because every data input's minimum delay (47 ps) is below the clock uncertainty of 50 ps, which is kept for hold as for setup, plus the hold time. Blocks with many ports get large, sparse cores."
-   Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells. Three sub-units are laid out at a reduced size. The logic that ``mcx_dispatch`` holds beside its sub-units (a credit counter, six key-slot counters and the lane outputs) and the four 512 x 1,024 bank RAMs of the buffer are in no block. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "All 58 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``). Many blocks were laid out from commits older than the current one, and every RTL file changed since lies outside those blocks by its name, but they were not proved against the current commit itself. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells)."
+   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."
+   Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells, and so is ``mcx_dispatch`` with all its sub-units, which has not been laid out yet. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
+   Equivalence, "All 58 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``). Many blocks were laid out from commits older than the current one. The RTL of ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` changed after their layout (border registers and the result FIFO bypass), and every other RTL file changed since lies outside the blocks by its name, but the blocks were not proved against the current commit itself. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells)."
    Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the netlists of both full synthesis runs of the current RTL (``make gls``), and every control output is known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each."

@@ -95,12 +95,16 @@ clock follows the block's own tree (``doc/layout.rst``).
    :widths: 50, 50
 
    Clock period, "2,353 ps"
-   Clock uncertainty, 50 ps
+   "Clock uncertainty, setup", 50 ps
+   "Clock uncertainty, hold", 10 ps
    "Clock tree delay (engine clock, ideal latency; port clock, source latency)", 60 ps
    Input delay (maximum / minimum), 20 % / 2 % of the period
    Output delay (maximum / minimum), 20 % / 0 of the period
    Input drive, ``BUFx2_ASAP7_75t_R``
    Output load, 2 fF
+
+Hold takes the smaller uncertainty because jitter does not enter a hold
+check, which launches and captures on the same edge.
 
 The port budgets fit a unit whose neighbours launch and capture in registers.
 A path from an input straight to an output (a ``ready`` that follows a
