@@ -652,8 +652,8 @@ The pass or fail check stays at the ports.
    61, First cell request of the lane
    63, First cell request acknowledged by the crossbar
    65, First cell response
-   66, First block from the reader
-   68, First block offered to the core
+   67, First block from the reader
+   69, First block offered to the core
    75, First block taken by the core
    76, First block out of the core
    81, First cell written by the lane
@@ -667,11 +667,12 @@ result 11 cycles after the last beat because the frame tail passes the
 checksum tree and the length checks first, in dispatch, and in egress. The
 parser's result FIFO passes a result to its output in the cycle after it is
 written while the FIFO is empty, which took back two cycles (95 before). The
-crossbar registers every read request at its border, which can add a cycle to
-a buffer read. On this packet it costs none: the lane's first block waits 7
-cycles for its keystream at the core anyway, and the egress read still takes
-4 cycles from request to response, because the registered request meets the
-read phase of its bank.
+crossbar registers every read request at its border, and the lane registers
+every cell response and link response at its own, which can add up to two
+cycles to a lane's buffer read and one to an egress read. On this packet they
+cost none at the output: the lane's first block still waits 6 cycles for its
+keystream at the core, and the egress read still takes 4 cycles from request
+to response, because the registered request meets the read phase of its bank.
 
 The target is 96 cycles. At the slow corner an AES round, a 128-bit
 find-first-set and half a GF(2^128) multiply must each fit in one stage of

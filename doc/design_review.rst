@@ -23,7 +23,7 @@ failing.
    :widths: 6, 38, 5, 33, 18
 
    DR-01,"An inbound peer sends random IVs. A lane that builds the nonce from the sequence number gets every keystream block and the tag wrong, so all such traffic fails ICV.",H,"The parser extracts the IV, and the inbound nonce is the salt and the packet IV. Only outbound takes the IV from the sequence number.","``top_smoke_inbound`` and ``esp_in_all`` (peer IVs random), passing"
-   DR-02,"A 1,500-byte outbound packet on an idle engine is released only when its lane is done, near cycle 157, so its first beat leaves near cycle 165 against 96.",H,"Release is split from commit. An outbound packet is released when its predecessor is done and its first output cell is written, and commit follows at lane done. The cut-through beat profile is specified.","``top_latency_1500``, passing (94 cycles)"
+   DR-02,"A 1,500-byte outbound packet on an idle engine is released only when its lane is done, near cycle 157, so its first beat leaves near cycle 165 against 96.",H,"Release is split from commit. An outbound packet is released when its predecessor is done and its first output cell is written, and commit follows at lane done. The cut-through beat profile is specified.","``top_latency_1500``, passing (93 cycles)"
    DR-03,"An outbound tunnel6 SA with UDP encapsulation needs the IPv6 UDP checksum over ciphertext and ICV, which do not exist when dispatch builds the header.",H,"IPv4 sends zero. For IPv6 the framer sums the UDP payload, holds the first page and patches it last, and such packets never cut through. Inbound nonzero checksums are checked at ingress.","``esp_out_all`` and ``esp_in_all`` (checksums from scapy), ``parser_mix`` and ``top_parser_edges`` (inbound check), passing"
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"

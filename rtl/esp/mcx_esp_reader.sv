@@ -66,6 +66,9 @@ module mcx_esp_reader
   logic walk_last_page;
   logic link_resp_valid;
   page_t link_resp_next;
+  logic cell_resp_valid;
+  logic [XBAR_SLOT_W-1:0] cell_resp_slot;
+  logic [CELL_W-1:0] cell_resp_data;
   read_entry_t walk_entry;
   logic read_fifo_ready;
   logic page_fifo_ready;
@@ -113,6 +116,21 @@ module mcx_esp_reader
 
   always_ff @(posedge clk) begin
     link_resp_next <= link.rd_next;
+  end
+
+  // Take the cell response into lane flops as well, because its slot select fans out to every
+  // data bit of the read slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_resp_valid <= 1'b0;
+    end else begin
+      cell_resp_valid <= rd.resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cell_resp_slot <= rd.resp_slot;
+    cell_resp_data <= rd.resp_data;
   end
 
   // Walk the chain, one link read in flight
@@ -225,7 +243,7 @@ module mcx_esp_reader
           SLOT_FREE: if (issue && issue_slot == SLOT_INDEX_W'(s)) slot_state[s] <= SLOT_REQUEST;
           SLOT_REQUEST: if (rd.req_ack[s]) slot_state[s] <= SLOT_WAIT;
           SLOT_WAIT:
-          if (rd.resp_valid && rd.resp_slot == XBAR_SLOT_W'(s)) begin
+          if (cell_resp_valid && cell_resp_slot == XBAR_SLOT_W'(s)) begin
             slot_state[s] <= SLOT_FULL;
           end
           SLOT_FULL: if (serialized) slot_state[s] <= SLOT_FREE;
@@ -253,8 +271,8 @@ module mcx_esp_reader
         slot_blocks[s] <= (read_entry.last && (read_second || !read_entry.two_cells)) ?
             read_entry.last_blocks : (CELL_BLOCK_W + 1)'(BLOCKS_PER_CELL);
       end
-      if (rd.resp_valid && rd.resp_slot == XBAR_SLOT_W'(s)) begin
-        slot_data[s] <= rd.resp_data;
+      if (cell_resp_valid && cell_resp_slot == XBAR_SLOT_W'(s)) begin
+        slot_data[s] <= cell_resp_data;
       end
     end
   end
