@@ -82,7 +82,7 @@ Checks not run or not complete
    ``make ci`` run time, "The last whole run took 37 minutes 35 seconds on an eight-core machine with nothing else running (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49), over the half-hour aim. The longest test runs, ``top_fairness_weights`` (610 s) and ``top_fairness_weights_paced`` (459 s), bound the test stage."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 32 ps (``make synth``, the lanes built once, 4,281,567 cells). Every failing path runs from one register through one inverter to a lane border: the registered bank request ``rd.req_bank`` of each lane's ESP reader into the crossbar (32 ps) and the buffer's registered link response ``link.rd_resp_valid`` into each lane (12 ps). The lane is built once for the time its places leave its ports, so the miss is the share of the period that the estimate gives the border, not logic that a change on the sending side can shorten. With the cache built once as well the run missed by 36 ps on the same kind of path at the cache's borders and on the release register into its reset. Closing it needs a register on the receiving side of these ports, or the bank register moved across the border into the crossbar. A register in the crossbar costs a read cycle, and ``top_latency_1500`` measures 95 of its 96 cycles. The best run of the earlier RTL missed by 12 ps (``doc/synthesis.rst``). The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."
+   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 41 ps in its latest run (``make synth SYNTH_THREADS=2`` on commit ``898946e``, the lanes built once, 4,275,626 cells, ``doc/synthesis.rst``). The bank request and link response paths of the run before (32 ps and 12 ps) are closed by flops on their receiving side. What still misses, each a flop and an inverter on the sending side of a lane border: the crossbar's cell response into the lanes, ``rd.resp_valid`` (41 ps) and ``rd.resp_slot`` (20 ps), and the finish stage's ``pad_ok`` and ``icv_ok`` bits of ``lane_done.done`` (7 ps and 0.03 ps), which commit already takes into a register. The ESP reader has registered the cell response at the lane border since commit ``614a251``, but no full synthesis has run on it, so the fix is not measured. The best worst slack of any full run is -32 ps (commit ``3fcaac0``). The estimate lists at most four paths of each kind in a module, so the list may be incomplete."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "All 58 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."

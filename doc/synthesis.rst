@@ -123,13 +123,65 @@ and the estimate is the figure to compare.
 Full design
 -----------
 
-The full design was synthesized twice on the current RTL, each time with six
-threads on a clean checkout of the commit below. The first run built the
-lanes and the cache once. The second built only the lanes once, so the
-borders of the cache were timed with the logic around them, and this is now
-the default of ``SYNTH_KEEP``. The RTL of the two commits differs only in a
-checker. No register array is above the default limit of 4,096 bits apart
-from the pin count file described above, so both runs keep that limit.
+The latest run of the full design built only the lanes once (the default of
+``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
+constraints of ``syn/mcx.sdc``. It ran with two threads on commit
+``898946e``, whose crossbar registers the bank requests and the window head
+of every output at its border and whose ESP reader registers the link
+response at the lane border. A run of the same commit with four threads was
+stopped by the system after 721 s, when the machine ran out of memory beside
+other jobs, and gave no result.
+
+.. csv-table::
+   :header: Figure, Value
+   :widths: 40, 60
+
+   Commit, ``898946e``
+   Make target, ``make synth SYNTH_THREADS=2``
+   Cells, "4,275,626"
+   Registers, "678,223"
+   Area (µm²) with macros, "1,135,688"
+   Worst slack of the estimate, -41 ps
+   Worst path, "``u_buf.u_pkt_buf.u_xbar.resp_valid_q[4]`` to ``g_lane[4].u_lane/rd.resp_valid``"
+   Paths of the estimate with negative slack, 6
+   Run time, "2,769 s (1,167 s of CPU time)"
+   Peak memory, 11.7 GB
+
+The netlist holds the same 1,151 RAM macros as the earlier runs (779
+``fakeregfile_64x64``, 238 ``fakeregfile_32x46``, 122 ``fakeram7_256x256``
+and 12 ``fakeram7_2048x39``). Every failing path of the estimate is listed
+below, with slack in ps. The module is the one whose estimate holds the path.
+
+.. csv-table::
+   :header: Slack, Module, Start, End
+   :widths: 10, 18, 36, 36
+
+   -41.4, ``mcx_top``, ``u_buf.u_pkt_buf.u_xbar.resp_valid_q[4]``, ``g_lane[4].u_lane/rd.resp_valid``
+   -19.7, ``mcx_top``, ``u_buf.u_pkt_buf.u_xbar.resp_slot_q[2][0]``, ``g_lane[2].u_lane/rd.resp_slot[0]``
+   -8.5, ``mcx_top``, ``u_buf.u_pkt_buf.u_xbar.resp_slot_q[5][2]``, ``g_lane[5].u_lane/rd.resp_slot[2]``
+   -7.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_pad_ok``, ``lane_done.done[32]`` (port)
+   -6.9, ``mcx_top``, ``u_buf.u_pkt_buf.u_xbar.resp_slot_q[2][2]``, ``g_lane[2].u_lane/rd.resp_slot[2]``
+   -0.03, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_icv_ok``, ``lane_done.done[33]`` (port)
+
+The paths of the bank request and the link response, which failed the run
+before by 32 ps and 12 ps, no longer appear, because each now ends at a flop
+on the receiving side. The misses moved to the next borders of the same kind.
+Each is one flop and one inverter on the sending side, and the estimate lets
+the lane ports take the cell response only 93 ps after the crossbar's flop,
+because inside the lane the slot select of the response fans out to the
+4,096 data bits of the read slots. Since commit ``614a251`` the ESP reader
+takes the response valid, slot and data into flops of its own at the lane
+border, so the select starts from lane flops. No full synthesis has run on
+that commit, so whether it closes these paths is not measured.
+
+The two ``lane_done`` bits leave the lane from flops of the finish stage, and
+commit takes them into a held result register with an enable, so both sides
+of that border are registers already. They arrive 141 ps and 148 ps after the
+edge against the 141 ps that the estimate leaves them, and ``finish_pad_ok``
+drives its own enable feedback as well as the port.
+
+The two earlier runs below were made with six threads on earlier RTL. The
+first built the lanes and the cache once, the second only the lanes.
 
 .. csv-table::
    :header: Figure, Lanes and cache built once, Lanes built once
@@ -146,46 +198,13 @@ from the pin count file described above, so both runs keep that limit.
    Run time, "937 s (1,726 s of CPU time)", "710 s (1,729 s of CPU time)"
    Peak memory, 13.6 GB, 13.7 GB
 
-The second netlist holds 1,151 RAM macros (779 ``fakeregfile_64x64``, 238
-``fakeregfile_32x46``, 122 ``fakeram7_256x256`` and 12 ``fakeram7_2048x39``),
-and the first netlist one ``fakeregfile_32x46`` fewer. The area is about 69,500 µm²
-above the earlier runs, because the 1R1W arrays are now tiled from
-``fakeregfile_64x64`` in place of ``fakeregfile_128x64``.
+The run on ``3fcaac0`` missed on the registered bank request of every lane's
+ESP reader into the crossbar (``slot_bank`` to ``rd.req_bank``, 32 ps) and on
+the buffer's registered link response into each lane (``walk_resp_valid`` to
+``link.rd_resp_valid``, 12 ps). The crossbar needed the bank request by
+108 ps and the lanes the link response by 114 ps.
 
-The second run misses the clock by 32 ps, 1.4 % of the period. Every path of
-its estimate with negative slack is listed below. Slack is in ps, and the
-module is the one whose estimate holds the path, so a name without ``/`` lies
-inside that module.
-
-.. csv-table::
-   :header: Slack, Module, Start, End
-   :widths: 10, 18, 36, 36
-
-   -32.4, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[13]``, ``rd.req_bank[13]`` (port)
-   -32.4, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[14]``, ``rd.req_bank[14]`` (port)
-   -32.3, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[9]``, ``rd.req_bank[9]`` (port)
-   -32.3, ``mcx_gcm_lane``, ``u_frame.u_reader.slot_bank[10]``, ``rd.req_bank[10]`` (port)
-   -12.5, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[4]``, ``g_lane[4].u_lane/link.rd_resp_valid``
-   -12.4, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[3]``, ``g_lane[3].u_lane/link.rd_resp_valid``
-   -11.7, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[5]``, ``g_lane[5].u_lane/link.rd_resp_valid``
-   -11.6, ``mcx_top``, ``u_buf.u_pkt_buf.u_links.walk_resp_valid[1]``, ``g_lane[1].u_lane/link.rd_resp_valid``
-
-Each of these paths is one flop and one inverter on the sending side of a lane
-border, and arrives 126 to 140 ps after the edge. The miss is therefore the
-budget that the estimate leaves the border, because a module that is built
-once is timed in two parts and the far side takes the rest of the period. The
-crossbar needs the bank request of every lane by 108 ps, against 122 ps for
-the page bits in the run before the bank was registered in the reader. The
-lanes need the link response of the buffer by 114 ps.
-
-The border closes when the receiving side starts at a register. For the bank
-request that is a register in the crossbar, or the bank register of the reader
-moved across the border into the crossbar. A register adds a cycle to every
-buffer read, and ``top_latency_1500`` measures 95 of its 96 cycles, so only
-one such cycle is left. The link response needs a register at the link input
-of the lane.
-
-The first run missed by 36 ps on 14 paths. Four of them were the bank
+The run on ``4a74070`` missed by 36 ps on 14 paths. Four of them were the bank
 request of the lanes, 25 ps short. Seven were border paths of the same kind at
 the cache, from its context and blocked answers (``dispatch.resp_ctx``,
 ``cmd.resp_ctx``, ``cmd.resp_blocked``) and from the context of the command
@@ -194,7 +213,7 @@ takes the release register of the top (``release_q``) while ``rst_n`` masks
 several of its outputs through gates, so its port needed the reset by 255 ps
 and got it at 291 ps. The last two ran from ``events.ready``, which reaches
 the cache at 1,274 ps, to the write-back wait index of its MSHRs. None of the
-paths at the cache remain in the second run.
+paths at the cache appear when the cache is built with the logic around it.
 
 The estimate reports at most four paths of each kind in each module, so more
 paths of these kinds can fail than are listed.
@@ -224,7 +243,7 @@ and function, not timing.
 What was not run
 ----------------
 
-The following checks were not made on either commit.
+The following checks were not made on these commits.
 
 * No run with more synthesis effort (``--effort 3``), which the tool proposes
   for a miss within 3 % of the period, because it takes three to six times as
@@ -235,8 +254,9 @@ The following checks were not made on either commit.
 * No equivalence check of the full netlist. Equivalence is proved on every
   laid out block instead (``make eqcheck``).
 * No gate-level run with delays, on another seed or of another test.
-* No unit top was synthesized again on these commits. The unit table below
-  holds earlier measurements.
+* No unit top was synthesized again on these commits but ``mcx_buf`` on
+  ``898946e``. The other rows of the unit table below hold earlier
+  measurements.
 
 Results of the units
 --------------------
@@ -246,7 +266,8 @@ SYNTH_MEMORY_MAX_BITS=32768``. Area is in square micrometres and includes the
 macros. The worst path is given by the names of its start and end in the
 netlist. The row of ``mcx_sa_cache`` was measured again on commit
 ``53e1bac``, whose cache RTL is that of ``3fcaac0``, with the default array
-limit (``make synth-units SYNTH_TOPS=mcx_sa_cache``). No row of
+limit (``make synth-units SYNTH_TOPS=mcx_sa_cache``), and so was the row of
+``mcx_buf`` on commit ``898946e`` with four threads. No row of
 ``mcx_gcm_lane`` is given, because its RTL changed after its last unit run.
 
 The rows of ``mcx_parser`` and ``mcx_buf`` were measured again once the stream
@@ -264,7 +285,7 @@ removed most of the parser.
    ``mcx_spi_lookup``, 19134, 3781, 43052, 55, ``u_table.g_table[0].u_ram.g_macro.g_row[0].g_col[4].u_tile.g_2048x39.u_macro/rd_out[18]``, ``u_insert.group_bucket[0][35]``, ``make synth-units``
    ``mcx_sa_cache``, 291110, 64546, 243582, 20, ``u_read.fwd_slot[2]``, ``u_wb.count[6]``, ``make synth-units SYNTH_TOPS=mcx_sa_cache``
    ``mcx_cmd_mgr``, 89754, 14407, 11983, 18, ``cpl_cons[0]``, ``u_exec.status[6]``, ``make synth-units``
-   ``mcx_buf``, 159732, 37873, 116444, 50, ``release_in[2].valid``, ``u_admission.above_min[10]``, ``make synth-units``
+   ``mcx_buf``, 167461, 38155, 119634, 38, ``release_in[0].valid``, ``u_admission.above_min[10]``, ``make synth-units SYNTH_TOPS=mcx_buf``
    ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
    ``mcx_esp_frame``, 146971, 26140, 20003, 78, ``run_pointer[0]``, ``u_writer.block_sum_q[17]``, ``make synth-units``
    ``mcx_seq_replay``, 43450, 7160, 84526, 40, ``fill.seq[0]``, ``u_out.write_1_word[42]``, ``make synth-units``
