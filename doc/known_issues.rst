@@ -84,7 +84,7 @@ Checks not run or not complete
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 41 ps in its latest run (``make synth SYNTH_THREADS=2`` on commit ``898946e``, the lanes built once, 4,275,626 cells, ``doc/synthesis.rst``). The bank request and link response paths of the run before (32 ps and 12 ps) are closed by flops on their receiving side. What still misses, each a flop and an inverter on the sending side of a lane border: the crossbar's cell response into the lanes, ``rd.resp_valid`` (41 ps) and ``rd.resp_slot`` (20 ps), and the finish stage's ``pad_ok`` and ``icv_ok`` bits of ``lane_done.done`` (7 ps and 0.03 ps), which commit already takes into a register. The ESP reader has registered the cell response at the lane border since commit ``614a251``, but no full synthesis has run on it, so the fix is not measured. The best worst slack of any full run is -32 ps (commit ``3fcaac0``). The estimate lists at most four paths of each kind in a module, so the list may be incomplete."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "All 58 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
+   ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out, and ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` were laid out before their RTL last changed. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells, and so is ``mcx_dispatch`` with all its sub-units, which has not been laid out yet. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Equivalence, "All 58 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``). Many blocks were laid out from commits older than the current one. The RTL of ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` changed after their layout (border registers and the result FIFO bypass), and every other RTL file changed since lies outside the blocks by its name, but the blocks were not proved against the current commit itself. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells)."

@@ -254,6 +254,7 @@ block whose final report was written has every signal net routed.
    ``mcx_crc32``, "268", "344", 261.2, 182.3, 836.1, 88.6, "0", met
    ``mcx_ffs_from``, "714", "857", 526.7, 143.3, 960.2, 69.0, "0", met
    ``mcx_buf_links``, "984", "5,471", 848.4, 37.3, 1117.3, 8.5, "0", met
+   ``mcx_buf_bank``, "1,047", "3,364", 1157.3, 41.5, 1507.9, 14.7, "0", met
    ``mcx_fifo_ram``, "1,403", "3,045", 963.9, 39.9, 1407.3, 7.0, "0", met
    ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 77.9, 862.7, 34.3, "0", met
    ``mcx_dispatch_handoff``, "2,600", "3,519", 140.9, 20.8, 1011.0, 4.9, "0", met
@@ -302,15 +303,25 @@ block whose final report was written has every signal net routed.
    ``mcx_hpow``, "38,363", "44,459", 1019.9, 41.4, 1558.4, 8.1, "0", met
    ``mcx_parser``, "98,803", "168,468", 429.6, 29.7, 1253.6, 2.6, "0", met
 
-All 58 blocks meet every target: every signal net is routed, the router
-reports no DRC violation, and setup and hold slack are positive at both
-corners. ``scripts/pnr_report.py`` passes on all of them.
+All 59 blocks laid out meet every target: every signal net is routed, the
+router reports no DRC violation, and setup and hold slack are positive at
+both corners. ``scripts/pnr_report.py`` passes on all of them.
+``mcx_dispatch`` has not been laid out yet.
+
+``mcx_buf_bank`` was laid out later than the others, with ``make pnr-layout
+PNR_BLOCKS=mcx_buf_bank PNR_CORES=2`` in 227 s, and it is the only block laid
+out with the hold uncertainty of 10 ps. Its eight ``fakeram7_256x256`` macros
+were placed by the macro placer with the settings above.
 
 Each block was synthesized from the RTL of the commit named in its
 ``rtl.txt``. The RTL of the layout blocks did not change between those
 commits, except that ``mcx_xbar``, ``mcx_esp_reader``, ``mcx_egress`` and
 ``mcx_event_wr`` were laid out from the crossbar and event writer changes
-(commit ``11fe784``).
+(commit ``11fe784``). Since then the RTL of ``mcx_xbar`` (bank requests and
+window head registered at its border), ``mcx_esp_reader`` (link and cell
+responses registered at the lane border) and ``mcx_parser`` (result FIFO
+passed when empty) has changed, and these three blocks have not been laid out
+again.
 
 The routed repair of ``pnr/detail_route_post.tcl`` was added while the
 blocks ran. Eleven blocks went through it from the start (``mcx_buf_wr_arb``,
@@ -391,6 +402,7 @@ proved with those values free.
    ``mcx_arb_rr``, routed, 5fae08c, 35, none, Equal, 2
    ``mcx_axi_master``, routed, 9d4a72d, "15,038", none, Equal, 20
    ``mcx_buf_links``, routed, 9d4a72d, "5,471", none, Equal, 7
+   ``mcx_buf_bank``, routed, 614a251, "3,364", none, Equal, 7
    ``mcx_buf_wr_arb``, routed, f4e341b, "53,478", none, Equal, 16
    ``mcx_cache_decide``, routed, 9d4a72d, "4,275", none, Equal, 8
    ``mcx_cache_tags``, routed, bc9446a, "40,880", 1, Equal, 42
@@ -444,7 +456,10 @@ proved with those values free.
    ``mcx_token_bucket``, routed, ba19d21, "33,122", none, Equal, 48
    ``mcx_xbar``, routed, 11fe784, "66,604", none, Equal, 93
 
-Of the 58 blocks, 58 are proved equal to their RTL on the layouts above.
+Of the 59 blocks laid out, 59 are proved equal to their RTL on the layouts
+above. ``mcx_buf_bank`` was checked with ``make eqcheck
+EQCHECK_BLOCKS=mcx_buf_bank EQCHECK_THREADS=2``, and its own changed-gate
+check (a ``NOR2x1`` made a ``NAND2x1``) was found different in 6 s.
 A block marked "not checked yet" had no result from the checker when this
 table was taken.
 
