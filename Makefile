@@ -28,6 +28,7 @@ help:
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
 	@echo "make coverage      line and branch coverage in Verilator, cover points from the make test runs (TESTS=a,b)"
+	@echo "make coverage-lines, coverage-report  the Verilator half of make coverage, then the verdict"
 	@echo "make formal        SymbiYosys proofs of commit order, DRR progress and buffer pages"
 	@echo "make model         run the Murphi models"
 	@echo "make synth         synthesize and time the full design (outside CI)"
@@ -54,15 +55,28 @@ mutants:
 	@test -n "$(UNITS)" || { echo "make mutants: give UNITS=\"unit ...\""; exit 1; }
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants $(UNITS)
 
+# Passing runs of make test under MUTANTS_BASELINE stand in for the fault-free runs
+MUTANTS_BASELINE ?=
+
 .PHONY: mutants-ci
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --units-file dv/mutants.units
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --units-file dv/mutants.units \
+	  $(if $(MUTANTS_BASELINE),--baseline-runs $(MUTANTS_BASELINE))
+
+COVERAGE = $(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --test-runs $(BUILD)/test \
+  $(if $(TESTS),--tests $(TESTS)) $(if $(COVERAGE_TOP_TESTS),--top-in-verilator $(COVERAGE_TOP_TESTS))
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --test-runs $(BUILD)/test \
-	  $(if $(TESTS),--tests $(TESTS)) \
-	  $(if $(COVERAGE_TOP_TESTS),--top-in-verilator $(COVERAGE_TOP_TESTS))
+	$(COVERAGE)
+
+# The two halves of make coverage, which make ci runs beside and after make test
+.PHONY: coverage-lines coverage-report
+coverage-lines:
+	$(COVERAGE) --lines-only
+
+coverage-report:
+	$(COVERAGE) --report-only
 
 .PHONY: formal
 formal:
@@ -73,7 +87,7 @@ model:
 	@test -x model/run.sh || { echo "make model: model/run.sh is missing or not executable"; exit 1; }
 	model/run.sh
 
-# Stages in order with a table of their wall times, and the test summary last, where CI reads it
+# Stages side by side with a table of their wall times, and the test summary last, where CI reads it
 .PHONY: ci
 ci:
-	@MAKE="$(MAKE)" scripts/ci.sh $(BUILD)
+	@MAKE="$(MAKE)" JOBS="$(JOBS)" scripts/ci.sh $(BUILD)

@@ -66,6 +66,42 @@ def parse_lists(pattern):
     return tests
 
 
+def list_files(file_list, seen=None):
+    seen = set() if seen is None else seen
+    files = [file_list]
+    with open(file_list) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            index += 1
+            if words[index] not in seen:
+                seen.add(words[index])
+                files += list_files(words[index], seen)
+        elif not word.startswith(("-", "+", "//")):
+            files.append(word)
+        index += 1
+    return files
+
+
+def run_inputs(test):
+    """Newest change to the files a run depends on: its file list, testbench folder and test list."""
+    folder = os.path.dirname(test["source"].split(":")[0])
+    paths = list_files(test["file_list"]) + [os.path.join(folder, name) for name in os.listdir(folder)]
+    return max(os.path.getmtime(path) for path in paths if os.path.isfile(path))
+
+
+def stale_run(test, seed, runs):
+    """Why a run of make test cannot stand for a new one, or an empty string when it can."""
+    result = os.path.join(runs, f"{test['name']}_s{seed}", RESULT_FILE)
+    if not os.path.exists(result):
+        return "not run"
+    if os.path.getmtime(result) < run_inputs(test):
+        return "older than its sources"
+    return ""
+
+
 def read_expected_seconds(path):
     seconds = {}
     if not os.path.exists(path):
@@ -95,6 +131,46 @@ def is_top_level(test):
     return test["source"].startswith(TOP_LIST + ":")
 
 
+# Process groups of the runs still going, stopped when the runner itself is stopped
+RUNNING_GROUPS = set()
+GROUPS_LOCK = threading.Lock()
+
+
+def stop_runs(signal_number, _frame):
+    with GROUPS_LOCK:
+        for group in RUNNING_GROUPS:
+            try:
+                os.killpg(group, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+    print(f"stopped by signal {signal_number}, {len(RUNNING_GROUPS)} runs killed", flush=True)
+    os._exit(128 + signal_number)
+
+
+def wait_run(process, timeout):
+    """Wait for a run and return its exit code (None after a time-out) and its CPU seconds."""
+    timed_out = threading.Event()
+
+    def expire():
+        timed_out.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    with GROUPS_LOCK:
+        RUNNING_GROUPS.add(process.pid)
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    with GROUPS_LOCK:
+        RUNNING_GROUPS.discard(process.pid)
+    code = None if timed_out.is_set() else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def run_one(test, seed, build, timeout):
     run_name = f"{test['name']}_s{seed}"
     out = os.path.join(build, run_name)
@@ -110,16 +186,14 @@ def run_one(test, seed, build, timeout):
         command.append("--random-init")
     command += options
     start = time.monotonic()
-    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        code = process.returncode
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        code = None
+    output_path = os.path.join(out, "runner.log")
+    with open(output_path, "wb") as output_file:
+        process = subprocess.Popen(command, stdout=output_file, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+    code, cpu = wait_run(process, timeout)
     seconds = time.monotonic() - start
+    with open(output_path, "rb") as output_file:
+        output = output_file.read()
 
     log_path = os.path.join(out, "sim.log")
     log = ""
@@ -149,7 +223,7 @@ def run_one(test, seed, build, timeout):
     # Record the verdict last, so that a run cut short leaves none
     with open(os.path.join(out, RESULT_FILE), "w") as handle:
         handle.write(f"FAIL {reason}\n" if reason else "PASS\n")
-    return {"run": run_name, "test": test, "reason": reason, "seconds": seconds, "log": log_path,
+    return {"run": run_name, "test": test, "reason": reason, "seconds": seconds, "cpu": cpu, "log": log_path,
             "timeout": code is None, "build_error": code == BUILD_ERROR}
 
 
@@ -165,6 +239,8 @@ def main():
     parser.add_argument("--json", help="write the results to this file")
     parser.add_argument("--expected", default=EXPECTED_SECONDS, help="table of expected seconds a run")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_runs)
+    signal.signal(signal.SIGINT, stop_runs)
 
     tests = parse_lists(args.lists)
     if args.tests:
@@ -229,7 +305,7 @@ def main():
                 results.append(result)
                 test = result["test"]
                 count = f"[{elapsed} {len(results)}/{len(runs)}]"
-                timing = f"({result['seconds']:.1f} s)"
+                timing = f"({result['seconds']:.1f} s, {result['cpu']:.1f} s CPU)"
 
                 # A time-out or a failed build is a failure even for a test marked known-fail
                 if not result["reason"]:
@@ -248,7 +324,7 @@ def main():
     if args.json:
         with open(args.json, "w") as handle:
             json.dump([{"run": result["run"], "test": result["test"]["name"], "reason": result["reason"],
-                        "timeout": result["timeout"], "build_error": result["build_error"]}
+                        "seconds": round(result["seconds"], 1), "cpu": round(result["cpu"], 1), "timeout": result["timeout"], "build_error": result["build_error"]}
                        for result in results], handle, indent=1)
     for name in unexplained:
         print(f"{name} is marked known-fail but {KNOWN_ISSUES} does not name it")
@@ -256,6 +332,7 @@ def main():
         print(f"{known} known failures, listed in the known issues")
     longest = sorted(results, key=lambda result: -result["seconds"])[:5]
     print("longest runs: " + ", ".join(f"{result['run']} {result['seconds']:.0f} s" for result in longest))
+    print(f"CPU time of the runs {format_time(sum(result['cpu'] for result in results))}")
     print(f"test stage wall time {format_time(time.monotonic() - started)}")
     print(f"{passed} passed, {failed} failed")
     if failed or not runs:

@@ -1,64 +1,81 @@
 #!/usr/bin/env bash
-# CI stages with their wall times
+# CI stages side by side, with their wall times
 set -u
 
 build=${1:-build}
 make_command=${MAKE:-make}
-stages=(lint elab test mutants formal coverage)
-declare -A targets=([mutants]=mutants-ci)
-declare -A results=()
-declare -A seconds=()
+cores=${JOBS:-$(nproc)}
+logs=$build/ci
+stages=(lint elab test mutants formal coverage-lines coverage-report)
+half=$(((cores + 1) / 2))
 
-mkdir -p "$build"
-rm -f "$build/test.log"
+mkdir -p "$logs"
+rm -f "$logs"/*.log "$logs"/*.status
 started=$(date +%s)
-failed=""
 
 format_time() {
   printf '%d:%02d' $(($1 / 60)) $(($1 % 60))
 }
 
-# Run the stages in order and stop at the first that fails
-for stage in "${stages[@]}"; do
-  echo "== $stage"
-  target=${targets[$stage]:-$stage}
-  begin=$(date +%s)
-  if [ "$stage" = test ]; then
-    set -o pipefail
-    $make_command --no-print-directory "$target" | tee "$build/test.log"
-    code=$?
-    set +o pipefail
-  else
-    $make_command --no-print-directory "$target"
-    code=$?
-  fi
-  seconds[$stage]=$(($(date +%s) - begin))
-  if [ "$code" = 0 ]; then
-    results[$stage]=pass
-  else
-    results[$stage]="FAIL (exit $code)"
-    failed=$stage
-    break
-  fi
-done
+# Stop every stage when CI itself is stopped
+trap 'trap - INT TERM; echo "make ci: stopped"; kill 0' INT TERM
+
+# Start a stage in the background with its lines tagged, and record its exit code and times
+start_stage() {
+  local stage=$1
+  shift
+  echo "== $stage starts at $(format_time $(($(date +%s) - started))): $*"
+  (
+    begin=$(date +%s)
+    "$@" < /dev/null 2>&1 | tee "$logs/$stage.log" | sed -u "s/^/[$stage] /"
+    code=${PIPESTATUS[0]}
+    echo "$code $begin $(date +%s)" > "$logs/$stage.status"
+    echo "== $stage ends with exit $code after $(format_time $(($(date +%s) - begin)))"
+  ) &
+  pids[$stage]=$!
+}
+
+declare -A pids=()
+stage_make=("$make_command" --no-print-directory)
+
+# Start the simulator tests on every core, and beside them the Verilator coverage builds and runs,
+# lint, elaboration and the proofs, which need no test result
+start_stage test "${stage_make[@]}" test JOBS="$cores"
+start_stage coverage-lines "${stage_make[@]}" coverage-lines JOBS="$half"
+start_stage formal "${stage_make[@]}" formal
+start_stage lint "${stage_make[@]}" lint
+start_stage elab "${stage_make[@]}" elab
+
+# Run the mutants once the tests are done, because their baseline is the runs of make test
+wait "${pids[test]}"
+start_stage mutants "${stage_make[@]}" mutants-ci JOBS="$cores" MUTANTS_BASELINE="$build/test"
+
+# Judge coverage once its Verilator runs and the tests' cover points are both there
+wait "${pids[coverage-lines]}"
+start_stage coverage-report "${stage_make[@]}" coverage-report
+wait
 
 # Print the table of stages and times
 echo "== done"
-printf '%-10s %-16s %9s\n' stage result "wall time"
+failed=0
+printf '%-16s %-16s %7s %9s\n' stage result start "wall time"
 for stage in "${stages[@]}"; do
-  if [ -n "${results[$stage]:-}" ]; then
-    printf '%-10s %-16s %9s\n' "$stage" "${results[$stage]}" "$(format_time "${seconds[$stage]}")"
+  if read -r code begin end < "$logs/$stage.status" 2>/dev/null; then
+    if [ "$code" = 0 ]; then result=pass; else result="FAIL (exit $code)"; failed=1; fi
+    printf '%-16s %-16s %7s %9s\n' "$stage" "$result" "$(format_time $((begin - started)))" \
+      "$(format_time $((end - begin)))"
   else
-    printf '%-10s %-16s %9s\n' "$stage" "not run" "-"
+    printf '%-16s %-16s %7s %9s\n' "$stage" "no result" - -
+    failed=1
   fi
 done
-printf '%-10s %-16s %9s\n' total "" "$(format_time $(($(date +%s) - started)))"
+printf '%-16s %-16s %7s %9s\n' total "" "" "$(format_time $(($(date +%s) - started)))"
 
 # Repeat the test summary last, where CI reads it
-summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/test.log" 2>/dev/null | tail -1)
-if [ -n "$summary" ]; then
-  echo "$summary"
-else
+summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$logs/test.log" 2>/dev/null | tail -1)
+if [ -z "$summary" ]; then
   echo "make ci: no test summary, because the test stage did not finish"
+  failed=1
 fi
-[ -z "$failed" ] && [ -n "$summary" ]
+[ -n "$summary" ] && echo "$summary"
+[ "$failed" = 0 ]

@@ -13,16 +13,16 @@ import shutil
 import signal
 import subprocess
 import sys
-import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
 from run_tests import (COVER_FILE, EXPECTED_SECONDS, RESULT_FILE, TOP_LIST, expected_seconds,  # noqa: E402
-                       is_top_level, parse_lists, read_expected_seconds, run_one)
+                       is_top_level, list_files, parse_lists, read_expected_seconds, run_one, stale_run)
 
 TARGET = 90.0
 EXCLUDE_FILE = "dv/coverage_exclude.txt"
 DESIGN = "rtl/mcx_top.f"
+TOP_BENCH = "tb_top"
 
 # Compile the C++ at -O0, because builds outweigh runs here. Verilator turns the main initial block of
 # a testbench into one coroutine of up to 90,000 lines, which gcc needs many minutes to optimize.
@@ -39,25 +39,6 @@ STARTED = time.monotonic()
 
 def log(message):
     print(f"[{time.monotonic() - STARTED:6.0f} s] {message}", flush=True)
-
-
-def list_files(file_list, seen=None):
-    seen = set() if seen is None else seen
-    files = [file_list]
-    with open(file_list) as handle:
-        words = handle.read().split()
-    index = 0
-    while index < len(words):
-        word = words[index]
-        if word in ("-f", "-F"):
-            index += 1
-            if words[index] not in seen:
-                seen.add(words[index])
-                files += list_files(words[index], seen)
-        elif not word.startswith(("-", "+", "//")):
-            files.append(word)
-        index += 1
-    return files
 
 
 def verilator_version():
@@ -142,7 +123,7 @@ def judge(code, lines, timeout):
     return ""
 
 
-def run_test(build, test, seed, root, timeout, lock):
+def run_test(build, test, seed, root, timeout):
     name = f"{test['name']}_s{seed}"
     out = os.path.join(root, "runs", name)
     shutil.rmtree(out, ignore_errors=True)
@@ -153,9 +134,8 @@ def run_test(build, test, seed, root, timeout, lock):
                f"+verilator+coverage+file+{data}"] + plusargs
     run_log = os.path.join(out, "sim.log")
 
-    # Tests of one top and seed draw the same case file names, so they take turns
     start = time.monotonic()
-    with lock, open(run_log, "w") as handle:
+    with open(run_log, "w") as handle:
         handle.write(shlex.join(command) + "\n")
         handle.flush()
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
@@ -174,23 +154,6 @@ def run_test(build, test, seed, root, timeout, lock):
         reason = "no coverage data"
     return {"kind": "line", "name": name, "test": test, "reason": reason, "seconds": seconds,
             "log": run_log, "data": data}
-
-
-def run_inputs(test):
-    """Newest change to the files a top-level run depends on: its file list, testbench folder and test list."""
-    folder = os.path.dirname(test["source"].split(":")[0])
-    paths = list_files(test["file_list"]) + [os.path.join(folder, name) for name in os.listdir(folder)]
-    return max(os.path.getmtime(path) for path in paths if os.path.isfile(path))
-
-
-def stale_run(test, seed, runs):
-    """Why a run of make test cannot give its cover points, or an empty string when it can."""
-    result = os.path.join(runs, f"{test['name']}_s{seed}", RESULT_FILE)
-    if not os.path.exists(result):
-        return "not run"
-    if os.path.getmtime(result) < run_inputs(test):
-        return "older than its sources"
-    return ""
 
 
 def read_run(test, seed, runs, seconds=None):
@@ -215,6 +178,34 @@ def run_cover(test, seed, runs, timeout):
     """Run a top-level test as make test does, because no current run of it is there."""
     result = run_one(test, seed, runs, test["timeout"] or timeout)
     return read_run(test, seed, runs, result["seconds"])
+
+
+def collect_cover(cover_runs, runs, root):
+    """Sum the cover points of finished make test runs, and name each run that cannot give them."""
+    hits = {}
+    failures = []
+    for test, seed in cover_runs:
+        name = f"{test['name']}_s{seed}"
+        why = stale_run(test, seed, runs)
+        if why:
+            failures.append(f"cover-{name}: {why} in {runs}")
+            log(f"COVER-FAIL {name}: {why} in {runs}")
+            continue
+        result = read_run(test, seed, runs)
+        if result["reason"]:
+            failures.append(f"cover-{name}: {result['reason']}")
+            log(f"COVER-FAIL {name}: {result['reason']}, see {result['log']}")
+            continue
+        for bin_name, count in result["hits"].items():
+            hits[bin_name] = hits.get(bin_name, 0) + count
+    log(f"coverage: cover points of {len(cover_runs) - len(failures)} of {len(cover_runs)} runs read from {runs}")
+    write_cover(root, hits)
+    return hits, failures
+
+
+def write_cover(root, hits):
+    with open(os.path.join(root, "cover", "merged.txt"), "w") as handle:
+        handle.write("".join(f"cover {name} {count}\n" for name, count in sorted(hits.items())))
 
 
 def read_cover(path):
@@ -467,7 +458,12 @@ def main():
                         help=f"comma-separated tests of {TOP_LIST} also run in Verilator, on their first seed")
     parser.add_argument("--test-runs", default="build/test",
                         help="folder of the make test runs whose cover points are read, and where missing ones run")
-    parser.add_argument("--report-only", action="store_true", help="summarize the last merged data again")
+    phase = parser.add_mutually_exclusive_group()
+    phase.add_argument("--lines-only", action="store_true",
+                       help="build, run and merge in Verilator only, and leave the verdict to --report-only")
+    phase.add_argument("--report-only", action="store_true",
+                       help="judge the last merged data with the cover points of the make test runs, "
+                       "all of which must be there")
     args = parser.parse_args()
 
     root = args.build
@@ -511,16 +507,28 @@ def main():
         for build in builds.values():
             built_files.update(list_files(build.file_list))
     failed_runs = os.path.join(root, "failed_runs.txt")
+    cover_runs = [(test, seed) for test in cover_tests for seed in test["seeds"]]
     if args.report_only:
+        if line_tests and not os.path.exists(failed_runs):
+            log(f"coverage: no Verilator results in {root}, run with --lines-only first")
+            sys.exit(1)
         failures = []
         if os.path.exists(failed_runs):
             with open(failed_runs) as handle:
                 failures = [line.strip() for line in handle if line.strip()]
-        sys.exit(0 if report(root, rules, bin_rules, built_files, bool(cover_tests), failures) else 1)
+        hits, cover_failures = collect_cover(cover_runs, args.test_runs, root)
+        verdict = report(root, rules, bin_rules, built_files, bool(cover_tests), failures + cover_failures)
+        sys.exit(0 if verdict else 1)
+
+    # Drop the results of the last run, so that a run cut short leaves none to judge
+    for path in (failed_runs, os.path.join(root, "merged.dat")):
+        if os.path.exists(path):
+            os.remove(path)
 
     # Cover points come from the runs of make test; a run that is missing or older than its sources runs here
-    cover_runs = [(test, seed) for test in cover_tests for seed in test["seeds"]]
     to_run = []
+    if args.lines_only:
+        cover_runs = []
     for test, seed in cover_runs:
         why = stale_run(test, seed, args.test_runs)
         if why:
@@ -530,11 +538,12 @@ def main():
     log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, "
         f"cover points of {len(cover_runs)} runs of {len(cover_tests)} top-level tests, "
         f"{len(cover_runs) - len(to_run)} of them from {args.test_runs}, {args.jobs} jobs")
-    if top_tests and len(verilator_top) < len(top_tests):
+    if args.lines_only:
+        log(f"coverage: the cover points of {TOP_LIST} are read later with --report-only")
+    elif top_tests and len(verilator_top) < len(top_tests):
         log(f"coverage: the other tests of {TOP_LIST} run in the simulator only, for their cover points")
 
     version = verilator_version()
-    locks = collections.defaultdict(threading.Lock)
     failures = []
     known = []
     results = []
@@ -542,6 +551,7 @@ def main():
     hits = {}
     build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
+    top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(verilator_top)))
 
     # Start the simulator runs first, the longest first, because the longest of them outlasts most builds
     table = read_expected_seconds(EXPECTED_SECONDS)
@@ -567,10 +577,11 @@ def main():
                     continue
                 timing = "cached" if build.cached else f"{build.seconds:.0f} s, {build.cpu:.0f} s of CPU"
                 log(f"BUILT      {build.label} ({timing})")
+                # Start the top-level runs at once, ahead of the queued unit runs, because they are the longest
+                pool = top_pool if build.top == TOP_BENCH else run_pool
                 for test in mine:
                     for seed in test["seeds"]:
-                        lock = locks[(build.top, build.file_list, seed)]
-                        pending.add(run_pool.submit(run_test, build, test, seed, root, args.timeout, lock))
+                        pending.add(pool.submit(run_test, build, test, seed, root, args.timeout))
                 continue
 
             result = outcome
@@ -593,6 +604,7 @@ def main():
                 log(f"{label}FAIL {result['name']} {timing}: {result['reason']}, see {result['log']}")
     build_pool.shutdown()
     run_pool.shutdown()
+    top_pool.shutdown()
 
     if line_tests and not results:
         log("coverage: no Verilator run passed, nothing to merge")
@@ -614,10 +626,10 @@ def main():
                        check=True, stdout=subprocess.DEVNULL)
     with open(os.path.join(root, "failed_data.txt"), "w") as handle:
         handle.write("".join(result["data"] + "\n" for result in shapes))
-    with open(os.path.join(root, "cover", "merged.txt"), "w") as handle:
-        handle.write("".join(f"cover {name} {count}\n" for name, count in sorted(hits.items())))
+    if not args.lines_only:
+        write_cover(root, hits)
     with open(failed_runs, "w") as handle:
-        handle.write("".join(failure + "\n" for failure in failures))
+        handle.write("".join(failure + "\n" for failure in failures if not failure.startswith("cover-")))
 
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     log(f"coverage: {sum(build.cpu for build in builds.values()):.0f} s of CPU in builds, "
@@ -626,6 +638,10 @@ def main():
         log(f"{len(known)} known-fail runs failed and were left out of the merge")
     for failure in failures:
         log(f"failed: {failure}")
+    if args.lines_only:
+        log(f"coverage: {len(results)} Verilator runs merged, {len(failures)} failed; "
+            "the verdict follows with --report-only")
+        sys.exit(1 if failures else 0)
     sys.exit(0 if report(root, rules, bin_rules, built_files, bool(cover_tests), failures) else 1)
 
 

@@ -13,6 +13,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+from run_tests import RESULT_FILE, parse_lists, stale_run  # noqa: E402
+
 SEED = "scripts/mutants.seed"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "class", "waiver"]
 HEADER = [
@@ -204,6 +207,26 @@ def run_copy(copy, tests, timeout, row=None, jobs=1):
         return json.load(handle)
 
 
+def reuse_baseline(tests, runs):
+    """Take the verdicts of current make test runs as the fault-free runs; return them and the tests left."""
+    if not runs:
+        return [], tests
+    listed = {test["name"]: test for test in parse_lists("dv/*/tests.list")}
+    reused = []
+    fresh = []
+    for name in tests:
+        test = listed.get(name)
+        if test is None or any(stale_run(test, seed, runs) for seed in test["seeds"]):
+            fresh.append(name)
+            continue
+        for seed in test["seeds"]:
+            with open(os.path.join(runs, f"{name}_s{seed}", RESULT_FILE)) as handle:
+                verdict = handle.read().strip()
+            reason = "" if verdict == "PASS" else verdict.removeprefix("FAIL").strip() or "failed"
+            reused.append({"run": f"{name}_s{seed}", "test": name, "reason": reason})
+    return reused, fresh
+
+
 def run_row(row, build, timeout):
     results = run_copy(os.path.join(build, row["id"]), row["test"], timeout, row)
     if results is None:
@@ -235,13 +258,18 @@ def run(args):
 
     # A kill counts only where the test passes without the fault
     tests = sorted({test for row in rows for test in row["test"].split(",")})
-    baseline = run_copy(os.path.join(args.build, "baseline"), ",".join(tests), args.timeout,
-                        jobs=args.jobs)
+    reused, fresh = reuse_baseline(tests, args.baseline_runs)
+    baseline = reused
+    if fresh:
+        baseline += run_copy(os.path.join(args.build, "baseline"), ",".join(fresh), args.timeout,
+                             jobs=args.jobs)
     broken = {result["test"] for result in baseline if result["reason"]}
-    if not baseline or broken:
-        print("mutants: the tests fail without a fault: " + (" ".join(sorted(broken)) or "no result"))
+    missing = set(tests) - {result["test"] for result in baseline}
+    if broken or missing:
+        print("mutants: the tests fail without a fault: " + " ".join(sorted(broken | missing)))
         sys.exit(1)
-    print(f"baseline: {len(baseline)} runs of {len(tests)} tests pass", flush=True)
+    source = f", {len(reused)} of them from {args.baseline_runs}" if reused else ""
+    print(f"baseline: {len(baseline)} runs of {len(tests)} tests pass{source}", flush=True)
 
     counts = {}
     failures = 0
@@ -288,6 +316,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--baseline-runs", default="",
+                            help="folder of make test runs whose current passing verdicts stand for the baseline")
 
     for sub in (draw_parser, run_parser):
         sub.add_argument("--table", default="dv/mutants.tsv")
