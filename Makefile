@@ -44,7 +44,7 @@ venv:
 
 .PHONY: lint
 lint:
-	scripts/lint.sh $(BUILD)/lint
+	scripts/lint.sh $(BUILD)/lint $(JOBS)
 
 .PHONY: test
 test:

@@ -19,8 +19,9 @@ The script ``scripts/coverage.py`` does the following:
 #. It builds each unit testbench in Verilator and runs every test of every ``dv/*/tests.list`` on every seed,
    except the tests of ``dv/top/tests.list``, of which only those in ``COVERAGE_TOP_TESTS`` run in Verilator
    (see below).
-#. It runs the first seed of every top-level test that is not marked ``known-fail`` in the simulator, through
-   ``tools/sim.sh`` with ``+cover_out=PATH``.
+#. It reads the cover points that ``make test`` left in ``build/test`` for every seed of every top-level test
+   that is not marked ``known-fail``. A run that is missing there, or older than its sources, is run first in
+   the simulator, into the same folder and as ``make test`` runs it.
 #. It merges the Verilator data of the passing runs with ``verilator_coverage`` and the hit counts of the
    cover files, and writes ``summary.txt``.
 
@@ -28,6 +29,19 @@ The script exits with a non-zero status when a test does not build or does not p
 built by no testbench and not excluded, when the total of lines or of branches is under 90 %, or when a
 planned cover bin has no hit and no exclusion. ``JOBS`` sets the number of parallel jobs. ``TESTS=a,b`` limits
 the run to some tests, which is useful while you work on one unit but never gives a sign-off figure.
+
+``make coverage`` can also run in two halves, as ``make ci`` does:
+
+==========================  ===================================================================================
+Target                      What it does
+==========================  ===================================================================================
+``make coverage-lines``     Steps 1 and 3 for the Verilator data only (``--lines-only``). It needs no simulator
+                            run, so it can run beside ``make test``. It exits non-zero when a Verilator build
+                            or run fails.
+``make coverage-report``    The cover points and the verdict (``--report-only``). It runs nothing. A top-level
+                            run that is missing, failed or is older than its sources fails the target, and so
+                            does a missing result of ``make coverage-lines``.
+==========================  ===================================================================================
 
 The outputs are placed under ``build/coverage/``:
 
@@ -41,15 +55,13 @@ Path                       Contents
 ``annotated/``             Copies of the sources with the count of each point (``%000000`` marks a missed one)
 ``runs/TEST_sSEED/``       Log (``sim.log``) and coverage data of one Verilator run
 ``obj/UNIT_TOP_PARAMS/``   One Verilator build, its log (``build.log``) and its digest (``build.stamp``)
-``cover/TEST_sSEED/``      Log of one simulator run
-``cover/TEST_sSEED.txt``   Cover file written by that run
 ``cover/merged.txt``       Hit counts of every planned bin, summed over the runs
 ``failed_data.txt``        Data files of failing runs, whose points are counted as missed
-``failed_runs.txt``        Runs that failed, with the reason, for ``--report-only``
+``failed_runs.txt``        Verilator runs that failed, with the reason, for ``--report-only``
 =========================  ====================================================================================
 
-To print the summary again from the last merged data, for example after you change an exclusion, run
-``scripts/coverage.py --report-only``.
+The simulator runs and their cover files (``cover.txt``) stay in ``build/test/TEST_sSEED/``. To print the summary
+again, for example after you change an exclusion, run ``make coverage-report``.
 
 Builds and runs
 ---------------
@@ -72,8 +84,12 @@ the testbenches whose sources changed. The log gives the wall time and the CPU t
 Each Verilator run starts with ``+verilator+seed+SEED`` and ``+verilator+rand+reset+2``, so every four-state
 variable in the testbench and in the design starts from a random value drawn from the seed. Two-state variables
 start at zero, as in the simulator. The simulator randomizes only the instance ``dut`` and draws other random
-numbers, so a Verilator run sees different stimulus from the simulator run of the same seed. Runs of one top and
-seed take turns, because such runs write the same generated case file under ``dv/tests/cases/``.
+numbers, so a Verilator run sees different stimulus from the simulator run of the same seed. Runs that share a
+generated case file under ``dv/tests/cases/`` may run at the same time, in Verilator and in the simulator,
+because every generator writes its file beside the target and renames it.
+
+The top-level runs start as soon as the top-level testbench is built, ahead of the unit runs still queued,
+because they are the longest.
 
 A run passes under the same rule as in ``make test``: exit status 0, a ``TEST PASSED`` line and no
 ``TEST FAILED`` line. Only the counts of passing runs are merged. The points of a failing run that wrote its data

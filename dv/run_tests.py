@@ -22,6 +22,9 @@ EXPECTED_SECONDS = "dv/expected_seconds.txt"
 DEFAULT_SECONDS = 3
 DEFAULT_TOP_SECONDS = 120
 
+# A run's wall-clock limit must be this many times its expected seconds, because a loaded machine slows it
+LIMIT_MARGIN = 3
+
 # Seconds between reports of the runs still going
 PROGRESS_INTERVAL = 60
 
@@ -121,6 +124,18 @@ def expected_seconds(test, table):
     if test["name"] in table:
         return table[test["name"]]
     return DEFAULT_TOP_SECONDS if is_top_level(test) else DEFAULT_SECONDS
+
+
+def limit_warnings(tests, table, default):
+    """Name the tests whose expected seconds leave less than the margin to their wall-clock limit."""
+    warnings = []
+    for test in tests:
+        limit = test["timeout"] or default
+        seconds = expected_seconds(test, table)
+        if seconds * LIMIT_MARGIN > limit:
+            warnings.append(f"warning: {test['name']} is expected to take {seconds} s, over a third of its "
+                            f"{limit} s limit; give it timeout={seconds * LIMIT_MARGIN} or more in {test['source']}")
+    return warnings
 
 
 def format_time(seconds):
@@ -267,6 +282,8 @@ def main():
           f"{format_time(total_expected)} of runs expected", flush=True)
     for test, seed in runs[:args.jobs]:
         print(f"  {test['name']}_s{seed}: {expected_seconds(test, table)} s expected", flush=True)
+    for warning in limit_warnings(tests, table, args.timeout):
+        print(warning, flush=True)
 
     passed = failed = known = 0
     results = []
@@ -324,7 +341,8 @@ def main():
     if args.json:
         with open(args.json, "w") as handle:
             json.dump([{"run": result["run"], "test": result["test"]["name"], "reason": result["reason"],
-                        "seconds": round(result["seconds"], 1), "cpu": round(result["cpu"], 1), "timeout": result["timeout"], "build_error": result["build_error"]}
+                        "seconds": round(result["seconds"], 1), "cpu": round(result["cpu"], 1),
+                        "timeout": result["timeout"], "build_error": result["build_error"]}
                        for result in results], handle, indent=1)
     for name in unexplained:
         print(f"{name} is marked known-fail but {KNOWN_ISSUES} does not name it")

@@ -43,7 +43,7 @@ stage_make=("$make_command" --no-print-directory)
 start_stage test "${stage_make[@]}" test JOBS="$cores"
 start_stage coverage-lines "${stage_make[@]}" coverage-lines JOBS="$half"
 start_stage formal "${stage_make[@]}" formal
-start_stage lint "${stage_make[@]}" lint
+start_stage lint "${stage_make[@]}" lint JOBS="$half"
 start_stage elab "${stage_make[@]}" elab
 
 # Run the mutants once the tests are done, because their baseline is the runs of make test

@@ -580,8 +580,9 @@ def main():
                 # Start the top-level runs at once, ahead of the queued unit runs, because they are the longest
                 pool = top_pool if build.top == TOP_BENCH else run_pool
                 for test in mine:
+                    limit = test["timeout"] or args.timeout
                     for seed in test["seeds"]:
-                        pending.add(pool.submit(run_test, build, test, seed, root, args.timeout))
+                        pending.add(pool.submit(run_test, build, test, seed, root, limit))
                 continue
 
             result = outcome

@@ -25,6 +25,7 @@ HEADER = [
 ]
 MAX_WAIVERS = 2
 COPIED = ["rtl", "dv", "tools", "scripts"]
+GENERATED = os.path.join("dv", "tests", "cases")
 
 # Operators in the order they are tried; the first that matches the line's logic is applied
 OPERATORS = [
@@ -173,12 +174,19 @@ def draw(args):
     print(f"{len(new_rows)} rows added to {args.table}")
 
 
+def skip_generated(folder, names):
+    """Leave out the case files that the generators write, which the runs write again."""
+    if os.path.dirname(os.path.normpath(folder)) == GENERATED:
+        return names
+    return [name for name in names if name == "__pycache__"]
+
+
 def run_copy(copy, tests, timeout, row=None, jobs=1):
     """Run tests in a fresh copy of the tree, with the row's fault applied; return the results."""
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for folder in COPIED:
-        shutil.copytree(folder, os.path.join(copy, folder))
+        shutil.copytree(folder, os.path.join(copy, folder), ignore=skip_generated)
 
     if row is not None:
         path = os.path.join(copy, row["file"])
