@@ -60,15 +60,46 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
 
 ``make test`` starts the longest runs first, in the order of the expected
 seconds in ``dv/expected_seconds.txt``, so that no long top-level test starts
-late in the stage. A test that the table leaves out is taken as 120 s at the
-top level and 3 s in a unit. Each result line gives the number of runs done
-and the elapsed time, and once a minute the runner names the runs still going.
+late in the stage. The table gives the CPU seconds of the longest seed of each
+top-level test, which is about what a run takes on a core of its own. A test
+that the table leaves out is taken as 120 s at the top level and 3 s in a
+unit. Each result line gives the number of runs done, the elapsed time and the
+wall and CPU seconds of the run, and once a minute the runner names the runs
+still going. When the runner is stopped, it kills the runs still going.
+
 A run that takes more than 900 s of wall time (``TEST_TIMEOUT``) is stopped
 and fails, even when the test is marked ``known-fail``. The option word
-``timeout=N`` gives one test a limit of its own. The fairness tests and
-``top_isolation_miss_storm_deep`` have 2,400 s, because they simulate one or
-two windows of 65,536 cycles at full load in both directions and took up to
-22 minutes on a loaded eight-core machine.
+``timeout=N`` gives one test a limit of its own. A limit must be at least
+three times the test's expected seconds, because a loaded machine slows every
+run, and the runner names each test that breaks this rule when it starts. The
+fairness tests and ``top_isolation_miss_storm_deep`` have 2,400 s, because
+they simulate one or two windows of 65,536 cycles at full load in both
+directions and took up to 22 minutes on a loaded eight-core machine.
+
+``make ci`` runs the CI stages side by side where one does not need the
+result of another, and prints a table of their start and wall times, then the
+closing line of ``make test`` (``N passed, N failed``) last. It exits non-zero
+when any stage fails or when the test stage gives no closing line. ``JOBS``
+sets the number of cores, which is every core by default.
+
+=====================  ==================================================  ============================  ===================
+Stage                  Target                                              Starts                        Jobs
+=====================  ==================================================  ============================  ===================
+test                   ``make test``                                       at once                       every core
+coverage-lines         ``make coverage-lines``                             at once                       half of the cores
+formal                 ``make formal``                                     at once                       one for each proof
+lint                   ``make lint``                                       at once                       half of the cores
+elab                   ``make elab``                                       at once                       one
+mutants                ``make mutants-ci MUTANTS_BASELINE=build/test``     when test ends                every core
+coverage-report        ``make coverage-report``                            when test and                 one
+                                                                           coverage-lines end
+=====================  ==================================================  ============================  ===================
+
+Every top-level test runs once in the simulator, and its cover points come
+from that run (see `Cover points`_). The two tests of ``COVERAGE_TOP_TESTS``
+run once more, in Verilator, for line coverage. The mutants start after the
+tests because the passing runs of ``make test`` stand for their fault-free
+baseline, so no test runs again for it.
 
 Every run starts the state of ``dut`` from random two-state values drawn from
 the seed, so an unknown value never reaches an engine output and the
@@ -553,8 +584,9 @@ the run writes its cover points to ``cover.txt`` in its folder under
 ``build/test``. ``make coverage`` merges those of every seed of every test that
 is not marked ``known-fail``, so in ``make ci`` the top-level tests run once.
 A run that is missing, or older than its file list, testbench folder or test
-list, is run again by ``make coverage`` itself. A run that failed, or that
-passed without its cover output, fails ``make coverage``. Each throughput test
+list, is run again by ``make coverage`` itself, and fails
+``make coverage-report``, which runs nothing. A run that failed, or that
+passed without its cover output, fails both. Each throughput test
 has run on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)

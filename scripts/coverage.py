@@ -535,12 +535,13 @@ def main():
             log(f"coverage: {test['name']}_s{seed} in {args.test_runs} is {why}, so it runs here")
             to_run.append((test, seed))
     runs = sum(len(test["seeds"]) for test in line_tests)
-    log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, "
-        f"cover points of {len(cover_runs)} runs of {len(cover_tests)} top-level tests, "
-        f"{len(cover_runs) - len(to_run)} of them from {args.test_runs}, {args.jobs} jobs")
+    log(f"coverage: {len(builds)} Verilator builds, {runs} runs of {len(line_tests)} tests, {args.jobs} jobs")
     if args.lines_only:
         log(f"coverage: the cover points of {TOP_LIST} are read later with --report-only")
-    elif top_tests and len(verilator_top) < len(top_tests):
+    else:
+        log(f"coverage: cover points of {len(cover_runs)} runs of {len(cover_tests)} top-level tests, "
+            f"{len(cover_runs) - len(to_run)} of them from {args.test_runs}")
+    if not args.lines_only and top_tests and len(verilator_top) < len(top_tests):
         log(f"coverage: the other tests of {TOP_LIST} run in the simulator only, for their cover points")
 
     version = verilator_version()
@@ -549,7 +550,7 @@ def main():
     results = []
     shapes = []
     hits = {}
-    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+    build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(verilator_top)))
 
@@ -560,7 +561,8 @@ def main():
     pending |= {run_pool.submit(read_run, test, seed, args.test_runs)
                 for test, seed in cover_runs if (test, seed) not in to_run}
 
-    # Build the largest file lists first, the largest on every core, and start each build's runs once it is ready
+    # Build the largest file lists first, the largest on every core, and start each build's runs once it is ready.
+    # Most of a small build is Verilator's own single thread, so as many builds run as jobs.
     order = sorted(builds.values(), key=lambda build: -len(list_files(build.file_list)))
     pending |= {build_pool.submit(build.run, version, args.jobs if index == 0 else 2)
                 for index, build in enumerate(order)}
