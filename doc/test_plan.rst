@@ -93,6 +93,11 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
    ``top_throughput_imix``, "1,200 packets each way in the simple IMIX (frames of 64, 594 and 1,518 bytes in the ratio 7:4:1, shuffled in blocks of 12). Inbound frames carry the same inner packets sealed by the peer.", As above
    ``top_throughput_64_out``, "3,000 outbound frames of 64 bytes, offered at 100 Gb/s, with no inbound traffic", "Outbound rate at least 90 Gb/s"
+   ``top_throughput_one_sa_128``, "As ``top_throughput_128``, with one tenant whose single outbound and single inbound SA carry every frame", "As ``top_throughput_128``, and every frame of the SA in order with gapless numbers"
+   ``top_throughput_one_sa_1500``, "As ``top_throughput_1500`` on one SA each way", As above
+   ``top_throughput_one_sa_9216``, "As ``top_throughput_9216`` on one SA each way", As above
+   ``top_throughput_one_sa_imix``, "As ``top_throughput_imix`` on one SA each way", As above
+   ``top_throughput_one_sa_64_out``, "As ``top_throughput_64_out`` on one outbound SA", "Outbound rate at least 90 Gb/s, frames in order with gapless numbers"
    ``top_fairness_weights``, "Eight tenants with weights 1, 1, 2, 2, 4, 4, 8 and 8 and one cached AES-256-GCM tunnel SA each, ``DRR_QUANTUM`` of 1,024, no rate limit. Outbound frames offered at 150 Gb/s in total, in proportion to the weights, with no egress backpressure.", "In each of two 65,536-cycle windows, every tenant's bytes on network egress are within its weight x ``DRR_QUANTUM`` + 9,216 bytes of its weighted share of the bytes that left"
    ``top_fairness_weights_paced``, "The same, with network egress drained at 100 Gb/s as a MAC would", As above
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
@@ -152,6 +157,12 @@ not pass without a tolerance. With 5 % more offered, a test passes only when
 the engine carries at least 100 Gb/s in each direction at once, and a slower
 engine shows its own rate. The 64-byte test offers line rate against its target
 of 90 Gb/s.
+
+The ``top_throughput_one_sa`` tests send the same frames through one tenant
+with one SA in each direction, so that a single SA carries the whole rate and
+its packets are spread over every lane. The scoreboard matches each frame
+against the head of its SA's flow, so a frame out of order or a skipped or
+repeated sequence number fails the test.
 
 Isolation test
 --------------
@@ -357,8 +368,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``, ``top_mem_error_events``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
-   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
-   "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
+   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", none
+   "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
    "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"

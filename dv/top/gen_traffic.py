@@ -664,16 +664,17 @@ def esp_frame_inner(frame):
     return (frame - fixed) // 4 * 4 - 2
 
 
-def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False):
-    """Four tenants with one GCM-256 tunnel SA each way, a warm-up packet per SA, then count
-    frames each way. Sizes are Ethernet frames with FCS, so the stream carries four bytes less.
-    Inbound sizes are those of the ESP frames, or of the plaintext frames with inbound_plain."""
-    for tenant in range(1, 5):
+def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False, tenants=4):
+    """Four tenants (or as many as given) with one GCM-256 tunnel SA each way, a warm-up packet
+    per SA, then count frames each way. Sizes are Ethernet frames with FCS, so the stream carries
+    four bytes less. Inbound sizes are those of the ESP frames, or of the plaintext frames with
+    inbound_plain."""
+    for tenant in range(1, tenants + 1):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
     outbound = [scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-                for tenant in range(1, 5)]
+                for tenant in range(1, tenants + 1)]
     inbound = [scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)
-               for tenant in range(1, 5)] if inbound_frames else []
+               for tenant in range(1, tenants + 1)] if inbound_frames else []
 
     # Warm up every SA so that all contexts are cached
     for sa in outbound:
@@ -685,12 +686,12 @@ def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=F
     count = int(os.environ.get("TOP_FRAMES", count))
     for index in range(count):
         size = outbound_frames[index % len(outbound_frames)] - 4
-        frame = scenario.outbound(outbound[index % 4], length=size - 14, v6=False)
+        frame = scenario.outbound(outbound[index % tenants], length=size - 14, v6=False)
         frame.hold = HOLD_DRAIN if index == 0 else 0
         if inbound:
             size = inbound_frames[index % len(inbound_frames)] - 4
             inner = size - 14 if inbound_plain else esp_frame_inner(size)
-            scenario.inbound(inbound[index % 4], length=inner, v6=False)
+            scenario.inbound(inbound[index % tenants], length=inner, v6=False)
 
 
 def imix_sizes(rng, blocks):
@@ -1585,6 +1586,36 @@ SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_comm
                  mem_error_writes=mem_error_writes, mem_error_lease=mem_error_lease,
                  mem_error_writeback=mem_error_writeback, mem_error_delete_wb=mem_error_delete_wb,
                  mem_error_lease_evict=mem_error_lease_evict, mem_error_events=mem_error_events)
+
+
+# One SA each way carries the whole load, so every packet meets the per-SA order and numbering
+def throughput_one_sa_64_out(scenario):
+    throughput(scenario, [64], [], 3000, tenants=1)
+
+
+def throughput_one_sa_128(scenario):
+    throughput(scenario, [128], [128], 2000, tenants=1)
+
+
+def throughput_one_sa_1500(scenario):
+    throughput(scenario, [1500], [1500], 240, tenants=1)
+
+
+def throughput_one_sa_9216(scenario):
+    throughput(scenario, [9216 + 4], [9216 + 4], 60, tenants=1)
+
+
+def throughput_one_sa_imix(scenario):
+    rng = scenario.rng
+    throughput(scenario, imix_sizes(rng, 100), imix_sizes(rng, 100), 1200, inbound_plain=True,
+               tenants=1)
+
+
+SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
+                 throughput_one_sa_128=throughput_one_sa_128,
+                 throughput_one_sa_1500=throughput_one_sa_1500,
+                 throughput_one_sa_9216=throughput_one_sa_9216,
+                 throughput_one_sa_imix=throughput_one_sa_imix)
 
 
 def main():
