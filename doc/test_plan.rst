@@ -555,6 +555,11 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_parser_edges``, "1, 2", passing,
    ``top_buf_full_in``, "1, 2", passing,
    ``top_reset_open_frames``, "1, 2", passing,
+   ``top_throughput_one_sa_128``, 1, passing,
+   ``top_throughput_one_sa_1500``, 1, passing,
+   ``top_throughput_one_sa_9216``, 1, passing,
+   ``top_throughput_one_sa_imix``, 1, passing,
+   ``top_throughput_one_sa_64_out``, 1, passing,
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
@@ -577,6 +582,11 @@ has run on seed 1 only.
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
    ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
+   ``top_throughput_one_sa_128``, 105, 104.97, 104.74, 100
+   ``top_throughput_one_sa_1500``, 105, 104.98, 105.00, 100
+   ``top_throughput_one_sa_9216``, 105, 104.79, 104.82, 100
+   ``top_throughput_one_sa_imix``, 105, 104.83, 104.64, 100
+   ``top_throughput_one_sa_64_out``, 100, 95.09, "no traffic", 90
 
 Fairness tests
 --------------
