@@ -77,3 +77,8 @@ model:
 .PHONY: ci
 ci:
 	@MAKE="$(MAKE)" scripts/ci.sh $(BUILD)
+
+# Four consecutive two-way fairness windows, too long for CI
+.PHONY: fairness-long
+fairness-long:
+	$(PYTHON) dv/run_tests.py --jobs 1 --build $(BUILD)/long --lists dv/top/long.list

@@ -1029,7 +1029,7 @@ def isolation_thrash_in(scenario):
     isolation_thrash(scenario, DIR_IN)
 
 
-def fairness_two_way(scenario, buf_min=None):
+def fairness_two_way(scenario, buf_min=None, limit=None):
     """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
     SA, and network ingress offers the peer's frames in proportion to the weights."""
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
@@ -1050,7 +1050,7 @@ def fairness_two_way(scenario, buf_min=None):
         scenario.inbound(sa, length=200, v6=False)
 
     # Offer each direction in proportion to the weights, enough to outlast one window
-    limit = int(os.environ.get("TOP_FAIR_BYTES", 4_000_000))
+    limit = int(os.environ.get("TOP_FAIR_BYTES", limit or 4_000_000))
     offered = {DIR_OUT: [0] * len(weights), DIR_IN: [0] * len(weights)}
     first = True
     while sum(offered[DIR_OUT]) < limit or sum(offered[DIR_IN]) < limit:
@@ -1588,6 +1588,13 @@ SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_comm
                  mem_error_lease_evict=mem_error_lease_evict, mem_error_events=mem_error_events)
 
 
+PAGE_BYTES = 256
+BUFFER_PAGES = 1024
+RESERVE_PAGES = 32
+FAIR_WINDOW_CYCLES = 65536
+FAIR_LEAD_CYCLES = 16384
+
+
 # One SA each way carries the whole load, so every packet meets the per-SA order and numbering
 def throughput_one_sa_64_out(scenario):
     throughput(scenario, [64], [], 3000, tenants=1)
@@ -1611,11 +1618,54 @@ def throughput_one_sa_imix(scenario):
                tenants=1)
 
 
+def esp_growth_tunnel4(length):
+    """Bytes that tunnel-mode ESP over IPv4 adds to a frame of length bytes on the stream."""
+    inner = length - 14
+    pad = -(inner + 2) % 4
+    return 20 + 8 + 8 + pad + 2 + 16
+
+
+def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
+    """buf_min of each tenant by the specification's sizing rule: in each direction one DRR turn
+    and the next frame, plus the weighted share of the in-flight limit, and twice the larger
+    direction, because each direction gets half of the minimum."""
+    def ceil_div(numerator, denominator):
+        return -(-numerator // denominator)
+
+    total = sum(weights)
+    minimums = []
+    for weight, length in zip(weights, lengths):
+        needs = []
+        for charged in (length + esp_growth_tunnel4(length), length):
+            pages = ceil_div(charged, PAGE_BYTES)
+            turn = ceil_div(weight * quantum, charged)
+            needs.append((turn + 1) * pages + ceil_div(weight * inflight * pages, total * charged))
+        minimums.append(2 * max(needs))
+    return minimums
+
+
+def fairness_two_way_sized(scenario):
+    """fairness_two_way with buffer minimums from sized_minimums, offering enough for the windows
+    measured and the lead before them at 150 Gb/s."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    sizes = [1518, 594, 594, 9216, 1518, 9216, 594, 1518]
+    minimums = sized_minimums(weights, [size - 4 for size in sizes])
+    total = sum(minimums) + 2 * RESERVE_PAGES
+    if total > BUFFER_PAGES:
+        sys.exit("gen_traffic: minimums of %d pages and reserves do not fit in %d pages" % (
+            sum(minimums), BUFFER_PAGES))
+    print("gen_traffic: buffer minimums %s, %d pages with the reserves" % (minimums, total))
+    cycles = FAIR_LEAD_CYCLES + scenario.windows * FAIR_WINDOW_CYCLES
+    limit = int(cycles * 150e9 / 8 / 425e6 * 1.05)
+    fairness_two_way(scenario, buf_min=minimums, limit=limit)
+
+
 SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  throughput_one_sa_128=throughput_one_sa_128,
                  throughput_one_sa_1500=throughput_one_sa_1500,
                  throughput_one_sa_9216=throughput_one_sa_9216,
-                 throughput_one_sa_imix=throughput_one_sa_imix)
+                 throughput_one_sa_imix=throughput_one_sa_imix,
+                 fairness_two_way_sized=fairness_two_way_sized)
 
 
 def main():
@@ -1623,10 +1673,12 @@ def main():
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--windows", type=int, default=1, help="fairness windows to outlast")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     scenario = Scenario(rng)
+    scenario.windows = args.windows
     SCENARIOS[args.scenario](scenario)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     # Write beside the target and rename, so that runs sharing a file never read it half written

@@ -156,6 +156,15 @@ module tb_top;
   int phase_writebacks[int];
   int out_of_reset;
 
+  // Refusals behind the backlog of the sized two-way fairness test
+  localparam int REFUSAL_SAMPLE_CYCLES = 64;
+  localparam int FAIR_TENANT_SLOTS = 9;
+  bit watch_refusals;
+  bit refusals_done;
+  longint refusal_at[$];
+  int refusal_inside[$];
+  longint unsigned refusal_count[$];
+
   // Count context write-backs
   always @(posedge clk)
     if (rst_n && driver != null && axi.awvalid && axi.awready && axi.awlen > 0 &&
@@ -1087,6 +1096,10 @@ module tb_top;
         cycles(16);
       end
     join_none
+    if (watch_refusals)
+      fork
+        sample_refusals();
+      join_none
 
     // Report each window as it closes
     for (int window = 1; window <= meter.windows; window++) begin
@@ -1104,6 +1117,7 @@ module tb_top;
       while (host_dma.queue.size() > 1) void'(host_dma.queue.pop_back());
       while (mac_rx.queue.size() > 1) void'(mac_rx.queue.pop_back());
     end
+    if (watch_refusals) wait (refusals_done);
   endtask
 
   // Drive baseline, then thrashing phase
@@ -2423,6 +2437,105 @@ module tb_top;
     if (status[2]) fail("STATUS.MEM_ERROR is set after every error was cleared");
   endtask
 
+  // Pass the fairness window count on to the generator
+  function automatic string generator_windows();
+    int windows;
+    if ($value$plusargs("windows=%d", windows)) return $sformatf(" --windows %0d", windows);
+    return "";
+  endfunction
+
+  // Sample each tenant's frames inside the engine and each direction's BUF_FULL count
+  task automatic sample_refusals();
+    longint stop;
+    stop = meter.window_start + meter.windows * meter.WINDOW_CYCLES;
+    while (tb_top_pkg::cycle < meter.window_start) cycles(16);
+    forever begin
+      longint at;
+      at = tb_top_pkg::cycle;
+      for (int dir = 0; dir < 2; dir++) begin
+        fairness_meter_c counted;
+        ingress_driver_c port;
+        counted = dir ? meter_in : meter;
+        port = dir ? mac_rx : host_dma;
+        for (int tenant = 0; tenant < FAIR_TENANT_SLOTS; tenant++)
+          refusal_inside.push_back(
+              (port.accepted_by_tenant.exists(tenant) ? port.accepted_by_tenant[tenant] : 0) -
+              (counted.frames_seen.exists(tenant) ? counted.frames_seen[tenant] : 0));
+      end
+      for (int dir = 0; dir < 2; dir++) begin
+        longint unsigned value;
+        registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * INGRESS_BUF_FULL,
+                         value);
+        refusal_count.push_back(value);
+      end
+      refusal_at.push_back(at);
+      if (at >= stop) break;
+      while (tb_top_pkg::cycle < at + REFUSAL_SAMPLE_CYCLES) cycles(1);
+    end
+    refusals_done = 1;
+  endtask
+
+  // Bound each tenant's backlog in every window from below and above
+  task automatic report_backlog(int dir, fairness_meter_c counted, ingress_driver_c port);
+    longint refused_by[int];
+    longint fewest_low[][int];
+    longint fewest_high[][int];
+    longint unsigned refused_first[];
+    longint unsigned refused_last[];
+    int status;
+    longint unsigned counters[14];
+    fewest_low = new[counted.windows];
+    fewest_high = new[counted.windows];
+    refused_first = new[counted.windows];
+    refused_last = new[counted.windows];
+
+    // Take each tenant's refusals over the run from its sent count
+    foreach (counted.weights[tenant]) begin
+      driver.stats_read(1, tenant, 0, dir, status, counters);
+      if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
+      refused_by[tenant] = port.accepted_by_tenant[tenant] - longint'(counters[0]);
+      $display("%s backlog: tenant %0d had %0d of %0d frames refused under BUF_FULL", counted.name,
+               tenant, refused_by[tenant], port.accepted_by_tenant[tenant]);
+    end
+
+    // Charge a sample the refusals read one sample later, so that no refusal is missed
+    for (int sample = 0; sample + 1 < refusal_at.size(); sample++) begin
+      longint window;
+      longint unsigned refused;
+      window = (refusal_at[sample] - counted.window_start) / counted.WINDOW_CYCLES;
+      if (window < 0 || window >= counted.windows) continue;
+      refused = refusal_count[2 * (sample + 1) + dir];
+      if (!fewest_low[window].exists(1)) refused_first[window] = refusal_count[2 * sample + dir];
+      refused_last[window] = refused;
+      foreach (counted.weights[tenant]) begin
+        longint high;
+        longint low;
+
+        // Leave out the warm-up frame, which left before the meter started
+        high = refusal_inside[(2 * sample + dir) * FAIR_TENANT_SLOTS + tenant] - 1;
+        low = high - (refused_by[tenant] < refused ? refused_by[tenant] : longint'(refused));
+        if (!fewest_low[window].exists(tenant) || low < fewest_low[window][tenant])
+          fewest_low[window][tenant] = low;
+        if (!fewest_high[window].exists(tenant) || high < fewest_high[window][tenant])
+          fewest_high[window][tenant] = high;
+      end
+    end
+    for (int window = 0; window < counted.windows; window++) begin
+      $display("%s backlog window %0d: %0d frames refused under BUF_FULL", counted.name, window,
+               refused_last[window] - refused_first[window]);
+      foreach (counted.weights[tenant]) begin
+        if (!fewest_low[window].exists(tenant)) begin
+          fail($sformatf("%s backlog window %0d: no sample of tenant %0d", counted.name, window,
+                         tenant));
+          continue;
+        end
+        $display("  tenant %0d: fewest frames inside at least %0d and at most %0d%s", tenant,
+                 fewest_low[window][tenant], fewest_high[window][tenant],
+                 fewest_low[window][tenant] < 2 ? ", backlog not shown" : "");
+      end
+    end
+  endtask
+
   // Test sequence
   initial begin
     string python;
@@ -2452,8 +2565,8 @@ module tb_top;
 
     // Generate the scenario's frames and results
     path = $sformatf("dv/tests/cases/top/%s_%0d.txt", case_name, seed);
-    code = $system($sformatf("%s dv/top/gen_traffic.py --scenario %s --seed %0d --out %s", python,
-                             test_name, seed, path));
+    code = $system($sformatf("%s dv/top/gen_traffic.py --scenario %s --seed %0d --out %s%s", python,
+                             test_name, seed, path, generator_windows()));
     if (code != 0) begin
       fail($sformatf("traffic generator exit %0d", code));
       finish();
@@ -2473,7 +2586,8 @@ module tb_top;
     void'($value$plusargs("evt_log2=%d", driver.evt_log2));
     event_order = $test$plusargs("event_order");
     throughput_test = test_name.substr(0, 9) == "throughput";
-    two_way = test_name inside {"fairness_two_way", "fairness_two_way_held"};
+    two_way = test_name inside {"fairness_two_way", "fairness_two_way_held", "fairness_two_way_sized"};
+    watch_refusals = test_name == "fairness_two_way_sized";
     fairness_test = test_name == "fairness_weights" || two_way;
     isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
                                        "isolation_miss_storm_deep"};
@@ -2592,6 +2706,10 @@ module tb_top;
       if (two_way) begin
         meter_in.report(quantum);
         fairness_checks(DIR_IN, meter_in);
+      end
+      if (watch_refusals) begin
+        report_backlog(DIR_OUT, meter, host_dma);
+        report_backlog(DIR_IN, meter_in, mac_rx);
       end
     end else begin
       final_checks();
