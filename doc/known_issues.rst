@@ -66,7 +66,8 @@ Weaknesses of the testbench
    ``top_fairness_two_way``, "One 65,536-cycle window is measured, not every window.", A two-way run simulates too slowly for more within the 900-second limit of ``make test``.
    ``top_inbound_commands_lanes``, "At least three packets of the SA are accepted and not delivered when each command is issued, but the ports cannot show that they sit in lanes rather than in the queue.", Long packets and a 32 KiB in-flight limit make it likely.
    Every top-level test but ``top_reset_four_state``, "The design starts from random two-state values, so the ``$isunknown`` arm of the reset check cannot fire. ``top_reset_four_state`` runs the outbound smoke test from unknown values.", "The engine masks all 14 control outputs with the port's reset, so in reset the check sees the masks and not the units. An unknown inside a unit shows only from the first edge after reset."
-   "Fairness tests", "The testbench counts a frame as accepted by its tenant when the ingress port takes it, even if admission then refuses it, so its figure of frames inside the engine overstates a tenant's backlog.", "The DRR figures themselves come from the egress ports."
+   "Fairness tests other than ``top_fairness_two_way_sized``", "The testbench counts a frame as accepted by its tenant when the ingress port takes it, even if admission then refuses it, so its figure of frames inside the engine overstates a tenant's backlog.", "The DRR figures themselves come from the egress ports. ``top_fairness_two_way_sized`` identifies every frame that leaves and so finds each refused frame."
+   ``top_fairness_two_way_sized``, "A tenant's frames inside the engine are counted from the tlast accepted at ingress to the tlast at egress, so they include frames already dispatched. The count shows whether a tenant held frames, not whether its DRR queue held one.", The ports do not show dispatch.
    "``top_mem_error_writeback``, ``top_mem_error_writes``", "The eviction step assumes that SA indices 128 apart share a cache set, which the specification does not state. ``top_mem_error_writes`` accepts either ``OK`` or ``NO_SA`` when it deletes an SA whose write-back failed.", "The model does not know whether that record was stored."
    Command manager testbench, "Its cache model drives neither the blocked-SA answer of a lock nor its refusal, so the command manager's blocked-SA paths are covered at the top level only.", "``top_mem_error_writeback`` and ``top_mem_error_delete_wb`` reach them."
    ``top_mem_error_events``, "A refused slot must be written again within 500 cycles (4 to 5 were seen), and a refused ``EVENTS_LOST`` record is taken as not counting as an event.", "The specification says ""at once"" and does not say whether such a record counts."

@@ -641,6 +641,25 @@ lets more of their frames in, and checks DRR itself. It fails too: the
 tenants of 9,216-byte frames, whose queues still empty at times, take far more
 than their share, and the backlogged tenants of weight 8 far less.
 
+``top_fairness_two_way_sized`` sets each tenant's ``buf_min`` by the sizing
+rule of the interface specification (section *Sizing buffer minimums*), 988
+pages with both reserves. The generator computes the minimums from the rule and
+stops if they do not fit the buffer. It offers frames for the lead and every
+window measured, one window in ``make test`` and four consecutive windows in
+``make fairness-long``, which runs ``top_fairness_two_way_sized_long`` from
+``dv/top/long.list``.
+
+In this test the testbench finds the fate of every frame at the egress ports.
+Outbound, it decrypts bytes 48 to 63 of the ESP payload of each egress frame
+with the keystream block of its SA and sequence number, which the generator
+computes with the ``cryptography`` package. Inbound, it reads the same bytes
+of the decrypted packet. The frame is matched to the next input frame of its SA
+with those bytes, and the frames of the SA passed over were refused. The
+refusals found must equal the direction's ``BUF_FULL`` counter, and each
+tenant's frames taken less its refusals must equal its packets sent in
+``STATS_READ``. The log then gives, per window and tenant, the frames refused
+and the fewest frames admitted and not yet sent.
+
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
    :widths: 28, 14, 20, 20, 18

@@ -6,6 +6,7 @@ import random
 import socket
 import sys
 
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 from scapy.all import IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, PadN, Raw, conf
 from scapy.layers.ipsec import ESP, SecurityAssociation
@@ -232,6 +233,7 @@ class Scenario:
         self.seq_starts = {}
         self.rates = {}
         self.flushed = []
+        self.side_files = {}
 
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
@@ -1593,6 +1595,7 @@ BUFFER_PAGES = 1024
 RESERVE_PAGES = 32
 FAIR_WINDOW_CYCLES = 65536
 FAIR_LEAD_CYCLES = 16384
+FINGERPRINT_COUNTER = 5
 
 
 # One SA each way carries the whole load, so every packet meets the per-SA order and numbering
@@ -1658,6 +1661,23 @@ def fairness_two_way_sized(scenario):
     cycles = FAIR_LEAD_CYCLES + scenario.windows * FAIR_WINDOW_CYCLES
     limit = int(cycles * 150e9 / 8 / 425e6 * 1.05)
     fairness_two_way(scenario, buf_min=minimums, limit=limit)
+    scenario.side_files[".keystream"] = keystream_lines(scenario)
+
+
+def keystream_lines(scenario):
+    """For every outbound SA and sequence number it will use, the AES-GCM keystream block that
+    encrypts bytes 48 to 63 of the ESP payload (counter 5). With it the testbench finds which input
+    frame an egress frame carries, and so which frames admission refused."""
+    lines = []
+    for sa in scenario.sas:
+        if sa.direction != DIR_OUT:
+            continue
+        used = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN and frame.sa == sa.index)
+        encryptor = Cipher(algorithms.AES(sa.key), modes.ECB()).encryptor()
+        for seq in range(1, used + 1):
+            block = sa.salt + seq.to_bytes(8, "big") + FINGERPRINT_COUNTER.to_bytes(4, "big")
+            lines.append("keystream %d %d %s" % (sa.index, seq, encryptor.update(block).hex()))
+    return lines
 
 
 SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
@@ -1685,6 +1705,11 @@ def main():
     part = "%s.%d.part" % (args.out, os.getpid())
     scenario.write(part)
     os.replace(part, args.out)
+    for suffix, lines in scenario.side_files.items():
+        part = "%s%s.%d.part" % (args.out, suffix, os.getpid())
+        with open(part, "w") as handle:
+            handle.writelines(line + "\n" for line in lines)
+        os.replace(part, args.out + suffix)
     outbound = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN)
     print("gen_traffic: %s seed %d: %d SAs, %d outbound and %d inbound frames in %s" % (
         args.scenario, args.seed, len(scenario.sas), outbound, len(scenario.frames) - outbound,

@@ -156,14 +156,24 @@ module tb_top;
   int phase_writebacks[int];
   int out_of_reset;
 
-  // Refusals behind the backlog of the sized two-way fairness test
-  localparam int REFUSAL_SAMPLE_CYCLES = 64;
-  localparam int FAIR_TENANT_SLOTS = 9;
+  // Fates of the frames of the sized two-way fairness test, found at the egress ports
+  localparam int FINGERPRINT_INPUT = 62;
+  localparam int FINGERPRINT_ESP = 98;
+  localparam int FINGERPRINT_BYTES = 16;
+  localparam int HEAD_BYTES = 128;
+  localparam longint INBOUND_KEY = 65536;
   bit watch_refusals;
-  bit refusals_done;
-  longint refusal_at[$];
-  int refusal_inside[$];
-  longint unsigned refusal_count[$];
+  string case_path;
+  logic [127:0] keystream[longint];
+  int fate_order[$];
+  int fate_next[longint];
+  int fate_stop[longint];
+  longint spi_sa[longint unsigned];
+  bit refused[int];
+  longint left_at[int];
+  int egress_beat[2];
+  int egress_index[2] = '{-1, -1};
+  byte unsigned egress_head[2][HEAD_BYTES];
 
   // Count context write-backs
   always @(posedge clk)
@@ -1056,6 +1066,12 @@ module tb_top;
 
   // Warm up every SA, then offer the weighted backlog and meter network egress
   task automatic drive_fairness();
+    if (watch_refusals) begin
+      prepare_fates();
+      fork
+        watch_egress();
+      join_none
+    end
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.hold == HOLD_DRAIN) begin
@@ -1096,10 +1112,6 @@ module tb_top;
         cycles(16);
       end
     join_none
-    if (watch_refusals)
-      fork
-        sample_refusals();
-      join_none
 
     // Report each window as it closes
     for (int window = 1; window <= meter.windows; window++) begin
@@ -1117,7 +1129,6 @@ module tb_top;
       while (host_dma.queue.size() > 1) void'(host_dma.queue.pop_back());
       while (mac_rx.queue.size() > 1) void'(mac_rx.queue.pop_back());
     end
-    if (watch_refusals) wait (refusals_done);
   endtask
 
   // Drive baseline, then thrashing phase
@@ -2444,94 +2455,216 @@ module tb_top;
     return "";
   endfunction
 
-  // Sample each tenant's frames inside the engine and each direction's BUF_FULL count
-  task automatic sample_refusals();
-    longint stop;
-    stop = meter.window_start + meter.windows * meter.WINDOW_CYCLES;
-    while (tb_top_pkg::cycle < meter.window_start) cycles(16);
-    forever begin
-      longint at;
-      at = tb_top_pkg::cycle;
-      for (int dir = 0; dir < 2; dir++) begin
-        fairness_meter_c counted;
-        ingress_driver_c port;
-        counted = dir ? meter_in : meter;
-        port = dir ? mac_rx : host_dma;
-        for (int tenant = 0; tenant < FAIR_TENANT_SLOTS; tenant++)
-          refusal_inside.push_back(
-              (port.accepted_by_tenant.exists(tenant) ? port.accepted_by_tenant[tenant] : 0) -
-              (counted.frames_seen.exists(tenant) ? counted.frames_seen[tenant] : 0));
-      end
-      for (int dir = 0; dir < 2; dir++) begin
-        longint unsigned value;
-        registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * INGRESS_BUF_FULL,
-                         value);
-        refusal_count.push_back(value);
-      end
-      refusal_at.push_back(at);
-      if (at >= stop) break;
-      while (tb_top_pkg::cycle < at + REFUSAL_SAMPLE_CYCLES) cycles(1);
+  // Group the frames by SA in input order and read the outbound keystream blocks
+  task automatic prepare_fates();
+    longint keys[$];
+    string path;
+    int fd;
+    foreach (scenario.sas[i]) if (scenario.sas[i].dir == DIR_OUT) spi_sa[scenario.sas[i].spi] = scenario.sas[i].index;
+    foreach (scenario.frames[i]) begin
+      longint key;
+      key = fate_key(i);
+      if (!fate_stop.exists(key)) keys.push_back(key);
+      fate_stop[key] = 0;
     end
-    refusals_done = 1;
+    foreach (keys[k]) begin
+      fate_next[keys[k]] = fate_order.size();
+      foreach (scenario.frames[i]) if (fate_key(i) == keys[k]) fate_order.push_back(i);
+      fate_stop[keys[k]] = fate_order.size();
+    end
+
+    path = $sformatf("%s.keystream", case_path);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      string word;
+      int sa;
+      longint seq;
+      logic [127:0] block;
+      if ($fscanf(fd, "%s %d %d %h\n", word, sa, seq, block) == 4)
+        keystream[(longint'(sa) << 32) | seq] = block;
+    end
+    $fclose(fd);
+    $display("[%0d] frame fates: %0d frames on %0d SAs, %0d keystream blocks", tb_top_pkg::cycle,
+             fate_order.size(), keys.size(), keystream.size());
   endtask
 
-  // Bound each tenant's backlog in every window from below and above
+  // Identify every egress frame from the cycle after the frames are grouped
+  task automatic watch_egress();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (net_out.tvalid && net_out.tready)
+        egress_capture(DIR_OUT, net_out.tdata, net_out.tuser, net_out.tlast);
+      if (host_out.tvalid && host_out.tready)
+        egress_capture(DIR_IN, host_out.tdata, host_out.tuser, host_out.tlast);
+    end
+  endtask
+
+  function automatic longint fate_key(int index);
+    frame_c frame;
+    frame = scenario.frames[index];
+    if (frame.port == PORT_HOST_IN) return frame.sa;
+    return INBOUND_KEY + model.spi_table[spi_key(frame.tenant, frame.spi)];
+  endfunction
+
+  // Bytes 48 to 63 of the inner packet of an input frame
+  function automatic logic [127:0] input_block(int index);
+    frame_c frame;
+    logic [127:0] block;
+    frame = scenario.frames[index];
+    for (int b = 0; b < FINGERPRINT_BYTES; b++)
+      block[127-8*b-:8] = frame.port == PORT_HOST_IN ? frame.data[FINGERPRINT_INPUT+b] :
+          frame.expected[FINGERPRINT_INPUT+b];
+    return block;
+  endfunction
+
+  // Keep the first two beats of a frame, name its input frame, and stamp its tlast
+  function automatic void egress_capture(int dir, logic [511:0] data, logic [31:0] user, logic last);
+    int beat;
+    beat = egress_beat[dir];
+    if (beat * 64 < HEAD_BYTES)
+      for (int i = 0; i < 64; i++) egress_head[dir][64*beat+i] = data[8*i+:8];
+    if (beat == 1) egress_index[dir] = egress_identify(dir, user);
+    if (!last) begin
+      egress_beat[dir]++;
+      return;
+    end
+    if (beat == 0) fail($sformatf("%s egress: a one-beat frame cannot be identified", dir ? "host" : "network"));
+    if (egress_index[dir] >= 0) left_at[egress_index[dir]] = tb_top_pkg::cycle;
+    egress_beat[dir] = 0;
+    egress_index[dir] = -1;
+  endfunction
+
+  // Find the input frame that an egress frame carries; the frames of its SA passed over were refused
+  function automatic int egress_identify(int dir, logic [31:0] user);
+    logic [127:0] seen;
+    longint key;
+    for (int b = 0; b < FINGERPRINT_BYTES; b++)
+      seen[127-8*b-:8] = egress_head[dir][(dir ? FINGERPRINT_INPUT : FINGERPRINT_ESP)+b];
+
+    // Undo the encryption with the keystream of the frame's own sequence number
+    if (dir == DIR_OUT) begin
+      longint unsigned spi;
+      longint unsigned seq;
+      spi = {egress_head[dir][34], egress_head[dir][35], egress_head[dir][36], egress_head[dir][37]};
+      seq = {egress_head[dir][38], egress_head[dir][39], egress_head[dir][40], egress_head[dir][41]};
+      if (!spi_sa.exists(spi) || !keystream.exists((spi_sa[spi] << 32) | seq)) begin
+        fail($sformatf("network egress: SPI %08x sequence %0d has no keystream block", spi, seq));
+        return -1;
+      end
+      key = spi_sa[spi];
+      seen ^= keystream[(key << 32) | seq];
+    end else begin
+      key = INBOUND_KEY + user[18:5];
+    end
+
+    if (!fate_next.exists(key)) begin
+      fail($sformatf("%s egress: frame of unknown SA %0d", dir ? "host" : "network", key % INBOUND_KEY));
+      return -1;
+    end
+    while (fate_next[key] < fate_stop[key]) begin
+      int index;
+      index = fate_order[fate_next[key]];
+      fate_next[key]++;
+      if (input_block(index) == seen) return index;
+      if (!scenario.frames[index].accepted) break;
+      refused[index] = 1;
+    end
+    fail($sformatf("%s egress: no input frame of SA %0d matches the frame that left", dir ? "host" : "network",
+                   key % INBOUND_KEY));
+    return -1;
+  endfunction
+
+  // Check the refusals against the counters, then give each tenant's fewest frames inside per window
   task automatic report_backlog(int dir, fairness_meter_c counted, ingress_driver_c port);
-    longint refused_by[int];
-    longint fewest_low[][int];
-    longint fewest_high[][int];
-    longint unsigned refused_first[];
-    longint unsigned refused_last[];
+    int refused_by[int];
+    longint unsigned buf_full;
+    int refused_total;
     int status;
     longint unsigned counters[14];
-    fewest_low = new[counted.windows];
-    fewest_high = new[counted.windows];
-    refused_first = new[counted.windows];
-    refused_last = new[counted.windows];
 
-    // Take each tenant's refusals over the run from its sent count
+    // Frames of an SA after its last one out were refused
+    foreach (fate_next[key]) begin
+      if ((key >= INBOUND_KEY) != dir) continue;
+      for (int next = fate_next[key]; next < fate_stop[key]; next++)
+        if (scenario.frames[fate_order[next]].accepted) refused[fate_order[next]] = 1;
+    end
+
+    // Compare with the tenant counters and the BUF_FULL counter
+    refused_total = 0;
+    foreach (scenario.frames[i]) begin
+      frame_c frame;
+      frame = scenario.frames[i];
+      if ((frame.port == PORT_NET_IN) != dir || !frame.accepted) continue;
+      if (!refused_by.exists(frame.tenant)) refused_by[frame.tenant] = 0;
+      if (refused.exists(i)) begin
+        refused_by[frame.tenant]++;
+        refused_total++;
+      end else if (!left_at.exists(i)) begin
+        fail($sformatf("%s frame %0d was neither refused nor seen leaving", counted.name, i));
+      end
+    end
+    registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * INGRESS_BUF_FULL, buf_full);
+    $display("%s frame fates: %0d frames refused, BUF_FULL counts %0d", counted.name, refused_total,
+             buf_full);
+    if (buf_full != refused_total)
+      fail($sformatf("%s: %0d frames found refused at egress, BUF_FULL counts %0d", counted.name,
+                     refused_total, buf_full));
     foreach (counted.weights[tenant]) begin
       driver.stats_read(1, tenant, 0, dir, status, counters);
       if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
-      refused_by[tenant] = port.accepted_by_tenant[tenant] - longint'(counters[0]);
-      $display("%s backlog: tenant %0d had %0d of %0d frames refused under BUF_FULL", counted.name,
-               tenant, refused_by[tenant], port.accepted_by_tenant[tenant]);
+      if (port.accepted_by_tenant[tenant] - refused_by[tenant] != counters[0])
+        fail($sformatf("%s tenant %0d: %0d frames taken less %0d refused, but %0d sent", counted.name,
+                       tenant, port.accepted_by_tenant[tenant], refused_by[tenant], counters[0]));
     end
 
-    // Charge a sample the refusals read one sample later, so that no refusal is missed
-    for (int sample = 0; sample + 1 < refusal_at.size(); sample++) begin
-      longint window;
-      longint unsigned refused;
-      window = (refusal_at[sample] - counted.window_start) / counted.WINDOW_CYCLES;
-      if (window < 0 || window >= counted.windows) continue;
-      refused = refusal_count[2 * (sample + 1) + dir];
-      if (!fewest_low[window].exists(1)) refused_first[window] = refusal_count[2 * sample + dir];
-      refused_last[window] = refused;
-      foreach (counted.weights[tenant]) begin
-        longint high;
-        longint low;
-
-        // Leave out the warm-up frame, which left before the meter started
-        high = refusal_inside[(2 * sample + dir) * FAIR_TENANT_SLOTS + tenant] - 1;
-        low = high - (refused_by[tenant] < refused ? refused_by[tenant] : longint'(refused));
-        if (!fewest_low[window].exists(tenant) || low < fewest_low[window][tenant])
-          fewest_low[window][tenant] = low;
-        if (!fewest_high[window].exists(tenant) || high < fewest_high[window][tenant])
-          fewest_high[window][tenant] = high;
-      end
-    end
     for (int window = 0; window < counted.windows; window++) begin
-      $display("%s backlog window %0d: %0d frames refused under BUF_FULL", counted.name, window,
-               refused_last[window] - refused_first[window]);
+      longint start;
+      longint stop;
+      start = counted.window_start + window * counted.WINDOW_CYCLES;
+      stop = start + counted.WINDOW_CYCLES;
+      $display("%s backlog window %0d:", counted.name, window);
       foreach (counted.weights[tenant]) begin
-        if (!fewest_low[window].exists(tenant)) begin
-          fail($sformatf("%s backlog window %0d: no sample of tenant %0d", counted.name, window,
-                         tenant));
-          continue;
+        longint admitted[$];
+        longint left[$];
+        int refusals;
+        int held;
+        int fewest;
+        int in_count;
+        int out_count;
+        refusals = 0;
+        foreach (scenario.frames[i]) begin
+          frame_c frame;
+          frame = scenario.frames[i];
+          if ((frame.port == PORT_NET_IN) != dir || frame.tenant != tenant || !frame.accepted) continue;
+          if (refused.exists(i)) begin
+            if (frame.last_accept >= start && frame.last_accept < stop) refusals++;
+            continue;
+          end
+          admitted.push_back(frame.last_accept);
+          if (left_at.exists(i)) left.push_back(left_at[i]);
         end
-        $display("  tenant %0d: fewest frames inside at least %0d and at most %0d%s", tenant,
-                 fewest_low[window][tenant], fewest_high[window][tenant],
-                 fewest_low[window][tenant] < 2 ? ", backlog not shown" : "");
+        admitted.sort();
+        left.sort();
+
+        // Walk the window's admissions and departures in time order
+        in_count = 0;
+        out_count = 0;
+        while (in_count < admitted.size() && admitted[in_count] <= start) in_count++;
+        while (out_count < left.size() && left[out_count] <= start) out_count++;
+        fewest = in_count - out_count;
+        while (out_count < left.size() && left[out_count] < stop) begin
+          while (in_count < admitted.size() && admitted[in_count] <= left[out_count]) in_count++;
+          out_count++;
+          held = in_count - out_count;
+          if (held < fewest) fewest = held;
+        end
+        $display("  tenant %0d: %0d frames refused under BUF_FULL, fewest frames inside %0d%s", tenant,
+                 refusals, fewest, fewest < 2 ? ", not backlogged throughout" : "");
       end
     end
   endtask
@@ -2565,6 +2698,7 @@ module tb_top;
 
     // Generate the scenario's frames and results
     path = $sformatf("dv/tests/cases/top/%s_%0d.txt", case_name, seed);
+    case_path = path;
     code = $system($sformatf("%s dv/top/gen_traffic.py --scenario %s --seed %0d --out %s%s", python,
                              test_name, seed, path, generator_windows()));
     if (code != 0) begin
