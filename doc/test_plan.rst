@@ -124,6 +124,11 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
    ``top_throughput_imix``, "1,200 packets each way in the simple IMIX (frames of 64, 594 and 1,518 bytes in the ratio 7:4:1, shuffled in blocks of 12). Inbound frames carry the same inner packets sealed by the peer.", As above
    ``top_throughput_64_out``, "3,000 outbound frames of 64 bytes, offered at 100 Gb/s, with no inbound traffic", "Outbound rate at least 90 Gb/s"
+   ``top_throughput_one_sa_128``, "As ``top_throughput_128``, with one tenant whose single outbound and single inbound SA carry every frame", "As ``top_throughput_128``, and every frame of the SA in order with gapless numbers"
+   ``top_throughput_one_sa_1500``, "As ``top_throughput_1500`` on one SA each way", As above
+   ``top_throughput_one_sa_9216``, "As ``top_throughput_9216`` on one SA each way", As above
+   ``top_throughput_one_sa_imix``, "As ``top_throughput_imix`` on one SA each way", As above
+   ``top_throughput_one_sa_64_out``, "As ``top_throughput_64_out`` on one outbound SA", "Outbound rate at least 90 Gb/s, frames in order with gapless numbers"
    ``top_fairness_weights``, "Eight tenants with weights 1, 1, 2, 2, 4, 4, 8 and 8 and one cached AES-256-GCM tunnel SA each, ``DRR_QUANTUM`` of 1,024, no rate limit. Outbound frames offered at 150 Gb/s in total, in proportion to the weights, with no egress backpressure.", "In each of two 65,536-cycle windows, every tenant's bytes on network egress are within its weight x ``DRR_QUANTUM`` + 9,216 bytes of its weighted share of the bytes that left"
    ``top_fairness_weights_paced``, "The same, with network egress drained at 100 Gb/s as a MAC would", As above
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
@@ -148,6 +153,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
+   ``top_fairness_two_way_sized``, "The same, with the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
    ``top_flush_two_way``, "A tenant whose token buckets (rate 1, burst 0) let one packet per direction leave while five more wait in each queue, then FLUSH, TENANT_SET without a rate limit and more packets on both SAs. A second tenant sends throughout.", "The waiting packets are ``FLUSHED`` in the tenant and SA counters, numbers and windows carry on after the flush, and the other tenant is untouched"
    ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
@@ -183,6 +189,12 @@ not pass without a tolerance. With 5 % more offered, a test passes only when
 the engine carries at least 100 Gb/s in each direction at once, and a slower
 engine shows its own rate. The 64-byte test offers line rate against its target
 of 90 Gb/s.
+
+The ``top_throughput_one_sa`` tests send the same frames through one tenant
+with one SA in each direction, so that a single SA carries the whole rate and
+its packets are spread over every lane. The scoreboard matches each frame
+against the head of its SA's flow, so a frame out of order or a skipped or
+repeated sequence number fails the test.
 
 Isolation test
 --------------
@@ -388,9 +400,9 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``, ``top_mem_error_events``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
-   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
-   "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
+   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", none
+   "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", none
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``, ``top_fairness_two_way_sized``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
    "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
@@ -575,6 +587,11 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_parser_edges``, "1, 2", passing,
    ``top_buf_full_in``, "1, 2", passing,
    ``top_reset_open_frames``, "1, 2", passing,
+   ``top_throughput_one_sa_128``, 1, passing,
+   ``top_throughput_one_sa_1500``, 1, passing,
+   ``top_throughput_one_sa_9216``, 1, passing,
+   ``top_throughput_one_sa_imix``, 1, passing,
+   ``top_throughput_one_sa_64_out``, 1, passing,
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
@@ -598,6 +615,11 @@ has run on seed 1 only.
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
    ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
+   ``top_throughput_one_sa_128``, 105, 104.97, 104.74, 100
+   ``top_throughput_one_sa_1500``, 105, 104.98, 105.00, 100
+   ``top_throughput_one_sa_9216``, 105, 104.79, 104.82, 100
+   ``top_throughput_one_sa_imix``, 105, 104.83, 104.64, 100
+   ``top_throughput_one_sa_64_out``, 100, 95.09, "no traffic", 90
 
 Fairness tests
 --------------
@@ -650,6 +672,25 @@ the bound only while a queue stays backlogged, so
 lets more of their frames in, and checks DRR itself. It fails too: the
 tenants of 9,216-byte frames, whose queues still empty at times, take far more
 than their share, and the backlogged tenants of weight 8 far less.
+
+``top_fairness_two_way_sized`` sets each tenant's ``buf_min`` by the sizing
+rule of the interface specification (section *Sizing buffer minimums*), 988
+pages with both reserves. The generator computes the minimums from the rule and
+stops if they do not fit the buffer. It offers frames for the lead and every
+window measured, one window in ``make test`` and four consecutive windows in
+``make fairness-long``, which runs ``top_fairness_two_way_sized_long`` from
+``dv/top/long.list``.
+
+In this test the testbench finds the fate of every frame at the egress ports.
+Outbound, it decrypts bytes 48 to 63 of the ESP payload of each egress frame
+with the keystream block of its SA and sequence number, which the generator
+computes with the ``cryptography`` package. Inbound, it reads the same bytes
+of the decrypted packet. The frame is matched to the next input frame of its SA
+with those bytes, and the frames of the SA passed over were refused. The
+refusals found must equal the direction's ``BUF_FULL`` counter, and each
+tenant's frames taken less its refusals must equal its packets sent in
+``STATS_READ``. The log then gives, per window and tenant, the frames refused
+and the fewest frames admitted and not yet sent.
 
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
