@@ -28,7 +28,7 @@ failing.
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"
    DR-06,"Back-to-back dispatches on one SA run a 64-bit add, a 64-bit compare and a select in one loop, about 2.6 ns against 2.35 ns.",H,"The count is compared with the limit minus the length formed a stage earlier, so the loop is one add and a select.","``make synth-units``: ``mcx_sched`` meets 2,353 ps at the slow corner"
-   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` (four thrashers with dirty victims), passing. ``top_isolation_miss_storm_deep`` meets the isolation limits but is failing its check of one fill per storm packet, which merged misses defeat"
+   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` and ``top_isolation_miss_storm_deep`` (four thrashers with dirty victims), passing"
    DR-08,"SA_UPDATE with 40 packets queued, 2 parked on a miss and 3 in lanes swaps at dispatch, sends 42 with the new key and completes while they are inside. A delete then re-add lets a packet on the pending list use the new SA.",H,"Version stamped at lookup, old crypto fields in a four-entry old-context table, the pin count at the swap as the old count. Completion waits for the old count to reach zero.","``cmd_hitless`` and ``cache_update_drain``, passing. ``top_rekey_three_lanes``, ``top_delete_inflight`` and ``top_inbound_commands_lanes``, passing"
    DR-09,"P1 commits and frees tag 17, P3 of the same SA takes tag 17 while P2 still names 17 as predecessor, and P2 and P3 wait on each other until every tag is held.",H,"Forward links with a successor per tag, a sticky predecessor-done bit with a same-cycle bypass, and tail references with a generation number.","``make model`` pipeline model and ``commit_tag_reuse_empty_pool``, passing"
    DR-10,"Tenant 5 sends outbound packets naming tenant 9's SA, which pins the line and consumes its sequence numbers and lifetime before the drop. Forged inbound packets with a visible SPI charge and expire the SA before failing ICV.",H,"The sideband SA index is checked against the tenant's range at classification. Dispatch runs every drop check before any state change. Inbound lifetimes are charged at commit, with the overrun bound specified.","``dispatch_drops`` (no sequence number or lifetime taken by a dropped packet) and ``classify_random`` (range checked before lookup), passing"

@@ -114,7 +114,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_mem_error_events``, "A ring of 16 records, ``EVT_COAL_COUNT`` of 4 and host ingress at 80 Gb/s. Groups of null-SA frames of tenants 3 and 4, policy drops of tenants 5 and 6 and packets of tenant 3 on a fill that fails, while memory refuses chosen event record writes after 200 cycles: one slot, one slot and its first rewrite, the same early in a burst with a refusal after 20 cycles, and two slots three apart. Then one slot is refused always while 24 null-SA events, a NOP, a STATS_READ and three packets go through, and memory takes it again.", "Each refused slot is written again within 500 cycles, once more for a refused rewrite, and holds an ``EVENTS_LOST`` record of one. Behind the first refusal of each step held for 200 cycles, at least one record was issued (three in the step of two slots). ``EVENTS_LOST`` rises by the events refused. With the slot always refused, ``EVT_PROD`` stays at it, exactly 15 records are kept behind it, ``EVENTS_LOST`` rises by the events raised less those kept, the slot is written at most once per new event, and the commands and packets complete. Once memory takes the slot, ``EVT_PROD`` covers the ring and the first record after room is an ``EVENTS_LOST`` record of every loss not yet reported."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
-   ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
+   ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24, and 480 SAs 8 indices apart per thrasher, each used once", As above
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
@@ -226,7 +226,11 @@ write-back of a context record during the storm. Host ingress and network ingres
 paced at the baseline rate times the phase's bytes over the cached tenants'
 bytes. ``top_isolation_miss_storm_deep`` gives each thrasher the default
 buffer quota of 600 pages instead of 24, so that far more of its packets wait
-on misses in the shared buffer.
+on misses in the shared buffer. A thrasher can then hold about 200 of its
+frames (three pages each), and two waiting packets of one SA would share a
+fill, which the ports cannot tell from a hit. Each thrasher therefore has 480
+SAs 8 indices apart and sends on each of them once, so every storm packet
+needs a fill of its own.
 
 .. csv-table:: Measured isolation of the other tests (seed 1)
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
@@ -234,7 +238,7 @@ on misses in the shared buffer.
 
    ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
    ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
-   ``top_isolation_miss_storm_deep``, 0.07, 73, 778, 632, 632
+   ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
 
 Lifetime and event tests
 ------------------------
@@ -536,7 +540,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_command_status``, 1, passing,
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
-   ``top_isolation_miss_storm_deep``, 1, known-fail, "The isolation limits hold (largest loss 0.07 %, largest p99 rise 73 cycles), but the 778 storm frames that left had only 632 context fills. With hundreds of packets of a thrasher waiting, two packets of one SA can share a fill, which the ports cannot tell from a hit."
+   ``top_isolation_miss_storm_deep``, 1, passing,
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312)."
    ``top_inbound_commands_lanes``, "1, 2", passing,

@@ -991,20 +991,20 @@ def command_status(scenario):
         scenario.outbound(other)
 
 
-def isolation_miss_storm(scenario, quota=24):
+def isolation_miss_storm(scenario, quota=24, stride=32):
     """Four tenants with one cached GCM-256 tunnel SA each way, alone and then beside four
-    thrashers. Each thrasher has 120 outbound SAs 32 indices apart, caps of four ways and four MSHRs,
-    and offers twice its share of host ingress round robin over its SAs. Between two packets of one
-    SA the thrasher carries far more SAs than its ways and every overflow line can hold, so every
-    packet misses and every victim is a line its own outbound traffic has written."""
+    thrashers. Each thrasher has 3,840 / stride outbound SAs stride indices apart, caps of four ways
+    and four MSHRs, and offers twice its share of host ingress round robin over its SAs. Between two
+    packets of one SA the thrasher carries far more SAs than its ways and every overflow line can
+    hold, so every packet misses and every victim is a line its own outbound traffic has written."""
     good = cached_pairs(scenario)
     storm = []
     for number, tenant in enumerate(range(5, 9)):
         base = 1024 + number * 3840
         scenario.tenant(tenant, DEFAULT_DROP, base, 3840)
         scenario.tenant_limits(tenant, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=quota, loose=1)
-        storm.append([scenario.add_sa(base + 32 * k, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-                      for k in range(120)])
+        storm.append([scenario.add_sa(base + stride * k, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+                      for k in range(3840 // stride)])
 
     # Two storm frames beside each pair, 22 bytes longer for twice the share
     turns = [0]
@@ -1019,8 +1019,10 @@ def isolation_miss_storm(scenario, quota=24):
 
 def isolation_miss_storm_deep(scenario):
     """The miss storm with the default buffer quota of 600 pages for each thrasher, so that far more
-    of its packets wait on misses in the shared buffer."""
-    isolation_miss_storm(scenario, quota=600)
+    of its packets wait on misses in the shared buffer. A thrasher can then hold about 200 of its
+    534-byte frames, so it gets 480 SAs 8 indices apart and uses each one once per phase. Two of its
+    packets never wait on one SA together, and every packet needs a fill of its own."""
+    isolation_miss_storm(scenario, quota=600, stride=8)
 
 
 def isolation_thrash_in(scenario):
