@@ -843,10 +843,10 @@ def esn_wrap(scenario):
             scenario.inbound(sa, seq=seq)
 
 
-def cached_pairs(scenario):
-    """Four tenants with one GCM-256 tunnel SA each way."""
+def cached_pairs(scenario, count=4):
+    """Tenants 1 to count with one GCM-256 tunnel SA each way."""
     good = []
-    for tenant in range(1, 5):
+    for tenant in range(1, count + 1):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 128, 128)
         good.append((scenario.add_sa(tenant * 128, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0),
                      scenario.add_sa(tenant * 128 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)))
@@ -1028,6 +1028,72 @@ def isolation_miss_storm_deep(scenario):
 def isolation_thrash_in(scenario):
     """As isolation_thrash, with the fifth tenant sending inbound ESP on 120 inbound SAs."""
     isolation_thrash(scenario, DIR_IN)
+
+
+def isolation_lease_stall(scenario):
+    """Seven tenants with one cached GCM-256 tunnel SA each way, alone and then beside an eighth
+    tenant that sends outbound at a tenth of its share, one frame for every 70 of the others, round
+    robin over 120 SAs 128 apart with caps of four ways and four MSHRs. Each of its SAs is used at
+    most once per phase, so every packet needs a fill and the lease write that follows it."""
+    good = cached_pairs(scenario, 7)
+    thrasher = 8
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=24, loose=1)
+    misses = [scenario.add_sa(1024 + 128 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(120)]
+    sent = [0]
+
+    def beside(index, number, size):
+        if (index * len(good) + number) % 70 == 0:
+            scenario.outbound(misses[sent[0] % len(misses)], length=size, v6=False)
+            sent[0] += 1
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_lease_end(scenario):
+    """Seven tenants with one cached GCM-256 tunnel SA each way, alone and then beside an eighth
+    tenant that offers about its share on one cached outbound SA in 124-byte frames, four beside
+    every seven frame pairs of the others. With a short SEQ_LEASE and slow lease writes, the SA
+    issues its lease faster than the renewal is answered."""
+    good = cached_pairs(scenario, 7)
+    tenant = 8
+    scenario.tenant(tenant, DEFAULT_DROP, 1024, 128)
+    scenario.tenant_limits(tenant, mshr_cap=8, occupancy_cap=256, buf_min=8, buf_quota=600, loose=1)
+    leased = scenario.add_sa(1024, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.outbound(leased, length=110, v6=False)
+
+    def beside(index, number, size):
+        if number % 2 == 0:
+            scenario.outbound(leased, length=110, v6=False)
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_overflow(scenario):
+    """Six tenants with one cached GCM-256 tunnel SA each way, alone and then beside two more. The
+    thrasher (tenant 7) offers three times its share round robin over 960 outbound SAs 16 apart,
+    with a cap of four ways, eight MSHRs and the default buffer quota, so that it sits at its
+    occupancy cap and fills overflow lines. Its 720 frames of a phase use each SA once. Tenant 8
+    has an occupancy cap of zero, so each of its misses needs an overflow line, and sends at half
+    its share over 16 outbound SAs."""
+    good = cached_pairs(scenario, 6)
+    thrasher, second = 7, 8
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=8, occupancy_cap=4, buf_min=8, buf_quota=600, loose=1)
+    misses = [scenario.add_sa(1024 + 16 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(960)]
+    scenario.tenant(second, DEFAULT_DROP, 896, 128)
+    scenario.tenant_limits(second, mshr_cap=4, occupancy_cap=0, buf_min=32, buf_quota=600)
+    overflow = [scenario.add_sa(896 + k, second, DIR_OUT, GCM256, TUNNEL4, 0, 0) for k in range(16)]
+    turns = [0, 0]
+
+    def beside(index, number, size):
+        if number % 2 == 0:
+            scenario.outbound(misses[turns[0] % len(misses)], length=size, v6=False)
+            turns[0] += 1
+        if number == 0 and index % 2 == 0:
+            scenario.outbound(overflow[turns[1] % len(overflow)], length=size, v6=False)
+            turns[1] += 1
+    isolation_phases(scenario, good, beside)
 
 
 def fairness_two_way(scenario, buf_min=None):
@@ -1326,6 +1392,9 @@ SCENARIOS = {
     "isolation_miss_storm": isolation_miss_storm,
     "isolation_miss_storm_deep": isolation_miss_storm_deep,
     "isolation_thrash_in": isolation_thrash_in,
+    "isolation_lease_stall": isolation_lease_stall,
+    "isolation_lease_end": isolation_lease_end,
+    "isolation_overflow": isolation_overflow,
     "fairness_two_way": fairness_two_way,
     "fairness_two_way_held": fairness_two_way_held,
     "inbound_commands_lanes": inbound_commands_lanes,

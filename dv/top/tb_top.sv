@@ -1114,6 +1114,7 @@ module tb_top;
     rate = offered_gbps / 8.0 / CLOCK_GHZ;
     mac_rx.bytes_per_cycle = rate;
     prepare_loose();
+    find_baseline_tenants();
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) begin
@@ -1148,7 +1149,7 @@ module tb_top;
       if (i > start && (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE)) break;
       if (frame.port != port) continue;
       all_bytes += frame.data.size() + WIRE_OVERHEAD;
-      if (!model.loose_tenant.exists(frame.tenant)) good_bytes += frame.data.size() + WIRE_OVERHEAD;
+      if (measured_tenant(frame.tenant)) good_bytes += frame.data.size() + WIRE_OVERHEAD;
     end
     return good_bytes > 0 ? real'(all_bytes) / real'(good_bytes) : 1.0;
   endfunction
@@ -1192,7 +1193,7 @@ module tb_top;
     end
     first += ISOLATION_LEAD;
     foreach (model.tenants[tenant]) begin
-      if (model.loose_tenant.exists(tenant)) continue;
+      if (!measured_tenant(tenant)) continue;
       for (int dir = 0; dir < 2; dir++) begin
         longint latencies[$];
         longint bytes;
@@ -1209,14 +1210,17 @@ module tb_top;
         key = $sformatf("%0d/%0d", tenant, dir);
         latencies.sort();
         carried[key][phase] = real'(bytes) / real'(last - first);
-        p99[key][phase] = latencies.size() > 0 ?
-            latencies[(latencies.size() * 99 + 99) / 100 - 1] : 0;
+        p99[key][phase] = percentile_99(latencies);
         $display("isolation %s tenant %0d %s: %0d frames, %0.3f bytes/cycle (%0.2f Gb/s), p99 latency %0d cycles, largest %0d",
                  phase ? "thrashing" : "baseline", tenant, dir ? "inbound" : "outbound",
                  latencies.size(), carried[key][phase], carried[key][phase] * 8.0 * CLOCK_GHZ,
                  p99[key][phase], latencies.size() > 0 ? latencies[$] : 0);
       end
     end
+  endfunction
+
+  function automatic longint percentile_99(const ref longint sorted[$]);
+    return sorted.size() > 0 ? sorted[(sorted.size() * 99 + 99) / 100 - 1] : 0;
   endfunction
 
   // Compare the phases
@@ -1249,7 +1253,7 @@ module tb_top;
                        ISOLATION_P99_RISE));
     end
     // Require one fill per thrashing packet
-    begin
+    if (test_name != "isolation_lease_end") begin
       int fills;
       int frames;
       int stored;
@@ -1268,6 +1272,78 @@ module tb_top;
         fail("no dirty victim was written back in the storm phase");
     end
     $display("isolation: largest loss %0.2f %%, largest p99 rise %0d cycles", worst_loss, worst_rise);
+  endfunction
+
+  // Isolation beside slow lease writes and overflow lines
+  localparam int OVERFLOW_LATENCY_LIMIT = 10000;
+  bit baseline_tenant[int];
+
+  // Note the tenants that send in the baseline phase
+  function automatic void find_baseline_tenants();
+    int phase;
+    phase = -1;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) phase++;
+      if (phase == 0) baseline_tenant[frame.tenant] = 1;
+    end
+  endfunction
+
+  function automatic bit measured_tenant(int tenant);
+    return baseline_tenant.exists(tenant) && !model.loose_tenant.exists(tenant);
+  endfunction
+
+  // Slow write responses for traffic, and answer them quickly again for the readback
+  function automatic void slow_writes(bit traffic);
+    int latency;
+    if (!traffic) begin
+      memory.write_latency_min = 2;
+      memory.write_latency_max = 30;
+      return;
+    end
+    if ($value$plusargs("mem_write_latency_min=%d", latency)) memory.write_latency_min = latency;
+    if ($value$plusargs("mem_write_latency_max=%d", latency)) memory.write_latency_max = latency;
+    $display("[%0d] host memory answers reads in %0d to %0d cycles and writes in %0d to %0d",
+             tb_top_pkg::cycle, memory.latency_min, memory.latency_max, memory.write_latency_min,
+             memory.write_latency_max);
+  endfunction
+
+  // The leased SA must have used up its lease while the renewal was unanswered
+  function automatic void report_lease_end();
+    int frames;
+    frames = 0;
+    foreach (board.loose_frames[tenant]) frames += board.loose_frames[tenant];
+    $display("lease end: %0d of %0d frames of the leased SA left, %0d used up an acknowledged lease while its renewal was unanswered",
+             frames, model.loose_count[DIR_OUT], lease_runouts);
+    if (frames == 0) fail("no frame of the leased SA left the engine");
+    if (lease_runouts == 0)
+      fail("the leased SA never used up its lease while a renewal was unanswered");
+  endfunction
+
+  // Every frame of a tenant that misses into overflow lines leaves within the bound
+  function automatic void report_overflow();
+    foreach (model.tenants[tenant]) begin
+      longint latencies[$];
+      int sent;
+      if (baseline_tenant.exists(tenant) || model.loose_tenant.exists(tenant)) continue;
+      sent = 0;
+      foreach (frame_phase[i]) begin
+        frame_c frame = scenario.frames[i];
+        if (frame.tenant != tenant) continue;
+        sent++;
+        if (board.first_beat.exists(i)) latencies.push_back(board.first_beat[i] - frame.first_offer);
+      end
+      latencies.sort();
+      $display("overflow: tenant %0d: %0d of %0d frames left, p99 latency %0d cycles, largest %0d, limit %0d",
+               tenant, latencies.size(), sent, percentile_99(latencies),
+               latencies.size() > 0 ? latencies[$] : 0, OVERFLOW_LATENCY_LIMIT);
+      if (latencies.size() < sent)
+        fail($sformatf("overflow: %0d frames of tenant %0d never left", sent - latencies.size(),
+                       tenant));
+      if (latencies.size() > 0 && latencies[$] > OVERFLOW_LATENCY_LIMIT)
+        fail($sformatf("overflow: a frame of tenant %0d took %0d cycles, limit %0d", tenant,
+                       latencies[$], OVERFLOW_LATENCY_LIMIT));
+    end
   endfunction
 
   // Ingress, egress and tenant counts agree once the engine is idle
@@ -1429,12 +1505,16 @@ module tb_top;
   bit mem_background_fast;
   bit mem_background_done;
 
-  // Shorten the lease and check every number sent against the acknowledged leases
   task automatic mem_error_setup();
-    int lease;
-    lease_check = 1;
     memory.trace = $test$plusargs("mem_trace");
     void'($value$plusargs("background_gap=%d", mem_gap));
+    lease_setup();
+  endtask
+
+  // Shorten the lease and check every number sent against the acknowledged leases
+  task automatic lease_setup();
+    int lease;
+    lease_check = 1;
     if ($value$plusargs("seq_lease=%d", lease)) begin
       wait_ready();
       registers.write_ok(REG_SEQ_LEASE, lease);
@@ -2476,7 +2556,8 @@ module tb_top;
     two_way = test_name inside {"fairness_two_way", "fairness_two_way_held"};
     fairness_test = test_name == "fairness_weights" || two_way;
     isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
-                                       "isolation_miss_storm_deep"};
+                                       "isolation_miss_storm_deep", "isolation_lease_stall",
+                                       "isolation_lease_end", "isolation_overflow"};
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
     if (fairness_test) begin
@@ -2536,6 +2617,7 @@ module tb_top;
       $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
     end
     if (test_name.substr(0, 8) == "mem_error") mem_error_setup();
+    if (test_name.substr(0, 14) == "isolation_lease") lease_setup();
     // Shorten memory latency for setup
     if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
       latency_min = memory.latency_min;
@@ -2548,6 +2630,7 @@ module tb_top;
       memory.latency_min = latency_min;
       memory.latency_max = latency_max;
     end
+    slow_writes(1);
     if (scenario.seq_starts.size() > 0) apply_seq_starts();
     if (test_name == "command_status") command_checks();
 
@@ -2580,11 +2663,14 @@ module tb_top;
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
     if (isolation_test) report_isolation();
+    if (test_name == "isolation_lease_end") report_lease_end();
+    if (test_name == "isolation_overflow") report_overflow();
 
     // Read the counters back at the setup latency
     if (setup_latency > 0 && (isolation_test || fairness_test)) begin
       memory.latency_min = setup_latency / 4;
       memory.latency_max = setup_latency;
+      slow_writes(0);
     end
     if (fairness_test) begin
       meter.report(quantum);

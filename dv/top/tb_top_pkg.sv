@@ -18,6 +18,10 @@ package tb_top_pkg;
   longint unsigned lease_acked[int];
   bit lease_check;
 
+  // Lease writes awaiting their response, and numbers that used up a lease while one was waiting
+  int lease_open[int];
+  int lease_runouts;
+
   function automatic void fail(string message);
     error_count++;
     $display("ERROR [%0d] %s", cycle, message);
@@ -679,6 +683,7 @@ package tb_top_pkg;
       if (seq != last + 1)
         fail($sformatf("net_out SPI %08x: sequence %0d follows %0d", spi, seq, last));
       last_out_seq[spi] = seq;
+      if (lease_check && out_sa_by_spi.exists(spi)) check_lease(out_sa_by_spi[spi], seq);
       if (tenant != loose_tenant[spi])
         fail($sformatf("net_out SPI %08x: tenant %0d, expected %0d", spi, tenant,
                        loose_tenant[spi]));
@@ -737,6 +742,8 @@ package tb_top_pkg;
       else if (lease_acked[sa] <= 'hffff_ffff && seq >= lease_acked[sa])
         fail($sformatf("SA %0d sent sequence %0d, past the acknowledged lease end %0d", sa, seq,
                        lease_acked[sa]));
+      else if (seq + 1 == lease_acked[sa] && lease_open.exists(sa) && lease_open[sa] > 0)
+        lease_runouts++;
     endfunction
 
     function void report_pending();
@@ -1762,6 +1769,8 @@ package tb_top_pkg;
     bit wlast_q[$];
     int latency_min;
     int latency_max;
+    int write_latency_min;
+    int write_latency_max;
     bit reading;
     bit responding;
     burst_t current;
@@ -1809,6 +1818,8 @@ package tb_top_pkg;
       this.bus = bus;
       latency_min = 200;
       latency_max = 2000;
+      write_latency_min = 2;
+      write_latency_max = 30;
     endfunction
 
     function longint unsigned read64(longint unsigned addr);
@@ -1846,6 +1857,7 @@ package tb_top_pkg;
       evt_failed_at.delete();
       evt_failed_issued.delete();
       evt_rewrite_at.delete();
+      lease_open.delete();
     endfunction
 
     function void check_burst(string kind, longint unsigned addr, int len, int size, int burst);
@@ -2021,6 +2033,7 @@ package tb_top_pkg;
         void'(responses[response.id].pop_front());
         responding = 0;
         if (response.event_slot >= 0) event_answered(response);
+        if (response.lease_sa >= 0) lease_open[response.lease_sa]--;
         if (response.resp != 0) log_error(response, 1);
         else if (response.lease_sa >= 0) lease_acked[response.lease_sa] = response.lease;
       end
@@ -2097,8 +2110,12 @@ package tb_top_pkg;
           void'(wlast_q.pop_front());
         end
         void'(writes.pop_front());
-        request.ready_at = cycle + (delay > 0 ? delay : $urandom_range(30, 2));
+        if (delay == 0) delay = $urandom_range(write_latency_max, write_latency_min);
+        request.ready_at = cycle + delay;
         responses[request.id].push_back(request);
+        if (request.lease_sa >= 0)
+          lease_open[request.lease_sa] = lease_open.exists(request.lease_sa) ?
+              lease_open[request.lease_sa] + 1 : 1;
       end
     endfunction
 
