@@ -1068,9 +1068,9 @@ def isolation_lease_end(scenario):
     isolation_phases(scenario, good, beside)
 
 
-def isolation_overflow(scenario):
+def isolation_overflow(scenario, rate=None):
     """Six tenants with one cached GCM-256 tunnel SA each way, alone and then beside two more. The
-    thrasher (tenant 7) offers three times its share round robin over 960 outbound SAs 16 apart,
+    thrasher (tenant 7) offers three times its share round robin over 720 outbound SAs 16 apart,
     with a cap of four ways, eight MSHRs and the default buffer quota, so that it sits at its
     occupancy cap and fills overflow lines. Its 720 frames of a phase use each SA once. Tenant 8
     has an occupancy cap of zero, so each of its misses needs an overflow line, and sends at half
@@ -1079,8 +1079,10 @@ def isolation_overflow(scenario):
     thrasher, second = 7, 8
     scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
     scenario.tenant_limits(thrasher, mshr_cap=8, occupancy_cap=4, buf_min=8, buf_quota=600, loose=1)
+    if rate:
+        scenario.rates[(0, thrasher)] = (rate, 16384)
     misses = [scenario.add_sa(1024 + 16 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-              for k in range(960)]
+              for k in range(720)]
     scenario.tenant(second, DEFAULT_DROP, 896, 128)
     scenario.tenant_limits(second, mshr_cap=4, occupancy_cap=0, buf_min=32, buf_quota=600)
     overflow = [scenario.add_sa(896 + k, second, DIR_OUT, GCM256, TUNNEL4, 0, 0) for k in range(16)]
@@ -1094,6 +1096,14 @@ def isolation_overflow(scenario):
             scenario.outbound(overflow[turns[1] % len(overflow)], length=size, v6=False)
             turns[1] += 1
     isolation_phases(scenario, good, beside)
+
+
+def isolation_overflow_held(scenario):
+    """As isolation_overflow, with the thrasher's token buckets at its share (rate 941, 12.5 Gb/s),
+    so that its filled packets wait in its queue. Each of them pins its own line, and once its four
+    ways are pinned every new miss of the thrasher claims an overflow line and keeps it until the
+    packet leaves."""
+    isolation_overflow(scenario, rate=941)
 
 
 def fairness_two_way(scenario, buf_min=None):
@@ -1395,6 +1405,7 @@ SCENARIOS = {
     "isolation_lease_stall": isolation_lease_stall,
     "isolation_lease_end": isolation_lease_end,
     "isolation_overflow": isolation_overflow,
+    "isolation_overflow_held": isolation_overflow_held,
     "fairness_two_way": fairness_two_way,
     "fairness_two_way_held": fairness_two_way_held,
     "inbound_commands_lanes": inbound_commands_lanes,

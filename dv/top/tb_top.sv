@@ -446,6 +446,9 @@ module tb_top;
     while (!drained() && tb_top_pkg::cycle - start < limit) cycles(64);
     if (!drained()) begin
       fail($sformatf("%0d frames still expected after %0d cycles", board.pending, limit));
+      $display("  %0d frames not yet offered on host ingress, %0d on network ingress",
+               host_dma.queue.size(), mac_rx.queue.size());
+      board.show_waiting(16);
       return;
     end
     do begin
@@ -2557,7 +2560,8 @@ module tb_top;
     fairness_test = test_name == "fairness_weights" || two_way;
     isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
                                        "isolation_miss_storm_deep", "isolation_lease_stall",
-                                       "isolation_lease_end", "isolation_overflow"};
+                                       "isolation_lease_end", "isolation_overflow",
+                                       "isolation_overflow_held"};
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
     if (fairness_test) begin
@@ -2664,7 +2668,7 @@ module tb_top;
     if (throughput_test) report_throughput();
     if (isolation_test) report_isolation();
     if (test_name == "isolation_lease_end") report_lease_end();
-    if (test_name == "isolation_overflow") report_overflow();
+    if (test_name.substr(0, 17) == "isolation_overflow") report_overflow();
 
     // Read the counters back at the setup latency
     if (setup_latency > 0 && (isolation_test || fairness_test)) begin

@@ -746,6 +746,15 @@ package tb_top_pkg;
         lease_runouts++;
     endfunction
 
+    // Name the frames still expected, without failing them again
+    function void show_waiting(int limit);
+      int shown;
+      shown = 0;
+      foreach (queues[key])
+        foreach (queues[key][i])
+          if (shown++ < limit) $display("  waiting on %s: frame %0d", key, queues[key][i].number);
+    endfunction
+
     function void report_pending();
       foreach (queues[key]) begin
         for (int i = 0; i < queues[key].size(); i++) begin
