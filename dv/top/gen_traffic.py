@@ -1099,11 +1099,11 @@ def isolation_overflow(scenario, rate=None):
 
 
 def isolation_overflow_held(scenario):
-    """As isolation_overflow, with the thrasher's token buckets at its share (rate 941, 12.5 Gb/s),
-    so that its filled packets wait in its queue. Each of them pins its own line, and once its four
-    ways are pinned every new miss of the thrasher claims an overflow line and keeps it until the
-    packet leaves."""
-    isolation_overflow(scenario, rate=941)
+    """As isolation_overflow, with the thrasher's token buckets at a third of its share (rate 314,
+    4.2 Gb/s), below the rate at which its fills complete, so that its filled packets wait in its
+    queue. Each of them pins its own line, and once its four ways are pinned every new miss of the
+    thrasher claims an overflow line and keeps it until the packet leaves."""
+    isolation_overflow(scenario, rate=314)
 
 
 def fairness_two_way(scenario, buf_min=None):
