@@ -72,5 +72,5 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response, and its statistics read follows the sequencing answer.","``seq_lease_error_fill``, ``seq_lease_error_renew``, ``cache_wb_after_renewal_error``, passing"
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
-   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,None
+   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,"``top_isolation_lease_stall`` and ``top_isolation_lease_end``, failing"
    DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,Open. Neither has a per-tenant cap or arbiter.,None
