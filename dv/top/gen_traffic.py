@@ -664,16 +664,17 @@ def esp_frame_inner(frame):
     return (frame - fixed) // 4 * 4 - 2
 
 
-def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False):
-    """Four tenants with one GCM-256 tunnel SA each way, a warm-up packet per SA, then count
-    frames each way. Sizes are Ethernet frames with FCS, so the stream carries four bytes less.
-    Inbound sizes are those of the ESP frames, or of the plaintext frames with inbound_plain."""
-    for tenant in range(1, 5):
+def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False, tenants=4):
+    """Four tenants (or as many as given) with one GCM-256 tunnel SA each way, a warm-up packet
+    per SA, then count frames each way. Sizes are Ethernet frames with FCS, so the stream carries
+    four bytes less. Inbound sizes are those of the ESP frames, or of the plaintext frames with
+    inbound_plain."""
+    for tenant in range(1, tenants + 1):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
     outbound = [scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-                for tenant in range(1, 5)]
+                for tenant in range(1, tenants + 1)]
     inbound = [scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)
-               for tenant in range(1, 5)] if inbound_frames else []
+               for tenant in range(1, tenants + 1)] if inbound_frames else []
 
     # Warm up every SA so that all contexts are cached
     for sa in outbound:
@@ -685,12 +686,12 @@ def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=F
     count = int(os.environ.get("TOP_FRAMES", count))
     for index in range(count):
         size = outbound_frames[index % len(outbound_frames)] - 4
-        frame = scenario.outbound(outbound[index % 4], length=size - 14, v6=False)
+        frame = scenario.outbound(outbound[index % tenants], length=size - 14, v6=False)
         frame.hold = HOLD_DRAIN if index == 0 else 0
         if inbound:
             size = inbound_frames[index % len(inbound_frames)] - 4
             inner = size - 14 if inbound_plain else esp_frame_inner(size)
-            scenario.inbound(inbound[index % 4], length=inner, v6=False)
+            scenario.inbound(inbound[index % tenants], length=inner, v6=False)
 
 
 def imix_sizes(rng, blocks):
@@ -1028,7 +1029,7 @@ def isolation_thrash_in(scenario):
     isolation_thrash(scenario, DIR_IN)
 
 
-def fairness_two_way(scenario, buf_min=None):
+def fairness_two_way(scenario, buf_min=None, limit=None):
     """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
     SA, and network ingress offers the peer's frames in proportion to the weights."""
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
@@ -1049,7 +1050,7 @@ def fairness_two_way(scenario, buf_min=None):
         scenario.inbound(sa, length=200, v6=False)
 
     # Offer each direction in proportion to the weights, enough to outlast one window
-    limit = int(os.environ.get("TOP_FAIR_BYTES", 4_000_000))
+    limit = int(os.environ.get("TOP_FAIR_BYTES", limit or 4_000_000))
     offered = {DIR_OUT: [0] * len(weights), DIR_IN: [0] * len(weights)}
     first = True
     while sum(offered[DIR_OUT]) < limit or sum(offered[DIR_IN]) < limit:
@@ -1587,15 +1588,97 @@ SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_comm
                  mem_error_lease_evict=mem_error_lease_evict, mem_error_events=mem_error_events)
 
 
+PAGE_BYTES = 256
+BUFFER_PAGES = 1024
+RESERVE_PAGES = 32
+FAIR_WINDOW_CYCLES = 65536
+FAIR_LEAD_CYCLES = 16384
+
+
+# One SA each way carries the whole load, so every packet meets the per-SA order and numbering
+def throughput_one_sa_64_out(scenario):
+    throughput(scenario, [64], [], 3000, tenants=1)
+
+
+def throughput_one_sa_128(scenario):
+    throughput(scenario, [128], [128], 2000, tenants=1)
+
+
+def throughput_one_sa_1500(scenario):
+    throughput(scenario, [1500], [1500], 240, tenants=1)
+
+
+def throughput_one_sa_9216(scenario):
+    throughput(scenario, [9216 + 4], [9216 + 4], 60, tenants=1)
+
+
+def throughput_one_sa_imix(scenario):
+    rng = scenario.rng
+    throughput(scenario, imix_sizes(rng, 100), imix_sizes(rng, 100), 1200, inbound_plain=True,
+               tenants=1)
+
+
+def esp_growth_tunnel4(length):
+    """Bytes that tunnel-mode ESP over IPv4 adds to a frame of length bytes on the stream."""
+    inner = length - 14
+    pad = -(inner + 2) % 4
+    return 20 + 8 + 8 + pad + 2 + 16
+
+
+def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
+    """buf_min of each tenant by the specification's sizing rule: in each direction one DRR turn
+    and the next frame, plus the weighted share of the in-flight limit, and twice the larger
+    direction, because each direction gets half of the minimum."""
+    def ceil_div(numerator, denominator):
+        return -(-numerator // denominator)
+
+    total = sum(weights)
+    minimums = []
+    for weight, length in zip(weights, lengths):
+        needs = []
+        for charged in (length + esp_growth_tunnel4(length), length):
+            pages = ceil_div(charged, PAGE_BYTES)
+            turn = ceil_div(weight * quantum, charged)
+            needs.append((turn + 1) * pages + ceil_div(weight * inflight * pages, total * charged))
+        minimums.append(2 * max(needs))
+    return minimums
+
+
+def fairness_two_way_sized(scenario):
+    """fairness_two_way with buffer minimums from sized_minimums, offering enough for the windows
+    measured and the lead before them at 150 Gb/s."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    sizes = [1518, 594, 594, 9216, 1518, 9216, 594, 1518]
+    minimums = sized_minimums(weights, [size - 4 for size in sizes])
+    total = sum(minimums) + 2 * RESERVE_PAGES
+    if total > BUFFER_PAGES:
+        sys.exit("gen_traffic: minimums of %d pages and reserves do not fit in %d pages" % (
+            sum(minimums), BUFFER_PAGES))
+    print("gen_traffic: buffer minimums %s, %d pages with the reserves" % (minimums, total))
+    cycles = FAIR_LEAD_CYCLES + scenario.windows * FAIR_WINDOW_CYCLES
+    limit = int(cycles * 150e9 / 8 / 425e6 * 1.05)
+    fairness_two_way(scenario, buf_min=minimums, limit=limit)
+
+
+SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
+                 throughput_one_sa_128=throughput_one_sa_128,
+                 throughput_one_sa_1500=throughput_one_sa_1500,
+                 throughput_one_sa_9216=throughput_one_sa_9216,
+                 throughput_one_sa_imix=throughput_one_sa_imix,
+                 fairness_two_way_sized=fairness_two_way_sized)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--windows", type=int, default=1, help="fairness windows to outlast")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     scenario = Scenario(rng)
+    scenario.windows = args.windows
     SCENARIOS[args.scenario](scenario)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     # Write beside the target and rename, so that runs sharing a file never read it half written
