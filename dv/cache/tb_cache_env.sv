@@ -2087,6 +2087,81 @@ module tb_cache_env
   endtask
 
   // A flush writes a tenant back a few lines at a time, so another tenant's dirty misses go on
+  // A thrasher at its occupancy cap keeps its overflow lines pinned while a second tenant, with no
+  // ways of its own, misses into overflow lines. The thrasher holds at most its MSHR cap of them.
+  task automatic test_overflow_cap();
+    localparam int Thrasher = 0;
+    localparam int Other = 1;
+    localparam int ThrasherMshrs = 8;
+    localparam int OtherMshrs = 4;
+    localparam int ThrashSas = 40;
+    localparam int OtherSas = 12;
+    localparam int ServeCycles = 30000;
+    int held_lines;
+    int served_before;
+    int waited;
+    logic held_slot[int];
+    set_way_limit = 4'd8;
+    set_tenant(Thrasher, ThrasherMshrs, 2);
+    set_tenant(Other, OtherMshrs, 0);
+    put_record(100, Thrasher);
+    put_record(101, Thrasher);
+    for (int k = 0; k < ThrashSas; k++) put_record(1000 + k, Thrasher);
+    for (int k = 0; k < OtherSas; k++) put_record(2000 + k, Other);
+
+    $display("tenant %0d fills its occupancy cap of two ways", Thrasher);
+    send(Thrasher, 100);
+    send(Thrasher, 101);
+    wait_quiet(20000);
+
+    $display("tenant %0d misses on %0d SAs of other sets with its queue held", Thrasher, ThrashSas);
+    hold_tenant[Thrasher] = 1'b1;
+    for (int k = 0; k < ThrashSas; k++) send(Thrasher, 1000 + k);
+    repeat (8000) @(posedge clk);
+    foreach (queue[Thrasher][i]) begin
+      slot_t slot;
+      slot = queue[Thrasher][i].slot;
+      if (slot >= SLOT_W'(CACHE_LINES)) held_slot[int'(slot)] = 1'b1;
+    end
+    held_lines = held_slot.num();
+    $display("tenant %0d holds %0d overflow lines, %0d packets queued, %0d parked", Thrasher,
+             held_lines, queue[Thrasher].size(), pending[Thrasher].size());
+    if (held_lines > ThrasherMshrs)
+      fail($sformatf("tenant %0d holds %0d overflow lines, above its MSHR cap of %0d", Thrasher,
+                     held_lines, ThrasherMshrs));
+    if (held_lines == 0) fail("the thrasher took no overflow line");
+    if (pending[Thrasher].size() == 0) fail("the thrasher never parked at its overflow cap");
+
+    $display("tenant %0d misses on %0d SAs into overflow lines", Other, OtherSas);
+    served_before = fills_served[Other];
+    for (int k = 0; k < OtherSas; k++) send(Other, 2000 + k);
+    waited = 0;
+    while ((fills_served[Other] - served_before < OtherSas || queue[Other].size() != 0) &&
+           waited < ServeCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("tenant %0d: %0d of %0d fills served in %0d cycles", Other,
+             fills_served[Other] - served_before, OtherSas, waited);
+    if (fills_served[Other] - served_before != OtherSas)
+      fail($sformatf("tenant %0d got %0d of %0d fills while the thrasher held its lines", Other,
+                     fills_served[Other] - served_before, OtherSas));
+    for (int k = 0; k < OtherSas; k++) begin
+      if (next_seen[2000+k] != 1) fail($sformatf("packet of SA %0d not dispatched", 2000 + k));
+      else if (last_slot[2000+k] < CACHE_LINES)
+        fail($sformatf("SA %0d of tenant %0d took a way despite its cap of zero", 2000 + k, Other));
+    end
+    if (queue[Thrasher].size() == 0) fail("the thrasher's packets left before the check");
+
+    $display("release the thrasher and drain");
+    hold_tenant[Thrasher] = 1'b0;
+    wait_quiet(200000);
+    for (int k = 0; k < ThrashSas; k++) begin
+      if (read_count[1000+k] != 1)
+        fail($sformatf("SA %0d filled %0d times", 1000 + k, read_count[1000+k]));
+    end
+  endtask
+
   task automatic test_flush_isolation();
     localparam int Flushed = 10;
     localparam int Other = 11;
@@ -2193,6 +2268,7 @@ module tb_cache_env
       "cache_fill_error_command": test_fill_error_command();
       "cache_writeback_error": test_writeback_error();
       "cache_flush_isolation": test_flush_isolation();
+      "cache_overflow_cap": test_overflow_cap();
       "cache_blocked_miss": test_blocked_miss();
       "cache_blocked_inflight": test_blocked_inflight();
       "cache_blocked_commands": test_blocked_commands();

@@ -19,6 +19,7 @@ module mcx_cache_decide
     input logic                                         s_set_ok,
     input logic                                         s_occupancy_ok,
     input logic                                         s_mshr_ok,
+    input logic                                         s_overflow_ok,
     input logic                                         s_blocked,
     input logic                                         pending_nonempty,
 
@@ -121,7 +122,10 @@ module mcx_cache_decide
     output tenant_t used_drop_tenant,
     output logic    occ_add,
     output logic    occ_drop,
-    output tenant_t occ_drop_tenant
+    output tenant_t occ_drop_tenant,
+    output logic    overflow_add,
+    output logic    overflow_drop,
+    output mshr_t   overflow_drop_line
 );
 
   // Fold the hit of the previous cycle into the snapshot. It made its way dirty and pinned, so the
@@ -186,6 +190,7 @@ module mcx_cache_decide
   logic victim_maybe_dirty;
   logic wb_short;
   logic mshr_short;
+  logic overflow_short;
 
   // Row w of the age order marks the ways older than way w
   function automatic way_t oldest(input logic [CACHE_WAYS-1:0] mask,
@@ -306,6 +311,10 @@ module mcx_cache_decide
   assign mshr_short = victim_way_found ? !(d_item.retry ? free_found : mshr_spare) :
       !(d_item.retry ? free_overflow_found : overflow_spare);
 
+  // A new miss into an overflow line parks while its tenant holds as many overflow lines as its
+  // MSHR cap. A retry was picked only below that cap, and parking it again would reorder its SA.
+  assign overflow_short = !victim_way_found && !d_item.retry && !s_overflow_ok;
+
   always_comb begin
     need_out = 1'b0;
     need_wb = 1'b0;
@@ -404,7 +413,7 @@ module mcx_cache_decide
           looked_up = 1'b1;
           out_item.desc.action = ACTION_DROP;
           out_item.desc.drop_reason = DROP_SA_INVALID;
-        end else if (!s_mshr_ok || wb_short || mshr_short) begin
+        end else if (!s_mshr_ok || wb_short || mshr_short || overflow_short) begin
           out_item.list = LIST_PENDING;
           pend_add = 1'b1;
         end else begin
@@ -609,6 +618,11 @@ module mcx_cache_decide
 
   // The tag RAM writes whole rows, so hand it the set as this item sees it
   assign tag_row = s_tags;
+
+  // Count overflow lines claimed by lookups against their tenant, and every overflow line freed
+  assign overflow_add = miss && !victim_way_found && d_item.kind == STAGE_LOOKUP;
+  assign overflow_drop = tag_write && tag_slot >= SLOT_W'(CACHE_LINES) && !tag_data.valid;
+  assign overflow_drop_line = tag_slot[MSHR_W-1:0];
 
   assign d_heavy = d_item.kind != STAGE_LOOKUP || miss;
   assign out_push = d_done && need_out;

@@ -54,6 +54,7 @@ module mcx_cache_read
     // Room downstream and tenant state
     input logic occupancy_ok,
     input logic mshr_ok,
+    input logic overflow_ok,
     input logic out_room,
     input logic wb_room_miss,
     input logic wb_room_retry,
@@ -119,7 +120,10 @@ module mcx_cache_read
     output tenant_t used_drop_tenant,
     output logic    occ_add,
     output logic    occ_drop,
-    output tenant_t occ_drop_tenant
+    output tenant_t occ_drop_tenant,
+    output logic    overflow_add,
+    output logic    overflow_drop,
+    output mshr_t   overflow_drop_line
 );
 
   // Tag store
@@ -206,6 +210,7 @@ module mcx_cache_read
   logic s_mshr_hit;
   logic s_occupancy_ok;
   logic s_mshr_ok;
+  logic s_overflow_ok;
   logic item_blocked;
   logic blocked_busy;
   logic s_blocked;
@@ -507,6 +512,7 @@ module mcx_cache_read
     s_set_ok <= own_ways < set_way_limit;
     s_occupancy_ok <= occupancy_ok;
     s_mshr_ok <= mshr_ok;
+    s_overflow_ok <= overflow_ok;
     s_blocked <= item_blocked;
   end
 
@@ -529,6 +535,7 @@ module mcx_cache_read
       .s_set_ok(s_set_ok),
       .s_occupancy_ok(s_occupancy_ok),
       .s_mshr_ok(s_mshr_ok),
+      .s_overflow_ok(s_overflow_ok),
       .s_blocked(s_blocked),
       .pending_nonempty(pending_nonempty),
       .fwd_valid(fwd_valid),
@@ -607,7 +614,10 @@ module mcx_cache_read
       .used_drop_tenant(used_drop_tenant),
       .occ_add(occ_add),
       .occ_drop(occ_drop),
-      .occ_drop_tenant(occ_drop_tenant)
+      .occ_drop_tenant(occ_drop_tenant),
+      .overflow_add(overflow_add),
+      .overflow_drop(overflow_drop),
+      .overflow_drop_line(overflow_drop_line)
   );
 
 endmodule

@@ -12,6 +12,7 @@ module mcx_cache_tenants
     input  tenant_t query_tenant,
     output logic    occupancy_ok,
     output logic    mshr_ok,
+    output logic    overflow_ok,
     input  logic    retry_room,
 
     // Updates from the decision stage
@@ -29,6 +30,10 @@ module mcx_cache_tenants
     input  logic    occ_add,
     input  logic    occ_drop,
     input  tenant_t occ_drop_tenant,
+    input  logic    overflow_add,
+    input  mshr_t   overflow_add_line,
+    input  logic    overflow_drop,
+    input  mshr_t   overflow_drop_line,
 
     // Enqueues and list moves in decision order
     input  logic        out_push,
@@ -65,6 +70,17 @@ module mcx_cache_tenants
   logic [OCC_W-1:0] occupancy_now;
   logic [MSHR_W:0] mshr_used_now;
 
+  // Overflow lines claimed by misses, each counted against its tenant until it is freed
+  logic [MSHRS-1:0] overflow_counted;
+  tenant_t overflow_owner[MSHRS];
+  logic [MSHR_W:0] overflow_held[TENANTS];
+  logic overflow_add_q;
+  mshr_t overflow_add_line_q;
+  logic overflow_drop_q;
+  mshr_t overflow_drop_line_q;
+  tenant_t overflow_drop_tenant_q;
+  logic [MSHR_W:0] overflow_held_now;
+
   logic out_valid;
   sched_item_t out_head;
   logic out_pop;
@@ -100,19 +116,26 @@ module mcx_cache_tenants
   // Register the occupancy and MSHR updates of a decision, and apply them a cycle later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      occ_add_q   <= 1'b0;
-      occ_drop_q  <= 1'b0;
-      used_add_q  <= 1'b0;
+      occ_add_q <= 1'b0;
+      occ_drop_q <= 1'b0;
+      used_add_q <= 1'b0;
       used_drop_q <= 1'b0;
+      overflow_add_q <= 1'b0;
+      overflow_drop_q <= 1'b0;
     end else begin
-      occ_add_q   <= d_done && occ_add;
-      occ_drop_q  <= d_done && occ_drop;
-      used_add_q  <= d_done && used_add;
+      occ_add_q <= d_done && occ_add;
+      occ_drop_q <= d_done && occ_drop;
+      used_add_q <= d_done && used_add;
       used_drop_q <= d_done && used_drop;
+      overflow_add_q <= d_done && overflow_add;
+      overflow_drop_q <= d_done && overflow_drop && overflow_counted[overflow_drop_line];
     end
     add_tenant_q <= d_tenant;
     occ_drop_tenant_q <= occ_drop_tenant;
     used_drop_tenant_q <= used_drop_tenant;
+    overflow_add_line_q <= overflow_add_line;
+    overflow_drop_line_q <= overflow_drop_line;
+    overflow_drop_tenant_q <= overflow_owner[overflow_drop_line];
   end
 
   // Caps of the tenant in the read stage, counting the update still on its way
@@ -122,8 +145,15 @@ module mcx_cache_tenants
   assign mshr_used_now = mshr_used[query_tenant] +
       (MSHR_W + 1)'(used_add_q && add_tenant_q == query_tenant) -
       (MSHR_W + 1)'(used_drop_q && used_drop_tenant_q == query_tenant);
+  assign overflow_held_now = overflow_held[query_tenant] +
+      (MSHR_W + 1)'(overflow_add_q && add_tenant_q == query_tenant) -
+      (MSHR_W + 1)'(overflow_drop_q && overflow_drop_tenant_q == query_tenant);
   assign occupancy_ok = occupancy_now < occupancy_cap[query_tenant];
   assign mshr_ok = mshr_used_now < mshr_cap[query_tenant];
+
+  // The MSHR cap also bounds the overflow lines a tenant holds, so a tenant at its occupancy cap
+  // cannot take the overflow lines that other tenants' misses need
+  assign overflow_ok = overflow_held_now < mshr_cap[query_tenant];
   assign pending_nonempty = pending_nonzero[d_tenant];
 
   // Keep a flag per tenant beside its pending count, so the decision reads one bit
@@ -176,6 +206,31 @@ module mcx_cache_tenants
     end
   end
 
+  // Overflow lines held per tenant. A claim and a free never come from one decision.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TENANTS; t++) begin
+        overflow_held[t] <= '0;
+      end
+      overflow_counted <= '0;
+    end else begin
+      if (overflow_drop_q) begin
+        overflow_held[overflow_drop_tenant_q]  <= overflow_held[overflow_drop_tenant_q] - 1'b1;
+        overflow_counted[overflow_drop_line_q] <= 1'b0;
+      end
+      if (overflow_add_q) begin
+        overflow_held[add_tenant_q] <= overflow_held[add_tenant_q] + 1'b1;
+        overflow_counted[overflow_add_line_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (overflow_add_q) begin
+      overflow_owner[overflow_add_line_q] <= add_tenant_q;
+    end
+  end
+
   // Output toward the scheduler, with retries of pending lists in the gaps
 
   mcx_fifo #(
@@ -215,8 +270,9 @@ module mcx_cache_tenants
   always_comb begin
     for (int t = 0; t < TENANTS; t++) begin
       retry_candidates[t] = pending_nonzero[t] && !retry_inflight[t] && retry_room_q &&
-          mshr_used[t] < mshr_cap[t] && !(retry_held && retry_tenant == tenant_t'(t)) &&
-          !(used_add_q && add_tenant_q == tenant_t'(t));
+          mshr_used[t] < mshr_cap[t] && overflow_held[t] < mshr_cap[t] &&
+          !(retry_held && retry_tenant == tenant_t'(t)) &&
+          !((used_add_q || overflow_add_q) && add_tenant_q == tenant_t'(t));
     end
   end
 

@@ -180,6 +180,7 @@ module mcx_sa_cache
   mshr_t s_mshr_index;
   logic occupancy_ok;
   logic mshr_ok;
+  logic overflow_ok;
   logic [SLOTS-1:0] versions;
 
   // Decision outputs
@@ -200,6 +201,9 @@ module mcx_sa_cache
   logic occ_add;
   logic occ_drop;
   tenant_t occ_drop_tenant;
+  logic overflow_add;
+  logic overflow_drop;
+  mshr_t overflow_drop_line;
   logic pending_nonempty;
 
   // Idle time base
@@ -553,6 +557,7 @@ module mcx_sa_cache
       .unpin_slot_q(unpin_slot_q),
       .occupancy_ok(occupancy_ok),
       .mshr_ok(mshr_ok),
+      .overflow_ok(overflow_ok),
       .out_room(out_room),
       .wb_room_miss(wb_room_miss),
       .wb_room_retry(wb_push_ready),
@@ -602,7 +607,10 @@ module mcx_sa_cache
       .used_drop_tenant(used_drop_tenant),
       .occ_add(occ_add),
       .occ_drop(occ_drop),
-      .occ_drop_tenant(occ_drop_tenant)
+      .occ_drop_tenant(occ_drop_tenant),
+      .overflow_add(overflow_add),
+      .overflow_drop(overflow_drop),
+      .overflow_drop_line(overflow_drop_line)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -615,6 +623,7 @@ module mcx_sa_cache
       .query_tenant(r_item.tenant),
       .occupancy_ok(occupancy_ok),
       .mshr_ok(mshr_ok),
+      .overflow_ok(overflow_ok),
       .retry_room(wb_room_other && free_overflow_count >= (MSHR_W + 1)'(3)),
       .d_done(d_done),
       .d_tenant(d_item.tenant),
@@ -630,6 +639,10 @@ module mcx_sa_cache
       .occ_add(occ_add),
       .occ_drop(occ_drop),
       .occ_drop_tenant(occ_drop_tenant),
+      .overflow_add(overflow_add),
+      .overflow_add_line(alloc_index),
+      .overflow_drop(overflow_drop),
+      .overflow_drop_line(overflow_drop_line),
       .out_push(out_push),
       .out_ready(out_ready),
       .out_room(out_room),

@@ -78,7 +78,16 @@ bind mcx_sa_cache mcx_cache_miss_chk u_cache_miss_chk (
     .unlock_dirty(u_read.u_decide.slot_tag.dirty),
     .unlock_unpinned(u_read.u_decide.slot_unpinned),
     .fill_event(u_event.fill_valid),
-    .fill_event_free(u_event.fill_free)
+    .fill_event_free(u_event.fill_free),
+    .cfg_valid(tenant_cfg.valid),
+    .cfg_tenant(tenant_cfg.tenant),
+    .cfg_mshr_cap(tenant_cfg.cfg.mshr_cap),
+    .d_tenant(d_item.tenant),
+    .overflow_claim(d_item.kind == mcx_cache_pkg::STAGE_LOOKUP && u_read.u_decide.miss &&
+                    !u_read.u_decide.victim_way_found),
+    .overflow_line(u_read.u_decide.free_overflow_index),
+    .overflow_busy(overflow_busy),
+    .overflow_ok(u_read.s_overflow_ok)
 );
 
 bind mcx_sa_cache mcx_valid_ready_chk #(

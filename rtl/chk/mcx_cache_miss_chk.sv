@@ -46,7 +46,17 @@ module mcx_cache_miss_chk
 
     // Fill error event register
     input logic fill_event,
-    input logic fill_event_free
+    input logic fill_event_free,
+
+    // Overflow lines: claims by lookups, the lines in use, the caps and the read-stage answer
+    input logic                cfg_valid,
+    input tenant_t             cfg_tenant,
+    input logic    [ MSHR_W:0] cfg_mshr_cap,
+    input tenant_t             d_tenant,
+    input logic                overflow_claim,
+    input mshr_t               overflow_line,
+    input logic    [MSHRS-1:0] overflow_busy,
+    input logic                overflow_ok
 );
 
   // Arm the checks at the first reset, because every flop starts at a random value before it
@@ -58,6 +68,15 @@ module mcx_cache_miss_chk
   logic [TENANTS-1:0] starved;
   logic push_same_sa;
   logic read_behind_write;
+
+  // Overflow lines held per tenant, counted from claims and from lines going free
+  logic [MSHR_W:0] cap[TENANTS];
+  logic [MSHR_W:0] held[TENANTS];
+  logic [MSHRS-1:0] counted;
+  tenant_t owner[MSHRS];
+  logic [MSHRS-1:0] busy_q;
+  logic [2:0] cfg_recent;
+  logic held_under_cap;
 
   // Lookups between the input and their decision: at most one per stage
   always_ff @(posedge clk) begin
@@ -101,6 +120,38 @@ module mcx_cache_miss_chk
       end
     end
   end
+
+  // Track caps, claims and frees
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < TENANTS; t++) begin
+        cap[t]  <= '0;
+        held[t] <= '0;
+      end
+      counted <= '0;
+      busy_q <= '0;
+      cfg_recent <= '0;
+    end else begin
+      busy_q <= overflow_busy;
+      cfg_recent <= {cfg_recent[1:0], cfg_valid};
+      if (cfg_valid) begin
+        cap[cfg_tenant] <= cfg_mshr_cap;
+      end
+      for (int m = 0; m < MSHRS; m++) begin
+        if (busy_q[m] && !overflow_busy[m] && counted[m]) begin
+          counted[m] <= 1'b0;
+          held[owner[m]] <= held[owner[m]] - 1'b1;
+        end
+      end
+      if (d_done && overflow_claim) begin
+        counted[overflow_line] <= 1'b1;
+        owner[overflow_line] <= d_tenant;
+        held[d_tenant] <= held[d_tenant] + 1'b1;
+      end
+    end
+  end
+
+  assign held_under_cap = held[d_tenant] < cap[d_tenant];
 
   a_lookup_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -153,6 +204,18 @@ module mcx_cache_miss_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       unlock_unusable |-> !unlock_dirty && unlock_unpinned)
   else $error("unlock frees a line without a usable record that is dirty or pinned");
+
+  // Overflow lines are charged to the tenant whose lookup claimed them until they go free, and the
+  // read stage answers from that count. A cap changed in the last cycles is not checked.
+  a_overflow_answer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      d_done && d_lookup && !d_retry && cfg_recent == '0 |-> overflow_ok == held_under_cap)
+  else $error("overflow cap answer disagrees with the overflow lines the tenant holds");
+
+  a_overflow_claim_under_cap :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      d_done && overflow_claim && cfg_recent == '0 |-> held_under_cap)
+  else $error("tenant claimed an overflow line at its MSHR cap");
 
   a_fill_event_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_event |-> fill_event_free)
