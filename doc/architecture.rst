@@ -278,6 +278,18 @@ at its MSHR cap parks new packets on its own pending list, and while that list
 is not empty all of its new packets join it. There is one pending list per
 tenant, shared by both directions. Other tenants are not held.
 
+The MSHR cap also bounds a tenant's overflow lines. An overflow line claimed
+by a lookup is charged to its tenant until the line is freed, which happens
+once the last packet pinning it has committed. A new miss into an overflow
+line parks, as at the MSHR cap, while its tenant holds as many overflow lines
+as its MSHR cap, and the tenant's pending list is retried only below that
+count. A tenant at its occupancy cap with an MSHR cap of c therefore keeps at
+most 2c of the 32 MSHRs from having a free overflow line (c MSHRs in use and c
+lines held beside other MSHRs), and the other tenants' misses into overflow
+lines go on. A retry is not tested again at its decision, because its tenant
+was picked below the count and cannot claim another line before it. Lines
+claimed by a command's lock are not charged, because commands never park.
+
 A miss never holds up the lookups behind it. Dirty victims are written back
 through 64 write-back entries, and an entry is held from the decision that
 evicts the line until the write response. A new miss parks its packet on the
@@ -305,6 +317,20 @@ with the MSHRs. The queue holds 64, of which new misses may use 60, so misses
 run at the full MSHR rate for write latencies up to about 3,700 cycles
 (60 x 62.5 cycles, less the capture). The write-back outstanding limit is the
 number of entries, because the AXI master issues every write it is given.
+
+Complete records leave the fill buffer one at a time, in the order of their
+last beats, and each holds the record path (victim check, crypto array write,
+sequencing and statistics fields, decision) for about 25 cycles. An MSHR has at
+most one record in the buffer, so a fill waits for at most the 31 records of
+other MSHRs that completed before it (about 775 cycles), and for at most c
+records of a tenant whose MSHR cap is c (25c cycles, 200 cycles at a cap of
+8). A command's lock adds at most one more record, because commands run one at
+a time. The isolation limits are measured for tenants whose SAs stay cached,
+and their packets never use the record path. A tenant that misses as well
+sees each fill delayed by a thrasher by at most 25c cycles, which is within
+the 256-cycle latency limit for MSHR caps up to 10, so the path is first in,
+first out with no per-tenant arbiter. A record whose dirty victim has not yet
+been read by its write-back holds the path until it has.
 
 A fill read with an error response installs nothing. The line claimed for the
 miss is freed, the packets parked on the MSHR are moved as drops under

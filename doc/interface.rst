@@ -703,14 +703,14 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    8, 1, ``weight``, "DRR weight, 1 to 255"
    9, 1, ``default``, "0 bypass, 1 drop, 2 exception"
    10, 1, ``rate_enable``, Bit 0 enables the token bucket
-   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32"
+   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32. It also caps the overflow lines that the tenant's misses hold."
    12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
    16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
    20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each)"
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
-   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count."
+   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count against it."
 
 A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
 tenant's two queues gains ``rate`` x 128 / 256 bytes once every 128 cycles, up
@@ -1013,6 +1013,7 @@ reference model must accept both.
    "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
    Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
+   "Miss into an overflow line by a tenant whose misses hold as many overflow lines as its ``mshr_cap``", "The packet waits on the tenant's pending list as if the tenant were at its MSHR cap. Its parked packets are retried only after one of those lines is freed, which happens once the packets pinning it have committed. Other tenants' misses into overflow lines go on. Lines claimed by a command's lock are not counted."
    "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap, and every later packet of that tenant, hits included, joins the list until it is empty. Hits of other tenants never wait, and their misses wait only while the same resource is short."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.

@@ -28,9 +28,11 @@ Weaknesses found in the design
 
    Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order. The fix would park the waiting packet and every later packet of its tenant in a small FIFO, mask the tenant's outbound queue out of DRR meanwhile, and key the key store by a handle so that parked packets can leave out of order. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
-   Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
+   Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants. A fill can wait 25 cycles for each fill of a thrasher ahead of it, so a tenant that misses as well can see its fill latency rise by up to 25 cycles times the thrasher's MSHR cap, more than 256 cycles for a cap above 10.", "The record path is shared by fills and commands. A faster path needs a second port on the crypto array. A per-tenant arbiter would have to choose among the complete records in the fill buffer. The isolation tests keep the other tenants' SAs cached, so their packets never use the path."
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
-   Cache, "A tenant at its occupancy cap misses into overflow lines, which stay taken until a write-back entry frees them. While fewer than three MSHRs have a free overflow line, every new miss into an overflow line parks, whichever tenant it belongs to.", "Overflow lines are not counted against the MSHR cap or the occupancy cap, so the occupancy cap does not bound a tenant's cached footprint. Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
+   Cache, "A tenant's overflow lines are capped by its MSHR cap, but the MSHR caps of all tenants may add up to more than 32. Several tenants at their occupancy caps can then still take the overflow lines together, and while fewer than three MSHRs have a free overflow line every new miss into an overflow line parks, whichever tenant it belongs to.", "One tenant keeps at most twice its MSHR cap of the MSHRs from having a free overflow line (``cache_overflow_cap``). Misses into a way need only three free MSHRs and are not held (``cache_miss_storm``)."
+   Cache, "A tenant that holds as many overflow lines as its MSHR cap gets no retry of its pending list, even when the head packet would hit or take a way.", "Whether the head packet needs an overflow line is known only at its decision, and a retry must never park again. The lines are freed as their packets commit."
+   Cache, "A retry picked just before a TENANT_SET lowers the tenant's ``mshr_cap`` can take one overflow line over the new cap.", "A retry is never parked again, because it would then follow later packets of its SA. The count falls back under the cap as lines are freed."
    Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.

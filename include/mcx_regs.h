@@ -265,7 +265,7 @@ struct mcx_tenant_cmd {
   uint8_t weight;
   uint8_t default_action;
   uint8_t rate_enable;
-  uint8_t mshr_cap;
+  uint8_t mshr_cap; /* also caps the overflow lines held by the tenant's misses */
   uint32_t rate;
   uint32_t burst;
   uint32_t buf_min;
