@@ -189,17 +189,17 @@ offered to the first output beat.
    :header: Tenant, Direction, Baseline (Gb/s), Thrashing (Gb/s), Loss (%), Baseline p99 (cycles), Thrashing p99 (cycles), Rise (cycles)
    :widths: 10, 12, 13, 13, 10, 14, 14, 14
 
-   1, out, 15.82, 15.81, 0.06, 118, 155, 37
-   1, in, 12.80, 12.79, 0.06, 164, 174, 10
-   2, out, 15.82, 15.88, -0.39, 118, 158, 40
-   2, in, 12.80, 12.85, -0.39, 171, 172, 1
-   3, out, 15.89, 15.88, 0.06, 118, 155, 37
-   3, in, 12.80, 12.85, -0.39, 164, 187, 23
-   4, out, 15.89, 15.88, 0.06, 118, 153, 35
-   4, in, 12.80, 12.79, 0.06, 165, 172, 7
+   1, out, 15.82, 15.81, 0.06, 124, 156, 32
+   1, in, 12.80, 12.79, 0.06, 167, 174, 7
+   2, out, 15.82, 15.81, 0.06, 121, 156, 35
+   2, in, 12.80, 12.79, 0.06, 167, 176, 9
+   3, out, 15.89, 15.88, 0.06, 122, 157, 35
+   3, in, 12.80, 12.85, -0.39, 174, 174, 0
+   4, out, 15.82, 15.88, -0.39, 122, 160, 38
+   4, in, 12.80, 12.79, 0.06, 167, 174, 7
 
 The limits are a loss of 2 % and a rise of 256 cycles. The thrasher carried
-116 of its 960 frames, each with a context fill of its own. A negative loss
+106 of its 960 frames, each with a context fill of its own. A negative loss
 means that a frame more ended inside the window. Inbound rates are lower
 because the inbound frames are shorter.
 
@@ -256,9 +256,9 @@ was answered before the packet left.
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
    :widths: 30, 14, 16, 14, 12, 14
 
-   ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
-   ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
-   ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
+   ``top_isolation_thrash_in``, 0.00, 8, 110, 110, 110
+   ``top_isolation_miss_storm``, 0.07, 66, 524, 524, 524
+   ``top_isolation_miss_storm_deep``, 0.07, 62, 662, 662, 662
 
 Lifetime and event tests
 ------------------------
