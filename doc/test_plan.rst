@@ -235,17 +235,17 @@ offered to the first output beat.
    :header: Tenant, Direction, Baseline (Gb/s), Thrashing (Gb/s), Loss (%), Baseline p99 (cycles), Thrashing p99 (cycles), Rise (cycles)
    :widths: 10, 12, 13, 13, 10, 14, 14, 14
 
-   1, out, 15.82, 15.81, 0.06, 118, 155, 37
-   1, in, 12.80, 12.79, 0.06, 164, 174, 10
-   2, out, 15.82, 15.88, -0.39, 118, 158, 40
-   2, in, 12.80, 12.85, -0.39, 171, 172, 1
-   3, out, 15.89, 15.88, 0.06, 118, 155, 37
-   3, in, 12.80, 12.85, -0.39, 164, 187, 23
-   4, out, 15.89, 15.88, 0.06, 118, 153, 35
-   4, in, 12.80, 12.79, 0.06, 165, 172, 7
+   1, out, 15.82, 15.81, 0.06, 124, 156, 32
+   1, in, 12.80, 12.79, 0.06, 167, 174, 7
+   2, out, 15.82, 15.81, 0.06, 121, 156, 35
+   2, in, 12.80, 12.79, 0.06, 167, 176, 9
+   3, out, 15.89, 15.88, 0.06, 122, 157, 35
+   3, in, 12.80, 12.85, -0.39, 174, 174, 0
+   4, out, 15.82, 15.88, -0.39, 122, 160, 38
+   4, in, 12.80, 12.79, 0.06, 167, 174, 7
 
 The limits are a loss of 2 % and a rise of 256 cycles. The thrasher carried
-116 of its 960 frames, each with a context fill of its own. A negative loss
+106 of its 960 frames, each with a context fill of its own. A negative loss
 means that a frame more ended inside the window. Inbound rates are lower
 because the inbound frames are shorter.
 
@@ -323,10 +323,10 @@ Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
    :widths: 30, 14, 16, 14, 12, 14
 
-   ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
-   ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
-   ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
-   ``top_isolation_overflow``, 0.03, 47, 355, 469, 469
+   ``top_isolation_thrash_in``, 0.00, 8, 110, 110, 110
+   ``top_isolation_miss_storm``, 0.07, 66, 524, 524, 524
+   ``top_isolation_miss_storm_deep``, 0.07, 62, 662, 662, 662
+   ``top_isolation_overflow``, 0.03, 52, 367, 487, 487
    ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
@@ -453,7 +453,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", none
    "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``, ``top_fairness_two_way_sized``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
-   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
+   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``, ``cache_overflow_cap``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
