@@ -207,6 +207,10 @@ module tb;
   logic check_pipe_replay[3];
 
   assign seq.req_ready = rst_n && (seq.req_dir == DIR_OUT || window_free);
+  assign seq.lease_fill_valid = 1'b0;
+  assign seq.lease_fill_slot = '0;
+  assign seq.lease_done_valid = 1'b0;
+  assign seq.lease_done_slot = '0;
   assign seq.resp_valid = check_pipe_valid[2];
   assign seq.resp_check_seq = check_pipe_seq[2];
   assign seq.resp_replay = check_pipe_replay[2];
@@ -229,6 +233,7 @@ module tb;
     if (seq.req_valid && seq.req_dir == DIR_OUT) begin
       seq.resp_seq <= server_seq[seq.req_slot];
       seq.resp_lease_end <= server_lease[seq.req_slot];
+      seq.resp_lease_pending <= 1'b0;
     end
     if (life.req_valid) begin
       life.resp_count <= server_life[life.req_slot];

@@ -11,9 +11,11 @@ interface mcx_seq_dispatch_if;
   logic           [mcx_pkg::WINDOW_SIZE_W-1:0] req_window;
   logic           [                      31:0] req_seq_low;
 
-  // Outbound answer in the cycle after the request
+  // Outbound answer in the cycle after the request. Pending means a lease write of the slot
+  // has no response yet, counting one decided in this cycle.
   mcx_pkg::seq_t                               resp_seq;
   mcx_pkg::seq_t                               resp_lease_end;
+  logic                                        resp_lease_pending;
 
   // Inbound answer three cycles after the accepting edge
   logic                                        resp_valid;
@@ -24,6 +26,13 @@ interface mcx_seq_dispatch_if;
   logic                                        take_valid;
   mcx_pkg::slot_t                              take_slot;
   mcx_pkg::seq_t                               take_next;
+
+  // Lease write of a fill queued, and the response to any lease write of a slot, from the cycle
+  // in which the slot reads as no longer pending
+  logic                                        lease_fill_valid;
+  mcx_pkg::slot_t                              lease_fill_slot;
+  logic                                        lease_done_valid;
+  mcx_pkg::slot_t                              lease_done_slot;
 
   modport client(
       output req_valid,
@@ -38,9 +47,14 @@ interface mcx_seq_dispatch_if;
       input req_ready,
       input resp_seq,
       input resp_lease_end,
+      input resp_lease_pending,
       input resp_valid,
       input resp_check_seq,
-      input resp_replay
+      input resp_replay,
+      input lease_fill_valid,
+      input lease_fill_slot,
+      input lease_done_valid,
+      input lease_done_slot
   );
 
   modport server(
@@ -56,9 +70,14 @@ interface mcx_seq_dispatch_if;
       output req_ready,
       output resp_seq,
       output resp_lease_end,
+      output resp_lease_pending,
       output resp_valid,
       output resp_check_seq,
-      output resp_replay
+      output resp_replay,
+      output lease_fill_valid,
+      output lease_fill_slot,
+      output lease_done_valid,
+      output lease_done_slot
   );
 
   modport monitor(
@@ -74,9 +93,14 @@ interface mcx_seq_dispatch_if;
       input take_next,
       input resp_seq,
       input resp_lease_end,
+      input resp_lease_pending,
       input resp_valid,
       input resp_check_seq,
-      input resp_replay
+      input resp_replay,
+      input lease_fill_valid,
+      input lease_fill_slot,
+      input lease_done_valid,
+      input lease_done_slot
   );
 
 endinterface

@@ -11,7 +11,8 @@ module mcx_seq_lease
     input  lease_write_t                         push_write,
     output logic                                 room,
     output logic                [     SLOTS-1:0] pending,
-    // Error response, one cycle after it arrives
+    // Any response, and whether it was an error, one cycle after it arrives
+    output logic                                 answer_valid,
     output logic                                 error_valid,
     output lease_owner_t                         error_owner,
     // Errors waiting to be reported
@@ -90,12 +91,14 @@ module mcx_seq_lease
   assign room = int'(in_flight) + int'(error_valid) + int'(report_count) + 2 <= LEASE_DEPTH;
   assign done = mem.done_valid && sent_valid;
 
-  // Register the error so the slot state and the expiry leave from flops
+  // Register the response so the slot state and the expiry leave from flops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      error_valid <= 1'b0;
+      answer_valid <= 1'b0;
+      error_valid  <= 1'b0;
     end else begin
-      error_valid <= done && mem.done_error;
+      answer_valid <= done;
+      error_valid  <= done && mem.done_error;
     end
   end
 

@@ -13,6 +13,7 @@ module mcx_seq_out
     input  slot_t                                read_slot,
     output seq_t                                 read_seq,
     output seq_t                                 read_lease_end,
+    output logic                                 read_lease_pending,
     input  logic                                 take_valid,
     input  slot_t                                take_slot,
     input  seq_t                                 take_next,
@@ -31,6 +32,11 @@ module mcx_seq_out
     input  slot_t                                wb_slot,
     output seq_t                                 wb_seq,
     output logic                                 wb_expired,
+    // Lease write of a fill queued, and any lease write answered
+    output logic                                 lease_fill_valid,
+    output slot_t                                lease_fill_slot,
+    output logic                                 lease_done_valid,
+    output slot_t                                lease_done_slot,
     // Slot expired by a lease write error, and the errors for the event writer
     output logic                                 expire_valid,
     output slot_t                                expire_slot,
@@ -68,6 +74,7 @@ module mcx_seq_out
   slot_t write_2_slot;
   lease_word_t write_2_word;
   logic push_1;
+  logic push_1_fill;
 
   logic [SLOTS-1:0] pending;
   logic [SLOTS-1:0] failed;
@@ -78,8 +85,9 @@ module mcx_seq_out
   logic restore_valid;
   slot_t restore_slot;
   logic failed_now;
+  logic answer_valid;
   logic error_valid;
-  // Only the slot of an error is needed here
+  // Only the slot of a response is needed here
   /* verilator lint_off UNUSEDSIGNAL */
   lease_owner_t error_owner;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,6 +180,13 @@ module mcx_seq_out
   assign room_left = lease_now.end_new - next_rdata;
   assign renew = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
       room_left <= SEQ_W'(half_q) && lease_room;
+  assign read_lease_pending = pending_now || renew;
+
+  // Tell dispatch which fills wait for their lease, and when each lease write is answered
+  assign lease_fill_valid = push_1_fill;
+  assign lease_fill_slot = write_1_slot;
+  assign lease_done_valid = answer_valid;
+  assign lease_done_slot = error_owner.slot;
 
   // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised
   assign fill_ready = rst_n && !read_q && !take_valid && lease_room && !restore_valid;
@@ -180,11 +195,13 @@ module mcx_seq_out
     if (!rst_n) begin
       write_1 <= 1'b0;
       write_2 <= 1'b0;
-      push_1  <= 1'b0;
+      push_1 <= 1'b0;
+      push_1_fill <= 1'b0;
     end else begin
       write_1 <= renew || fill_take;
       write_2 <= write_1;
-      push_1  <= renew || (fill_take && fill_outbound && !fill_expired);
+      push_1 <= renew || (fill_take && fill_outbound && !fill_expired);
+      push_1_fill <= fill_take && fill_outbound && !fill_expired;
     end
   end
 
@@ -219,6 +236,7 @@ module mcx_seq_out
       ),
       .room(lease_room),
       .pending(pending),
+      .answer_valid(answer_valid),
       .error_valid(error_valid),
       .error_owner(error_owner),
       .report_valid(report_valid),
