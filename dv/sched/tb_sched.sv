@@ -136,6 +136,28 @@ module tb;
   // Arrays behind the servers, written only by the design's take and write ports
   seq_t server_seq[SLOTS];
   seq_t server_lease[SLOTS];
+
+  // Lease writes of the sequencing unit, for the tests that turn the lease model on. Writes are
+  // answered in order after lease_latency cycles. A read that finds half of the acknowledged lease
+  // or less left queues a renewal, and a fill acknowledges no number until its write is answered.
+  logic lease_model = 1'b0;
+  int unsigned lease_length = 64;
+  int unsigned lease_latency = 2000;
+  logic lease_open[SLOTS];
+  logic lease_hold[SLOTS];
+  seq_t lease_asked[SLOTS];
+  slot_t lease_queue_slot[$];
+  longint lease_queue_due[$];
+  logic lease_fill_pulse = 1'b0;
+  slot_t lease_fill_pulse_slot = '0;
+  logic lease_done_pulse = 1'b0;
+  slot_t lease_done_pulse_slot = '0;
+  int unsigned lease_renewals = 0;
+
+  // Packets of a held fill in arrival order, until its lease write is answered
+  int unsigned hold_order[SLOTS][$];
+  tenant_t hold_tenant[SLOTS];
+  slot_t mshr_slot_model[MSHRS];
   life_count_t server_life[SLOTS];
 
   // Fairness and rate records
@@ -207,10 +229,10 @@ module tb;
   logic check_pipe_replay[3];
 
   assign seq.req_ready = rst_n && (seq.req_dir == DIR_OUT || window_free);
-  assign seq.lease_fill_valid = 1'b0;
-  assign seq.lease_fill_slot = '0;
-  assign seq.lease_done_valid = 1'b0;
-  assign seq.lease_done_slot = '0;
+  assign seq.lease_fill_valid = lease_fill_pulse;
+  assign seq.lease_fill_slot = lease_fill_pulse_slot;
+  assign seq.lease_done_valid = lease_done_pulse;
+  assign seq.lease_done_slot = lease_done_pulse_slot;
   assign seq.resp_valid = check_pipe_valid[2];
   assign seq.resp_check_seq = check_pipe_seq[2];
   assign seq.resp_replay = check_pipe_replay[2];
@@ -230,10 +252,20 @@ module tb;
       );
       check_pipe_replay[0] <= precheck_replay(seq.req_slot, seq.req_seq_low);
     end
+    lease_done_pulse <= 1'b0;
+    if (lease_queue_due.size() != 0 && lease_queue_due[0] <= cycle) begin
+      lease_answered(lease_queue_slot.pop_front());
+      void'(lease_queue_due.pop_front());
+    end
     if (seq.req_valid && seq.req_dir == DIR_OUT) begin
+      if (lease_model && !lease_open[seq.req_slot] &&
+          server_lease[seq.req_slot] - server_seq[seq.req_slot] <= seq_t'(lease_length / 2)) begin
+        open_lease(seq.req_slot, server_lease[seq.req_slot] + seq_t'(lease_length));
+        lease_renewals++;
+      end
       seq.resp_seq <= server_seq[seq.req_slot];
       seq.resp_lease_end <= server_lease[seq.req_slot];
-      seq.resp_lease_pending <= 1'b0;
+      seq.resp_lease_pending <= lease_open[seq.req_slot];
     end
     if (life.req_valid) begin
       life.resp_count <= server_life[life.req_slot];
@@ -248,6 +280,40 @@ module tb;
       for (int k = 0; k < 3; k++) check_pipe_valid[k] <= 1'b0;
     end
   end
+
+  function automatic void open_lease(slot_t slot, seq_t asked);
+    lease_open[slot] = 1'b1;
+    lease_asked[slot] = asked;
+    lease_queue_slot.push_back(slot);
+    lease_queue_due.push_back(cycle + longint'(lease_latency));
+  endfunction
+
+  // The answered end applies from now, and a held fill joins its tenant queue
+  function automatic void lease_answered(slot_t slot);
+    server_lease[slot] = lease_asked[slot];
+    lease_open[slot] = 1'b0;
+    lease_done_pulse <= 1'b1;
+    lease_done_pulse_slot <= slot;
+    if (lease_hold[slot]) begin
+      lease_hold[slot] = 1'b0;
+      while (hold_order[slot].size() != 0) begin
+        queue_order[{hold_tenant[slot], DIR_OUT}].push_back(hold_order[slot].pop_front());
+      end
+    end
+  endfunction
+
+  // Lease write of a fill: no number of the slot is acknowledged until it is answered
+  task automatic fill_lease(slot_t slot, tenant_t tenant);
+    @(negedge clk);
+    server_lease[slot] = server_seq[slot];
+    lease_hold[slot] = 1'b1;
+    hold_tenant[slot] = tenant;
+    open_lease(slot, server_seq[slot] + seq_t'(lease_length));
+    lease_fill_pulse = 1'b1;
+    lease_fill_pulse_slot = slot;
+    @(negedge clk);
+    lease_fill_pulse = 1'b0;
+  endtask
 
   // Full sequence number from its low half and the window top
   function automatic seq_t infer_seq(seq_t top, int unsigned window, logic esn, logic [31:0] low);
@@ -344,6 +410,12 @@ module tb;
   int unsigned lane_of_tag[TAGS];
   seq_t seq_of_tag[TAGS];
   int unsigned templates_checked[4];
+  int unsigned handed_slot[SLOTS];
+
+  // Longest time between two handoffs of one tenant
+  int gap_tenant = -1;
+  longint gap_last = 0;
+  longint gap_max = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -515,6 +587,11 @@ module tb;
     p = packets[tag.head];
     queue = {p.tenant, p.dir};
     if (cap_model) sa_order_check(p);
+    if (p.action == ACTION_APPLY && p.dir == DIR_OUT && tag.to_lane &&
+        tag.seq >= server_lease[p.slot]) begin
+      fail($sformatf("packet %0d slot %0d: sequence %0d at or past the acknowledged lease end %0d",
+                     p.id, p.slot, tag.seq, server_lease[p.slot]));
+    end
     from_pending = 1'b0;
     if (tag.drop_reason == DROP_FLUSHED && pending_order[p.tenant].size() != 0 &&
         pending_order[p.tenant][0] == p.id) begin
@@ -580,6 +657,11 @@ module tb;
     tenant_bytes[p.dir][p.tenant] += p.length;
     dir_bytes[p.dir] += p.length;
     last_served[queue] = cycle;
+    handed_slot[p.slot]++;
+    if (p.tenant == gap_tenant) begin
+      if (gap_last != 0 && cycle - gap_last > gap_max) gap_max = cycle - gap_last;
+      gap_last = cycle;
+    end
     handed++;
     returns_dir.push_back(p.dir);
     returns_length.push_back(p.length);
@@ -771,9 +853,18 @@ module tb;
     enq.mshr = mshr_t'(mshr);
     enq.desc = make_desc(p);
     case (kind)
-      LIST_MSHR: mshr_order[mshr].push_back(p.id);
+      LIST_MSHR: begin
+        mshr_order[mshr].push_back(p.id);
+        mshr_slot_model[mshr] = p.slot;
+      end
       LIST_PENDING: pending_order[p.tenant].push_back(p.id);
-      default: queue_order[{p.tenant, p.dir}].push_back(p.id);
+      default: begin
+        if (p.action == ACTION_APPLY && p.dir == DIR_OUT && lease_hold[p.slot]) begin
+          hold_order[p.slot].push_back(p.id);
+        end else begin
+          queue_order[{p.tenant, p.dir}].push_back(p.id);
+        end
+      end
     endcase
     enqueued++;
     @(negedge clk);
@@ -806,7 +897,11 @@ module tb;
             end
           end
         end
-        queue_order[{tenant_t'(tenant), dir}].push_back(mshr_order[mshr].pop_front());
+        if (dir == DIR_OUT && lease_hold[mshr_slot_model[mshr]]) begin
+          hold_order[mshr_slot_model[mshr]].push_back(mshr_order[mshr].pop_front());
+        end else begin
+          queue_order[{tenant_t'(tenant), dir}].push_back(mshr_order[mshr].pop_front());
+        end
       end
     end
   endtask
@@ -838,6 +933,9 @@ module tb;
       model_seq[s] = 1;
       server_seq[s] = 1;
       server_lease[s] = '1;
+      lease_open[s] = 1'b0;
+      lease_hold[s] = 1'b0;
+      handed_slot[s] = 0;
       model_life[s] = '0;
       server_life[s] = '0;
       replay_slot[s] = 1'b0;
@@ -1485,6 +1583,92 @@ module tb;
     wait_drained(5000);
   endtask
 
+  // A fill whose lease write is answered after 2,000 cycles holds only its own packets, while
+  // another SA of its tenant and another tenant go on
+  task automatic test_lease_fill_hold();
+    longint answered;
+    packet_t p;
+    lease_model = 1'b1;
+    lease_latency = 2000;
+    set_tenant(3, 1, 0, 0);
+    set_tenant(5, 1, 0, 0);
+    sa_table[200].tenant = 3;
+    sa_table[200].dir = DIR_OUT;
+
+    // Misses of slot 6 park on MSHR 2, then the fill splices them while its lease is open
+    for (int k = 0; k < 4; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 300, ACTION_APPLY, 6));
+      enqueue(p, LIST_MSHR, 2);
+    end
+    fill_lease(6, 3);
+    answered = cycle + longint'(lease_latency);
+    list_move(LIST_OP_SPLICE_MSHR, 2, 3, DIR_OUT);
+    $display("[%0d] fill of slot 6 spliced, lease answered at %0d", cycle, answered);
+
+    // Hits of the filled SA join its hold, the other SAs flow
+    for (int k = 0; k < 3; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 300, ACTION_APPLY, 6));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    gap_tenant = 5;
+    for (int k = 0; k < 150; k++) begin
+      void'(new_packet(p, 5, DIR_OUT, 200, ACTION_APPLY, 10));
+      enqueue(p, LIST_QUEUE, 0);
+      if (k % 10 == 0) begin
+        void'(new_packet(p, 3, DIR_OUT, 200, ACTION_APPLY, 200));
+        enqueue(p, LIST_QUEUE, 0);
+      end
+      repeat (4) @(negedge clk);
+    end
+
+    // Just before the answer only the held SA waits
+    while (cycle < answered - 50) @(negedge clk);
+    $display("[%0d] before the answer: slot 6 %0d, slot 10 %0d, slot 200 %0d packets dispatched",
+             cycle, handed_slot[6], handed_slot[10], handed_slot[200]);
+    if (handed_slot[6] != 0) fail($sformatf("%0d packets of slot 6 left before its lease",
+                                            handed_slot[6]));
+    if (handed_slot[10] != 150 || handed_slot[200] != 15) begin
+      fail("packets of other SAs waited for the lease of slot 6");
+    end
+    wait_drained(5000);
+    if (handed_slot[6] != 7) fail($sformatf("%0d of 7 packets of slot 6 left", handed_slot[6]));
+    $display("longest gap between dispatches of tenant 5: %0d cycles", gap_max);
+    if (gap_max > 100) fail("dispatch stopped for tenant 5");
+  endtask
+
+  // Lease ends under full rate with a lease of 64 numbers and 2,000 cycles per lease write: the
+  // SA waits for each renewal while another tenant keeps its pace
+  task automatic test_lease_end_full_rate();
+    packet_t p;
+    longint start;
+    lease_model = 1'b1;
+    lease_length = 64;
+    lease_latency = 2000;
+    set_tenant(3, 1, 0, 0);
+    set_tenant(5, 1, 0, 0);
+    server_lease[6] = server_seq[6] + seq_t'(lease_length);
+
+    // Slot 6 backlogged at once, tenant 5 one packet every 20 cycles
+    start = cycle;
+    for (int k = 0; k < 400; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 128, ACTION_APPLY, 6));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    gap_tenant = 5;
+    for (int k = 0; k < 300; k++) begin
+      void'(new_packet(p, 5, DIR_OUT, 128, ACTION_APPLY, 10));
+      enqueue(p, LIST_QUEUE, 0);
+      repeat (19) @(negedge clk);
+    end
+    wait_drained(40000);
+    $display("slot 6: %0d packets in %0d cycles over %0d renewals", handed_slot[6], cycle - start,
+             lease_renewals);
+    $display("longest gap between dispatches of tenant 5: %0d cycles", gap_max);
+    if (handed_slot[6] != 400 || handed_slot[10] != 300) fail("not every packet was dispatched");
+    if (lease_renewals < 6) fail($sformatf("only %0d renewals", lease_renewals));
+    if (gap_max > 100) fail("dispatch stopped for tenant 5 at a lease end of slot 6");
+  endtask
+
   // Output lengths of outbound jobs over every mode, UDP encapsulation, VLAN tags and padding
   task automatic test_dispatch_out_length();
     mode_e modes[4] = '{MODE_TUNNEL4, MODE_TUNNEL6, MODE_TRANSPORT, MODE_TRANSPORT};
@@ -1720,6 +1904,8 @@ module tb;
       "pending_retry_cap": test_pending_retry_cap();
       "dispatch_drops": test_dispatch_drops();
       "lease_wait": test_lease_wait();
+      "lease_fill_hold": test_lease_fill_hold();
+      "lease_end_full_rate": test_lease_end_full_rate();
       "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
       "dispatch_out_length": test_dispatch_out_length();

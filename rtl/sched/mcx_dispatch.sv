@@ -23,6 +23,11 @@ module mcx_dispatch
     output queue_t                growth_queue,
     output logic   [GROWTH_W-1:0] growth_bytes,
 
+    // Lease end in reach of the packets behind the decided one
+    output logic    arm_valid,
+    output slot_t   arm_slot,
+    output tenant_t arm_tenant,
+
     mcx_ctx_rd_if.client       ctx,
     mcx_seq_dispatch_if.client seq,
     mcx_life_if.client         life,
@@ -196,6 +201,9 @@ module mcx_dispatch
       .growth_valid  (growth_valid),
       .growth_queue  (growth_queue),
       .growth_bytes  (growth_bytes),
+      .arm_valid     (arm_valid),
+      .arm_slot      (arm_slot),
+      .arm_tenant    (arm_tenant),
       .seq           (seq),
       .life          (life)
   );

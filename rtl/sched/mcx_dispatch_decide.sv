@@ -29,6 +29,11 @@ module mcx_dispatch_decide
     output queue_t                growth_queue,
     output logic   [GROWTH_W-1:0] growth_bytes,
 
+    // Lease end in reach, registered
+    output logic    arm_valid,
+    output slot_t   arm_slot,
+    output tenant_t arm_tenant,
+
     mcx_seq_dispatch_if.client seq,
     mcx_life_if.client         life
 );
@@ -72,6 +77,8 @@ module mcx_dispatch_decide
   logic hard_hit;
   logic soft_hit;
   logic lease_wait;
+  seq_t lease_left;
+  logic lease_arm;
   drop_reason_e reason;
   pkt_len_t r_length;
   pkt_len_t esp_length;
@@ -198,8 +205,29 @@ module mcx_dispatch_decide
     end
   end
 
+  // A packet holds the stage at its lease end only when its lease was too short or its renewal
+  // could not be queued in time. The arm below keeps every other case out of the stage.
   assign lease_wait = r_check.apply && outbound && reason == DROP_NONE &&
       seq_now == seq.resp_lease_end;
+
+  // Arm a lease-end wait while a renewal is open and the packets behind could use up the lease
+  assign lease_left = seq.resp_lease_end - seq_now;
+  assign lease_arm = r_check.apply && outbound && reason == DROP_NONE &&
+      seq.resp_lease_pending && seq.resp_lease_end != '0 &&
+      lease_left <= SEQ_W'(LEASE_MARGIN + 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_valid <= 1'b0;
+    end else begin
+      arm_valid <= r_fire && lease_arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arm_slot   <= r_check.desc.slot;
+    arm_tenant <= r_check.desc.pkt.tenant;
+  end
   // A pre-checked packet waits for its answer, and a packet with keys for room in the backlog
   assign r_ready = (!r_check.precheck || result_valid) && (!r_check.apply || job_room);
   assign r_fire = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);

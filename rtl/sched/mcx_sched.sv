@@ -44,6 +44,9 @@ module mcx_sched
   logic append_valid;
   list_t append_list;
   logic splice_valid;
+  logic mshr_splice;
+  list_t splice_source;
+  list_t splice_target;
   mark_t splice_mark;
   logic retry_start;
   list_t [CANDIDATES-1:0] candidate_list;
@@ -74,28 +77,107 @@ module mcx_sched
   queue_t growth_queue;
   logic [GROWTH_W-1:0] growth_bytes;
 
-  // Enqueue from the cache, and list moves when no enqueue is offered
-  assign enq.ready = 1'b1;
-  assign append_valid = enq.valid;
+  // Lease holds
+  slot_t mshr_slot[MSHRS];
+  logic append_held;
+  hold_t append_hold;
+  logic append_to_hold;
+  slot_t splice_slot;
+  logic splice_held;
+  hold_t splice_hold;
+  logic splice_to_hold;
+  logic release_valid;
+  hold_t release_hold;
+  tenant_t release_tenant;
+  logic arm_valid;
+  slot_t arm_slot;
+  tenant_t arm_tenant;
+  logic [QUEUES-1:0] lease_mask;
+  logic [TENANTS-1:0] tenant_held;
+
+  // Enqueue from the cache, and list moves when no enqueue is offered. An answered hold list
+  // goes first, so that no packet of its SA can pass it.
+  assign enq.ready = !release_valid;
+  assign append_valid = enq.valid && enq.ready;
+  assign append_to_hold = enq.list == LIST_QUEUE && enq.desc.pkt.dir == DIR_OUT &&
+      enq.desc.action == ACTION_APPLY && append_held;
   always_comb begin
     case (enq.list)
       LIST_MSHR: append_list = list_t'(MSHR_BASE) + list_t'(enq.mshr);
       LIST_PENDING: append_list = list_t'(PENDING_BASE) + list_t'(enq.desc.pkt.tenant);
-      default: append_list = queue_list(enq.desc.pkt.tenant, enq.desc.pkt.dir);
+      default: begin
+        if (append_to_hold) begin
+          append_list = list_t'(HOLD_BASE) + list_t'(append_hold);
+        end else begin
+          append_list = queue_list(enq.desc.pkt.tenant, enq.desc.pkt.dir);
+        end
+      end
     endcase
   end
 
-  assign splice_valid = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid;
+  // Slot of each MSHR list, from the packets that park on it
+  always_ff @(posedge clk) begin
+    if (append_valid && enq.list == LIST_MSHR) begin
+      mshr_slot[enq.mshr] <= enq.desc.slot;
+    end
+  end
+
+  // An outbound fill whose lease write is open goes onto its hold list
+  assign mshr_splice = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid &&
+      !release_valid;
+  assign splice_slot = mshr_slot[list_op.mshr];
+  assign splice_to_hold = list_op.dir == DIR_OUT && splice_held;
+  assign splice_valid = mshr_splice || release_valid;
   assign retry_start = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
   assign splice_mark.drop = list_op.drop;
   assign splice_mark.reason = list_op.drop_reason;
   always_comb begin
+    if (release_valid) begin
+      splice_source = list_t'(HOLD_BASE) + list_t'(release_hold);
+      splice_target = queue_list(release_tenant, DIR_OUT);
+    end else if (splice_to_hold) begin
+      splice_source = list_t'(MSHR_BASE) + list_t'(list_op.mshr);
+      splice_target = list_t'(HOLD_BASE) + list_t'(splice_hold);
+    end else begin
+      splice_source = list_t'(MSHR_BASE) + list_t'(list_op.mshr);
+      splice_target = queue_list(list_op.tenant, list_op.dir);
+    end
+  end
+
+  always_comb begin
     if (list_op.op == LIST_OP_SPLICE_MSHR) begin
-      list_op.ready = !enq.valid;
+      list_op.ready = !enq.valid && !release_valid;
     end else begin
       list_op.ready = retry_ready_start;
     end
   end
+
+  mcx_sched_hold u_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lease_fill_valid(seq.lease_fill_valid),
+      .lease_fill_slot (seq.lease_fill_slot),
+      .lease_done_valid(seq.lease_done_valid),
+      .lease_done_slot (seq.lease_done_slot),
+      .arm_valid       (arm_valid),
+      .arm_slot        (arm_slot),
+      .arm_tenant      (arm_tenant),
+      .append_slot     (enq.desc.slot),
+      .append_held     (append_held),
+      .append_hold     (append_hold),
+      .splice_slot     (splice_slot),
+      .splice_held     (splice_held),
+      .splice_hold     (splice_hold),
+      .attach_valid    ((append_valid && append_to_hold) || (mshr_splice && splice_to_hold)),
+      .attach_hold     (append_valid && append_to_hold ? append_hold : splice_hold),
+      .attach_tenant   (append_valid && append_to_hold ? enq.desc.pkt.tenant : list_op.tenant),
+      .held            (nonempty[HOLD_BASE+:LEASE_HOLDS]),
+      .release_valid   (release_valid),
+      .release_hold    (release_hold),
+      .release_tenant  (release_tenant),
+      .queue_mask      (lease_mask),
+      .tenant_held     (tenant_held)
+  );
 
   mcx_sched_lists u_lists (
       .clk           (clk),
@@ -103,10 +185,11 @@ module mcx_sched
       .append_valid  (append_valid),
       .append_list   (append_list),
       .append_desc   (enq.desc),
-      .splice_valid  (splice_valid),
-      .splice_mshr   (list_op.mshr),
-      .splice_mark   (splice_mark),
-      .splice_queue  (queue_t'(queue_list(list_op.tenant, list_op.dir))),
+      .splice_valid    (splice_valid),
+      .splice_source   (splice_source),
+      .splice_keep_mark(release_valid),
+      .splice_mark     (splice_mark),
+      .splice_target   (splice_target),
       .candidate_list(candidate_list),
       .pop_valid     (pop_valid),
       .pop_select    (pop_select),
@@ -149,7 +232,7 @@ module mcx_sched
       .inflight_limit_out (inflight_out),
       .inflight_limit_in  (inflight_in),
       .tenant_cfg         (tenant_cfg),
-      .queue_nonempty     (nonempty[QUEUES-1:0] & ~flush_mask),
+      .queue_nonempty     (nonempty[QUEUES-1:0] & ~flush_mask & ~lease_mask),
       .allow              (drr_allow),
       .pick_valid         (pick_valid),
       .pick_dir           (pick_dir),
@@ -188,9 +271,10 @@ module mcx_sched
       .flush_tenant (flush_tenant),
       .flush_drained(flush_drained),
       .nonempty     (nonempty),
-      .park_valid   (enq.valid && enq.list == LIST_MSHR),
+      .park_valid   (append_valid && enq.list == LIST_MSHR),
       .park_mshr    (enq.mshr),
       .park_tenant  (enq.desc.pkt.tenant),
+      .tenant_held  (tenant_held),
       .take_valid   (dispatch_pick),
       .take_tenant  (flush_grant ? flush_tenant : tenant_t'(pick_queue >> 1)),
       .commit_valid (commit_valid),
@@ -220,6 +304,9 @@ module mcx_sched
       .growth_valid   (growth_valid),
       .growth_queue   (growth_queue),
       .growth_bytes   (growth_bytes),
+      .arm_valid      (arm_valid),
+      .arm_slot       (arm_slot),
+      .arm_tenant     (arm_tenant),
       .ctx            (ctx),
       .seq            (seq),
       .life           (life),

@@ -16,6 +16,7 @@ module mcx_sched_flush
     input logic                park_valid,
     input mshr_t               park_mshr,
     input tenant_t             park_tenant,
+    input logic    [TENANTS-1:0] tenant_held,
 
     // Pops for dispatch, and commits
     input logic    take_valid,
@@ -109,9 +110,9 @@ module mcx_sched_flush
     queue_mask[queue_t'(in_list)] = active;
   end
 
-  // Parked packets are dropped once their fill splices them into a queue
+  // Parked and held packets are dropped once their fill or lease splices them into a queue
   always_comb begin
-    parked = 1'b0;
+    parked = tenant_held[tenant];
     for (int m = 0; m < MSHRS; m++) begin
       if (nonempty[MSHR_BASE+m] && mshr_owner[m] == tenant) begin
         parked = 1'b1;

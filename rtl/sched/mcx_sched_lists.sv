@@ -7,7 +7,7 @@ module mcx_sched_lists
     // Queues, MSHR lists and pending lists, numbered as in the package
     localparam int unsigned MshrFirst    = TENANT_COUNT * DIRS,
     localparam int unsigned PendingFirst = MshrFirst + MSHRS,
-    localparam int unsigned ListCount    = PendingFirst + TENANT_COUNT
+    localparam int unsigned ListCount    = PendingFirst + TENANT_COUNT + LEASE_HOLDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +16,11 @@ module mcx_sched_lists
     input list_t     append_list,
     input pkt_desc_t append_desc,
 
-    input logic   splice_valid,
-    input mshr_t  splice_mshr,
-    input mark_t  splice_mark,
-    input queue_t splice_queue,
+    input logic  splice_valid,
+    input list_t splice_source,
+    input logic  splice_keep_mark,
+    input mark_t splice_mark,
+    input list_t splice_target,
 
     input list_t [CANDIDATES-1:0] candidate_list,
 
@@ -37,7 +38,7 @@ module mcx_sched_lists
   pkt_len_t [CANDIDATES-1:0] candidate_length;
   mark_t [CANDIDATES-1:0] candidate_mark;
   page_t pop_page;
-  list_t splice_target;
+  mark_t splice_head_mark;
   pkt_len_t head_length[ListCount];
 
   // Head taken from the link read of the previous pop
@@ -55,7 +56,6 @@ module mcx_sched_lists
   mark_t pop_mark;
   mark_t read_mark;
   pkt_desc_t stored_desc;
-  list_t splice_source;
   logic splice_take;
 
   // Mark of the entry after the one popped last
@@ -77,10 +77,9 @@ module mcx_sched_lists
   assign pop_mark = candidate_mark[pop_select];
   assign pop_last = pop_page == tail[pop_list];
 
-  // Splice takes the whole MSHR list
-  assign splice_source = list_t'(MshrFirst) + list_t'(splice_mshr);
+  // Splice takes the whole source list. A hold list keeps the marks it was given.
   assign splice_take = splice_valid && nonempty[splice_source];
-  assign splice_target = list_t'(splice_queue);
+  assign splice_head_mark = splice_keep_mark ? head_mark[splice_source] : splice_mark;
 
   // Link writes: an append or a splice onto a non-empty list
   always_comb begin
@@ -101,7 +100,7 @@ module mcx_sched_lists
           next: head[splice_source],
           length: head_length[splice_source],
           carry: 1'b0,
-          mark: splice_mark
+          mark: splice_head_mark
       };
     end
   end
@@ -144,7 +143,7 @@ module mcx_sched_lists
         if (!nonempty[splice_target] || (pop_valid && pop_last && pop_list == splice_target)) begin
           head[splice_target] <= head[splice_source];
           head_length[splice_target] <= head_length[splice_source];
-          head_mark[splice_target] <= splice_mark;
+          head_mark[splice_target] <= splice_head_mark;
         end
       end
     end

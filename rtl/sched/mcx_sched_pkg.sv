@@ -3,10 +3,15 @@ package mcx_sched_pkg;
 
   import mcx_pkg::*;
 
-  // Lists: 128 queues, then 32 MSHR lists, then one pending list per tenant
+  // Fill holds and lease-end waits, one for each lease write the sequencing unit keeps in flight
+  localparam int unsigned LEASE_HOLDS = 16;
+  localparam int unsigned HOLD_W = $clog2(LEASE_HOLDS);
+
+  // Lists: 128 queues, then 32 MSHR lists, one pending list per tenant and the hold lists
   localparam int unsigned MSHR_BASE = QUEUES;
   localparam int unsigned PENDING_BASE = QUEUES + MSHRS;
-  localparam int unsigned LISTS = PENDING_BASE + TENANTS;
+  localparam int unsigned HOLD_BASE = PENDING_BASE + TENANTS;
+  localparam int unsigned LISTS = HOLD_BASE + LEASE_HOLDS;
   localparam int unsigned LIST_W = $clog2(LISTS);
 
   // Pop candidates: the current queue of each direction, the pending list in retry and the list
@@ -39,6 +44,11 @@ package mcx_sched_pkg;
   localparam int unsigned CHECK_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(CHECK_DEPTH + 1);
 
+  // A packet that leaves at most this many numbers of its acknowledged lease arms a lease-end
+  // wait. Up to CHECK_DEPTH packets are under credits, and one more is picked before the
+  // registered arm masks its queue.
+  localparam int unsigned LEASE_MARGIN = CHECK_DEPTH + 1;
+
   // Pre-checks waiting to issue or waiting in the decision stage, at most one per credit and the
   // packet in the decision stage
   localparam int unsigned PRECHECK_DEPTH = CHECK_DEPTH + 1;
@@ -51,6 +61,7 @@ package mcx_sched_pkg;
   localparam int unsigned KEY_DEPTH = 16;
 
   typedef logic [LIST_W-1:0] list_t;
+  typedef logic [HOLD_W-1:0] hold_t;
 
   // Drop applied to descriptors as they are read, set by the splice of an unusable fill
   typedef struct packed {
