@@ -1031,6 +1031,47 @@ module tb;
       if (outs[o].waits != 0) fail($sformatf("slot %0d waited with numbers left", outs[o].slot));
   endtask
 
+  // Lease events toward dispatch
+  int lease_fills_seen = 0;
+  int lease_dones_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n && disp.lease_fill_valid) lease_fills_seen++;
+    if (rst_n && disp.lease_done_valid) lease_dones_seen++;
+  end
+
+  // Two lease writes of one slot open at once, as a fill of a record not yet added and the
+  // SA_ADD after it leave them: no number and no answer to dispatch until the second is answered
+  task automatic test_lease_two_fills();
+    hold_responses = 1;
+    in_rate = 0;
+    commit_rate = 0;
+    lease_writes = 0;
+    fill_all(64'd500, 1'b0, 64'd100, 1'b0, 64);
+    fill_all(64'd1, 1'b0, 64'd100, 1'b0, 64);
+    while (lease_writes < 2 * OUT_SLOTS) @(negedge clk);
+    lease_dones_seen = 0;
+    hold_responses = 0;
+    while (lease_open.size() > OUT_SLOTS) @(negedge clk);
+    hold_responses = 1;
+    run_traffic(500);
+    progress("first leases answered");
+    foreach (outs[o]) begin
+      if (outs[o].issued != 0) begin
+        fail($sformatf("slot %0d issued %0d numbers with its second lease open", outs[o].slot,
+                       outs[o].issued));
+      end
+    end
+    if (lease_dones_seen != 0) fail("a slot with a lease write open was reported answered");
+    hold_responses = 0;
+    run_traffic(2000);
+    progress("second leases answered");
+    foreach (outs[o])
+      if (outs[o].issued == 0) fail($sformatf("slot %0d issued nothing", outs[o].slot));
+    if (lease_fills_seen != 2 * OUT_SLOTS || lease_dones_seen != OUT_SLOTS || lease_writes != 2 * OUT_SLOTS)
+      fail($sformatf("%0d lease writes, %0d fill leases and %0d answers reported to dispatch",
+                     lease_writes, lease_fills_seen, lease_dones_seen));
+  endtask
+
   // Every error leaves exactly one expiry and one event, and the slot answers a write-back
   task automatic check_errors(input string phase, input int errors_wanted);
     event_ready_pct = 100;
@@ -1189,6 +1230,7 @@ module tb;
       "seq_esn_wrap_sequence": test_esn_wrap_sequence();
       "seq_overflow_non_esn": test_overflow();
       "seq_lease_before_issue": test_lease();
+      "seq_lease_two_fills": test_lease_two_fills();
       "seq_reset_mid_traffic": test_reset_mid_traffic();
       "seq_access_counts": test_access_counts();
       "seq_precheck_wait": test_precheck_wait();

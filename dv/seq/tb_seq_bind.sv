@@ -15,7 +15,7 @@ bind mcx_seq_replay mcx_seq_chk u_seq_chk (
     .mem_req_ready(lease_mem.req_ready),
     .mem_req_addr(lease_mem.req_addr),
     .wb_answer(wb.seq_resp_valid),
-    .wb_slot_pending(u_out.pending_padded[wb_slot]),
+    .wb_slot_pending(u_out.wb_pending),
     .window_write(u_window.update_write),
     .window_read_granted(u_window.update_read && u_window.update_grant),
     .check_waiting(check_valid && !check_ready),

@@ -27,8 +27,8 @@ interface mcx_seq_dispatch_if;
   mcx_pkg::slot_t                              take_slot;
   mcx_pkg::seq_t                               take_next;
 
-  // Lease write of a fill queued, and the response to any lease write of a slot, from the cycle
-  // in which the slot reads as no longer pending
+  // Lease write of a fill queued, and the response to the last open lease write of a slot, from
+  // the cycle in which the slot reads as no longer pending
   logic                                        lease_fill_valid;
   mcx_pkg::slot_t                              lease_fill_slot;
   logic                                        lease_done_valid;

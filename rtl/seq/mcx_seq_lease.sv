@@ -4,22 +4,25 @@ module mcx_seq_lease
   import mcx_pkg::*;
   import mcx_seq_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                [AXI_ADDR_W-1:0] ctx_base,
-    input  logic                                 push_valid,
-    input  lease_write_t                         push_write,
-    output logic                                 room,
-    output logic                [     SLOTS-1:0] pending,
-    // Any response, and whether it was an error, one cycle after it arrives
-    output logic                                 answer_valid,
-    output logic                                 error_valid,
-    output lease_owner_t                         error_owner,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                [ AXI_ADDR_W-1:0] ctx_base,
+    input  logic                                  push_valid,
+    input  lease_write_t                          push_write,
+    output logic                                  room,
+    // Slots of the writes without a response, oldest at open_first
+    output logic                [LEASE_DEPTH-1:0] open_valid,
+    output slot_t                                 open_slot   [LEASE_DEPTH],
+    // Response to the last open write of a slot, and any error response, one cycle after it
+    // arrives
+    output logic                                  answer_last,
+    output logic                                  error_valid,
+    output lease_owner_t                          error_owner,
     // Errors waiting to be reported
-    output logic                                 report_valid,
-    input  logic                                 report_ready,
-    output lease_owner_t                         report_owner,
-           mcx_mem_wr_if.client                  mem
+    output logic                                  report_valid,
+    input  logic                                  report_ready,
+    output lease_owner_t                          report_owner,
+           mcx_mem_wr_if.client                   mem
 );
 
   typedef enum logic [1:0] {
@@ -43,6 +46,9 @@ module mcx_seq_lease
   lease_owner_t sent_owner;
   logic done;
   logic [LEASE_COUNT_W-1:0] in_flight;
+  logic [LEASE_W-1:0] open_next;
+  logic [LEASE_W-1:0] open_first;
+  logic done_shared;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,11 +100,11 @@ module mcx_seq_lease
   // Register the response so the slot state and the expiry leave from flops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      answer_valid <= 1'b0;
-      error_valid  <= 1'b0;
+      answer_last <= 1'b0;
+      error_valid <= 1'b0;
     end else begin
-      answer_valid <= done;
-      error_valid  <= done && mem.done_error;
+      answer_last <= done && !done_shared;
+      error_valid <= done && mem.done_error;
     end
   end
 
@@ -132,18 +138,38 @@ module mcx_seq_lease
     end
   end
 
-  // Slots whose newest lease has no response yet
+  // Open writes in push order. One slot can have several, for example the lease of a fill of a
+  // record not yet added and the lease of the SA_ADD that follows, so a slot stays pending until
+  // its last one is answered. Responses come in push order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
+      open_valid <= '0;
+      open_next  <= '0;
+      open_first <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (done && sent_owner.slot == SLOT_W'(s)) begin
-          pending[s] <= 1'b0;
-        end
-        if (push_valid && push_write.owner.slot == SLOT_W'(s)) begin
-          pending[s] <= 1'b1;
-        end
+      if (done) begin
+        open_valid[open_first] <= 1'b0;
+        open_first <= open_first + 1'b1;
+      end
+      if (push_valid) begin
+        open_valid[open_next] <= 1'b1;
+        open_next <= open_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      open_slot[open_next] <= push_write.owner.slot;
+    end
+  end
+
+  // Find another open write of the answered slot, or one pushed in the same cycle
+  always_comb begin
+    done_shared = push_valid && push_write.owner.slot == sent_owner.slot;
+    for (int e = 0; e < LEASE_DEPTH; e++) begin
+      if (open_valid[e] && LEASE_W'(e) != open_first && open_slot[e] == sent_owner.slot) begin
+        done_shared = 1'b1;
       end
     end
   end

@@ -76,16 +76,18 @@ module mcx_seq_out
   logic push_1;
   logic push_1_fill;
 
-  logic [SLOTS-1:0] pending;
+  logic [LEASE_DEPTH-1:0] open_valid;
+  slot_t open_slot[LEASE_DEPTH];
+  logic read_open;
+  logic wb_pending;
   logic [SLOTS-1:0] failed;
 
   // Per-slot flags padded to every slot number, so a read by any number stays in range
-  logic [2**SLOT_W-1:0] pending_padded;
   logic [2**SLOT_W-1:0] failed_padded;
   logic restore_valid;
   slot_t restore_slot;
   logic failed_now;
-  logic answer_valid;
+  logic answer_last;
   logic error_valid;
   // Only the slot of a response is needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,11 +167,24 @@ module mcx_seq_out
     end
   end
 
-  assign pending_padded = (2 ** SLOT_W)'(pending);
   assign failed_padded = (2 ** SLOT_W)'(failed);
 
+  // Look up the open lease writes of the read slot and of the write-back slot
+  always_comb begin
+    read_open  = 1'b0;
+    wb_pending = 1'b0;
+    for (int e = 0; e < LEASE_DEPTH; e++) begin
+      if (open_valid[e] && open_slot[e] == read_slot_q) begin
+        read_open = 1'b1;
+      end
+      if (open_valid[e] && open_slot[e] == wb_slot) begin
+        wb_pending = 1'b1;
+      end
+    end
+  end
+
   // A renewal decided last cycle counts as in flight before its push lands
-  assign pending_now = pending_padded[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
+  assign pending_now = read_open || (push_1 && write_1_slot == read_slot_q);
   assign read_seq = next_rdata;
 
   // After an error the end that memory last acknowledged stays in force
@@ -182,10 +197,10 @@ module mcx_seq_out
       room_left <= SEQ_W'(half_q) && lease_room;
   assign read_lease_pending = pending_now || renew;
 
-  // Tell dispatch which fills wait for their lease, and when each lease write is answered
+  // Tell dispatch which fills wait for their lease, and when a slot's last open write is answered
   assign lease_fill_valid = push_1_fill;
   assign lease_fill_slot = write_1_slot;
-  assign lease_done_valid = answer_valid;
+  assign lease_done_valid = answer_last;
   assign lease_done_slot = error_owner.slot;
 
   // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised
@@ -235,8 +250,9 @@ module mcx_seq_out
       }
       ),
       .room(lease_room),
-      .pending(pending),
-      .answer_valid(answer_valid),
+      .open_valid(open_valid),
+      .open_slot(open_slot),
+      .answer_last(answer_last),
       .error_valid(error_valid),
       .error_owner(error_owner),
       .report_valid(report_valid),
@@ -286,8 +302,7 @@ module mcx_seq_out
   assign expire_slot = error_valid ? error_owner.slot : restore_slot;
 
   // A write-back waits for the slot's lease response and its last take
-  assign wb_ready = rst_n && !read_valid && !pending_padded[wb_slot] &&
-      !(take_valid && take_slot == wb_slot);
+  assign wb_ready = rst_n && !read_valid && !wb_pending && !(take_valid && take_slot == wb_slot);
   assign wb_seq = next_rdata;
 
   // The expiry flag is answered beside the number, in the cycle after the read

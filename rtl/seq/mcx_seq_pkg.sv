@@ -10,6 +10,7 @@ package mcx_seq_pkg;
   // Lease writes in flight at once
   localparam int unsigned LEASE_DEPTH = 16;
   localparam int unsigned LEASE_COUNT_W = $clog2(LEASE_DEPTH + 1);
+  localparam int unsigned LEASE_W = $clog2(LEASE_DEPTH);
 
   // Lease state of one outbound slot. While a renewal is in flight the older end applies.
   typedef struct packed {
