@@ -22,6 +22,7 @@ rtl/chk/mcx_classify_chk.sv
 rtl/chk/mcx_drr_chk.sv
 rtl/chk/mcx_sched_chk.sv
 rtl/chk/mcx_sched_debt_chk.sv
+rtl/chk/mcx_sched_hold_chk.sv
 rtl/chk/mcx_isolation_chk_pkg.sv
 rtl/chk/mcx_isolation_chk.sv
 rtl/chk/mcx_isolation_lane_chk.sv

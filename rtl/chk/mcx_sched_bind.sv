@@ -120,3 +120,22 @@ bind mcx_drr_dir mcx_sched_debt_chk #(
     .deficit     (deficit),
     .next_debt   (next_debt)
 );
+
+bind mcx_sched mcx_sched_hold_chk u_hold_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .lease_fill_valid(seq.lease_fill_valid),
+    .hold_pick       (u_hold.hold_pick),
+    .hold_open       (u_hold.hold_open),
+    .hold_slot       (u_hold.hold_slot),
+    .wait_new        (u_hold.wait_new),
+    .wait_pick       (u_hold.wait_pick),
+    .release_valid   (release_valid),
+    .splice_take     (u_lists.splice_take),
+    .append_valid    (append_valid),
+    .r_valid         (u_dispatch.u_decide.r_valid),
+    .r_apply         (u_dispatch.r_check.apply),
+    .r_outbound      (u_dispatch.r_check.desc.pkt.dir == mcx_pkg::DIR_OUT),
+    .r_slot          (u_dispatch.r_check.desc.slot),
+    .lease_wait      (u_dispatch.u_decide.lease_wait)
+);

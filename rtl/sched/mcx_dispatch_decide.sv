@@ -230,7 +230,7 @@ module mcx_dispatch_decide
   end
   // A pre-checked packet waits for its answer, and a packet with keys for room in the backlog
   assign r_ready = (!r_check.precheck || result_valid) && (!r_check.apply || job_room);
-  assign r_fire = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);
+  assign r_fire  = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);
 
   // Outbound state written by this decision
   always_comb begin

@@ -180,22 +180,22 @@ module mcx_sched
   );
 
   mcx_sched_lists u_lists (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .append_valid  (append_valid),
-      .append_list   (append_list),
-      .append_desc   (enq.desc),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .append_valid    (append_valid),
+      .append_list     (append_list),
+      .append_desc     (enq.desc),
       .splice_valid    (splice_valid),
       .splice_source   (splice_source),
       .splice_keep_mark(release_valid),
       .splice_mark     (splice_mark),
       .splice_target   (splice_target),
-      .candidate_list(candidate_list),
-      .pop_valid     (pop_valid),
-      .pop_select    (pop_select),
-      .pop_length    (pop_length),
-      .read_desc     (read_desc),
-      .nonempty      (nonempty)
+      .candidate_list  (candidate_list),
+      .pop_valid       (pop_valid),
+      .pop_select      (pop_select),
+      .pop_length      (pop_length),
+      .read_desc       (read_desc),
+      .nonempty        (nonempty)
   );
 
   // Retry and dispatch share the read ports, taking turns when both want them. A flush goes

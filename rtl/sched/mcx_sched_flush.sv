@@ -12,10 +12,10 @@ module mcx_sched_flush
     output logic    flush_drained,
 
     // List state and the MSHR lists as they are filled
-    input logic    [LISTS-1:0] nonempty,
-    input logic                park_valid,
-    input mshr_t               park_mshr,
-    input tenant_t             park_tenant,
+    input logic    [  LISTS-1:0] nonempty,
+    input logic                  park_valid,
+    input mshr_t                 park_mshr,
+    input tenant_t               park_tenant,
     input logic    [TENANTS-1:0] tenant_held,
 
     // Pops for dispatch, and commits

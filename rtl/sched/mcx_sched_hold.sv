@@ -52,6 +52,7 @@ module mcx_sched_hold
   logic [LEASE_HOLDS-1:0] hold_pick;
   logic [LEASE_HOLDS-1:0] release_ready;
   logic [LEASE_HOLDS-1:0] release_pick;
+  logic fill_open;
 
   // Lease-end waits
   logic [LEASE_HOLDS-1:0] wait_valid;
@@ -86,8 +87,9 @@ module mcx_sched_hold
       .grant(wait_pick)
   );
 
-  // Look up the open holds by slot
+  // Look up the open holds by slot. A second fill lease of a slot joins its open hold.
   always_comb begin
+    fill_open = 1'b0;
     append_held = 1'b0;
     append_hold = '0;
     splice_held = 1'b0;
@@ -95,6 +97,10 @@ module mcx_sched_hold
     release_hold = '0;
     for (int h = 0; h < LEASE_HOLDS; h++) begin
       hold_open[h] = hold_valid[h] && !hold_done[h];
+      if (hold_open[h] && hold_slot[h] == lease_fill_slot &&
+          !(lease_done_valid && lease_done_slot == lease_fill_slot)) begin
+        fill_open = 1'b1;
+      end
       if (hold_open[h] && hold_slot[h] == append_slot) begin
         append_held = 1'b1;
         append_hold = hold_t'(h);
@@ -109,7 +115,7 @@ module mcx_sched_hold
     end
   end
 
-  assign release_valid = release_ready != '0;
+  assign release_valid  = release_ready != '0;
   assign release_tenant = hold_tenant[release_hold];
 
   // Open a hold per fill lease, close it at the response, free it once its list has left
@@ -125,7 +131,7 @@ module mcx_sched_hold
         if (hold_open[h] && lease_done_valid && hold_slot[h] == lease_done_slot) begin
           hold_done[h] <= 1'b1;
         end
-        if (lease_fill_valid && hold_pick[h]) begin
+        if (lease_fill_valid && !fill_open && hold_pick[h]) begin
           hold_valid[h] <= 1'b1;
           hold_done[h]  <= 1'b0;
         end
@@ -135,7 +141,7 @@ module mcx_sched_hold
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < LEASE_HOLDS; h++) begin
-      if (lease_fill_valid && hold_pick[h]) begin
+      if (lease_fill_valid && !fill_open && hold_pick[h]) begin
         hold_slot[h] <= lease_fill_slot;
       end
     end
