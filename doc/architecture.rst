@@ -343,7 +343,8 @@ stage takes nothing, so lookups and commands wait at the cache inputs.
 
 Outbound sequence numbers are leased. A fill advances the sequence number in
 host memory by the lease and no number is issued from the line until that write
-has its response. The line writes back a new lease before the old one runs out,
+has its response. The fill still completes at once, and its packets wait in the
+scheduler (see `Scheduling and dispatch`_). The line writes back a new lease before the old one runs out,
 so a reset never reissues a number under the same key. Every record carries the
 context epoch under which it was written, and a fill that finds another epoch
 treats the record as invalid, so a window that lived only in the cache is never
@@ -413,8 +414,9 @@ Scheduling and dispatch
 -----------------------
 
 There are 128 queues, tenant by direction, kept as linked lists in a queue link
-RAM beside the descriptor RAM, together with the 32 MSHR lists and the 64
-per-tenant pending lists, so a list moves between them in one step. A link
+RAM beside the descriptor RAM, together with the 32 MSHR lists, the 64
+per-tenant pending lists and 16 hold lists, so a list moves between them in
+one step. A link
 word holds the next packet's head page and its length, so DRR knows the length
 of a new head packet without reading the descriptor RAM. Each direction has
 its own DRR pointer and current-queue state, frozen while the direction is
@@ -423,6 +425,29 @@ between the directions takes the single dispatch slot per cycle. DRR picks among
 128-bit find-first-set from the pointer, keeps a byte deficit per queue, and
 gives a queue a quantum of its weight times the base quantum. A queue whose
 token bucket is empty is not eligible.
+
+No packet waits in the decision stage for host memory. The sequencing unit
+tells the scheduler when it queues the lease write of an outbound fill or
+SA_ADD, and when any lease write of a slot is answered. ``mcx_sched_hold``
+keeps one hold per open fill lease, 16 in all, which is one per lease write
+the sequencing unit keeps in flight. An MSHR list spliced for that slot goes
+onto the hold's list instead of the tenant queue, and so does every later hit
+on the slot, which the scheduler finds by comparing the slot of each appended
+outbound packet with the open holds. When the lease is answered, the hold list
+is spliced onto the tail of the tenant's outbound queue ahead of any enqueue in
+that cycle, so the SA keeps its order and the rest of the tenant never waits
+for the fill. The MSHR itself is freed at the fill as before, so held packets
+count against no MSHR cap.
+
+A renewal is written at half the lease, so it is normally answered long before
+the lease runs out. When it is not, the decision stage arms a lease-end wait as
+it numbers a packet that leaves 10 or fewer numbers of the acknowledged lease
+while the renewal is open. The wait takes the tenant's outbound queue out of
+DRR, as an empty token bucket does, until the slot's lease response. The margin
+covers the eight packets under dispatch credits and the one picked before the
+registered arm reaches DRR, so every packet already picked is still covered.
+The decision stage keeps its old wait at the lease end only for a lease that
+is too short or a renewal the lease write queue had no room for.
 
 A retry of a pending list sends only the packet at its head back to the cache.
 The cache asks for a retry only while the tenant has room under its MSHR cap,

@@ -422,11 +422,29 @@ the stored value *S*, writes *S* + ``SEQ_LEASE`` back and issues no number until
 that write has its response. Numbers *S*, *S* + 1 and so on are then issued.
 SA_ADD also writes a lease before the first number is issued. Once half of a
 lease has been issued, the engine writes the old end plus ``SEQ_LEASE`` as the
-next lease. If that write has no response when the lease runs out, dispatch
-stops for every queue until the response arrives, because dispatch is in order.
-A lease end past 2^64 - 1 is stored as 0 and is never renewed. A write-back on
-eviction stores the next number to issue, so an eviction leaves no gap. Only a
-reset (whose records the epoch rule invalidates) can leave one.
+next lease. A lease end past 2^64 - 1 is stored as 0 and is never renewed. A
+write-back on eviction stores the next number to issue, so an eviction leaves
+no gap. Only a reset (whose records the epoch rule invalidates) can leave one.
+
+A lease write holds up only its own tenant, because no packet waits at
+dispatch for one:
+
+* The packets of an SA whose fill or SA_ADD lease write has no response yet
+  wait in the scheduler, beside the tenant's outbound queue, with every later
+  packet of the same SA. When the response arrives they join the end of the
+  queue in arrival order. The tenant's other SAs and every other queue go on.
+* When an outbound packet is given number *n* with *E* - *n* <= 10, where *E*
+  is the end of the acknowledged lease, while the renewal has no response yet,
+  its tenant's outbound queue is not served until the response arrives. The
+  packets already picked by then take the remaining numbers. Other tenants and
+  the tenant's inbound queue go on.
+
+An error response ends the wait as well, and the SA's packets are then dropped
+as `Memory errors`_ describes. A packet still waits at dispatch, which holds
+every queue, only when it meets its lease end with no renewal in flight. That
+happens when ``SEQ_LEASE`` is below 32, or when the lease write queue had no
+room for the renewal at every read of the SA from half the lease to its last
+ten numbers.
 
 A lease write is one beat at ``CTX_BASE`` + 1,024 x SA index + 448 with the
 strobes of bytes 56 to 63 set, which is ``seq_lease`` at record offset 504.
@@ -1032,7 +1050,10 @@ reference model must accept both.
    Register read and write in the same cycle, "The write is served first. A read also waits while a write with both its address and data is held."
    ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
    "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
-   A filled line before its lease write has a response, No sequence number is issued from the line until the response.
+   A filled line before its lease write has a response, "No sequence number is issued from the line until the response. The SA's packets wait beside their queue and join it at the response, in order. Other SAs of the tenant and other queues go on."
+   An outbound SA near its lease end with its renewal unanswered, "Its tenant's outbound queue waits for the response once a packet leaves 10 or fewer acknowledged numbers. Other queues go on."
+   "A fill's lease write answered before its packets reach the scheduler", "They join the queue at once, as after a hit."
+   "FLUSH while a fill's packets wait for its lease write", "The flush waits for the response, then drops them under ``FLUSHED`` with the rest of the queue."
 
 Unsupported
 -----------

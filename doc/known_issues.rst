@@ -26,7 +26,8 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Scheduler, "A fill's lease write takes up to the memory latency, and the first packet of the filled outbound SA waits for it at dispatch, which holds every queue. A lease-end stall does the same.", "Dispatch is in order. The fix would park the waiting packet and every later packet of its tenant in a small FIFO, mask the tenant's outbound queue out of DRR meanwhile, and key the key store by a handle so that parked packets can leave out of order. ``top_isolation_thrash`` and ``top_isolation_miss_storm`` stay within their limits."
+   Scheduler, "A packet that meets its lease end with no renewal in flight still holds the dispatch decision stage, and with it every queue, until a renewal is written and answered. This happens with ``SEQ_LEASE`` below 32, or when the lease write queue (16 writes, shared by every tenant) had no room for the renewal at every read of the SA from half the lease to its last ten numbers.", "The lease-end wait is armed only while a renewal is open, because only its response can end it. Fill leases and renewals never stall dispatch otherwise (``lease_fill_hold``, ``lease_end_full_rate``)."
+   Scheduler, "While a renewal that one outbound SA needs is unanswered, every outbound SA of its tenant waits, not only that SA.", "The wait masks the tenant's outbound queue in DRR, because a queue holds the packets of all the tenant's SAs in one list. It needs a renewal slower than half a lease of the SA's traffic."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants.", The record path is shared by fills and commands. A faster path needs a second port on the crypto array.
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
