@@ -39,6 +39,8 @@ module tb;
     tag_t         tag;
     logic         version;
     longint       lane_finished;
+    int unsigned  lane_hold;
+    longint       released_at;
     longint       started_at;
     logic         sent;
     logic         freed;
@@ -326,6 +328,8 @@ module tb;
     p.reason = DROP_NONE;
     p.window = 64;
     p.lane_finished = -1;
+    p.lane_hold = 0;
+    p.released_at = -1;
     p.started_at = -1;
     case (kind)
       KIND_OUT_LANE: begin
@@ -476,7 +480,7 @@ module tb;
         end
         id = lane_jobs[lane].pop_front();
         cells = cells_of(packets[id].out_length);
-        repeat (3 + $urandom_range(lane_delay_max)) @(negedge clk);
+        repeat (3 + packets[id].lane_hold + $urandom_range(lane_delay_max)) @(negedge clk);
         for (int cell_number = 0; cell_number < cells; cell_number++) begin
           write_cell(id, cell_number);
           if (packets[id].cut_ok && packets[id].kind == KIND_OUT_LANE) begin
@@ -838,16 +842,28 @@ module tb;
     join_none
   end
 
-  // Note when the network egress starts a packet
-  always @(posedge clk) begin
-    if (rst_n && net_release.started) begin
-      for (int id = packet_count - 1; id >= 0 && id + 300 >= packet_count; id--) begin
-        if (packets[id].tag == net_release.started_tag && packets[id].started_at < 0 &&
-            packets[id].dest == DEST_NET) begin
-          packets[id].started_at = cycle;
-          break;
-        end
+  // Find the latest network packet on a tag that has not yet been released or started
+  function automatic int latest_on_tag(input tag_t tag, input bit started);
+    for (int id = packet_count - 1; id >= 0 && id + 300 >= packet_count; id--) begin
+      if (packets[id].tag == tag && packets[id].dest == DEST_NET &&
+          (started ? packets[id].started_at : packets[id].released_at) < 0) begin
+        return id;
       end
+    end
+    return -1;
+  endfunction
+
+  // Note when a packet is released to the network egress, and when the egress starts it
+  always @(posedge clk) begin
+    if (rst_n && net_release.valid && net_release.ready) begin
+      int id;
+      id = latest_on_tag(net_release.tag, 1'b0);
+      if (id >= 0) packets[id].released_at = cycle;
+    end
+    if (rst_n && net_release.started) begin
+      int id;
+      id = latest_on_tag(net_release.started_tag, 1'b1);
+      if (id >= 0) packets[id].started_at = cycle;
     end
   end
 
@@ -1019,6 +1035,54 @@ module tb;
              packets[first].freed_at, packets[second].sent_at);
   endtask
 
+  // Hold the first packet of one SA in its lane until the packets behind it are written, then
+  // check that they follow it to egress no more than two cycles apart
+  task automatic test_one_sa_back_to_back();
+    localparam int unsigned ROUNDS = 40;
+    localparam int unsigned FOLLOWERS = 6;
+    localparam int unsigned RELEASE_GAP = 2;
+    int unsigned widest;
+    stream_ready_pct = 100;
+    xbar_grant_pct = 100;
+    free_ready_pct = 100;
+    lane_delay_max = 0;
+    lane_cell_gap_max = 0;
+    dispatch_gap_max = 0;
+    widest = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      int unsigned ids[FOLLOWERS+1];
+
+      // Dispatch a held packet and its followers, each written before the first
+      for (int n = 0; n <= FOLLOWERS; n++) begin
+        packet_t p;
+        p = make_packet(KIND_OUT_LANE, 0, 20 + $urandom_range(20));
+        p.out_length = p.length + 38;
+        p.cut_ok = 1'b0;
+        p.lane = n == 0 ? 0 : 1 + (n - 1) % (LANES - 1);
+        p.lane_hold = n == 0 ? 40 : 0;
+        send_packet(p, ids[n]);
+      end
+      wait (packets[ids[FOLLOWERS]].sent_at >= 0);
+
+      // Check the release gaps behind the held packet
+      for (int n = 1; n <= FOLLOWERS; n++) begin
+        int unsigned gap;
+        if (packets[ids[n]].lane_finished > packets[ids[0]].lane_finished) begin
+          fail($sformatf("round %0d: packet %0d was written after the held packet", round, ids[n]));
+        end
+        gap = int'(packets[ids[n]].released_at - packets[ids[n-1]].released_at);
+        if (gap > widest) widest = gap;
+        if (gap > RELEASE_GAP) begin
+          fail($sformatf(
+               "round %0d: packet %0d released %0d cycles after its predecessor", round, ids[n], gap
+               ));
+        end
+      end
+    end
+    $display("%0d rounds of %0d written packets behind a held one, widest release gap %0d cycles",
+             ROUNDS, FOLLOWERS, widest);
+  endtask
+
   // Slow lanes so every tag is in use, few chains so tags come back to the chains they left
   task automatic test_tag_reuse();
     lane_delay_max   = 400;
@@ -1118,6 +1182,7 @@ module tb;
       "commit_tag_reuse_empty_pool": test_tag_reuse();
       "commit_short_overtake": test_short_overtake();
       "commit_icv_fail_after_later_verified": test_icv_fail_after_later_verified();
+      "commit_one_sa_back_to_back": test_one_sa_back_to_back();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -196,7 +196,8 @@ module mcx_commit
   logic release_out_valid;
   tag_t release_out_tag;
   logic release_fully_written;
-
+  logic release_staged;
+  tag_t release_staged_tag;
 
   mcx_commit_pick #(
       .TAG_COUNT(TAG_COUNT)
@@ -208,7 +209,9 @@ module mcx_commit
       .read(release_read),
       .read_tag(release_read_tag),
       .out_valid(release_out_valid),
-      .out_tag(release_out_tag)
+      .out_tag(release_out_tag),
+      .staged(release_staged),
+      .staged_tag(release_staged_tag)
   );
 
   assign net_release.valid = release_out_valid;
@@ -237,6 +240,8 @@ module mcx_commit
   finish_entry_t decision;
   logic finish_ready;
 
+  // Commit decisions retire at the decision, not at the stage
+  /* verilator lint_off PINCONNECTEMPTY */
   mcx_commit_pick #(
       .TAG_COUNT(TAG_COUNT)
   ) u_commit_pick (
@@ -247,8 +252,11 @@ module mcx_commit
       .read(commit_read),
       .read_tag(commit_read_tag),
       .out_valid(decide_valid),
-      .out_tag(decide_tag)
+      .out_tag(decide_tag),
+      .staged(),
+      .staged_tag()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   mcx_commit_decide u_decide (
       .decide_valid(decide_valid),
@@ -343,6 +351,8 @@ module mcx_commit
       .progress_valid(progress_valid),
       .progress_tag(progress_tag),
       .progress_cells(progress_cells),
+      .release_staged(release_staged),
+      .release_staged_tag(release_staged_tag),
       .release_valid(release_out_valid),
       .release_taken(net_release.ready),
       .release_tag(release_out_tag),

@@ -12,7 +12,9 @@ module mcx_commit_pick
     output logic                 read,
     output tag_t                 read_tag,
     output logic                 out_valid,
-    output tag_t                 out_tag
+    output tag_t                 out_tag,
+    output logic                 staged,
+    output tag_t                 staged_tag
 );
 
   logic [TAG_COUNT-1:0] busy;
@@ -50,6 +52,8 @@ module mcx_commit_pick
   assign stage_advance = !stage_valid || out_advance;
   assign read = stage_valid && out_advance;
   assign read_tag = stage_tag;
+  assign staged = stage_valid;
+  assign staged_tag = stage_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

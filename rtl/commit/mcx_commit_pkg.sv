@@ -11,10 +11,11 @@ package mcx_commit_pkg;
   typedef logic [CHAIN_KEY_W-1:0] chain_key_t;
 
   // Sources of retire events, one a cycle each
-  localparam int unsigned RETIRE_SOURCES = 3;
+  localparam int unsigned RETIRE_SOURCES = 4;
   localparam int unsigned RETIRE_RELEASE = 0;
   localparam int unsigned RETIRE_COMMIT = 1;
   localparam int unsigned RETIRE_STARTED = 2;
+  localparam int unsigned RETIRE_STAGED = 3;
 
   // Chain tail as kept per chain
   typedef struct packed {

@@ -30,6 +30,8 @@ module mcx_commit_tags
     input logic [   LANES-1:0][PAGE_COUNT_W:0] progress_cells,
 
     // Releases, egress starts and commit decisions
+    input  logic                    release_staged,
+    input  logic     [TagWidth-1:0] release_staged_tag,
     input  logic                    release_valid,
     input  logic                    release_taken,
     input  logic     [TagWidth-1:0] release_tag,
@@ -101,12 +103,20 @@ module mcx_commit_tags
   // Network packets commit once released and written, all others in chain order
   assign commit_ready = live & lane_done_seen & ((dest_net & released) | (~dest_net & pred_done));
 
-  // A network packet retires when released fully written, when its egress starts it, or at its
-  // commit, whichever comes first; every other packet retires at its commit decision.
+  // A network packet retires when its release is staged or taken fully written, when its egress
+  // starts it, or at its commit, whichever comes first; every other packet retires at its commit
+  // decision.
   assign started_open = started && live[started_tag] && gen[started_tag] == started_gen &&
       released[started_tag] && !retired[started_tag];
 
-  assign retire_valid[RETIRE_RELEASE] = release_handshake && lane_done_seen[release_tag];
+  // Retire a fully written packet once its release is staged, because the pick hands releases to
+  // egress in the order it stages them. The successor then follows two cycles behind.
+  assign retire_valid[RETIRE_STAGED] = release_staged && lane_done_seen[release_staged_tag] &&
+      !retired[release_staged_tag];
+  assign retire_index[RETIRE_STAGED] = release_staged_tag;
+
+  assign retire_valid[RETIRE_RELEASE] = release_handshake && lane_done_seen[release_tag] &&
+      !retired[release_tag];
   assign retire_index[RETIRE_RELEASE] = release_tag;
   assign retire_valid[RETIRE_COMMIT] = decide_done && !retired[decide_tag];
   assign retire_index[RETIRE_COMMIT] = decide_tag;
