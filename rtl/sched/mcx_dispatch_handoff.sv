@@ -38,6 +38,7 @@ module mcx_dispatch_handoff
   lane_t least_lane;
   logic [LANES-1:0][PKT_LEN_W-1:0] lane_queued;
   logic [LANES-1:0][PKT_LEN_W-1:0] pending_blocks;
+  logic [LANES-1:0][PKT_LEN_W-1:0] handed_blocks;
   logic [PKT_LEN_W-1:0] h_blocks;
   logic job_push;
   logic job_in_ready;
@@ -49,20 +50,29 @@ module mcx_dispatch_handoff
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Jobs given a lane but not yet taken count as queued there
+  // Jobs given a lane but not yet counted by it count as queued there
   assign h_blocks = PKT_LEN_W'(((PKT_LEN_W + 1)'(h_hand.length) + (PKT_LEN_W + 1)'(15)) >> 4);
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_state
     assign lane_queued[l] = PKT_LEN_W'(lane_blocks[l]) + pending_blocks[l] +
         (h_valid && h_hand.to_lane && h_lane_valid && h_lane == LANE_W'(l) ? h_blocks : '0);
 
+    // A lane counts a job only when its input register passes the job on, which is the next cycle
+    // in which the lane is ready again. Keep the job pending until then, or a second job sees the
+    // lane empty and is sent to it.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pending_blocks[l] <= '0;
+        handed_blocks[l]  <= '0;
       end else begin
         pending_blocks[l] <= pending_blocks[l] +
             (job_push && h_lane == LANE_W'(l) ? h_blocks : '0) -
-            (j_fire && job_head.lane == LANE_W'(l) ? job_head.blocks : '0);
+            (lane_ready[l] ? handed_blocks[l] : '0);
+        if (j_fire && job_head.lane == LANE_W'(l)) begin
+          handed_blocks[l] <= job_head.blocks;
+        end else if (lane_ready[l]) begin
+          handed_blocks[l] <= '0;
+        end
       end
     end
   end
