@@ -5,3 +5,4 @@ dv/top/tb_top_if.sv
 dv/top/tb_top_cover_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top.sv
+dv/top/tb_top_lanes.sv
