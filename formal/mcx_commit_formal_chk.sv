@@ -17,7 +17,9 @@ module mcx_commit_formal_chk
     input logic       [     TAG_COUNT-1:0] pred_done,
     input logic       [     TAG_COUNT-1:0] lane_done_seen,
     input logic       [RETIRE_SOURCES-1:0] retire_valid,
-    input tag_t                            retire_tag    [RETIRE_SOURCES]
+    input tag_t                            retire_tag        [RETIRE_SOURCES],
+    input logic                            commit_stage_valid,
+    input tag_t                            commit_stage_tag
 );
 
   // Tickets wrap, which is exact while a chain holds fewer than 2^COUNT_W tags
@@ -26,6 +28,7 @@ module mcx_commit_formal_chk
 
   logic [COUNT_W-1:0] dispatched[CHAIN_COUNT];
   logic [COUNT_W-1:0] retired_count[CHAIN_COUNT];
+  logic [COUNT_W-1:0] committed_count[CHAIN_COUNT];
   logic [COUNT_W-1:0] ticket[TAG_COUNT];
   logic [CHAIN_W-1:0] chain_of[TAG_COUNT];
   logic [TAG_COUNT-1:0] done;
@@ -47,6 +50,7 @@ module mcx_commit_formal_chk
       for (int key = 0; key < CHAIN_COUNT; key++) begin
         dispatched[key] <= '0;
         retired_count[key] <= '0;
+        committed_count[key] <= '0;
       end
       done <= '0;
     end else begin
@@ -59,6 +63,10 @@ module mcx_commit_formal_chk
         if (retire_once[t]) begin
           retired_count[chain_of[t]] <= retired_count[chain_of[t]] + 1'b1;
         end
+      end
+      if (commit_stage_valid) begin
+        committed_count[chain_of[commit_stage_tag]] <=
+            committed_count[chain_of[commit_stage_tag]] + 1'b1;
       end
       done <= (done | retire_once) & ~(TAG_COUNT'(link_valid) << link_tag);
     end
@@ -74,6 +82,16 @@ module mcx_commit_formal_chk
         a_retire_once : assert (!retire_valid[source] || !done[retire_tag[source]]);
         c_retire : cover (retire_valid[source]);
       end
+    end
+  end
+
+  // Commit in dispatch order
+  always_comb begin
+    if (rst_n) begin
+      a_commit_in_order :
+      assert (!commit_stage_valid ||
+              ticket[commit_stage_tag] == committed_count[chain_of[commit_stage_tag]]);
+      c_commit : cover (commit_stage_valid);
     end
   end
 
@@ -103,5 +121,7 @@ bind mcx_commit mcx_commit_formal_chk #(
     .pred_done(u_tags.pred_done),
     .lane_done_seen(u_tags.lane_done_seen),
     .retire_valid(u_tags.retire_valid),
-    .retire_tag(u_tags.retire_tag)
+    .retire_tag(u_tags.retire_tag),
+    .commit_stage_valid(u_tags.commit_stage_valid),
+    .commit_stage_tag(tag_t'(u_tags.decide_staged_tag))
 );

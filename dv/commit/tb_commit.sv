@@ -175,6 +175,7 @@ module tb;
   int unsigned chain_expect[$][int unsigned];
   int unsigned expected_sent[int unsigned][$];
   int unsigned stat_expect[longint];
+  longint stat_order[SA_SLOTS][$];
   int unsigned unpin_expect[longint];
   int unsigned head_owner[int unsigned];
   int unsigned accounted = 0;
@@ -244,6 +245,8 @@ module tb;
     stat_expect[stat_key(p.tenant, p.dir, p.is_sa, p.slot, sent, reason, pkt_len_t'(p.length),
                          pkt_len_t'(p.out_length))]++;
     if (p.is_sa) begin
+      stat_order[p.slot].push_back(stat_key(p.tenant, p.dir, p.is_sa, p.slot, sent, reason,
+                                            pkt_len_t'(p.length), pkt_len_t'(p.out_length)));
       unpin_expect[{p.slot, p.version}]++;
     end
     unsent_expect[p.dir] += p.length;
@@ -897,6 +900,16 @@ module tb;
                ));
         end else begin
           stat_expect[key]--;
+        end
+
+        // Count the packets of one SA in the order they were dispatched
+        if (stat.update.sa_known && int'(stat.update.slot) < SA_SLOTS) begin
+          if (stat_order[stat.update.slot].size() == 0 ||
+              stat_order[stat.update.slot][0] != key) begin
+            fail($sformatf("slot %0d counted a packet out of dispatch order", stat.update.slot));
+          end else begin
+            void'(stat_order[stat.update.slot].pop_front());
+          end
         end
         stats_seen++;
       end

@@ -43,7 +43,9 @@ module mcx_commit_chk
     input logic                              decide_done,
     input tag_t                              decide_tag,
     input logic         [RETIRE_SOURCES-1:0] retire_valid,
-    input tag_t                              retire_tag          [RETIRE_SOURCES]
+    input tag_t                              retire_tag          [RETIRE_SOURCES],
+    input logic                              commit_stage_valid,
+    input tag_t                              commit_stage_tag
 );
 
   // Arm the checks at the first reset, because every flop starts at a random value before it
@@ -155,6 +157,7 @@ module mcx_commit_chk
   // retire with exactly the count it was dispatched with.
   int unsigned dispatched[CHAIN_KEYS];
   int unsigned retired_count[CHAIN_KEYS];
+  int unsigned committed_count[CHAIN_KEYS];
   int unsigned ticket[TAGS];
   chain_key_t chain_of[TAGS];
   logic [TAGS-1:0] retire_once;
@@ -173,6 +176,7 @@ module mcx_commit_chk
       for (int key = 0; key < CHAIN_KEYS; key++) begin
         dispatched[key] <= 0;
         retired_count[key] <= 0;
+        committed_count[key] <= 0;
       end
     end else begin
       if (link_valid) begin
@@ -184,6 +188,10 @@ module mcx_commit_chk
         if (retire_once[t]) begin
           retired_count[chain_of[t]] <= retired_count[chain_of[t]] + 1;
         end
+      end
+      if (commit_stage_valid) begin
+        committed_count[chain_of[commit_stage_tag]] <=
+            committed_count[chain_of[commit_stage_tag]] + 1;
       end
     end
   end
@@ -212,6 +220,13 @@ module mcx_commit_chk
         !retire_valid[source] || !retired_model[retire_tag[source]])
     else $error("tag %0d retired twice", retire_tag[source]);
   end
+
+  // Commits take the same tickets in their own count
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !commit_stage_valid ||
+      ticket[commit_stage_tag] == committed_count[chain_of[commit_stage_tag]])
+  else $error("tag %0d committed out of chain order", commit_stage_tag);
 
 endmodule
 
@@ -255,5 +270,7 @@ bind mcx_commit mcx_commit_chk #(
     .decide_done(decide_done),
     .decide_tag(decide_tag),
     .retire_valid(u_tags.retire_valid),
-    .retire_tag(u_tags.retire_tag)
+    .retire_tag(u_tags.retire_tag),
+    .commit_stage_valid(u_tags.commit_stage_valid),
+    .commit_stage_tag(tag_t'(u_tags.decide_staged_tag))
 );

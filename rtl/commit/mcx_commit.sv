@@ -240,8 +240,9 @@ module mcx_commit
   finish_entry_t decision;
   logic finish_ready;
 
-  // Commit decisions retire at the decision, not at the stage
-  /* verilator lint_off PINCONNECTEMPTY */
+  logic decide_staged;
+  tag_t decide_staged_tag;
+
   mcx_commit_pick #(
       .TAG_COUNT(TAG_COUNT)
   ) u_commit_pick (
@@ -253,10 +254,9 @@ module mcx_commit
       .read_tag(commit_read_tag),
       .out_valid(decide_valid),
       .out_tag(decide_tag),
-      .staged(),
-      .staged_tag()
+      .staged(decide_staged),
+      .staged_tag(decide_staged_tag)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   mcx_commit_decide u_decide (
       .decide_valid(decide_valid),
@@ -360,6 +360,8 @@ module mcx_commit
       .started(net_release.started),
       .started_tag(net_release.started_tag),
       .started_gen(net_release.started_gen),
+      .decide_staged(decide_staged),
+      .decide_staged_tag(decide_staged_tag),
       .decide_done(decide_done),
       .decide_tag(decide_tag),
       .release_ready(release_ready),

@@ -39,6 +39,8 @@ module mcx_commit_tags
     input  logic                    started,
     input  logic     [TagWidth-1:0] started_tag,
     input  tag_gen_t                started_gen,
+    input  logic                    decide_staged,
+    input  logic     [TagWidth-1:0] decide_staged_tag,
     input  logic                    decide_done,
     input  logic     [TagWidth-1:0] decide_tag,
 
@@ -50,6 +52,8 @@ module mcx_commit_tags
   // Tag state
   logic [TAG_COUNT-1:0] live;
   logic [TAG_COUNT-1:0] pred_done;
+  logic [TAG_COUNT-1:0] pred_committed;
+  logic [TAG_COUNT-1:0] commit_staged;
   logic [TAG_COUNT-1:0] has_succ;
   logic [TAG_COUNT-1:0] retired;
   logic [TAG_COUNT-1:0] lane_done_seen;
@@ -71,16 +75,24 @@ module mcx_commit_tags
   logic [TAG_COUNT-1:0] retire_set;
   logic [TAG_COUNT-1:0] succ_done_set;
   logic [TAG_COUNT-1:0] written_set;
+  logic commit_stage_valid;
+  logic [TAG_COUNT-1:0] commit_stage_set;
+  logic [TAG_COUNT-1:0] succ_committed_set;
+  logic tail_retired;
+  logic tail_committed;
   logic tail_open;
   logic link_made;
   logic release_handshake;
   logic started_open;
 
-  // Link behind the tail only while it waits for its own turn. The chain key check keeps a stale
-  // tail whose generation has wrapped from linking across chains.
+  // Link behind the tail while it still owes its successor a retire or a commit. The chain key
+  // check keeps a stale tail whose generation has wrapped from linking across chains. An event of
+  // the tail in the link cycle is taken over at once, because the tail has no successor yet.
   assign link_gen = gen[link_tag] + 1'b1;
+  assign tail_retired = retired[tail_tag] || retire_set[tail_tag];
+  assign tail_committed = commit_staged[tail_tag] || commit_stage_set[tail_tag];
   assign tail_open = tail_known && live[tail_tag] && gen[tail_tag] == tail_gen &&
-      key[tail_tag] == link_key && !retired[tail_tag] && !retire_set[tail_tag];
+      key[tail_tag] == link_key && !(tail_retired && tail_committed);
   assign link_made = link_valid && tail_open;
 
   // Note a first output cell
@@ -100,8 +112,23 @@ module mcx_commit_tags
       (cut_through | lane_done_seen);
   assign release_fully_written = lane_done_seen[release_tag];
 
-  // Network packets commit once released and written, all others in chain order
-  assign commit_ready = live & lane_done_seen & ((dest_net & released) | (~dest_net & pred_done));
+  // Commits follow chain order, and a network packet commits only once released and written
+  assign commit_ready = live & lane_done_seen & pred_committed & (~dest_net | released);
+
+  // A tag staged for its commit decision counts as committed for its successor, because the
+  // commit pick decides tags in the order it stages them
+  assign commit_stage_valid = decide_staged && !commit_staged[decide_staged_tag];
+
+  always_comb begin
+    commit_stage_set   = '0;
+    succ_committed_set = '0;
+    if (commit_stage_valid) begin
+      commit_stage_set[decide_staged_tag] = 1'b1;
+      if (has_succ[decide_staged_tag]) begin
+        succ_committed_set[succ[decide_staged_tag]] = 1'b1;
+      end
+    end
+  end
 
   // A network packet retires when its release is staged or taken fully written, when its egress
   // starts it, or at its commit, whichever comes first; every other packet retires at its commit
@@ -164,6 +191,8 @@ module mcx_commit_tags
     if (!rst_n) begin
       live <= '0;
       pred_done <= '0;
+      pred_committed <= '0;
+      commit_staged <= '0;
       has_succ <= '0;
       retired <= '0;
       lane_done_seen <= '0;
@@ -173,7 +202,11 @@ module mcx_commit_tags
       cut_through <= '0;
     end else begin
       live <= (live & ~free_onehot) | link_onehot;
-      pred_done <= (pred_done & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_made}}) | succ_done_set;
+      pred_done <= (pred_done & ~link_onehot) |
+          (link_onehot & {TAG_COUNT{!link_made || tail_retired}}) | succ_done_set;
+      pred_committed <= (pred_committed & ~link_onehot) |
+          (link_onehot & {TAG_COUNT{!link_made || tail_committed}}) | succ_committed_set;
+      commit_staged <= (commit_staged & ~link_onehot) | commit_stage_set;
       has_succ <= (has_succ & ~link_onehot) | tail_onehot;
       retired <= (retired & ~link_onehot) | retire_set;
       lane_done_seen <= (lane_done_seen & ~link_onehot) | (link_onehot & {TAG_COUNT{!link_to_lane}}) |
