@@ -454,6 +454,12 @@ earlier, so the back-to-back loop on one SA is one add and a select. A lane
 takes a new packet only while its queued work is under about 64 blocks, so
 packets wait in the scheduler queues where DRR orders them.
 
+Each packet goes to the lane with the least queued work. A job counts as
+queued on its lane from the lane choice until the lane counts it itself, which
+happens when the lane's input register passes the job on. Two packets chosen a
+few cycles apart therefore never both find the same lane empty, and the
+packets of one SA spread over the lanes while commit restores their order.
+
 Dispatch is built from blocks that can each be laid out on their own. The context
 stage (``mcx_dispatch_ctx``) reads the crypto context and runs the checks that
 need only the context. The check, key and template queues are RAM FIFOs
@@ -496,20 +502,30 @@ live with the same generation, otherwise the new tag starts with its
 predecessor done. A commit in the same cycle as the link is bypassed. No tag
 state is ever judged by a recycled tag number.
 
-Inbound, a tag commits when its lane is done and its predecessor is done, and
-only then is the replay window checked again and updated. Outbound, a tag is
-released to egress once its predecessor is done and its first output cell is
-written, and it commits when its lane is done. An outbound tag counts as done
-for its successor once it is released with its output fully written, once its
-egress has started sending it, or when it commits as a drop. Fully written
-packets are sent in release order. This keeps a later packet of the same SA
-from overtaking an earlier one that is still waiting for cut-through.
+A tag keeps two sticky bits, predecessor done and predecessor committed. A
+tag commits when its lane is done and its predecessor has committed, and an
+outbound network tag must also have been released. Only then is an inbound
+replay window checked again and updated. Outbound, a tag is released to egress
+once its predecessor is done and its first output cell is written. An outbound
+tag counts as done for its successor once its release is staged with its output
+fully written, once its egress has started sending it, or at its commit. Every
+other tag is done at its commit. Fully written packets are sent in release
+order. This keeps a later packet of the same SA from overtaking an earlier one
+that is still waiting for cut-through.
 
-An outbound tag keeps two sticky bits, predecessor done for release and
-predecessor committed for commit. Commit needs both, so commits follow chain
-order in both directions. A commit clears the SA's tail reference when the tail
-names the committing tag, because the generation number alone wraps while an SA
-is idle.
+The release and commit picks each choose a ready tag in one cycle and hold it
+in a stage register while they read the tag's record, then hand it on. Tags
+leave a stage in the order they entered it, so a fully written tag is done for
+its successor as soon as its release is staged, and every tag counts as
+committed for its successor as soon as its commit is staged. The successor is
+then picked two cycles after its predecessor. One SA can release and commit a
+packet every two cycles in each direction, where the 64-byte line rate needs
+one every 2.9 cycles.
+
+A new tag links behind the chain's tail while that tag is live, has the same
+generation and chain, and still owes its successor either event. An event of
+the tail in the cycle of the link is taken over by the new tag at once. The
+generation number alone is not enough, because it wraps while an SA is idle.
 
 Budgets
 -------

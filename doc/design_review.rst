@@ -47,7 +47,7 @@ failing.
    DR-23,"A packet held on its tenant's pending list is counted as looked up. SA_UPDATE swaps before the packet's lookup, and the packet uses the new key or finds no SA.",H,"A packet has passed lookup only when it hits, parks on an MSHR or is dropped at lookup. A packet on the pending list has not.","``make model``, passing"
    DR-24,"A second SA_UPDATE of one SA starts while old-version packets of the first are pinned, and the two old-version counts are mixed.",H,Commands run one at a time. SA_UPDATE frees its old-context entry when the old count reaches zero and completes after that.,"``make model``, passing"
    DR-25,"SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.",H,SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.,"``make model`` and ``top_flush_two_way`` (FLUSH with packets queued both ways), passing"
-   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, passing"
+   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, the commit proof of ``make formal`` (``a_commit_in_order``), and ``commit_random`` and ``commit_short_overtake``, which check that each SA's counter updates come in dispatch order, passing"
    DR-27,"SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.",H,A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.,"``make model``, passing"
    DR-28,Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.,H,"A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.","``make model``, passing"
 

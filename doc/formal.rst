@@ -44,7 +44,7 @@ Results
      - 4 tags, 2 SA chains, finish depth 2
      - abc bmc3
      - bounded, depth 14
-     - 0.5 min, 0.5 min
+     - 3.5 min, 0.3 min of processor time on a shared machine
 
 Each run uses one core. The lower times were measured with the machine
 otherwise idle and the upper ones with five runs in parallel.
@@ -151,7 +151,7 @@ is therefore proved whatever those records hold and however the finish queue
 drains.
 
 The checker ``mcx_commit_formal_chk`` is bound to ``mcx_commit``. It numbers
-each dispatch within its chain and counts retirements per chain.
+each dispatch within its chain and counts retirements and commits per chain.
 
 .. list-table::
    :header-rows: 1
@@ -160,21 +160,25 @@ each dispatch within its chain and counts retirements per chain.
    * - Property
      - Meaning
    * - ``a_commit_order``
-     - A tag retires, by release, by egress start or at commit, only with the
-       number its chain had retired when it was dispatched.
+     - A tag retires, when its release is staged or taken, by egress start or
+       at commit, only with the number its chain had retired when it was
+       dispatched.
    * - ``a_retire_once``
      - A tag retires at most once per dispatch.
+   * - ``a_commit_in_order``
+     - A tag is staged for its commit decision only with the number of
+       commits its chain had made when it was dispatched.
 
 The counters are 3 bits wide and wrap. That is exact because a chain holds at
 most four tags.
 
-The covers reach a retirement from each of the three sources, a later packet
+The covers reach a retirement from each of the four sources, a commit, a later packet
 done before its predecessor (``c_waits_for_predecessor``), three packets of one
 chain in flight (``c_three_in_chain``) and a retired tag dispatched again
 (``c_tag_reused``).
 
-In simulation, both properties are in ``mcx_commit_chk`` at full size, with
-32-bit counters.
+In simulation, all three properties are in ``mcx_commit_chk`` at full size,
+with 32-bit counters.
 
 What is not proved
 ------------------

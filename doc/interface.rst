@@ -504,9 +504,14 @@ keeps its place, so a drop never reorders the survivors.
 
 An outbound packet is released to egress once its predecessor on the SA is
 done and its first output cell is written. It is done for its successor when
-it is released with its output fully written, when egress starts sending it,
-or when it commits as a drop. Fully written packets are sent in release order.
-A later packet of the SA can therefore never be sent before an earlier one.
+it is chosen for release with its output fully written, when egress starts
+sending it, or when it commits. Fully written packets are sent in release
+order. A later packet of the SA can therefore never be sent before an earlier
+one.
+
+One SA can carry the line rate in each direction. Its packets are spread over
+the lanes, so several of them are encrypted or decrypted at once, and they
+leave in order behind one another.
 
 Commits of one SA, with their statistics and lifetime charges, follow arrival
 order in both directions. A packet dispatched after every earlier packet of its
@@ -1108,7 +1113,7 @@ reference model must accept both.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.
    Event ring full, Events are lost and counted. An ``EVENTS_LOST`` record comes first when there is room.
    ``EVT_CONS`` or ``CPL_CONS`` write while the engine tests for room, The order is free. The engine sees the new value at the latest one cycle later.
-   Two packets of one SA committing back to back, Committed in order in consecutive cycles. The second sees the window and the counters as updated by the first.
+   Two packets of one SA committing back to back, "Committed in order. The second sees the window and the counters as updated by the first, even when its update follows in the next cycle."
    Dispatch on an SA in the cycle in which its last packet commits or becomes done, The event is taken as having happened a cycle earlier. The new packet never waits for it.
    Replay pre-check and a commit of the same inbound SA, The pre-check sees every commit answered in an earlier cycle and none later. A replay that it misses is dropped at commit under the same ``REPLAY`` reason.
    ICV failure on a packet whose later packet has passed ICV, "The later packet waits. The failed packet is dropped under ``ICV`` without touching the window, then the later packet commits."

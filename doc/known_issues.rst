@@ -44,7 +44,6 @@ Weaknesses found in the design
    Cache, "A packet fill that waited on a failed write-back of its outbound SA still writes its sequencing and statistics fields and a lease into the blocked record.", "The record is not read again until SA_DELETE and SA_ADD, so the values are never used."
    Cache and sequencing, "A fill of a record whose flags bit 6 is set takes one cycle more, because the sequencing fill waits for the statistics fill.", "Such an SA drops every packet under ``HARD_LIFE``."
    Commit, The commit testbench does not reset in mid-traffic., Its models do not re-initialise on reset. The top-level reset test covers the unit in traffic.
-   Commit, A packet of an SA becomes a release candidate only after its predecessor's release handshake., "Found by reading, not measured. With egress paced at 100 Gb/s a tenant of short frames held up to 88 frames dispatched and not yet released, which the in-flight limit of 32 KiB bounds."
    Reset, "For one cycle after the reset port is asserted, the lanes and the cache still run on their state from before it, while every unit around them is already in reset and the ports are masked.", "Their reset passes a register at their border for timing. A lane's buffer write in that cycle is harmless, because the buffer is cleared."
    Reset, "The lane reset registers and the release register have no reset of their own, so before the reset port has been held for one clock edge the lanes and the cache can run from their power-up values.", "The reset port must be held for at least two edges, as for any synchronous reset."
    Crossbar, "The crossbar matches reads on the one-hot bank that each reader registers beside its page, and trusts it. A reader whose bank disagrees with its page is caught only by the crossbar checker in simulation.", "The bank register takes the decode off the crossbar's match path."

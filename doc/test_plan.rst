@@ -165,6 +165,19 @@ its packets are spread over every lane. The scoreboard matches each frame
 against the head of its SA's flow, so a frame out of order or a skipped or
 repeated sequence number fails the test.
 
+Every top-level run ends with one line per SA on its use of the lanes, taken
+from the lane job and result handshakes. A job is held from the cycle its lane
+takes it to the cycle its result is taken. While the SA has a job in a lane,
+the line gives the average number of its jobs held and of lanes holding them,
+the most lanes at once and the jobs each lane took. The line is for
+information only, and the verdict comes from the ports.
+
+``commit_one_sa_back_to_back`` holds the first of seven packets of one
+outbound SA in its lane until the other six are written, 40 times over, and
+checks that each of the six is released to network egress within two cycles of
+its predecessor. The commit testbench also checks in every test that the
+counter updates of each SA arrive in dispatch order.
+
 Isolation test
 --------------
 
@@ -369,8 +382,8 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``, ``top_mem_error_events``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
-   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", none
-   "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", none
+   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", ``commit_one_sa_back_to_back``
+   "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", ``commit_one_sa_back_to_back``
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``, ``top_fairness_two_way_sized``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
    "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
@@ -583,11 +596,26 @@ has run on seed 1 only.
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
    ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
-   ``top_throughput_one_sa_128``, 105, 104.97, 104.74, 100
-   ``top_throughput_one_sa_1500``, 105, 104.98, 105.00, 100
-   ``top_throughput_one_sa_9216``, 105, 104.79, 104.82, 100
-   ``top_throughput_one_sa_imix``, 105, 104.83, 104.64, 100
-   ``top_throughput_one_sa_64_out``, 100, 95.09, "no traffic", 90
+   ``top_throughput_one_sa_128``, 105, 105.04, 104.93, 100
+   ``top_throughput_one_sa_1500``, 105, 105.01, 105.00, 100
+   ``top_throughput_one_sa_9216``, 105, 104.79, 104.83, 100
+   ``top_throughput_one_sa_imix``, 105, 104.76, 104.64, 100
+   ``top_throughput_one_sa_64_out``, 100, 100.00, "no traffic", 90
+
+Each one-SA test reports its lane use. The jobs of the SA spread over the lanes
+as the table shows, because a lane takes a new job only while its queued work
+is under 64 blocks. A 9,216-byte packet therefore has a lane to itself, and
+about two of them are in the lanes at once in each direction.
+
+.. csv-table:: Lane use of the one SA, while it has a job in a lane (seed 1)
+   :header: Test, Outbound jobs on lanes, Inbound jobs on lanes, Most lanes out and in
+   :widths: 28, 24, 24, 24
+
+   ``top_throughput_one_sa_128``, 11.32 on 5.47, 9.93 on 5.30, "6, 6"
+   ``top_throughput_one_sa_1500``, 2.67 on 2.67, 2.55 on 2.55, "3, 3"
+   ``top_throughput_one_sa_9216``, 2.20 on 2.20, 2.25 on 2.25, "3, 3"
+   ``top_throughput_one_sa_imix``, 6.05 on 3.90, 4.84 on 3.71, "6, 6"
+   ``top_throughput_one_sa_64_out``, 14.14 on 5.96, "no traffic", 6
 
 Fairness tests
 --------------

@@ -72,6 +72,11 @@ are offered 105 Gb/s at once.
 | 9,216-byte frames | 103.92 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
 | IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.83 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
 | 64-byte frames, outbound only | 99.83 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
+| One SA each way, 128-byte frames | 105.04 Gb/s | 104.93 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` |
+| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` |
+| One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` |
+| One SA each way, IMIX | 104.76 Gb/s | 104.64 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` |
+| One SA, 64-byte frames, outbound only | 100.00 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` |
 | First output beat of a 1,500-byte outbound packet, idle engine | 96 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
 
 | Target | Measured | Limit | Measured by |
