@@ -28,7 +28,7 @@ failing.
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"
    DR-06,"Back-to-back dispatches on one SA run a 64-bit add, a 64-bit compare and a select in one loop, about 2.6 ns against 2.35 ns.",H,"The count is compared with the limit minus the length formed a stage earlier, so the loop is one add and a select.","``make synth-units``: ``mcx_sched`` meets 2,353 ps at the slow corner"
-   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` (four thrashers with dirty victims), passing. ``top_isolation_miss_storm_deep`` meets the isolation limits but is failing its check of one fill per storm packet, which merged misses defeat"
+   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` and ``top_isolation_miss_storm_deep`` (four thrashers with dirty victims), passing"
    DR-08,"SA_UPDATE with 40 packets queued, 2 parked on a miss and 3 in lanes swaps at dispatch, sends 42 with the new key and completes while they are inside. A delete then re-add lets a packet on the pending list use the new SA.",H,"Version stamped at lookup, old crypto fields in a four-entry old-context table, the pin count at the swap as the old count. Completion waits for the old count to reach zero.","``cmd_hitless`` and ``cache_update_drain``, passing. ``top_rekey_three_lanes``, ``top_delete_inflight`` and ``top_inbound_commands_lanes``, passing"
    DR-09,"P1 commits and frees tag 17, P3 of the same SA takes tag 17 while P2 still names 17 as predecessor, and P2 and P3 wait on each other until every tag is held.",H,"Forward links with a successor per tag, a sticky predecessor-done bit with a same-cycle bypass, and tail references with a generation number.","``make model`` pipeline model and ``commit_tag_reuse_empty_pool``, passing"
    DR-10,"Tenant 5 sends outbound packets naming tenant 9's SA, which pins the line and consumes its sequence numbers and lifetime before the drop. Forged inbound packets with a visible SPI charge and expire the SA before failing ICV.",H,"The sideband SA index is checked against the tenant's range at classification. Dispatch runs every drop check before any state change. Inbound lifetimes are charged at commit, with the overrun bound specified.","``dispatch_drops`` (no sequence number or lifetime taken by a dropped packet) and ``classify_random`` (range checked before lookup), passing"
@@ -47,7 +47,7 @@ failing.
    DR-23,"A packet held on its tenant's pending list is counted as looked up. SA_UPDATE swaps before the packet's lookup, and the packet uses the new key or finds no SA.",H,"A packet has passed lookup only when it hits, parks on an MSHR or is dropped at lookup. A packet on the pending list has not.","``make model``, passing"
    DR-24,"A second SA_UPDATE of one SA starts while old-version packets of the first are pinned, and the two old-version counts are mixed.",H,Commands run one at a time. SA_UPDATE frees its old-context entry when the old count reaches zero and completes after that.,"``make model``, passing"
    DR-25,"SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.",H,SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.,"``make model`` and ``top_flush_two_way`` (FLUSH with packets queued both ways), passing"
-   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, passing"
+   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, the commit proof of ``make formal`` (``a_commit_in_order``), and ``commit_random`` and ``commit_short_overtake``, which check that each SA's counter updates come in dispatch order, passing"
    DR-27,"SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.",H,A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.,"``make model``, passing"
    DR-28,Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.,H,"A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.","``make model``, passing"
 
@@ -72,5 +72,5 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response, and its statistics read follows the sequencing answer.","``seq_lease_error_fill``, ``seq_lease_error_renew``, ``cache_wb_after_renewal_error``, passing"
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
-   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,None
-   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,Open. Neither has a per-tenant cap or arbiter.,None
+   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,"``top_isolation_lease_stall`` and ``top_isolation_lease_end``, failing"
+   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap``, passing"

@@ -422,11 +422,29 @@ the stored value *S*, writes *S* + ``SEQ_LEASE`` back and issues no number until
 that write has its response. Numbers *S*, *S* + 1 and so on are then issued.
 SA_ADD also writes a lease before the first number is issued. Once half of a
 lease has been issued, the engine writes the old end plus ``SEQ_LEASE`` as the
-next lease. If that write has no response when the lease runs out, dispatch
-stops for every queue until the response arrives, because dispatch is in order.
-A lease end past 2^64 - 1 is stored as 0 and is never renewed. A write-back on
-eviction stores the next number to issue, so an eviction leaves no gap. Only a
-reset (whose records the epoch rule invalidates) can leave one.
+next lease. A lease end past 2^64 - 1 is stored as 0 and is never renewed. A
+write-back on eviction stores the next number to issue, so an eviction leaves
+no gap. Only a reset (whose records the epoch rule invalidates) can leave one.
+
+A lease write holds up only its own tenant, because no packet waits at
+dispatch for one:
+
+* The packets of an SA whose fill or SA_ADD lease write has no response yet
+  wait in the scheduler, beside the tenant's outbound queue, with every later
+  packet of the same SA. When the response arrives they join the end of the
+  queue in arrival order. The tenant's other SAs and every other queue go on.
+* When an outbound packet is given number *n* with *E* - *n* <= 10, where *E*
+  is the end of the acknowledged lease, while the renewal has no response yet,
+  its tenant's outbound queue is not served until the response arrives. The
+  packets already picked by then take the remaining numbers. Other tenants and
+  the tenant's inbound queue go on.
+
+An error response ends the wait as well, and the SA's packets are then dropped
+as `Memory errors`_ describes. A packet still waits at dispatch, which holds
+every queue, only when it meets its lease end with no renewal in flight. That
+happens when ``SEQ_LEASE`` is below 32, or when the lease write queue had no
+room for the renewal at every read of the SA from half the lease to its last
+ten numbers.
 
 A lease write is one beat at ``CTX_BASE`` + 1,024 x SA index + 448 with the
 strobes of bytes 56 to 63 set, which is ``seq_lease`` at record offset 504.
@@ -504,9 +522,14 @@ keeps its place, so a drop never reorders the survivors.
 
 An outbound packet is released to egress once its predecessor on the SA is
 done and its first output cell is written. It is done for its successor when
-it is released with its output fully written, when egress starts sending it,
-or when it commits as a drop. Fully written packets are sent in release order.
-A later packet of the SA can therefore never be sent before an earlier one.
+it is chosen for release with its output fully written, when egress starts
+sending it, or when it commits. Fully written packets are sent in release
+order. A later packet of the SA can therefore never be sent before an earlier
+one.
+
+One SA can carry the line rate in each direction. Its packets are spread over
+the lanes, so several of them are encrypted or decrypted at once, and they
+leave in order behind one another.
 
 Commits of one SA, with their statistics and lifetime charges, follow arrival
 order in both directions. A packet dispatched after every earlier packet of its
@@ -703,14 +726,14 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    8, 1, ``weight``, "DRR weight, 1 to 255"
    9, 1, ``default``, "0 bypass, 1 drop, 2 exception"
    10, 1, ``rate_enable``, Bit 0 enables the token bucket
-   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32"
+   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32. It also caps the overflow lines that the tenant's misses hold."
    12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
    16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
-   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each)"
+   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each), half for each direction, see `Buffer admission`_"
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
-   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count."
+   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count against it."
 
 A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
 tenant's two queues gains ``rate`` x 128 / 256 bytes once every 128 cycles, up
@@ -960,6 +983,41 @@ accesses since reset and wraps.
    9, Per-SA statistics read-modify-writes
    10, Crypto context reads
 
+Buffer admission
+----------------
+
+The buffer holds 1,024 pages of 256 bytes. Admission charges every page of a
+frame to its tenant and direction as the frame arrives, and the pages are
+returned when the packet is sent or dropped. Each tenant has a minimum
+(``buf_min``) and a quota (``buf_quota``), set by TENANT_SET, and each
+direction has a reserve (``RESERVE_OUT``, ``RESERVE_IN``).
+
+A tenant's minimum is split between its two directions. The inbound part is
+``buf_min`` / 2 rounded down and the outbound part is the rest. Neither part is
+lent to the other direction, so a backlog in one direction cannot take the pages
+that the other direction is guaranteed. The shared pool is 1,024 pages less
+every minimum and both reserves.
+
+A tenant's claim counts each of its directions as the larger of the pages it
+holds and its part of the minimum. A page for direction *d* is granted when the
+tenant holds fewer than ``buf_quota`` pages and one of these holds:
+
+* direction *d* holds fewer pages than its part of the minimum, or
+* the claim is below ``buf_quota`` and the shared pool or the reserve of
+  direction *d* has room.
+
+A page above a direction's part of the minimum is counted against the pool
+while the pool has room, and against the direction's reserve otherwise. Pages
+released above that part repay the direction's reserve first. A frame that is
+refused a page is dropped at ``tlast`` under ``BUF_FULL`` and its pages are
+released, so a 9,216-byte frame is lost if any one of its 36 pages is refused.
+
+For example, a tenant with ``buf_min`` = 9 and ``buf_quota`` = 20 has an
+inbound part of 4 pages and an outbound part of 5. While it holds 15 outbound
+pages its claim is 19, so one more outbound page can be granted from the pool
+or the reserve, and its first 4 inbound pages are granted whatever the pool
+holds.
+
 Scheduling
 ----------
 
@@ -985,6 +1043,60 @@ queue is served within 16,500 cycles.
 Over any 65,536-cycle window in which its queue stays backlogged, a tenant's
 committed bytes stay within one quantum plus 9,216 bytes of its weighted share
 of its direction.
+
+Sizing buffer minimums
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fairness bound holds only while a queue stays backlogged. Under overload
+every page above the minimums goes to whichever frame arrives first, so a
+tenant that must keep its weighted share needs a minimum large enough to hold,
+in each direction:
+
+* one DRR turn, *n* = ceil(*w* x ``DRR_QUANTUM`` / *L*) frames, which is its
+  share of a round plus the frame that ends the turn,
+* the next frame, which arrives while the turn is served,
+* its weighted share of the direction's in-flight limit, *w* / *W* x
+  ``INFLIGHT`` bytes.
+
+Here *w* is the tenant's weight, *W* the sum of the weights of the direction's
+backlogged queues, *L* the bytes a frame is charged by DRR (its length inbound,
+its length plus the ESP growth outbound) and *p* the pages a frame holds (an
+outbound apply frame includes the extra page for its ESP output). In pages the
+need of one direction is
+
+   (*n* + 1) x *p* + ceil(*w* x ``INFLIGHT`` / *W* x *p* / *L*)
+
+and ``buf_min`` must be twice the larger of the two directions' needs, because
+each direction gets half of it. The sum of every ``buf_min`` and both reserves
+must fit in 1,024 pages, or TENANT_SET fails with ``BAD_CONFIG``.
+
+The table gives the needs of the eight tenants of the fairness target with
+``DRR_QUANTUM`` = 1,024, both ``INFLIGHT`` limits at 32,768 and *W* = 30. The
+frames are tunnel-mode AES-256-GCM over IPv4, and their lengths are taken on
+the port, without FCS.
+
+.. csv-table::
+   :header: Tenant, Weight, Frame (bytes), "Outbound *L*, *p*, *n*", Outbound need, "Inbound *L*, *p*, *n*", Inbound need, ``buf_min``
+   :widths: 8 8 11 16 11 16 11 11
+
+   1, 1, "1,514", "1,570, 7, 1", 19, "1,514, 6, 1", 17, 38
+   2, 1, 590, "646, 3, 2", 15, "590, 3, 2", 15, 30
+   3, 2, 590, "646, 3, 4", 26, "590, 3, 4", 27, 54
+   4, 2, "9,212", "9,266, 37, 1", 83, "9,212, 36, 1", 81, 166
+   5, 4, "1,514", "1,570, 7, 3", 48, "1,514, 6, 3", 42, 96
+   6, 4, "9,212", "9,266, 37, 1", 92, "9,212, 36, 1", 90, 184
+   7, 8, 590, "646, 3, 13", 83, "590, 3, 14", 90, 180
+   8, 8, "1,514", "1,570, 7, 6", 88, "1,514, 6, 6", 77, 176
+
+For tenant 7 inbound, for example, one turn is ceil(8,192 / 590) = 14 frames,
+so the turn and the next frame hold 15 x 3 = 45 pages, and the in-flight share
+of 8 / 30 x 32,768 = 8,738 bytes is ceil(8,738 x 3 / 590) = 45 pages, 90 in all.
+The minimums add up to 924 pages, and with the two reserves of 32 pages the
+total is 988 of the 1,024 pages, which leaves a shared pool of 36 pages.
+
+Note that the in-flight share is an average. Just after its turn a tenant can
+hold its whole turn in flight, more than its share, and then the next frame
+needs a page from the pool or the reserve.
 
 Where requests meet
 -------------------
@@ -1013,13 +1125,14 @@ reference model must accept both.
    "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
    Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
+   "Miss into an overflow line by a tenant whose misses hold as many overflow lines as its ``mshr_cap``", "The packet waits on the tenant's pending list as if the tenant were at its MSHR cap. Its parked packets are retried only after one of those lines is freed, which happens once the packets pinning it have committed. Other tenants' misses into overflow lines go on. Lines claimed by a command's lock are not counted."
    "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap, and every later packet of that tenant, hits included, joins the list until it is empty. Hits of other tenants never wait, and their misses wait only while the same resource is short."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.
    Event ring full, Events are lost and counted. An ``EVENTS_LOST`` record comes first when there is room.
    ``EVT_CONS`` or ``CPL_CONS`` write while the engine tests for room, The order is free. The engine sees the new value at the latest one cycle later.
-   Two packets of one SA committing back to back, Committed in order in consecutive cycles. The second sees the window and the counters as updated by the first.
+   Two packets of one SA committing back to back, "Committed in order. The second sees the window and the counters as updated by the first, even when its update follows in the next cycle."
    Dispatch on an SA in the cycle in which its last packet commits or becomes done, The event is taken as having happened a cycle earlier. The new packet never waits for it.
    Replay pre-check and a commit of the same inbound SA, The pre-check sees every commit answered in an earlier cycle and none later. A replay that it misses is dropped at commit under the same ``REPLAY`` reason.
    ICV failure on a packet whose later packet has passed ICV, "The later packet waits. The failed packet is dropped under ``ICV`` without touching the window, then the later packet commits."
@@ -1032,7 +1145,10 @@ reference model must accept both.
    Register read and write in the same cycle, "The write is served first. A read also waits while a write with both its address and data is held."
    ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
    "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
-   A filled line before its lease write has a response, No sequence number is issued from the line until the response.
+   A filled line before its lease write has a response, "No sequence number is issued from the line until the response. The SA's packets wait beside their queue and join it at the response, in order. Other SAs of the tenant and other queues go on."
+   An outbound SA near its lease end with its renewal unanswered, "Its tenant's outbound queue waits for the response once a packet leaves 10 or fewer acknowledged numbers. Other queues go on."
+   "A fill's lease write answered before its packets reach the scheduler", "They join the queue at once, as after a hit."
+   "FLUSH while a fill's packets wait for its lease write", "The flush waits for the response, then drops them under ``FLUSHED`` with the rest of the queue."
 
 Unsupported
 -----------

@@ -13,6 +13,7 @@ module mcx_seq_out
     input  slot_t                                read_slot,
     output seq_t                                 read_seq,
     output seq_t                                 read_lease_end,
+    output logic                                 read_lease_pending,
     input  logic                                 take_valid,
     input  slot_t                                take_slot,
     input  seq_t                                 take_next,
@@ -31,6 +32,11 @@ module mcx_seq_out
     input  slot_t                                wb_slot,
     output seq_t                                 wb_seq,
     output logic                                 wb_expired,
+    // Lease write of a fill queued, and any lease write answered
+    output logic                                 lease_fill_valid,
+    output slot_t                                lease_fill_slot,
+    output logic                                 lease_done_valid,
+    output slot_t                                lease_done_slot,
     // Slot expired by a lease write error, and the errors for the event writer
     output logic                                 expire_valid,
     output slot_t                                expire_slot,
@@ -68,18 +74,22 @@ module mcx_seq_out
   slot_t write_2_slot;
   lease_word_t write_2_word;
   logic push_1;
+  logic push_1_fill;
 
-  logic [SLOTS-1:0] pending;
+  logic [LEASE_DEPTH-1:0] open_valid;
+  slot_t open_slot[LEASE_DEPTH];
+  logic read_open;
+  logic wb_pending;
   logic [SLOTS-1:0] failed;
 
   // Per-slot flags padded to every slot number, so a read by any number stays in range
-  logic [2**SLOT_W-1:0] pending_padded;
   logic [2**SLOT_W-1:0] failed_padded;
   logic restore_valid;
   slot_t restore_slot;
   logic failed_now;
+  logic answer_last;
   logic error_valid;
-  // Only the slot of an error is needed here
+  // Only the slot of a response is needed here
   /* verilator lint_off UNUSEDSIGNAL */
   lease_owner_t error_owner;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -157,11 +167,24 @@ module mcx_seq_out
     end
   end
 
-  assign pending_padded = (2 ** SLOT_W)'(pending);
   assign failed_padded = (2 ** SLOT_W)'(failed);
 
+  // Look up the open lease writes of the read slot and of the write-back slot
+  always_comb begin
+    read_open  = 1'b0;
+    wb_pending = 1'b0;
+    for (int e = 0; e < LEASE_DEPTH; e++) begin
+      if (open_valid[e] && open_slot[e] == read_slot_q) begin
+        read_open = 1'b1;
+      end
+      if (open_valid[e] && open_slot[e] == wb_slot) begin
+        wb_pending = 1'b1;
+      end
+    end
+  end
+
   // A renewal decided last cycle counts as in flight before its push lands
-  assign pending_now = pending_padded[read_slot_q] || (push_1 && write_1_slot == read_slot_q);
+  assign pending_now = read_open || (push_1 && write_1_slot == read_slot_q);
   assign read_seq = next_rdata;
 
   // After an error the end that memory last acknowledged stays in force
@@ -172,6 +195,13 @@ module mcx_seq_out
   assign room_left = lease_now.end_new - next_rdata;
   assign renew = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
       room_left <= SEQ_W'(half_q) && lease_room;
+  assign read_lease_pending = pending_now || renew;
+
+  // Tell dispatch which fills wait for their lease, and when a slot's last open write is answered
+  assign lease_fill_valid = push_1_fill;
+  assign lease_fill_slot = write_1_slot;
+  assign lease_done_valid = answer_last;
+  assign lease_done_slot = error_owner.slot;
 
   // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised
   assign fill_ready = rst_n && !read_q && !take_valid && lease_room && !restore_valid;
@@ -180,11 +210,13 @@ module mcx_seq_out
     if (!rst_n) begin
       write_1 <= 1'b0;
       write_2 <= 1'b0;
-      push_1  <= 1'b0;
+      push_1 <= 1'b0;
+      push_1_fill <= 1'b0;
     end else begin
       write_1 <= renew || fill_take;
       write_2 <= write_1;
-      push_1  <= renew || (fill_take && fill_outbound && !fill_expired);
+      push_1 <= renew || (fill_take && fill_outbound && !fill_expired);
+      push_1_fill <= fill_take && fill_outbound && !fill_expired;
     end
   end
 
@@ -218,7 +250,9 @@ module mcx_seq_out
       }
       ),
       .room(lease_room),
-      .pending(pending),
+      .open_valid(open_valid),
+      .open_slot(open_slot),
+      .answer_last(answer_last),
       .error_valid(error_valid),
       .error_owner(error_owner),
       .report_valid(report_valid),
@@ -268,8 +302,7 @@ module mcx_seq_out
   assign expire_slot = error_valid ? error_owner.slot : restore_slot;
 
   // A write-back waits for the slot's lease response and its last take
-  assign wb_ready = rst_n && !read_valid && !pending_padded[wb_slot] &&
-      !(take_valid && take_slot == wb_slot);
+  assign wb_ready = rst_n && !read_valid && !wb_pending && !(take_valid && take_slot == wb_slot);
   assign wb_seq = next_rdata;
 
   // The expiry flag is answered beside the number, in the cycle after the read
