@@ -244,6 +244,8 @@ netlist. The row of ``mcx_sa_cache`` was measured again on commit
 ``53e1bac``, whose cache RTL is that of ``3fcaac0``, with the default array
 limit (``make synth-units SYNTH_TOPS=mcx_sa_cache``). No row of
 ``mcx_gcm_lane`` is given, because its RTL changed after its last unit run.
+The row of ``mcx_commit`` was measured again with the default array limit once
+releases and commits of one SA were taken from the pick stage.
 
 The rows of ``mcx_parser`` and ``mcx_buf`` were measured again once the stream
 interface took the width of the ingress sideband by default. Their earlier rows
@@ -264,7 +266,7 @@ removed most of the parser.
    ``mcx_esp_hdr``, 8090, 2092, 1161, 93, ``in_ctx[3068]``, ``v6_partial[19]``, ``make synth-units``
    ``mcx_esp_frame``, 146971, 26140, 20003, 78, ``run_pointer[0]``, ``u_writer.block_sum_q[17]``, ``make synth-units``
    ``mcx_seq_replay``, 43450, 7160, 84526, 40, ``fill.seq[0]``, ``u_out.write_1_word[42]``, ``make synth-units``
-   ``mcx_commit``, 83899, 18572, 17236, 16, ``net_release.started_tag[0]``, ``succ[165][1]``, ``make synth-units``
+   ``mcx_commit``, 91828, 19245, 21682, 43, ``net_release.started_tag[7]``, ``u_tags.has_succ[148]``, ``make synth-units SYNTH_TOPS=mcx_commit``
    ``mcx_egress``, 9874, 2911, 3408, 15, ``u_packets.read_pointer[0]``, ``u_rd.used[3]``, ``make synth-units``
    ``mcx_stats``, 56569, 10742, 71096, 13, ``u_sa.u_rmw.u_ram.g_macro.read_row_q[2]``, ``u_sa.u_rmw.s2_next[127]``, ``make synth-units``
    ``mcx_event_wr``, 15999, 3494, 2272, 32, ``produced[0]``, ``produced[14]``, ``make synth-units``

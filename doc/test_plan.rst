@@ -595,7 +595,7 @@ has run on seed 1 only.
    ``top_throughput_1500``, 105, 104.97, 104.96, 100
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
-   ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
+   ``top_throughput_64_out``, 100, 99.85, "no traffic", 90
    ``top_throughput_one_sa_128``, 105, 105.04, 104.93, 100
    ``top_throughput_one_sa_1500``, 105, 105.01, 105.00, 100
    ``top_throughput_one_sa_9216``, 105, 104.79, 104.83, 100

@@ -69,9 +69,9 @@ are offered 105 Gb/s at once.
 |---|---|---|---|---|
 | 128-byte frames | 104.96 Gb/s | 104.74 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
 | 1,500-byte frames | 104.99 Gb/s | 104.99 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
-| 9,216-byte frames | 103.92 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
+| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
 | IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.83 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
-| 64-byte frames, outbound only | 99.83 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
+| 64-byte frames, outbound only | 99.85 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
 | One SA each way, 128-byte frames | 105.04 Gb/s | 104.93 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` |
 | One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` |
 | One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` |
