@@ -291,6 +291,18 @@ at its MSHR cap parks new packets on its own pending list, and while that list
 is not empty all of its new packets join it. There is one pending list per
 tenant, shared by both directions. Other tenants are not held.
 
+The MSHR cap also bounds a tenant's overflow lines. An overflow line claimed
+by a lookup is charged to its tenant until the line is freed, which happens
+once the last packet pinning it has committed. A new miss into an overflow
+line parks, as at the MSHR cap, while its tenant holds as many overflow lines
+as its MSHR cap, and the tenant's pending list is retried only below that
+count. A tenant at its occupancy cap with an MSHR cap of c therefore keeps at
+most 2c of the 32 MSHRs from having a free overflow line (c MSHRs in use and c
+lines held beside other MSHRs), and the other tenants' misses into overflow
+lines go on. A retry is not tested again at its decision, because its tenant
+was picked below the count and cannot claim another line before it. Lines
+claimed by a command's lock are not charged, because commands never park.
+
 A miss never holds up the lookups behind it. Dirty victims are written back
 through 64 write-back entries, and an entry is held from the decision that
 evicts the line until the write response. A new miss parks its packet on the
@@ -318,6 +330,20 @@ with the MSHRs. The queue holds 64, of which new misses may use 60, so misses
 run at the full MSHR rate for write latencies up to about 3,700 cycles
 (60 x 62.5 cycles, less the capture). The write-back outstanding limit is the
 number of entries, because the AXI master issues every write it is given.
+
+Complete records leave the fill buffer one at a time, in the order of their
+last beats, and each holds the record path (victim check, crypto array write,
+sequencing and statistics fields, decision) for about 25 cycles. An MSHR has at
+most one record in the buffer, so a fill waits for at most the 31 records of
+other MSHRs that completed before it (about 775 cycles), and for at most c
+records of a tenant whose MSHR cap is c (25c cycles, 200 cycles at a cap of
+8). A command's lock adds at most one more record, because commands run one at
+a time. The isolation limits are measured for tenants whose SAs stay cached,
+and their packets never use the record path. A tenant that misses as well
+sees each fill delayed by a thrasher by at most 25c cycles, which is within
+the 256-cycle latency limit for MSHR caps up to 10, so the path is first in,
+first out with no per-tenant arbiter. A record whose dirty victim has not yet
+been read by its write-back holds the path until it has.
 
 A fill read with an error response installs nothing. The line claimed for the
 miss is freed, the packets parked on the MSHR are moved as drops under
@@ -356,7 +382,8 @@ stage takes nothing, so lookups and commands wait at the cache inputs.
 
 Outbound sequence numbers are leased. A fill advances the sequence number in
 host memory by the lease and no number is issued from the line until that write
-has its response. The line writes back a new lease before the old one runs out,
+has its response. The fill still completes at once, and its packets wait in the
+scheduler (see `Scheduling and dispatch`_). The line writes back a new lease before the old one runs out,
 so a reset never reissues a number under the same key. Every record carries the
 context epoch under which it was written, and a fill that finds another epoch
 treats the record as invalid, so a window that lived only in the cache is never
@@ -426,8 +453,9 @@ Scheduling and dispatch
 -----------------------
 
 There are 128 queues, tenant by direction, kept as linked lists in a queue link
-RAM beside the descriptor RAM, together with the 32 MSHR lists and the 64
-per-tenant pending lists, so a list moves between them in one step. A link
+RAM beside the descriptor RAM, together with the 32 MSHR lists, the 64
+per-tenant pending lists and 16 hold lists, so a list moves between them in
+one step. A link
 word holds the next packet's head page and its length, so DRR knows the length
 of a new head packet without reading the descriptor RAM. Each direction has
 its own DRR pointer and current-queue state, frozen while the direction is
@@ -436,6 +464,29 @@ between the directions takes the single dispatch slot per cycle. DRR picks among
 128-bit find-first-set from the pointer, keeps a byte deficit per queue, and
 gives a queue a quantum of its weight times the base quantum. A queue whose
 token bucket is empty is not eligible.
+
+No packet waits in the decision stage for host memory. The sequencing unit
+tells the scheduler when it queues the lease write of an outbound fill or
+SA_ADD, and when any lease write of a slot is answered. ``mcx_sched_hold``
+keeps one hold per open fill lease, 16 in all, which is one per lease write
+the sequencing unit keeps in flight. An MSHR list spliced for that slot goes
+onto the hold's list instead of the tenant queue, and so does every later hit
+on the slot, which the scheduler finds by comparing the slot of each appended
+outbound packet with the open holds. When the lease is answered, the hold list
+is spliced onto the tail of the tenant's outbound queue ahead of any enqueue in
+that cycle, so the SA keeps its order and the rest of the tenant never waits
+for the fill. The MSHR itself is freed at the fill as before, so held packets
+count against no MSHR cap.
+
+A renewal is written at half the lease, so it is normally answered long before
+the lease runs out. When it is not, the decision stage arms a lease-end wait as
+it numbers a packet that leaves 10 or fewer numbers of the acknowledged lease
+while the renewal is open. The wait takes the tenant's outbound queue out of
+DRR, as an empty token bucket does, until the slot's lease response. The margin
+covers the eight packets under dispatch credits and the one picked before the
+registered arm reaches DRR, so every packet already picked is still covered.
+The decision stage keeps its old wait at the lease end only for a lease that
+is too short or a renewal the lease write queue had no room for.
 
 A retry of a pending list sends only the packet at its head back to the cache.
 The cache asks for a retry only while the tenant has room under its MSHR cap,
@@ -598,34 +649,109 @@ cached SA and no UDP encapsulation over IPv6, from the first input beat to the
 first output beat. Host ingress is driven at one beat per cycle and network
 egress never deasserts ``tready``.
 
+The planned cycles of each step stand beside those measured with
+``make test TESTS=top_latency_1500`` (seed 1). The measured step ends at the
+first cycle of the event named in the last column, counted from the first
+input beat as cycle 0.
+
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 10 10 10 10 20
 
    * - Step
-     - Cycles
-     - Total
+     - Planned
+     - Planned total
+     - Measured
+     - Measured total
+     - Measured step ends at
    * - 24 input beats, stored before classification
      - 24
      - 24
+     - 23
+     - 23
+     - Last input beat accepted
    * - Last cell write, descriptor, classify, cache hit
      - 6
      - 30
+     - 19
+     - 42
+     - Descriptor enqueued after the hit
    * - Enqueue and DRR pick
      - 4
      - 34
+     - 5
+     - 47
+     - Context read request of dispatch
    * - Dispatch (context read, sequence number, header, lane choice)
      - 6
      - 40
+     - 9
+     - 56
+     - Lane job accepted
    * - AES pipeline (keystream started at dispatch) and alignment
      - 18
      - 58
+     - 20
+     - 76
+     - First block out of the core
    * - First output cell framed and written
      - 8
      - 66
+     - 5
+     - 81
+     - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
+     - 12
+     - 93
+     - First output beat
+
+The testbench probe of ``top_latency_1500`` prints the first cycle of every
+stage below for each packet (lines ``latency probe:`` of the simulator log).
+The pass or fail check stays at the ports.
+
+.. csv-table::
+   :header: Cycle, Stage
+   :widths: 10, 90
+
+   0, First input beat accepted
+   23, Last input beat accepted
+   25, Last beat leaves the parser
+   26, Last cell written by the ingress writer
+   29, Frame chained
+   34, Parse result ready
+   35, Stored descriptor accepted by the classifier
+   37, Classified descriptor accepted
+   38, Lookup descriptor accepted by the cache
+   42, Descriptor enqueued after the cache hit
+   47, Context read request of dispatch
+   49, Context read response
+   56, Lane job accepted
+   57, Job taken by the framer and by the core
+   61, First cell request of the lane
+   63, First cell request acknowledged by the crossbar
+   65, First cell response
+   66, First block from the reader
+   68, First block offered to the core
+   75, First block taken by the core
+   76, First block out of the core
+   81, First cell written by the lane
+   85, Network release accepted
+   87, First egress cell request
+   91, First egress cell response
+   93, First output beat
+
+Most of the cycles beyond the plan are spent in the parser, which gives its
+result 11 cycles after the last beat because the frame tail passes the
+checksum tree and the length checks first, in dispatch, and in egress. The
+parser's result FIFO passes a result to its output in the cycle after it is
+written while the FIFO is empty, which took back two cycles (95 before). The
+crossbar registers every read request at its border, which can add a cycle to
+a buffer read. On this packet it costs none: the lane's first block waits 7
+cycles for its keystream at the core anyway, and the egress read still takes
+4 cycles from request to response, because the registered request meets the
+read phase of its bank.
 
 The target is 96 cycles. At the slow corner an AES round, a 128-bit
 find-first-set and half a GF(2^128) multiply must each fit in one stage of

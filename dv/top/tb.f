@@ -6,3 +6,4 @@ dv/top/tb_top_cover_pkg.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top.sv
 dv/top/tb_top_lanes.sv
+dv/top/tb_top_latency_probe.sv
