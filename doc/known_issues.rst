@@ -17,8 +17,8 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
-   ``top_fairness_two_way_sized``, "With the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages), tenant 7 (weight 8, 594-byte frames) exceeds its outbound share by 28,748 bytes (bound 17,408) and tenant 6 (weight 4, 9,216-byte frames) falls short of it by 29,234 bytes (bound 13,312) in the one window measured. Inbound stays within every bound (largest deviation 15,876 bytes, tenant 7). Admission refuses 1,100 outbound and 902 inbound frames under ``BUF_FULL``, 534 and 466 of them of tenant 7."
-   ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI."
+   ``top_fairness_two_way_sized``, "With the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages), tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 29,234 bytes (bound 13,312) and tenant 7 (weight 8, 594-byte frames) exceeds it by 28,748 bytes (bound 17,408) in the one window measured. Inbound stays within every bound (largest deviation 15,876 bytes). Admission refuses 1,100 outbound and 902 inbound frames under ``BUF_FULL``, and outbound tenants 1, 4, 5 and 6 have at times no frame inside the engine."
+   ``top_fairness_two_way_sized_long``, "The same test over four consecutive windows (``make fairness-long``, outside CI). Outbound misses in every window, by up to 159,692 bytes (tenant 6 in window 2, bound 13,312). In windows 2 and 3 network egress carries only 90.98 and 86.94 Gb/s, and every outbound tenant has at times no frame inside the engine while admission still refuses its frames (3,978 outbound frames refused in all). Inbound stays within every bound in all four windows (largest deviation 6,502 bytes), and every inbound tenant keeps frames inside throughout."
    ``top_isolation_miss_storm_deep``, "The cached tenants stay within the isolation limits (0.07 % and 73 cycles), but the check that every storm packet has its own context fill fails, with 632 fills for 778 frames. Each thrasher may hold 600 pages of waiting packets, more than its 120 SAs, so packets of one SA can wait together and share a fill, which is a merged miss and not a hit. The ports cannot tell the two apart. The test needs more SAs per thrasher than packets it can hold."
 
 Weaknesses found in the design

@@ -561,6 +561,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_one_sa_9216``, 1, passing,
    ``top_throughput_one_sa_imix``, 1, passing,
    ``top_throughput_one_sa_64_out``, 1, passing,
+   ``top_fairness_two_way_sized``, 1, known-fail, "Outbound misses in its one window: tenant 6 falls short of its share by 29,234 bytes (bound 13,312) and tenant 7 exceeds it by 28,748 (bound 17,408). Inbound stays within every bound."
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
@@ -670,3 +671,25 @@ and the fewest frames admitted and not yet sent.
    ``top_fairness_two_way`` (inbound), 102.99, "34,447 (tenant 6)", not measured, "17,408"
    ``top_fairness_two_way_held`` (outbound), 98.19, "142,243 (tenant 7)", not measured, "17,408"
    ``top_fairness_two_way_held`` (inbound), 102.73, "80,233 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (outbound), 97.90, "29,234 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (inbound), 102.84, "15,876 (tenant 7)", not measured, "17,408"
+
+``make fairness-long`` measures four consecutive windows of
+``top_fairness_two_way_sized``. It took 29 minutes in the simulator on the
+shared eight-core machine at a load average of about 75, where the one-window
+test took 13 minutes (4 minutes at a lower load). The outbound queues run dry
+from the third window on, while the inbound direction keeps its share.
+
+.. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
+   :header: Window, Outbound egress (Gb/s), Outbound largest (bytes), Inbound egress (Gb/s), Inbound largest (bytes)
+   :widths: 12, 20, 24, 20, 24
+
+   0, 97.92, "24,487 (tenant 6)", 102.85, "5,980 (tenant 4)"
+   1, 97.89, "52,384 (tenant 7)", 102.86, "3,633 (tenant 8)"
+   2, 90.98, "159,692 (tenant 6)", 102.87, "6,502 (tenant 6)"
+   3, 86.94, "54,936 (tenant 7)", 102.87, "3,250 (tenant 4)"
+
+The top-level testbench also builds in Verilator, which ``make coverage`` uses
+at ``-O0``. A build for speed at ``-O1`` compiled 9 of its 249 files in 18
+minutes on the loaded machine and was stopped, so the speed of Verilator on
+this testbench was not measured and the long run uses the simulator.
