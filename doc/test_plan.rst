@@ -20,7 +20,7 @@ with behavioral models written as plain SystemVerilog classes:
    MAC client, network ingress, "Frames at 100 Gb/s line rate or at ``+offered_gbps``, counting 24 bytes of preamble, FCS and gap per frame"
    MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
    Host DMA, host egress, "Random backpressure (``+host_stall``)"
-   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), responses out of order across IDs, random ready, every outstanding transaction dropped on reset, SLVERR or DECERR on chosen accesses (see `Memory error tests`_)"
+   Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), write responses after 2 to 30 cycles or, during the traffic of a test that sets them, after ``+mem_write_latency_min`` to ``+mem_write_latency_max`` cycles, responses out of order across IDs, random ready, every outstanding transaction dropped on reset, SLVERR or DECERR on chosen accesses (see `Memory error tests`_)"
    Command driver, AXI4-Lite and memory, "Rings, doorbells, completions, event ring and MSI"
    IPsec peer, network ingress, "ESP frames sealed by scapy with random IVs"
 
@@ -119,7 +119,11 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_mem_error_events``, "A ring of 16 records, ``EVT_COAL_COUNT`` of 4 and host ingress at 80 Gb/s. Groups of null-SA frames of tenants 3 and 4, policy drops of tenants 5 and 6 and packets of tenant 3 on a fill that fails, while memory refuses chosen event record writes after 200 cycles: one slot, one slot and its first rewrite, the same early in a burst with a refusal after 20 cycles, and two slots three apart. Then one slot is refused always while 24 null-SA events, a NOP, a STATS_READ and three packets go through, and memory takes it again.", "Each refused slot is written again within 500 cycles, once more for a refused rewrite, and holds an ``EVENTS_LOST`` record of one. Behind the first refusal of each step held for 200 cycles, at least one record was issued (three in the step of two slots). ``EVENTS_LOST`` rises by the events refused. With the slot always refused, ``EVT_PROD`` stays at it, exactly 15 records are kept behind it, ``EVENTS_LOST`` rises by the events raised less those kept, the slot is written at most once per new event, and the commands and packets complete. Once memory takes the slot, ``EVT_PROD`` covers the ring and the first record after room is an ``EVENTS_LOST`` record of every loss not yet reported."
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
-   ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24", As above
+   ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24, and 480 SAs 8 indices apart per thrasher, each used once", As above
+   ``top_isolation_overflow``, "Six tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside two more. The thrasher (tenant 7) offers 37.5 Gb/s outbound, three times its share, on 720 SAs 16 apart, each used once, with a cap of four ways, eight MSHRs and a quota of 600 pages. Tenant 8 has an occupancy cap of zero and sends 120 frames at half its share round robin over 16 outbound SAs.", "As ``top_isolation_thrash``, with one context fill per thrasher packet. Every frame of tenant 8 leaves byte for byte within 10,000 cycles of its first input beat."
+   ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share (rate 314, burst 16 KiB), so that its filled packets wait in its queue and keep their lines", As ``top_isolation_overflow``
+   ``top_isolation_lease_stall``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that sends one outbound frame for every 70 of theirs (a tenth of its share) round robin over 120 SAs 128 apart, with caps of four ways and four MSHRs. Host memory answers reads and writes after 200 to 2,000 cycles.", "As ``top_isolation_thrash``, with one context fill per packet of the eighth tenant. No number leaves at or past the lease end that host memory has acknowledged for its SA."
+   ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and the last number of an acknowledged lease leaves at least once while the renewal is unanswered."
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
    ``top_fairness_two_way_sized``, "The same, with the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
@@ -238,7 +242,51 @@ write-back of a context record during the storm. Host ingress and network ingres
 paced at the baseline rate times the phase's bytes over the cached tenants'
 bytes. ``top_isolation_miss_storm_deep`` gives each thrasher the default
 buffer quota of 600 pages instead of 24, so that far more of its packets wait
-on misses in the shared buffer.
+on misses in the shared buffer. A thrasher can then hold about 200 of its
+frames (three pages each), and two waiting packets of one SA would share a
+fill, which the ports cannot tell from a hit. Each thrasher therefore has 480
+SAs 8 indices apart and sends on each of them once, so every storm packet
+needs a fill of its own.
+
+``top_isolation_overflow`` runs six cached tenants at 12.5 Gb/s per port beside
+a thrasher at its occupancy cap of four ways and a tenant with an occupancy cap
+of zero. The thrasher uses each of its SAs once, so it misses on every packet
+and its victims are its own ways or overflow lines. Every miss of the tenant
+with a cap of zero needs an overflow line, because the specification's victim
+order leaves it no way. Its frames are checked byte for byte, and each one must
+leave within 10,000 cycles of its first input beat. That bound is the test's own
+and allows five of the longest memory latencies. It stands for a fill that
+never waits long for an overflow line. In ``top_isolation_overflow`` the
+thrasher's packets leave soon after their fills, so it holds few lines at a
+time. ``top_isolation_overflow_held`` limits the thrasher's token buckets to a third
+of its share, below the rate at which its fills complete, so its filled
+packets wait in its queue. Each of them pins a line of its
+own, and once its four ways are pinned the thrasher's misses take overflow
+lines and keep them until their packets leave.
+
+``top_isolation_lease_stall`` and ``top_isolation_lease_end`` run seven
+cached tenants at their share of 12.5 Gb/s per port, so that an eighth tenant
+has an equal share. In ``top_isolation_lease_stall`` the eighth tenant sends
+one 512-byte frame beside every 70 frames of the others, a tenth of its
+share, on 120 SAs in turn, so each SA is used at most once in the phase and
+every packet needs a context fill and the lease write that follows it. Host
+memory answers writes, and with them the lease writes, after 200 to 2,000
+cycles. In ``top_isolation_lease_end`` the eighth tenant sends
+124-byte frames on one cached outbound SA, four beside every seven frame pairs
+of the others, which is about its share. ``SEQ_LEASE`` is 64 and host memory
+answers every write after 2,000 cycles, so the SA issues the 32 numbers after
+a renewal is written in about 1,200 cycles and then runs out of its lease
+before the renewal is answered. The cached tenants issue 32 numbers in about
+4,700 cycles, so their renewals are answered in time. The testbench notes the
+end of every lease write that host memory answers with OKAY, and every outbound
+number that leaves must lie below the one last acknowledged for its SA. The
+leased SA's frames are checked by SPI, tenant, length and gapless number,
+because its frames may be refused at admission while it waits. The test fails
+unless the last number of an acknowledged lease leaves at least once while a
+lease write of the SA is unanswered, which shows that dispatch reached the
+lease end with the renewal outstanding.
+
+Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
 
 .. csv-table:: Measured isolation of the other tests (seed 1)
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
@@ -246,7 +294,9 @@ on misses in the shared buffer.
 
    ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
    ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
-   ``top_isolation_miss_storm_deep``, 0.07, 73, 778, 632, 632
+   ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
+   ``top_isolation_overflow``, 0.03, 47, 355, 469, 469
+   ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
 ------------------------
@@ -372,7 +422,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", none
    "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", none
    "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``, ``top_fairness_two_way_sized``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
-   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
+   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
@@ -548,7 +598,11 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_command_status``, 1, passing,
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
-   ``top_isolation_miss_storm_deep``, 1, known-fail, "The isolation limits hold (largest loss 0.07 %, largest p99 rise 73 cycles), but the 778 storm frames that left had only 632 context fills. With hundreds of packets of a thrasher waiting, two packets of one SA can share a fill, which the ports cannot tell from a hit."
+   ``top_isolation_miss_storm_deep``, 1, passing,
+   ``top_isolation_overflow``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 47 cycles), but frames of tenant 8 on five of its SAs leave numbered out of their arrival order (13 frames differ, each sequence number carrying a packet that arrived before or after it), and six of its frames have not left 900,000 cycles after the last input."
+   ``top_isolation_overflow_held``, 1, known-fail, "Not yet measured with the thrasher's token buckets at a third of its share."
+   ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
+   ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and it runs out of its lease 15 times with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312)."
    ``top_inbound_commands_lanes``, "1, 2", passing,
