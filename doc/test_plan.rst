@@ -761,10 +761,11 @@ and the fewest frames admitted and not yet sent.
    ``top_fairness_two_way_sized`` (inbound), 102.84, "15,876 (tenant 7)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
-``top_fairness_two_way_sized``. It took 29 minutes in the simulator on the
-shared eight-core machine at a load average of about 75, where the one-window
-test took 13 minutes (4 minutes at a lower load). The outbound queues run dry
-from the third window on, while the inbound direction keeps its share.
+``top_fairness_two_way_sized``. It took 29 minutes of wall time in the
+simulator on the shared eight-core machine at a load average of about 75. The
+one-window test took 7 to 13 minutes there, and 4 minutes of CPU time. The
+outbound queues run dry from the third window on, while the inbound direction
+keeps its share.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
    :header: Window, Outbound egress (Gb/s), Outbound largest (bytes), Inbound egress (Gb/s), Inbound largest (bytes)
