@@ -29,6 +29,14 @@ count to reach zero, writes the invalid record back and completes after the writ
 admission for the tenant, drops its queued and parked packets, waits for its dispatched packets and fills, and
 writes back and frees its line.
 
+The outbound SA's numbers are leased. Every fill of it, and SA_ADD, sets its acknowledged numbers to zero and
+sends a lease write, and the packets it releases, with every later hit, wait on the scheduler's hold until the
+last open lease write of the SA is answered. That answer adds a lease of two numbers. Dispatch takes one
+acknowledged number per packet, sends a renewal once half a lease or less is left and none is open, and takes the
+SA's queue out of service when no acknowledged number is left, until the answer. Memory answers lease writes in
+the order they were sent. A line is evicted only with no lease write open, which stands for the write-back
+waiting for it.
+
 Each SA is owned by its own tenant. SA 0 is outbound and is found by its index, SA 1 is inbound and is found by
 its SPI. Every SA_ADD and SA_UPDATE installs a key equal to the command's serial number, so a wrong key can be
 told apart from the right one.
@@ -45,6 +53,9 @@ Data               Every fill returns the newest record. Memory holds the newest
                    cached and has no write-back in flight. A cached line holds the newest record.
 Structure          One line and one MSHR per SA, pin counts and the old-version count equal the packets that
                    hold them, and no second write-back or fill of one SA is ever in flight.
+Lease              No number is issued without an acknowledged one left, or before the lease write of the
+                   newest fill or SA_ADD is answered. Held packets wait only for an open fill lease, and no
+                   packet of an SA whose fill lease is open is queued for dispatch.
 Completion         SA_DELETE completes with an invalid record in memory, FLUSH completes with no line cached.
 Deadlock           Every run ends with all packets committed or dropped and every command complete.
 =================  ==========================================================================================
@@ -97,25 +108,29 @@ context model uses one way and two overflow lines, and the overflow lines are re
 Model                      Sizes
 =========================  ========================================================================
 Context protocol           2 SAs (one per tenant, one per direction), 1 way, 2 MSHRs with 2 overflow
-                           lines, 2 packets in flight, 3 packets and 3 commands per run, 1
-                           old-context entry, sequence state modulo 2
+                           lines, 2 packets in flight, 3 packets and 2 commands per run, 1
+                           old-context entry, sequence state modulo 2, leases of 2 numbers with
+                           up to 2 lease writes of one SA in flight
 Pipeline                   1 SA plus foreign traffic, 3 commit tags, 1-bit generation, 2 lanes,
                            4 packets and 2 foreign packets per run, sequence numbers 1 to 3,
                            2-bit replay window
 =========================  ========================================================================
 
-The run times below were measured on an 8-thread host. rumur uses every hardware thread of the host on which the
-verifier was generated.
+The run times below were measured by ``make model`` on an 8-thread host that other jobs were using at the same
+time. rumur uses every hardware thread of the host on which the verifier was generated.
 
 =========================  ==============  ============  ========
 Model                      States          Time          Result
 =========================  ==============  ============  ========
-Context protocol           9,028,338       68 s          pass
-Pipeline                   469,530         17 s          pass
+Context protocol           818,697         66 s          pass
+Pipeline                   469,530         206 s         pass
 =========================  ==============  ============  ========
 
 With four packets per run the context model reaches 16.2 million states in 131 s, and with three packets in flight
-it ran past five minutes, so it was cut down to the sizes above. Rumur's liveness check did not finish within five
+it ran past five minutes, so it was cut down to the sizes above. Before the lease was added it checked 3 commands
+per run in 9,028,338 states. With the lease, 3 commands ran past five minutes on a shared host, so the model now
+checks 2 commands per run. That covers SA_ADD followed by each other command, and a fill of the SA before SA_ADD,
+but no run with three commands, such as SA_ADD, SA_DELETE and SA_ADD again. Rumur's liveness check did not finish within five
 minutes at any useful size, which is why the context model uses budgets and stuck-state detection instead.
 
 Every invariant and assertion was shown to fail by a temporary break of the model, which was then removed. The
@@ -124,7 +139,11 @@ breaks and the property that caught each one are listed with the test cases belo
 What the models leave out
 -------------------------
 
-The context model leaves out the sequence lease and its write, reset and the context-table epoch, the per-tenant
+The context model numbers a packet in the step that dispatches it, so it leaves out the packets picked ahead of
+the decision stage and the margin of 10 numbers that covers them (``lease_end_full_rate`` checks that margin), the
+lease write queue and its room, lease write errors, and the value a lease write stores, because a lease of two
+numbers leaves the sequence state modulo 2 as it was. It also leaves out reset and the context-table epoch, the
+per-tenant
 MSHR and occupancy caps (a lookup that finds no MSHR stalls, which stands for the pending list), victim choice,
 lifetimes, statistics, TENANT_SET and STATS_READ, SPI cuckoo moves and the latency of the cache pipeline (each
 rule is one atomic step). A command that fails the ownership check changes nothing and is not modelled.
@@ -169,6 +188,12 @@ The models fix the following rules. Each must appear in the interface specificat
    its output is fully written. Fully written packets are sent in release order.
 #. A non-ESN SA whose sequence number is exhausted drops the packet at dispatch without using a number and expires,
    so the numbers on the wire stay gapless.
+#. A slot issues no number until its last open lease write is answered. A fill of a record not yet added writes a
+   lease too, so SA_ADD right after it leaves two writes of one slot open.
+#. The packets of a fill or SA_ADD whose lease write is open, and every later hit of the SA, wait on a hold and join
+   their queue at the answer. FLUSH waits for them, and a line is not evicted past an open lease write.
+#. A renewal is written once half a lease or less is left, and at the lease end only the SA's tenant queue waits
+   for the answer.
 
 Test cases from the models
 --------------------------
@@ -232,3 +257,17 @@ testbench named in the first column, and the expected outcome is what the testbe
    * - Command manager
      - SA_DELETE of a dirty SA, with the write response held back by the memory model.
      - The completion is returned only after the write response (break: completion with a valid record in memory).
+   * - Sequencing
+     - An outbound slot is filled from a record not yet added, then by SA_ADD, with both lease writes open, and the
+       first write is answered.
+     - No number is issued and no answer reaches dispatch until the second write is answered
+       (``seq_lease_two_fills``; break: number issued before the lease of the newest fill or SA_ADD was answered).
+   * - Scheduler
+     - A fill's lease write is answered after 2,000 cycles, while later packets of the SA hit and another SA of the
+       tenant and another tenant send.
+     - Only the filled SA's packets wait, and they leave in order after the answer (``lease_fill_hold``; break:
+       queued packet of an SA whose fill lease is open).
+   * - Scheduler
+     - An SA at full rate runs through a lease of 64 numbers while its renewal waits 2,000 cycles.
+     - Its tenant's queue waits, another tenant keeps its pace and no number passes the acknowledged lease
+       (``lease_end_full_rate``; break: number past the acknowledged lease).

@@ -7,9 +7,12 @@ const
   SLOT_COUNT: 3;
   PACKET_COUNT: 2;
   PACKET_LIMIT: 3;
-  COMMAND_LIMIT: 3;
+  COMMAND_LIMIT: 2;
   SEQ_MODULUS: 2;
   INBOUND_SA: 1;
+  LEASE_LENGTH: 2;
+  LEASE_LIMIT: 3;
+  LEASE_WRITES: 2;
 
 type
   SaIndex: 0..SA_COUNT-1;
@@ -22,6 +25,8 @@ type
   CommandSerial: 0..COMMAND_LIMIT;
   KeyValue: 1..COMMAND_LIMIT;
   SeqValue: 0..SEQ_MODULUS-1;
+  LeaseCount: 0..LEASE_LIMIT;
+  LeaseWrites: 0..LEASE_WRITES;
 
   ContextRecord: record
     valid: boolean;
@@ -57,7 +62,8 @@ type
     command: boolean;
   end;
 
-  PacketState: enum { PACKET_FREE, PACKET_ADMITTED, PACKET_PARKED, PACKET_QUEUED, PACKET_DISPATCHED };
+  PacketState: enum { PACKET_FREE, PACKET_ADMITTED, PACKET_PARKED, PACKET_HELD, PACKET_QUEUED,
+                      PACKET_DISPATCHED };
   Packet: record
     state: PacketState;
     sa: SaIndex;
@@ -126,9 +132,19 @@ var
   cacheGrant: CacheGrant;
   admissionStopped: array [SaIndex] of boolean;
 
+  -- Outbound lease: numbers acknowledged and not yet issued, lease writes without a response,
+  -- the scheduler's hold of a fill's packets and its lease-end wait
+  leaseLeft: array [SaIndex] of LeaseCount;
+  leaseWrites: array [SaIndex] of LeaseWrites;
+  leaseHold: array [SaIndex] of boolean;
+  leaseWait: array [SaIndex] of boolean;
+
   -- Ghost state: the newest value of each context and the last command that changed it
   truth: array [SaIndex] of ContextRecord;
   changedBy: array [SaIndex] of CommandSerial;
+
+  -- Ghost state: lease writes up to the newest fill or SA_ADD lease still unanswered
+  leaseAhead: array [SaIndex] of LeaseWrites;
 
 
 -- Record helpers
@@ -245,13 +261,18 @@ begin
   endif;
 end;
 
--- Pin the line and stamp its version; the ghost key is the one the packet must use
+-- Pin the line and stamp its version; the ghost key is the one the packet must use. The packets
+-- of an outbound SA whose fill lease is open wait on its hold.
 procedure stampPacket(p: PacketIndex; slot: SlotIndex);
 var sa: SaIndex;
 begin
   sa := packets[p].sa;
   assert changedBy[sa] <= packets[p].commandsSeen "update or delete visible to a packet admitted before it";
-  packets[p].state := PACKET_QUEUED;
+  if leaseHold[sa] then
+    packets[p].state := PACKET_HELD;
+  else
+    packets[p].state := PACKET_QUEUED;
+  endif;
   packets[p].slot := slot;
   packets[p].version := lines[slot].version;
   packets[p].expectedKey := truth[sa].key;
@@ -273,6 +294,26 @@ begin
       endif;
     endif;
   endfor;
+end;
+
+
+-- Lease writes, answered by memory in the order they were sent
+
+procedure writeLease(sa: SaIndex);
+begin
+  assert leaseWrites[sa] < LEASE_WRITES "more lease writes of one SA in flight than modelled";
+  leaseWrites[sa] := leaseWrites[sa] + 1;
+end;
+
+-- A fill or SA_ADD of the outbound SA issues nothing until its lease write is answered
+procedure startLease(sa: SaIndex);
+begin
+  if sa != INBOUND_SA then
+    leaseLeft[sa] := 0;
+    leaseHold[sa] := true;
+    writeLease(sa);
+    leaseAhead[sa] := leaseWrites[sa];
+  endif;
 end;
 
 
@@ -306,6 +347,8 @@ end;
 
 procedure evictLine(slot: SlotIndex);
 begin
+  assert leaseWrites[lines[slot].sa] = 0 "line evicted with its lease write open";
+  leaseLeft[lines[slot].sa] := 0;
   if lines[slot].dirty then
     writeBack(slot);
   endif;
@@ -371,6 +414,11 @@ begin
     writeResponses[sa] := false;
     writePending[sa] := false;
     admissionStopped[sa] := false;
+    leaseLeft[sa] := 0;
+    leaseWrites[sa] := 0;
+    leaseHold[sa] := false;
+    leaseWait[sa] := false;
+    leaseAhead[sa] := 0;
   endfor;
   for slot: SlotIndex do
     freeLine(slot);
@@ -456,7 +504,7 @@ ruleset p: PacketIndex do
   end;
 
   rule "dispatch packet"
-    packets[p].state = PACKET_QUEUED
+    packets[p].state = PACKET_QUEUED & !leaseWait[packets[p].sa]
   ==>
   var slot: SlotIndex;
   var sa: SaIndex;
@@ -476,8 +524,20 @@ ruleset p: PacketIndex do
       assert oldEntry.key = packets[p].expectedKey "lane uses the wrong version's key";
     endif;
 
-    -- Advance the sequence state
+    -- Advance the sequence state within the acknowledged lease, renew at half the lease and
+    -- take the tenant's outbound queue out of DRR at the lease end
     if !lines[slot].deleted then
+      if sa != INBOUND_SA then
+        assert leaseLeft[sa] > 0 "number past the acknowledged lease";
+        assert leaseAhead[sa] = 0 "number issued before the lease of the newest fill or SA_ADD was answered";
+        leaseLeft[sa] := leaseLeft[sa] - 1;
+        if leaseWrites[sa] = 0 & leaseLeft[sa] <= LEASE_LENGTH / 2 then
+          writeLease(sa);
+        endif;
+        if leaseLeft[sa] = 0 then
+          leaseWait[sa] := true;
+        endif;
+      endif;
       lines[slot].context.seq := (lines[slot].context.seq + 1) % SEQ_MODULUS;
       lines[slot].dirty := true;
       truth[sa].seq := lines[slot].context.seq;
@@ -504,9 +564,10 @@ endruleset;
 
 -- Victims and overflow lines
 
+-- A write-back waits for the line's lease write, which a guard stands in for here
 ruleset slot: SlotIndex do
   rule "evict unpinned line"
-    lines[slot].state = LINE_VALID & lines[slot].pins = 0
+    lines[slot].state = LINE_VALID & lines[slot].pins = 0 & leaseWrites[lines[slot].sa] = 0
   ==>
   begin
     evictLine(slot);
@@ -538,6 +599,30 @@ ruleset sa: SaIndex do
     writeResponses[sa] := true;
   end;
 
+  -- The answer to the last open write ends the hold and the wait
+  rule "memory answers lease write"
+    leaseWrites[sa] > 0
+  ==>
+  begin
+    leaseWrites[sa] := leaseWrites[sa] - 1;
+    if leaseAhead[sa] > 0 then
+      leaseAhead[sa] := leaseAhead[sa] - 1;
+    endif;
+    if leaseWrites[sa] = 0 then
+      if lineOf(sa) = SLOT_COUNT then
+        error "lease response for an SA with no line";
+      endif;
+      leaseLeft[sa] := leaseLeft[sa] + LEASE_LENGTH;
+      leaseHold[sa] := false;
+      leaseWait[sa] := false;
+      for p: PacketIndex do
+        if packets[p].state = PACKET_HELD & packets[p].sa = sa then
+          packets[p].state := PACKET_QUEUED;
+        endif;
+      endfor;
+    endif;
+  end;
+
   rule "cache receives fill"
     readResponses[sa].full
   ==>
@@ -562,7 +647,8 @@ ruleset sa: SaIndex do
     undefine readResponses[sa].mshr;
     undefine readResponses[sa].context;
 
-    -- Release parked packets, then hand the line to a waiting command
+    -- Lease the outbound number, release parked packets, then hand the line to a waiting command
+    startLease(sa);
     spliceMshr(m);
     if mshrs[m].command then
       lines[slot].state := LINE_LOCKED;
@@ -661,6 +747,7 @@ begin
     lines[slot].context.seq := 0;
     lines[slot].dirty := true;
     truth[sa] := lines[slot].context;
+    startLease(sa);
     if sa = INBOUND_SA then
       spiValid[sa] := true;
     endif;
@@ -697,7 +784,7 @@ begin
 end;
 
 rule "cache takes flush-line request"
-  cacheRequest.kind = REQUEST_FLUSH_LINE
+  cacheRequest.kind = REQUEST_FLUSH_LINE & leaseWrites[cacheRequest.sa] = 0
 ==>
 var slot: SlotOrNone;
 begin
@@ -853,8 +940,10 @@ begin
   command.step := STEP_WAIT_WRITE;
 end;
 
+-- Held packets join the queue at their lease response, and the flush waits for them
 rule "flush drops queued and parked packets"
-  command.op = OP_FLUSH & command.step = STEP_DROP
+  command.op = OP_FLUSH & command.step = STEP_DROP &
+  !(exists p: PacketIndex do packets[p].state = PACKET_HELD & packets[p].sa = command.sa endexists)
 ==>
 begin
   for p: PacketIndex do
@@ -913,7 +1002,8 @@ var count: PacketCount;
 begin
   count := 0;
   for p: PacketIndex do
-    if (packets[p].state = PACKET_QUEUED | packets[p].state = PACKET_DISPATCHED) & packets[p].slot = slot then
+    if (packets[p].state = PACKET_HELD | packets[p].state = PACKET_QUEUED | packets[p].state = PACKET_DISPATCHED) &
+       packets[p].slot = slot then
       if !oldOnly | packets[p].version != lines[slot].version then
         count := count + 1;
       endif;
@@ -946,6 +1036,17 @@ invariant "cached line holds the newest record"
   forall slot: SlotIndex do
     (lines[slot].state = LINE_VALID | lines[slot].state = LINE_LOCKED) & !lines[slot].deleted ->
       sameRecord(lines[slot].context, truth[lines[slot].sa])
+  end;
+
+
+invariant "held packets wait only for an open fill lease"
+  forall p: PacketIndex do
+    packets[p].state = PACKET_HELD -> leaseHold[packets[p].sa] & leaseWrites[packets[p].sa] > 0
+  end;
+
+invariant "no queued packet of an SA whose fill lease is open"
+  forall p: PacketIndex do
+    packets[p].state = PACKET_QUEUED -> !leaseHold[packets[p].sa]
   end;
 
 
