@@ -199,13 +199,26 @@ own pages. This is safe because output cell *k* is completed only after input
 cell *k* has been read. Outbound output trails input by the header growth, and
 inbound output is taken from later input.
 
-Admission charges pages. Each tenant has a guaranteed minimum and a quota, and
-each direction has a reserve. A page is granted when the tenant stays within
-its quota and either stays within its minimum, finds room in the shared pool,
-or finds room in the direction's reserve. The shared pool is the buffer less
-all minimums, both reserves and the pages in use above minimums. A packet that
-cannot get a page is dropped at ``tlast`` and its pages are released. A packet
-waiting on a cache miss holds only pages charged to its own tenant.
+Admission charges pages to a tenant and direction. Each tenant has a
+guaranteed minimum and a quota, and each direction has a reserve. The minimum is
+split in two halves, the inbound half rounded down, and each direction's half
+is kept for that direction only, so an outbound backlog never takes the pages
+that the tenant's inbound frames need to stay backlogged, and the reverse. A
+page is granted when the tenant stays within its quota and either its direction
+stays within its half, or the tenant's claim (each direction counted as the
+larger of its pages and its half) stays below the quota and the shared pool or
+the direction's reserve has room. The claim test keeps the other direction's
+unused half inside the quota. The shared pool is the buffer less all minimums,
+both reserves and the pages in use above the halves. A packet that cannot get a
+page is dropped at ``tlast`` and its pages are released. A packet waiting on a
+cache miss holds only pages charged to its own tenant.
+
+Admission keeps the pages of every tenant and direction, the minimum halves and
+one running count of the pages above the halves. A grant, a release and a
+TENANT_SET can land in one cycle, so the count is updated from the change of
+each tenant and direction that they touch, each counted once. Every term is a
+compare and a subtract on 11 bits, with no sum over the tenants on the grant
+path.
 
 Crossbar
 --------
@@ -278,6 +291,18 @@ at its MSHR cap parks new packets on its own pending list, and while that list
 is not empty all of its new packets join it. There is one pending list per
 tenant, shared by both directions. Other tenants are not held.
 
+The MSHR cap also bounds a tenant's overflow lines. An overflow line claimed
+by a lookup is charged to its tenant until the line is freed, which happens
+once the last packet pinning it has committed. A new miss into an overflow
+line parks, as at the MSHR cap, while its tenant holds as many overflow lines
+as its MSHR cap, and the tenant's pending list is retried only below that
+count. A tenant at its occupancy cap with an MSHR cap of c therefore keeps at
+most 2c of the 32 MSHRs from having a free overflow line (c MSHRs in use and c
+lines held beside other MSHRs), and the other tenants' misses into overflow
+lines go on. A retry is not tested again at its decision, because its tenant
+was picked below the count and cannot claim another line before it. Lines
+claimed by a command's lock are not charged, because commands never park.
+
 A miss never holds up the lookups behind it. Dirty victims are written back
 through 64 write-back entries, and an entry is held from the decision that
 evicts the line until the write response. A new miss parks its packet on the
@@ -305,6 +330,20 @@ with the MSHRs. The queue holds 64, of which new misses may use 60, so misses
 run at the full MSHR rate for write latencies up to about 3,700 cycles
 (60 x 62.5 cycles, less the capture). The write-back outstanding limit is the
 number of entries, because the AXI master issues every write it is given.
+
+Complete records leave the fill buffer one at a time, in the order of their
+last beats, and each holds the record path (victim check, crypto array write,
+sequencing and statistics fields, decision) for about 25 cycles. An MSHR has at
+most one record in the buffer, so a fill waits for at most the 31 records of
+other MSHRs that completed before it (about 775 cycles), and for at most c
+records of a tenant whose MSHR cap is c (25c cycles, 200 cycles at a cap of
+8). A command's lock adds at most one more record, because commands run one at
+a time. The isolation limits are measured for tenants whose SAs stay cached,
+and their packets never use the record path. A tenant that misses as well
+sees each fill delayed by a thrasher by at most 25c cycles, which is within
+the 256-cycle latency limit for MSHR caps up to 10, so the path is first in,
+first out with no per-tenant arbiter. A record whose dirty victim has not yet
+been read by its write-back holds the path until it has.
 
 A fill read with an error response installs nothing. The line claimed for the
 miss is freed, the packets parked on the MSHR are moved as drops under
@@ -466,6 +505,12 @@ earlier, so the back-to-back loop on one SA is one add and a select. A lane
 takes a new packet only while its queued work is under about 64 blocks, so
 packets wait in the scheduler queues where DRR orders them.
 
+Each packet goes to the lane with the least queued work. A job counts as
+queued on its lane from the lane choice until the lane counts it itself, which
+happens when the lane's input register passes the job on. Two packets chosen a
+few cycles apart therefore never both find the same lane empty, and the
+packets of one SA spread over the lanes while commit restores their order.
+
 Dispatch is built from blocks that can each be laid out on their own. The context
 stage (``mcx_dispatch_ctx``) reads the crypto context and runs the checks that
 need only the context. The check, key and template queues are RAM FIFOs
@@ -508,20 +553,30 @@ live with the same generation, otherwise the new tag starts with its
 predecessor done. A commit in the same cycle as the link is bypassed. No tag
 state is ever judged by a recycled tag number.
 
-Inbound, a tag commits when its lane is done and its predecessor is done, and
-only then is the replay window checked again and updated. Outbound, a tag is
-released to egress once its predecessor is done and its first output cell is
-written, and it commits when its lane is done. An outbound tag counts as done
-for its successor once it is released with its output fully written, once its
-egress has started sending it, or when it commits as a drop. Fully written
-packets are sent in release order. This keeps a later packet of the same SA
-from overtaking an earlier one that is still waiting for cut-through.
+A tag keeps two sticky bits, predecessor done and predecessor committed. A
+tag commits when its lane is done and its predecessor has committed, and an
+outbound network tag must also have been released. Only then is an inbound
+replay window checked again and updated. Outbound, a tag is released to egress
+once its predecessor is done and its first output cell is written. An outbound
+tag counts as done for its successor once its release is staged with its output
+fully written, once its egress has started sending it, or at its commit. Every
+other tag is done at its commit. Fully written packets are sent in release
+order. This keeps a later packet of the same SA from overtaking an earlier one
+that is still waiting for cut-through.
 
-An outbound tag keeps two sticky bits, predecessor done for release and
-predecessor committed for commit. Commit needs both, so commits follow chain
-order in both directions. A commit clears the SA's tail reference when the tail
-names the committing tag, because the generation number alone wraps while an SA
-is idle.
+The release and commit picks each choose a ready tag in one cycle and hold it
+in a stage register while they read the tag's record, then hand it on. Tags
+leave a stage in the order they entered it, so a fully written tag is done for
+its successor as soon as its release is staged, and every tag counts as
+committed for its successor as soon as its commit is staged. The successor is
+then picked two cycles after its predecessor. One SA can release and commit a
+packet every two cycles in each direction, where the 64-byte line rate needs
+one every 2.9 cycles.
+
+A new tag links behind the chain's tail while that tag is live, has the same
+generation and chain, and still owes its successor either event. An event of
+the tail in the cycle of the link is taken over by the new tag at once. The
+generation number alone is not enough, because it wraps while an SA is idle.
 
 Budgets
 -------
@@ -594,34 +649,109 @@ cached SA and no UDP encapsulation over IPv6, from the first input beat to the
 first output beat. Host ingress is driven at one beat per cycle and network
 egress never deasserts ``tready``.
 
+The planned cycles of each step stand beside those measured with
+``make test TESTS=top_latency_1500`` (seed 1). The measured step ends at the
+first cycle of the event named in the last column, counted from the first
+input beat as cycle 0.
+
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 40 10 10 10 10 20
 
    * - Step
-     - Cycles
-     - Total
+     - Planned
+     - Planned total
+     - Measured
+     - Measured total
+     - Measured step ends at
    * - 24 input beats, stored before classification
      - 24
      - 24
+     - 23
+     - 23
+     - Last input beat accepted
    * - Last cell write, descriptor, classify, cache hit
      - 6
      - 30
+     - 19
+     - 42
+     - Descriptor enqueued after the hit
    * - Enqueue and DRR pick
      - 4
      - 34
+     - 5
+     - 47
+     - Context read request of dispatch
    * - Dispatch (context read, sequence number, header, lane choice)
      - 6
      - 40
+     - 9
+     - 56
+     - Lane job accepted
    * - AES pipeline (keystream started at dispatch) and alignment
      - 18
      - 58
+     - 20
+     - 76
+     - First block out of the core
    * - First output cell framed and written
      - 8
      - 66
+     - 5
+     - 81
+     - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
+     - 12
+     - 93
+     - First output beat
+
+The testbench probe of ``top_latency_1500`` prints the first cycle of every
+stage below for each packet (lines ``latency probe:`` of the simulator log).
+The pass or fail check stays at the ports.
+
+.. csv-table::
+   :header: Cycle, Stage
+   :widths: 10, 90
+
+   0, First input beat accepted
+   23, Last input beat accepted
+   25, Last beat leaves the parser
+   26, Last cell written by the ingress writer
+   29, Frame chained
+   34, Parse result ready
+   35, Stored descriptor accepted by the classifier
+   37, Classified descriptor accepted
+   38, Lookup descriptor accepted by the cache
+   42, Descriptor enqueued after the cache hit
+   47, Context read request of dispatch
+   49, Context read response
+   56, Lane job accepted
+   57, Job taken by the framer and by the core
+   61, First cell request of the lane
+   63, First cell request acknowledged by the crossbar
+   65, First cell response
+   66, First block from the reader
+   68, First block offered to the core
+   75, First block taken by the core
+   76, First block out of the core
+   81, First cell written by the lane
+   85, Network release accepted
+   87, First egress cell request
+   91, First egress cell response
+   93, First output beat
+
+Most of the cycles beyond the plan are spent in the parser, which gives its
+result 11 cycles after the last beat because the frame tail passes the
+checksum tree and the length checks first, in dispatch, and in egress. The
+parser's result FIFO passes a result to its output in the cycle after it is
+written while the FIFO is empty, which took back two cycles (95 before). The
+crossbar registers every read request at its border, which can add a cycle to
+a buffer read. On this packet it costs none: the lane's first block waits 7
+cycles for its keystream at the core anyway, and the egress read still takes
+4 cycles from request to response, because the registered request meets the
+read phase of its bank.
 
 The target is 96 cycles. At the slow corner an AES round, a 128-bit
 find-first-set and half a GF(2^128) multiply must each fit in one stage of

@@ -47,7 +47,7 @@ failing.
    DR-23,"A packet held on its tenant's pending list is counted as looked up. SA_UPDATE swaps before the packet's lookup, and the packet uses the new key or finds no SA.",H,"A packet has passed lookup only when it hits, parks on an MSHR or is dropped at lookup. A packet on the pending list has not.","``make model``, passing"
    DR-24,"A second SA_UPDATE of one SA starts while old-version packets of the first are pinned, and the two old-version counts are mixed.",H,Commands run one at a time. SA_UPDATE frees its old-context entry when the old count reaches zero and completes after that.,"``make model``, passing"
    DR-25,"SA_DELETE of a dirty SA completes before the write response of the invalid record, and the driver re-adds the index while memory still holds the valid record. FLUSH frees a line whose fill is still in flight.",H,SA_DELETE completes after the write response. FLUSH waits for the tenant's fills in flight and completes after its write responses.,"``make model`` and ``top_flush_two_way`` (FLUSH with packets queued both ways), passing"
-   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, passing"
+   DR-26,"Outbound P1 starts cut-through on an idle egress and P2 of the same SA finishes its lane first. P2 commits before P1, so statistics and page release run out of order.",H,An outbound tag holds predecessor done (for release) and predecessor committed (for commit). Commit needs both.,"``make model``, the commit proof of ``make formal`` (``a_commit_in_order``), and ``commit_random`` and ``commit_short_overtake``, which check that each SA's counter updates come in dispatch order, passing"
    DR-27,"SA A commits its last packet on tag T. Tag T is reused by SA B until its generation wraps, and A's next packet is linked behind B's tag.",H,A commit clears the SA's tail reference when the tail names the committing tag. The generation compare alone is not enough.,"``make model``, passing"
    DR-28,Outbound P1 starts on egress in the cycle in which P2 of the same SA is linked behind it. P2 never sees P1's done event and the SA hangs.,H,"A tag records that it is done. A dispatch that links behind a done tag starts with its predecessor done, and a done event in the link cycle is bypassed.","``make model``, passing"
 
@@ -73,4 +73,4 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
    DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue. On that design ``make test TESTS=top_isolation_lease_stall`` measured a largest loss of 7.52 % and a p99 rise of 2,691 cycles, and ``make test TESTS=top_isolation_lease_end`` 10.22 % and 3,366 cycles.",H,"A filled outbound SA's packets, and later hits on it, wait on a hold list beside their queue until the SA's last open lease write is answered. A packet numbered within 10 of the acknowledged lease end while the renewal is open takes only its tenant's outbound queue out of DRR until the answer. The stage still waits when no renewal is in flight (``doc/known_issues.rst``).","``lease_fill_hold``, ``lease_end_full_rate``, ``seq_lease_two_fills``, passing. ``make test TESTS=top_isolation_lease_stall`` passes (0.44 %, 4 cycles). ``make test TESTS=top_isolation_lease_end`` is within both limits (0.05 %, 94 cycles) but fails its own check that the SA used up a lease with the renewal open."
-   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,Open. Neither has a per-tenant cap or arbiter.,None
+   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap``, passing"

@@ -44,7 +44,7 @@ Results
      - 4 tags, 2 SA chains, finish depth 2
      - abc bmc3
      - bounded, depth 14
-     - 0.5 min, 0.5 min
+     - 3.5 min, 0.3 min of processor time on a shared machine
 
 Each run uses one core. The lower times were measured with the machine
 otherwise idle and the upper ones with five runs in parallel.
@@ -79,15 +79,32 @@ numbers.
        lowered the quota below its use, until the use falls back within it.
    * - ``a_total_is_sum``
      - A tenant's total equals the sum of its two directions.
+   * - ``a_half_never_denied``
+     - A request is refused only if its direction holds its half of the
+       minimum or the tenant is at its quota.
+   * - ``a_grant_within_claim``
+     - A page above a direction's half is granted only while the tenant's
+       claim (each direction counted as the larger of its pages and its half)
+       is below the quota.
+   * - ``a_claim_within_quota``
+     - No tenant's claim exceeds its quota, except after a configuration,
+       until the claim falls back within it. A backlog in one direction
+       therefore always leaves the other direction's half inside the quota.
+   * - ``a_above_min_exact``
+     - The running count of pages above the halves, which sizes the shared
+       pool, equals the sum over every tenant and direction.
 
-``a_free_counted``, ``a_fresh_in_range`` and ``a_prefetch_in_range`` are
-helpers that make the induction close. They state that the free count is the
-sum of unused, listed and prefetched pages, and that neither the fresh counter
-nor the prefetch FIFO passes its size.
+``a_free_counted``, ``a_fresh_in_range``, ``a_prefetch_in_range``,
+``a_part_is_half_out`` and ``a_part_is_half_in`` are helpers that make the
+induction close. They state that the free count is the sum of unused, listed
+and prefetched pages, that neither the fresh counter nor the prefetch FIFO
+passes its size, and that the registered halves match the minimum.
 
 The covers reach a full buffer (``c_all_charged``, step 18), a page recycled
 through the list (``c_recycled``, step 17), a request refused at quota
-(``c_at_quota``) and a tenant at its quota (``c_full_quota``).
+(``c_at_quota``), a tenant at its quota (``c_full_quota``) and an inbound page
+granted within the half while the outbound pages above their half have taken
+the rest of the quota (``c_half_kept``).
 
 In simulation, ``a_pages_conserved`` is in ``mcx_buf_chk`` and the quota
 properties are in ``mcx_buf_admission_chk``.
@@ -151,7 +168,7 @@ is therefore proved whatever those records hold and however the finish queue
 drains.
 
 The checker ``mcx_commit_formal_chk`` is bound to ``mcx_commit``. It numbers
-each dispatch within its chain and counts retirements per chain.
+each dispatch within its chain and counts retirements and commits per chain.
 
 .. list-table::
    :header-rows: 1
@@ -160,21 +177,25 @@ each dispatch within its chain and counts retirements per chain.
    * - Property
      - Meaning
    * - ``a_commit_order``
-     - A tag retires, by release, by egress start or at commit, only with the
-       number its chain had retired when it was dispatched.
+     - A tag retires, when its release is staged or taken, by egress start or
+       at commit, only with the number its chain had retired when it was
+       dispatched.
    * - ``a_retire_once``
      - A tag retires at most once per dispatch.
+   * - ``a_commit_in_order``
+     - A tag is staged for its commit decision only with the number of
+       commits its chain had made when it was dispatched.
 
 The counters are 3 bits wide and wrap. That is exact because a chain holds at
 most four tags.
 
-The covers reach a retirement from each of the three sources, a later packet
+The covers reach a retirement from each of the four sources, a commit, a later packet
 done before its predecessor (``c_waits_for_predecessor``), three packets of one
 chain in flight (``c_three_in_chain``) and a retired tag dispatched again
 (``c_tag_reused``).
 
-In simulation, both properties are in ``mcx_commit_chk`` at full size, with
-32-bit counters.
+In simulation, all three properties are in ``mcx_commit_chk`` at full size,
+with 32-bit counters.
 
 What is not proved
 ------------------

@@ -60,15 +60,46 @@ watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
 
 ``make test`` starts the longest runs first, in the order of the expected
 seconds in ``dv/expected_seconds.txt``, so that no long top-level test starts
-late in the stage. A test that the table leaves out is taken as 120 s at the
-top level and 3 s in a unit. Each result line gives the number of runs done
-and the elapsed time, and once a minute the runner names the runs still going.
+late in the stage. The table gives the CPU seconds of the longest seed of each
+top-level test, which is about what a run takes on a core of its own. A test
+that the table leaves out is taken as 120 s at the top level and 3 s in a
+unit. Each result line gives the number of runs done, the elapsed time and the
+wall and CPU seconds of the run, and once a minute the runner names the runs
+still going. When the runner is stopped, it kills the runs still going.
+
 A run that takes more than 900 s of wall time (``TEST_TIMEOUT``) is stopped
 and fails, even when the test is marked ``known-fail``. The option word
-``timeout=N`` gives one test a limit of its own. The fairness tests and
-``top_isolation_miss_storm_deep`` have 2,400 s, because they simulate one or
-two windows of 65,536 cycles at full load in both directions and took up to
-22 minutes on a loaded eight-core machine.
+``timeout=N`` gives one test a limit of its own. A limit must be at least
+three times the test's expected seconds, because a loaded machine slows every
+run, and the runner names each test that breaks this rule when it starts. The
+fairness tests and ``top_isolation_miss_storm_deep`` have 2,400 s, because
+they simulate one or two windows of 65,536 cycles at full load in both
+directions and took up to 22 minutes on a loaded eight-core machine.
+
+``make ci`` runs the CI stages side by side where one does not need the
+result of another, and prints a table of their start and wall times, then the
+closing line of ``make test`` (``N passed, N failed``) last. It exits non-zero
+when any stage fails or when the test stage gives no closing line. ``JOBS``
+sets the number of cores, which is every core by default.
+
+=====================  ==================================================  ============================  ===================
+Stage                  Target                                              Starts                        Jobs
+=====================  ==================================================  ============================  ===================
+test                   ``make test``                                       at once                       every core
+coverage-lines         ``make coverage-lines``                             at once                       half of the cores
+formal                 ``make formal``                                     at once                       one for each proof
+lint                   ``make lint``                                       at once                       half of the cores
+elab                   ``make elab``                                       at once                       one
+mutants                ``make mutants-ci MUTANTS_BASELINE=build/test``     when test ends                every core
+coverage-report        ``make coverage-report``                            when test and                 one
+                                                                           coverage-lines end
+=====================  ==================================================  ============================  ===================
+
+Every top-level test runs once in the simulator, and its cover points come
+from that run (see `Cover points`_). The two tests of ``COVERAGE_TOP_TESTS``
+run once more, in Verilator, for line coverage. The mutants start after the
+tests because the passing runs of ``make test`` stand for their fault-free
+baseline, so no test runs again for it.
 
 Every run starts the state of ``dut`` from random two-state values drawn from
 the seed, so an unknown value never reaches an engine output and the
@@ -93,6 +124,11 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
    ``top_throughput_imix``, "1,200 packets each way in the simple IMIX (frames of 64, 594 and 1,518 bytes in the ratio 7:4:1, shuffled in blocks of 12). Inbound frames carry the same inner packets sealed by the peer.", As above
    ``top_throughput_64_out``, "3,000 outbound frames of 64 bytes, offered at 100 Gb/s, with no inbound traffic", "Outbound rate at least 90 Gb/s"
+   ``top_throughput_one_sa_128``, "As ``top_throughput_128``, with one tenant whose single outbound and single inbound SA carry every frame", "As ``top_throughput_128``, and every frame of the SA in order with gapless numbers"
+   ``top_throughput_one_sa_1500``, "As ``top_throughput_1500`` on one SA each way", As above
+   ``top_throughput_one_sa_9216``, "As ``top_throughput_9216`` on one SA each way", As above
+   ``top_throughput_one_sa_imix``, "As ``top_throughput_imix`` on one SA each way", As above
+   ``top_throughput_one_sa_64_out``, "As ``top_throughput_64_out`` on one outbound SA", "Outbound rate at least 90 Gb/s, frames in order with gapless numbers"
    ``top_fairness_weights``, "Eight tenants with weights 1, 1, 2, 2, 4, 4, 8 and 8 and one cached AES-256-GCM tunnel SA each, ``DRR_QUANTUM`` of 1,024, no rate limit. Outbound frames offered at 150 Gb/s in total, in proportion to the weights, with no egress backpressure.", "In each of two 65,536-cycle windows, every tenant's bytes on network egress are within its weight x ``DRR_QUANTUM`` + 9,216 bytes of its weighted share of the bytes that left"
    ``top_fairness_weights_paced``, "The same, with network egress drained at 100 Gb/s as a MAC would", As above
    ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
@@ -115,10 +151,13 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24, and 480 SAs 8 indices apart per thrasher, each used once", As above
+   ``top_isolation_overflow``, "Six tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside two more. The thrasher (tenant 7) offers 37.5 Gb/s outbound, three times its share, on 720 SAs 16 apart, each used once, with a cap of four ways, eight MSHRs and a quota of 600 pages. Tenant 8 has an occupancy cap of zero and sends 120 frames at half its share round robin over 16 outbound SAs.", "As ``top_isolation_thrash``, with one context fill per thrasher packet. Every frame of tenant 8 leaves byte for byte within 10,000 cycles of its first input beat."
+   ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share (rate 314, burst 16 KiB), so that its filled packets wait in its queue and keep their lines", As ``top_isolation_overflow``
    ``top_isolation_lease_stall``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that sends one outbound frame for every 70 of theirs (a tenth of its share) round robin over 120 SAs 128 apart, with caps of four ways and four MSHRs. Host memory answers reads and writes after 200 to 2,000 cycles.", "As ``top_isolation_thrash``, with one context fill per packet of the eighth tenant. No number leaves at or past the lease end that host memory has acknowledged for its SA."
    ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and the last number of an acknowledged lease leaves at least once while the renewal is unanswered."
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
+   ``top_fairness_two_way_sized``, "The same, with the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
    ``top_flush_two_way``, "A tenant whose token buckets (rate 1, burst 0) let one packet per direction leave while five more wait in each queue, then FLUSH, TENANT_SET without a rate limit and more packets on both SAs. A second tenant sends throughout.", "The waiting packets are ``FLUSHED`` in the tenant and SA counters, numbers and windows carry on after the flush, and the other tenant is untouched"
    ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
@@ -155,6 +194,25 @@ the engine carries at least 100 Gb/s in each direction at once, and a slower
 engine shows its own rate. The 64-byte test offers line rate against its target
 of 90 Gb/s.
 
+The ``top_throughput_one_sa`` tests send the same frames through one tenant
+with one SA in each direction, so that a single SA carries the whole rate and
+its packets are spread over every lane. The scoreboard matches each frame
+against the head of its SA's flow, so a frame out of order or a skipped or
+repeated sequence number fails the test.
+
+Every top-level run ends with one line per SA on its use of the lanes, taken
+from the lane job and result handshakes. A job is held from the cycle its lane
+takes it to the cycle its result is taken. While the SA has a job in a lane,
+the line gives the average number of its jobs held and of lanes holding them,
+the most lanes at once and the jobs each lane took. The line is for
+information only, and the verdict comes from the ports.
+
+``commit_one_sa_back_to_back`` holds the first of seven packets of one
+outbound SA in its lane until the other six are written, 40 times over, and
+checks that each of the six is released to network egress within two cycles of
+its predecessor. The commit testbench also checks in every test that the
+counter updates of each SA arrive in dispatch order.
+
 Isolation test
 --------------
 
@@ -190,17 +248,17 @@ offered to the first output beat.
    :header: Tenant, Direction, Baseline (Gb/s), Thrashing (Gb/s), Loss (%), Baseline p99 (cycles), Thrashing p99 (cycles), Rise (cycles)
    :widths: 10, 12, 13, 13, 10, 14, 14, 14
 
-   1, out, 15.82, 15.81, 0.06, 118, 155, 37
-   1, in, 12.80, 12.79, 0.06, 164, 174, 10
-   2, out, 15.82, 15.88, -0.39, 118, 158, 40
-   2, in, 12.80, 12.85, -0.39, 171, 172, 1
-   3, out, 15.89, 15.88, 0.06, 118, 155, 37
-   3, in, 12.80, 12.85, -0.39, 164, 187, 23
-   4, out, 15.89, 15.88, 0.06, 118, 153, 35
-   4, in, 12.80, 12.79, 0.06, 165, 172, 7
+   1, out, 15.82, 15.81, 0.06, 124, 156, 32
+   1, in, 12.80, 12.79, 0.06, 167, 174, 7
+   2, out, 15.82, 15.81, 0.06, 121, 156, 35
+   2, in, 12.80, 12.79, 0.06, 167, 176, 9
+   3, out, 15.89, 15.88, 0.06, 122, 157, 35
+   3, in, 12.80, 12.85, -0.39, 174, 174, 0
+   4, out, 15.82, 15.88, -0.39, 122, 160, 38
+   4, in, 12.80, 12.79, 0.06, 167, 174, 7
 
 The limits are a loss of 2 % and a rise of 256 cycles. The thrasher carried
-116 of its 960 frames, each with a context fill of its own. A negative loss
+106 of its 960 frames, each with a context fill of its own. A negative loss
 means that a frame more ended inside the window. Inbound rates are lower
 because the inbound frames are shorter.
 
@@ -234,6 +292,22 @@ fill, which the ports cannot tell from a hit. Each thrasher therefore has 480
 SAs 8 indices apart and sends on each of them once, so every storm packet
 needs a fill of its own.
 
+``top_isolation_overflow`` runs six cached tenants at 12.5 Gb/s per port beside
+a thrasher at its occupancy cap of four ways and a tenant with an occupancy cap
+of zero. The thrasher uses each of its SAs once, so it misses on every packet
+and its victims are its own ways or overflow lines. Every miss of the tenant
+with a cap of zero needs an overflow line, because the specification's victim
+order leaves it no way. Its frames are checked byte for byte, and each one must
+leave within 10,000 cycles of its first input beat. That bound is the test's own
+and allows five of the longest memory latencies. It stands for a fill that
+never waits long for an overflow line. In ``top_isolation_overflow`` the
+thrasher's packets leave soon after their fills, so it holds few lines at a
+time. ``top_isolation_overflow_held`` limits the thrasher's token buckets to a third
+of its share, below the rate at which its fills complete, so its filled
+packets wait in its queue. Each of them pins a line of its
+own, and once its four ways are pinned the thrasher's misses take overflow
+lines and keep them until their packets leave.
+
 ``top_isolation_lease_stall`` and ``top_isolation_lease_end`` run seven
 cached tenants at their share of 12.5 Gb/s per port, so that an eighth tenant
 has an equal share. In ``top_isolation_lease_stall`` the eighth tenant sends
@@ -254,17 +328,19 @@ leased SA's frames are checked by SPI, tenant, length and gapless number,
 because its frames may be refused at admission while it waits. The test fails
 unless the last number of an acknowledged lease leaves at least once while a
 lease write of the SA is unanswered, which shows that dispatch reached the
-lease end with the renewal outstanding. Because a number leaves after it is
-issued, the lease check can miss a number issued past the lease whose renewal
-was answered before the packet left.
+lease end with the renewal outstanding.
+
+Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
 
 .. csv-table:: Measured isolation of the other tests (seed 1)
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
    :widths: 30, 14, 16, 14, 12, 14
 
-   ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
-   ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
-   ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
+   ``top_isolation_thrash_in``, 0.00, 8, 110, 110, 110
+   ``top_isolation_miss_storm``, 0.07, 66, 524, 524, 524
+   ``top_isolation_miss_storm_deep``, 0.07, 62, 662, 662, 662
+   ``top_isolation_overflow``, 0.03, 52, 367, 487, 487
+   ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
 ------------------------
@@ -387,10 +463,10 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
    "Memory errors on command fetches, completions, events and MSIs", "``top_mem_error_command``, ``top_mem_error_writes``, ``top_mem_error_events``", "``cmd_mem_errors``, ``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_rewrite``, ``evt_fail_two``, ``evt_fail_stuck``, ``evt_fail_ring_full``, ``evt_fail_msi``, ``evt_fail_all``, ``axi_master_errors``, ``axi_regs``"
-   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``", none
-   "90 % of line rate for 64-byte outbound frames", ``top_throughput_64_out``, none
-   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
-   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``"
+   "100 Gb/s each way for 128 to 9,216 bytes and IMIX", "``top_throughput_128``, ``top_throughput_1500``, ``top_throughput_9216``, ``top_throughput_imix``, and the same on one SA each way (``top_throughput_one_sa_128``, ``top_throughput_one_sa_1500``, ``top_throughput_one_sa_9216``, ``top_throughput_one_sa_imix``)", ``commit_one_sa_back_to_back``
+   "90 % of line rate for 64-byte outbound frames", "``top_throughput_64_out``, ``top_throughput_one_sa_64_out``", ``commit_one_sa_back_to_back``
+   "Weighted fairness within one quantum plus 9,216 bytes", "``top_fairness_weights``, ``top_fairness_weights_paced``, ``top_fairness_two_way``, ``top_fairness_two_way_held``, ``top_fairness_two_way_sized``", "``drr_weights_eight``, ``drr_progress_bound``, ``drr_two_way_congested``, ``drr_two_way_alternate``, ``drr_esp_growth``, ``drr_debt_carry``"
+   "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``, ``cache_overflow_cap``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
@@ -568,6 +644,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, passing,
+   ``top_isolation_overflow``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 47 cycles), but frames of tenant 8 on five of its SAs leave numbered out of their arrival order (13 frames differ, each sequence number carrying a packet that arrived before or after it), and six of its frames have not left 900,000 cycles after the last input."
+   ``top_isolation_overflow_held``, 1, known-fail, "Not yet measured with the thrasher's token buckets at a third of its share."
    ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
    ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and it runs out of its lease 15 times with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
@@ -577,6 +655,11 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_parser_edges``, "1, 2", passing,
    ``top_buf_full_in``, "1, 2", passing,
    ``top_reset_open_frames``, "1, 2", passing,
+   ``top_throughput_one_sa_128``, 1, passing,
+   ``top_throughput_one_sa_1500``, 1, passing,
+   ``top_throughput_one_sa_9216``, 1, passing,
+   ``top_throughput_one_sa_imix``, 1, passing,
+   ``top_throughput_one_sa_64_out``, 1, passing,
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
@@ -586,8 +669,9 @@ the run writes its cover points to ``cover.txt`` in its folder under
 ``build/test``. ``make coverage`` merges those of every seed of every test that
 is not marked ``known-fail``, so in ``make ci`` the top-level tests run once.
 A run that is missing, or older than its file list, testbench folder or test
-list, is run again by ``make coverage`` itself. A run that failed, or that
-passed without its cover output, fails ``make coverage``. Each throughput test
+list, is run again by ``make coverage`` itself, and fails
+``make coverage-report``, which runs nothing. A run that failed, or that
+passed without its cover output, fails both. Each throughput test
 has run on seed 1 only.
 
 .. csv-table:: Measured throughput (seed 1)
@@ -599,6 +683,26 @@ has run on seed 1 only.
    ``top_throughput_9216``, 105, 104.79, 104.82, 100
    ``top_throughput_imix``, 105, 104.64, 104.91, 100
    ``top_throughput_64_out``, 100, 99.86, "no traffic", 90
+   ``top_throughput_one_sa_128``, 105, 105.04, 104.93, 100
+   ``top_throughput_one_sa_1500``, 105, 105.01, 105.00, 100
+   ``top_throughput_one_sa_9216``, 105, 104.79, 104.83, 100
+   ``top_throughput_one_sa_imix``, 105, 104.76, 104.64, 100
+   ``top_throughput_one_sa_64_out``, 100, 100.00, "no traffic", 90
+
+Each one-SA test reports its lane use. The jobs of the SA spread over the lanes
+as the table shows, because a lane takes a new job only while its queued work
+is under 64 blocks. A 9,216-byte packet therefore has a lane to itself, and
+about two of them are in the lanes at once in each direction.
+
+.. csv-table:: Lane use of the one SA, while it has a job in a lane (seed 1)
+   :header: Test, Outbound jobs on lanes, Inbound jobs on lanes, Most lanes out and in
+   :widths: 28, 24, 24, 24
+
+   ``top_throughput_one_sa_128``, 11.32 on 5.47, 9.93 on 5.30, "6, 6"
+   ``top_throughput_one_sa_1500``, 2.67 on 2.67, 2.55 on 2.55, "3, 3"
+   ``top_throughput_one_sa_9216``, 2.20 on 2.20, 2.25 on 2.25, "3, 3"
+   ``top_throughput_one_sa_imix``, 6.05 on 3.90, 4.84 on 3.71, "6, 6"
+   ``top_throughput_one_sa_64_out``, 14.14 on 5.96, "no traffic", 6
 
 Fairness tests
 --------------
@@ -651,6 +755,25 @@ the bound only while a queue stays backlogged, so
 lets more of their frames in, and checks DRR itself. It fails too: the
 tenants of 9,216-byte frames, whose queues still empty at times, take far more
 than their share, and the backlogged tenants of weight 8 far less.
+
+``top_fairness_two_way_sized`` sets each tenant's ``buf_min`` by the sizing
+rule of the interface specification (section *Sizing buffer minimums*), 988
+pages with both reserves. The generator computes the minimums from the rule and
+stops if they do not fit the buffer. It offers frames for the lead and every
+window measured, one window in ``make test`` and four consecutive windows in
+``make fairness-long``, which runs ``top_fairness_two_way_sized_long`` from
+``dv/top/long.list``.
+
+In this test the testbench finds the fate of every frame at the egress ports.
+Outbound, it decrypts bytes 48 to 63 of the ESP payload of each egress frame
+with the keystream block of its SA and sequence number, which the generator
+computes with the ``cryptography`` package. Inbound, it reads the same bytes
+of the decrypted packet. The frame is matched to the next input frame of its SA
+with those bytes, and the frames of the SA passed over were refused. The
+refusals found must equal the direction's ``BUF_FULL`` counter, and each
+tenant's frames taken less its refusals must equal its packets sent in
+``STATS_READ``. The log then gives, per window and tenant, the frames refused
+and the fewest frames admitted and not yet sent.
 
 .. csv-table:: Measured fairness (seed 1, quantum 1,024 bytes)
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
