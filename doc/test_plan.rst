@@ -472,7 +472,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
    "Blocked SAs after a failed write-back", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``", none
    "Memory errors on lease writes", "``top_mem_error_lease``, ``top_mem_error_lease_evict``", "``seq_lease_error_fill``, ``seq_lease_error_renew``"
-   "No packet waits at dispatch for a lease write", "``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``lease_fill_hold``, ``lease_end_full_rate``, ``seq_lease_two_fills``"
+   "No packet waits at dispatch for a lease write", "``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``lease_fill_hold``, ``lease_end_full_rate``, ``lease_hold_empty_splice``, ``seq_lease_two_fills``"
    "First-beat latency of 96 cycles", ``top_latency_1500``, none
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),

@@ -1636,6 +1636,35 @@ module tb;
     if (gap_max > 100) fail("dispatch stopped for tenant 5");
   endtask
 
+  // A command's MSHR splices no packets while a fill of the slot its list last held waits for its
+  // lease. The held packets still join their own tenant's queue, not the command's tenant's, whose
+  // token bucket never lets a packet out.
+  task automatic test_lease_hold_empty_splice();
+    packet_t p;
+    lease_model = 1'b1;
+    lease_latency = 400;
+    set_tenant(3, 1, 0, 0);
+    set_tenant(4, 1, 0, 0);
+    set_tenant(9, 1, 1, 0);
+
+    // MSHR 5 last held a packet of slot 6
+    void'(new_packet(p, 4, DIR_OUT, 200, ACTION_BYPASS, 6));
+    enqueue(p, LIST_MSHR, 5);
+    list_move(LIST_OP_SPLICE_MSHR, 5, 4, DIR_OUT);
+    wait_drained(2000);
+
+    // Slot 6 is filled again for tenant 3 and held, then the empty MSHR 5 splices for tenant 9
+    for (int k = 0; k < 3; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 300, ACTION_APPLY, 6));
+      enqueue(p, LIST_MSHR, 2);
+    end
+    fill_lease(6, 3);
+    list_move(LIST_OP_SPLICE_MSHR, 2, 3, DIR_OUT);
+    list_move(LIST_OP_SPLICE_MSHR, 5, 9, DIR_OUT);
+    wait_drained(3000);
+    if (handed_slot[6] != 4) fail($sformatf("%0d of 4 packets of slot 6 left", handed_slot[6]));
+  endtask
+
   // Lease ends under full rate with a lease of 64 numbers and 2,000 cycles per lease write: the
   // SA waits for each renewal while another tenant keeps its pace
   task automatic test_lease_end_full_rate();
@@ -1906,6 +1935,7 @@ module tb;
       "lease_wait": test_lease_wait();
       "lease_fill_hold": test_lease_fill_hold();
       "lease_end_full_rate": test_lease_end_full_rate();
+      "lease_hold_empty_splice": test_lease_hold_empty_splice();
       "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
       "dispatch_out_length": test_dispatch_out_length();

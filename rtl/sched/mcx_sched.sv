@@ -122,11 +122,13 @@ module mcx_sched
     end
   end
 
-  // An outbound fill whose lease write is open goes onto its hold list
+  // An outbound fill whose lease write is open goes onto its hold list. The slot of an empty
+  // MSHR list is stale, so such a splice, which moves nothing, never names a hold.
   assign mshr_splice = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid &&
       !release_valid;
   assign splice_slot = mshr_slot[list_op.mshr];
-  assign splice_to_hold = list_op.dir == DIR_OUT && splice_held;
+  assign splice_to_hold = list_op.dir == DIR_OUT && splice_held &&
+      nonempty[list_t'(MSHR_BASE)+list_t'(list_op.mshr)];
   assign splice_valid = mshr_splice || release_valid;
   assign retry_start = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
   assign splice_mark.drop = list_op.drop;
