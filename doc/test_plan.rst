@@ -284,6 +284,7 @@ Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
    ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
    ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
    ``top_isolation_overflow``, 0.03, 47, 355, 469, 469
+   ``top_isolation_overflow_held``, 0.03, 39, 243, 345, 345
    ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
@@ -588,7 +589,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, passing,
    ``top_isolation_overflow``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 47 cycles), but frames of tenant 8 on five of its SAs leave numbered out of their arrival order (13 frames differ, each sequence number carrying a packet that arrived before or after it), and six of its frames have not left 900,000 cycles after the last input."
-   ``top_isolation_overflow_held``, 1, known-fail, "Not yet measured with the thrasher's token buckets at a third of its share."
+   ``top_isolation_overflow_held``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 39 cycles), but frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames have not left 900,000 cycles after the last input)."
    ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
    ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and it runs out of its lease 15 times with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."

@@ -1508,6 +1508,7 @@ module tb_top;
   bit mem_background_fast;
   bit mem_background_done;
 
+  // Trace and pace the memory error steps
   task automatic mem_error_setup();
     memory.trace = $test$plusargs("mem_trace");
     void'($value$plusargs("background_gap=%d", mem_gap));

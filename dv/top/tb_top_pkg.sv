@@ -751,8 +751,8 @@ package tb_top_pkg;
       int shown;
       shown = 0;
       foreach (queues[key])
-        foreach (queues[key][i])
-          if (shown++ < limit) $display("  waiting on %s: frame %0d", key, queues[key][i].number);
+        for (int i = 0; i < queues[key].size() && shown < limit; i++, shown++)
+          $display("  waiting on %s: frame %0d", key, queues[key][i].number);
     endfunction
 
     function void report_pending();
