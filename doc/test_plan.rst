@@ -428,7 +428,9 @@ wrong and zero inbound checksums), DR-07 (``top_isolation_thrash``,
 DR-15 (``top_fairness_two_way``), DR-17 (``top_reset_mid_traffic`` and
 ``top_reset_open_frames`` reset inside frames, ``top_mixed`` truncates frames
 with ``sof``), DR-25 (``top_flush_two_way``), DR-34 (``top_mem_error_writeback``
-and ``top_mem_error_delete_wb``) and DR-35 (``top_mem_error_lease_evict``).
+and ``top_mem_error_delete_wb``), DR-35 (``top_mem_error_lease_evict``), DR-39
+(``top_isolation_lease_stall`` and ``top_isolation_lease_end``) and DR-40
+(``top_isolation_overflow`` and ``top_isolation_overflow_held``).
 
 Cover points
 ------------
