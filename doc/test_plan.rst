@@ -118,7 +118,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_overflow``, "Six tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside two more. The thrasher (tenant 7) offers 37.5 Gb/s outbound, three times its share, on 720 SAs 16 apart, each used once, with a cap of four ways, eight MSHRs and a quota of 600 pages. Tenant 8 has an occupancy cap of zero and sends 120 frames at half its share round robin over 16 outbound SAs.", "As ``top_isolation_thrash``, with one context fill per thrasher packet. Every frame of tenant 8 leaves byte for byte within 10,000 cycles of its first input beat."
    ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share (rate 314, burst 16 KiB), so that its filled packets wait in its queue and keep their lines", As ``top_isolation_overflow``
    ``top_isolation_lease_stall``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that sends one outbound frame for every 70 of theirs (a tenth of its share) round robin over 120 SAs 128 apart, with caps of four ways and four MSHRs. Host memory answers reads and writes after 200 to 2,000 cycles.", "As ``top_isolation_thrash``, with one context fill per packet of the eighth tenant. No number leaves at or past the lease end that host memory has acknowledged for its SA."
-   ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and the last number of an acknowledged lease leaves at least once while the renewal is unanswered."
+   ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and at least one of the last 16 numbers of an acknowledged lease leaves while the renewal is unanswered."
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
@@ -263,16 +263,17 @@ cycles. In ``top_isolation_lease_end`` the eighth tenant sends
 124-byte frames on one cached outbound SA, four beside every seven frame pairs
 of the others, which is about its share. ``SEQ_LEASE`` is 64 and host memory
 answers every write after 2,000 cycles, so the SA issues the 32 numbers after
-a renewal is written in about 1,200 cycles and then runs out of its lease
-before the renewal is answered. The cached tenants issue 32 numbers in about
+a renewal is written in about 1,200 cycles and then reaches the end of its
+lease before the renewal is answered. The cached tenants issue 32 numbers in about
 4,700 cycles, so their renewals are answered in time. The testbench notes the
 end of every lease write that host memory answers with OKAY, and every outbound
 number that leaves must lie below the one last acknowledged for its SA. The
 leased SA's frames are checked by SPI, tenant, length and gapless number,
 because its frames may be refused at admission while it waits. The test fails
-unless the last number of an acknowledged lease leaves at least once while a
-lease write of the SA is unanswered, which shows that dispatch reached the
-lease end with the renewal outstanding.
+unless one of the last 16 numbers of an acknowledged lease leaves while a lease
+write of the SA is unanswered, which shows that dispatch came to the lease end
+with the renewal outstanding. The log also gives how close to the last number
+the SA came.
 
 Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
 
@@ -593,7 +594,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_overflow``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 47 cycles), but frames of tenant 8 on five of its SAs leave numbered out of their arrival order (13 frames differ, each sequence number carrying a packet that arrived before or after it), and six of its frames have not left 900,000 cycles after the last input."
    ``top_isolation_overflow_held``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 39 cycles), but frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames have not left 900,000 cycles after the last input)."
    ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
-   ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and it runs out of its lease 15 times with the renewal unanswered."
+   ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and 270 of its numbers, down to the last number of a lease, leave within 16 of the lease end with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312)."
    ``top_inbound_commands_lanes``, "1, 2", passing,

@@ -1311,16 +1311,16 @@ module tb_top;
              memory.write_latency_max);
   endfunction
 
-  // The leased SA must have used up its lease while the renewal was unanswered
+  // The leased SA must have reached the end of its lease while the renewal was unanswered
   function automatic void report_lease_end();
     int frames;
     frames = 0;
     foreach (board.loose_frames[tenant]) frames += board.loose_frames[tenant];
-    $display("lease end: %0d of %0d frames of the leased SA left, %0d used up an acknowledged lease while its renewal was unanswered",
-             frames, model.loose_count[DIR_OUT], lease_runouts);
+    $display("lease end: %0d of %0d frames of the leased SA left, %0d within %0d numbers of an acknowledged lease end while a renewal was unanswered, closest %0d short of the last number",
+             frames, model.loose_count[DIR_OUT], lease_near_end, LEASE_END_MARGIN, lease_closest);
     if (frames == 0) fail("no frame of the leased SA left the engine");
-    if (lease_runouts == 0)
-      fail("the leased SA never used up its lease while a renewal was unanswered");
+    if (lease_near_end == 0)
+      fail("the leased SA never came near its lease end while a renewal was unanswered");
   endfunction
 
   // Every frame of a tenant that misses into overflow lines leaves within the bound

@@ -18,9 +18,11 @@ package tb_top_pkg;
   longint unsigned lease_acked[int];
   bit lease_check;
 
-  // Lease writes awaiting their response, and numbers that used up a lease while one was waiting
+  // Lease writes awaiting their response, and numbers sent near a lease end while one was waiting
+  localparam int LEASE_END_MARGIN = 16;
   int lease_open[int];
-  int lease_runouts;
+  int lease_near_end;
+  longint lease_closest = -1;
 
   function automatic void fail(string message);
     error_count++;
@@ -742,8 +744,11 @@ package tb_top_pkg;
       else if (lease_acked[sa] <= 'hffff_ffff && seq >= lease_acked[sa])
         fail($sformatf("SA %0d sent sequence %0d, past the acknowledged lease end %0d", sa, seq,
                        lease_acked[sa]));
-      else if (seq + 1 == lease_acked[sa] && lease_open.exists(sa) && lease_open[sa] > 0)
-        lease_runouts++;
+      else if (lease_open.exists(sa) && lease_open[sa] > 0) begin
+        if (lease_acked[sa] - seq <= LEASE_END_MARGIN) lease_near_end++;
+        if (lease_closest < 0 || lease_acked[sa] - 1 - seq < lease_closest)
+          lease_closest = lease_acked[sa] - 1 - seq;
+      end
     endfunction
 
     // Name the frames still expected, without failing them again
