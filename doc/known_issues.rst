@@ -16,8 +16,7 @@ Top-level tests that do not pass
 
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_isolation_lease_stall``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant that sends at a tenth of its share, each packet on an SA that is not cached, with host memory answering reads and writes after 200 to 2,000 cycles. The cached tenants lose up to 7.52 % of their rate (limit 2 %) and their p99 latency rises by up to 2,691 cycles (limit 256). The eighth tenant carried 24 frames with 24 context fills. The first packet of each filled SA waits at dispatch for its lease write, which holds every queue (see the scheduler's weakness below)."
-   ``top_isolation_overflow``, "Six cached tenants at 12.5 Gb/s each way beside a thrasher at its occupancy cap of four ways that misses on every packet, and beside tenant 8 with an occupancy cap of zero that sends 120 frames on 16 outbound SAs. Frames of tenant 8 on SAs 896, 897, 902, 907 and 909 leave numbered out of their arrival order. For example, on SA 897 the frame numbered 5 carries the packet that arrived sixth and the one numbered 6 the packet that arrived fifth (13 frames differ from the scapy results, first at the outer ECN bits that tunnel mode copies from the inner header). Six frames of these SAs, the last of each, had not left 900,000 cycles after the last input, and the tenant's counters miss them. The specification numbers the packets of an SA in arrival order. The cached tenants stay within the limits (0.03 % and 47 cycles)."
-   ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share, so that its filled packets wait and keep their lines. Frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames, the last one or two of each of those SAs, had not left 900,000 cycles after the last input). Of the 84 frames that matched, the slowest took 4,826 cycles. The cached tenants stay within the limits (0.03 % and 39 cycles)."
+   ``top_isolation_overflow_held``, "Six cached tenants at 12.5 Gb/s each way beside a thrasher at its occupancy cap of four ways whose token buckets hold it to a third of its share, so that its filled packets wait and keep their lines, and beside tenant 8 with an occupancy cap of zero that sends 120 frames on 16 outbound SAs. A frame of tenant 8 took 12,907 cycles from its first input beat to its first output beat (p99 12,851, limit 10,000), and one frame, the last of SA 902, had not left 900,000 cycles after the last input. The testbench counts admission refusals per direction only, so it cannot tell whether that frame was refused under ``BUF_FULL`` while tenant 8 held more than its 96-page minimum or was lost. The cached tenants stay within the limits (0.03 % and 38 cycles)."
    ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, sends 270 of its numbers within 16 of the end of a 64-number lease, down to the last number, while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
@@ -66,7 +65,7 @@ Weaknesses of the testbench
    ``top_isolation_thrash``, "Its SAs collide only if the cache set is taken from the low SA bits, and an SA returns after only about 14 carried packets of the thrasher.", "The check that every thrasher packet needs its own fill does not depend on the set function. Overflow lines can keep a thrasher's SA cached past its four ways, so ``top_isolation_thrash_in`` and ``top_isolation_miss_storm`` use 360 and 120 SAs. ``top_isolation_miss_storm_deep`` uses 480 SAs per thrasher, each once, because a thrasher may hold about 200 waiting packets there and two packets of one SA waiting together would share a fill."
    "``top_isolation_lease_stall``, ``top_isolation_lease_end``", "A number is checked against the acknowledged lease end when its packet leaves, not when dispatch issues it, so a number issued past the lease whose renewal is answered before the packet leaves is not caught.", "Dispatch cannot be seen at the ports. The lease end check passes in both tests, and ``top_mem_error_lease`` checks the same rule where the renewal is never answered."
    ``top_isolation_lease_end``, "The lease end with the renewal unanswered is taken as reached when one of the last 16 numbers of an acknowledged lease leaves while a lease write of the SA waits for its response. The margin allows a design that holds the SA back a few numbers before its lease end. ``SEQ_LEASE`` is one register, so every SA of the test runs on leases of 64.", "The cached tenants' SAs issue 32 numbers in about 4,700 cycles, well past the 2,000-cycle write latency, so only the leased SA reaches its lease end."
-   "``top_isolation_overflow``, ``top_isolation_overflow_held``", "A frame of the tenant with an occupancy cap of zero must leave within 10,000 cycles, a bound of the test and not of the specification. The ports cannot show that its misses took overflow lines, only that the victim order of the specification leaves them no other place.", "The specification states no latency for a miss that waits for an overflow line."
+   "``top_isolation_overflow``, ``top_isolation_overflow_held``", "Tenant 8 has a buffer minimum of 96 pages, because its frames are checked byte for byte. With 32 pages its frames waited long enough to be refused under ``BUF_FULL``, and the refusals showed only as shifted sequence numbers, because the ingress counters are per direction and the testbench charges every refusal to the loose thrasher. A frame of the tenant with an occupancy cap of zero must leave within 10,000 cycles, a bound of the test and not of the specification. The ports cannot show that its misses took overflow lines, only that the victim order of the specification leaves them no other place.", "The specification states no latency for a miss that waits for an overflow line."
    ``top_fairness_two_way``, "One 65,536-cycle window is measured, not every window.", A two-way run simulates too slowly for more within the 900-second limit of ``make test``.
    ``top_inbound_commands_lanes``, "At least three packets of the SA are accepted and not delivered when each command is issued, but the ports cannot show that they sit in lanes rather than in the queue.", Long packets and a 32 KiB in-flight limit make it likely.
    Every top-level test but ``top_reset_four_state``, "The design starts from random two-state values, so the ``$isunknown`` arm of the reset check cannot fire. ``top_reset_four_state`` runs the outbound smoke test from unknown values.", "The engine masks all 14 control outputs with the port's reset, so in reset the check sees the masks and not the units. An unknown inside a unit shows only from the first edge after reset."

@@ -115,7 +115,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_thrash_in``, "As ``top_isolation_thrash``, with the fifth tenant offering 60 Gb/s of inbound ESP on 360 inbound SAs", As ``top_isolation_thrash``
    ``top_isolation_miss_storm``, "Four tenants with one cached SA each way at 12 Gb/s per tenant and port, first alone, then beside four thrashers. Each thrasher offers 25 Gb/s outbound (twice its share of eight equal weights) round robin over 120 SAs 32 indices apart, with caps of four ways and four MSHRs. Host memory answers in 200 to 2,000 cycles.", "As ``top_isolation_thrash``, and the thrashers' dirty victims are written back"
    ``top_isolation_miss_storm_deep``, "The same, with the default buffer quota of 600 pages for each thrasher instead of 24, and 480 SAs 8 indices apart per thrasher, each used once", As above
-   ``top_isolation_overflow``, "Six tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside two more. The thrasher (tenant 7) offers 37.5 Gb/s outbound, three times its share, on 720 SAs 16 apart, each used once, with a cap of four ways, eight MSHRs and a quota of 600 pages. Tenant 8 has an occupancy cap of zero and sends 120 frames at half its share round robin over 16 outbound SAs.", "As ``top_isolation_thrash``, with one context fill per thrasher packet. Every frame of tenant 8 leaves byte for byte within 10,000 cycles of its first input beat."
+   ``top_isolation_overflow``, "Six tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside two more. The thrasher (tenant 7) offers 37.5 Gb/s outbound, three times its share, on 720 SAs 16 apart, each used once, with a cap of four ways, eight MSHRs and a quota of 600 pages. Tenant 8 has an occupancy cap of zero and a buffer minimum of 96 pages, and sends 120 frames at half its share round robin over 16 outbound SAs.", "As ``top_isolation_thrash``, with one context fill per thrasher packet. Every frame of tenant 8 leaves byte for byte within 10,000 cycles of its first input beat."
    ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share (rate 314, burst 16 KiB), so that its filled packets wait in its queue and keep their lines", As ``top_isolation_overflow``
    ``top_isolation_lease_stall``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that sends one outbound frame for every 70 of theirs (a tenth of its share) round robin over 120 SAs 128 apart, with caps of four ways and four MSHRs. Host memory answers reads and writes after 200 to 2,000 cycles.", "As ``top_isolation_thrash``, with one context fill per packet of the eighth tenant. No number leaves at or past the lease end that host memory has acknowledged for its SA."
    ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and at least one of the last 16 numbers of an acknowledged lease leaves while the renewal is unanswered."
@@ -284,8 +284,8 @@ Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
    ``top_isolation_thrash_in``, 0.00, 7, 110, 110, 110
    ``top_isolation_miss_storm``, 0.07, 69, 530, 530, 530
    ``top_isolation_miss_storm_deep``, 0.07, 67, 688, 688, 688
-   ``top_isolation_overflow``, 0.03, 47, 355, 469, 469
-   ``top_isolation_overflow_held``, 0.03, 39, 243, 345, 345
+   ``top_isolation_overflow``, 0.03, 47, 343, 463, 463
+   ``top_isolation_overflow_held``, 0.03, 38, 221, 340, 340
    ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
@@ -591,8 +591,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, passing,
-   ``top_isolation_overflow``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 47 cycles), but frames of tenant 8 on five of its SAs leave numbered out of their arrival order (13 frames differ, each sequence number carrying a packet that arrived before or after it), and six of its frames have not left 900,000 cycles after the last input."
-   ``top_isolation_overflow_held``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 39 cycles), but frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames have not left 900,000 cycles after the last input)."
+   ``top_isolation_overflow``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 3,490 cycles, largest 3,564."
+   ``top_isolation_overflow_held``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 38 cycles), but a frame of tenant 8 took 12,907 cycles (limit 10,000) and one frame, the last of SA 902, had not left 900,000 cycles after the last input."
    ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
    ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and 270 of its numbers, down to the last number of a lease, leave within 16 of the lease end with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."

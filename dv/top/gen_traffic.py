@@ -1084,7 +1084,7 @@ def isolation_overflow(scenario, rate=None):
     misses = [scenario.add_sa(1024 + 16 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
               for k in range(720)]
     scenario.tenant(second, DEFAULT_DROP, 896, 128)
-    scenario.tenant_limits(second, mshr_cap=4, occupancy_cap=0, buf_min=32, buf_quota=600)
+    scenario.tenant_limits(second, mshr_cap=4, occupancy_cap=0, buf_min=96, buf_quota=600)
     overflow = [scenario.add_sa(896 + k, second, DIR_OUT, GCM256, TUNNEL4, 0, 0) for k in range(16)]
     turns = [0, 0]
 
