@@ -106,8 +106,10 @@ it on their first seed, so the files that only the top builds (``rtl/top/``) are
 
     make coverage COVERAGE_TOP_TESTS=top_smoke_outbound,top_mixed
 
-The build produces about 110 MB of C++ and takes about five minutes on 8 cores (312 s of wall time and 452 s of
-CPU with ``JOBS=2`` on a shared machine). One compiler process needs up to 2.4 GB of memory. Most of it is the GHASH
+The build produces about 110 MB of C++ and needs about 330 s of CPU, of which Verilator itself takes about
+60 s on one thread and the C++ compiler the rest, spread over the ``JOBS`` cores that the first build gets.
+With ``-j 2`` on the shared eight-core machine under a load average of about 40 it took 464 s of wall time
+and 324 s of CPU. One compiler process needs up to 2.4 GB of memory. Most of it is the GHASH
 multiplier, whose loops Verilator unrolls in each of the 19 instances, and one function of 20,000 coverage
 points that registers every point. At ``-O0`` a top-level test runs several times slower than in the simulator
 (``top_mixed`` takes over four minutes), so the longer top-level tests run in the simulator only, for their

@@ -16,8 +16,9 @@ import sys
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from run_tests import (COVER_FILE, EXPECTED_SECONDS, RESULT_FILE, TOP_LIST, expected_seconds,  # noqa: E402
-                       is_top_level, list_files, parse_lists, read_expected_seconds, run_one, stale_run)
+from run_tests import (COVER_FILE, EXPECTED_SECONDS, GROUPS_LOCK, RESULT_FILE, RUNNING_GROUPS,  # noqa: E402
+                       TOP_LIST, expected_seconds, is_top_level, list_files, parse_lists, read_expected_seconds,
+                       run_one, stale_run, stop_runs, wait_run)
 
 TARGET = 90.0
 EXCLUDE_FILE = "dv/coverage_exclude.txt"
@@ -98,8 +99,13 @@ class Build:
         with open(build_log, "w") as handle:
             handle.write(shlex.join(self.command(threads)) + "\n")
             handle.flush()
-            process = subprocess.Popen(self.command(threads), stdout=handle, stderr=subprocess.STDOUT)
+            process = subprocess.Popen(self.command(threads), stdout=handle, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            with GROUPS_LOCK:
+                RUNNING_GROUPS.add(process.pid)
             _, status, usage = os.wait4(process.pid, 0)
+            with GROUPS_LOCK:
+                RUNNING_GROUPS.discard(process.pid)
         code = os.waitstatus_to_exitcode(status)
         self.seconds = time.monotonic() - start
         self.cpu = usage.ru_utime + usage.ru_stime
@@ -139,12 +145,7 @@ def run_test(build, test, seed, root, timeout):
         handle.write(shlex.join(command) + "\n")
         handle.flush()
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, _ = wait_run(process, timeout)
     seconds = time.monotonic() - start
 
     with open(run_log, errors="replace") as handle:
@@ -465,6 +466,8 @@ def main():
                        help="judge the last merged data with the cover points of the make test runs, "
                        "all of which must be there")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_runs)
+    signal.signal(signal.SIGINT, stop_runs)
 
     root = args.build
     os.makedirs(os.path.join(root, "cover"), exist_ok=True)
