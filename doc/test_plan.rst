@@ -101,6 +101,31 @@ run once more, in Verilator, for line coverage. The mutants start after the
 tests because the passing runs of ``make test`` stand for their fault-free
 baseline, so no test runs again for it.
 
+``make ci`` has not yet run whole with the stages side by side. The stages
+were measured one at a time on the shared eight-core machine, under a load
+average of 40 to 90 from other work, so their wall times are far above those
+of an idle machine and the CPU times are the better guide. The test stage
+needs about 106 minutes of CPU and its longest run (``top_fairness_weights``)
+254 s. The other stages need about 85 minutes together, counting about 55 for
+``make coverage-lines`` from the builds below and about 15 for the six proofs.
+An idle eight-core machine should therefore finish ``make ci`` in about 25
+minutes, which is an estimate and has not been measured.
+
+=========================  ===========  ===========  ====================================================
+Target                     Wall (m:s)   CPU (m:s)    Result
+=========================  ===========  ===========  ====================================================
+``make test``              52:25        106:14       419 passed, 0 failed, 4 known failures (``JOBS=4``)
+``make coverage-lines``    stopped      partial      Stopped after 9 of 50 builds. The top-level build
+                                                     took 324 s of CPU, the unit builds 41 to 144 s, a
+                                                     common one about 20 s. The smoke tests ran 113 to
+                                                     243 s in Verilator.
+``make mutants-ci``        8:33         13:11        36 killed (``JOBS=3``, baseline of 146 runs taken
+                                                     from ``build/test``)
+``make lint``              2:56         1:15         28 builds, no finding (``JOBS=4``)
+``make elab``              0:25         0:09         28 builds, no finding
+``make formal``            not run      not run      2:34 in the last whole run
+=========================  ===========  ===========  ====================================================
+
 Every run starts the state of ``dut`` from random two-state values drawn from
 the seed, so an unknown value never reaches an engine output and the
 ``$isunknown`` arm of the reset check cannot fire there. The option word
