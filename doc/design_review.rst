@@ -28,7 +28,7 @@ failing.
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"
    DR-06,"Back-to-back dispatches on one SA run a 64-bit add, a 64-bit compare and a select in one loop, about 2.6 ns against 2.35 ns.",H,"The count is compared with the limit minus the length formed a stage earlier, so the loop is one add and a select.","``make synth-units``: ``mcx_sched`` meets 2,353 ps at the slow corner"
-   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` (four thrashers with dirty victims), passing. ``top_isolation_miss_storm_deep`` meets the isolation limits but is failing its check of one fill per storm packet, which merged misses defeat"
+   DR-07,A tenant at its occupancy cap missing on every packet takes other tenants' lines and breaks their 256-cycle p99 bound. Eight SAs that keep every way of one set pinned starve a ninth tenant's miss and block an SA_ADD and with it the command ring.,H,"One overflow line per MSHR. A miss takes an invalid way, its own LRU unpinned way, another tenant's cold line while below its cap, or else its overflow line. It never waits for a way.","``cache_pinned_set_add``, ``top_isolation_thrash`` and ``top_isolation_thrash_in``, passing. ``top_isolation_miss_storm`` and ``top_isolation_miss_storm_deep`` (four thrashers with dirty victims), passing"
    DR-08,"SA_UPDATE with 40 packets queued, 2 parked on a miss and 3 in lanes swaps at dispatch, sends 42 with the new key and completes while they are inside. A delete then re-add lets a packet on the pending list use the new SA.",H,"Version stamped at lookup, old crypto fields in a four-entry old-context table, the pin count at the swap as the old count. Completion waits for the old count to reach zero.","``cmd_hitless`` and ``cache_update_drain``, passing. ``top_rekey_three_lanes``, ``top_delete_inflight`` and ``top_inbound_commands_lanes``, passing"
    DR-09,"P1 commits and frees tag 17, P3 of the same SA takes tag 17 while P2 still names 17 as predecessor, and P2 and P3 wait on each other until every tag is held.",H,"Forward links with a successor per tag, a sticky predecessor-done bit with a same-cycle bypass, and tail references with a generation number.","``make model`` pipeline model and ``commit_tag_reuse_empty_pool``, passing"
    DR-10,"Tenant 5 sends outbound packets naming tenant 9's SA, which pins the line and consumes its sequence numbers and lifetime before the drop. Forged inbound packets with a visible SPI charge and expire the SA before failing ICV.",H,"The sideband SA index is checked against the tenant's range at classification. Dispatch runs every drop check before any state change. Inbound lifetimes are charged at commit, with the overrun bound specified.","``dispatch_drops`` (no sequence number or lifetime taken by a dropped packet) and ``classify_random`` (range checked before lookup), passing"
@@ -36,7 +36,7 @@ failing.
    DR-12,"P1 of an SA is released for cut-through while network egress is busy, and P2 of the same SA is released behind it. P2's output is fully written first and goes out before P1.",H,An outbound packet is done for its successor only once egress has started it or its output is fully written. Fully written packets are sent in release order.,"``commit_short_overtake``, passing"
    DR-13,An inbound window lives only in a dirty cache line when the engine is reset. A later fill reads the stale record under the same key and accepts a replay of a packet accepted before the reset.,H,``CTX_EPOCH`` register. Every record carries its epoch and a fill that finds another epoch treats the SA as invalid. The driver changes the epoch and re-adds every SA with fresh keys after reset.,"``top_reset_mid_traffic`` (epoch rule) and ``cache_wrong_epoch``, passing"
    DR-14,"An inbound packet sealed with the old key is admitted but not yet looked up when SA_UPDATE swaps the context. It looks up after the swap, fails ICV, and the completion can return before it commits.",H,"Admitted and looked-up counts per tenant and direction. The command waits until the looked-up count reaches the admitted count taken at its start, then swaps or deletes.","``cmd_hitless`` (snapshot wait before the swap), passing"
-   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing. ``top_fairness_two_way`` (both directions at once), failing: tenants of 9,216-byte frames fall short of their share because their queues run dry. ``top_fairness_two_way_held`` (minimums raised for them), failing: backlogged tenants of weight 8 fall short by up to 142,243 bytes"
+   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing. ``top_fairness_two_way`` (both directions at once), failing: tenants of 9,216-byte frames fall short of their share because their queues run dry. ``top_fairness_two_way_held`` (minimums raised for them), failing: backlogged tenants of weight 8 fall short by up to 142,243 bytes. ``top_fairness_two_way_sized`` (minimums by the specification's sizing rule), failing outbound: 29,234 bytes in its window, up to 159,692 bytes over four windows in ``make fairness-long``"
    DR-16,"A tenant at its occupancy cap still takes invalid ways and fills all 8 ways of a set, so it exceeds its cap and another tenant's SA in that set lives in overflow lines.",H,"The occupancy cap is checked before an invalid way is taken, and ``SET_WAY_LIMIT`` (default 4) bounds a tenant's ways per set.","``cache_occupancy_cap`` and ``cache_set_way_limit``, passing"
    DR-17,"The engine is reset while a 9,216-byte frame is arriving. After reset the port takes the rest of the frame as a new one and parses payload as headers. A sender that abandons a frame merges it with the next.",H,"Every stream carries ``tuser.sof``. After reset an ingress port discards beats until ``sof``, and ``sof`` inside an open frame ends it as malformed.","``parser_abort_reset``, ``top_reset_mid_traffic`` and ``top_reset_open_frames``, passing"
    DR-18,"An SA sits in an overflow line whose MSHR has been freed. A new packet of the SA misses in its set and a second line is filled, so two lines of one SA hold different windows.",H,"A lookup also compares the tags of the overflow lines, so one SA never has two lines.","``make model``, passing"
@@ -72,5 +72,5 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response, and its statistics read follows the sequencing answer.","``seq_lease_error_fill``, ``seq_lease_error_renew``, ``cache_wb_after_renewal_error``, passing"
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
-   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,None
+   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,"``top_isolation_lease_stall`` and ``top_isolation_lease_end``, failing"
    DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,Open. Neither has a per-tenant cap or arbiter.,None

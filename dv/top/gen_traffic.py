@@ -6,6 +6,7 @@ import random
 import socket
 import sys
 
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 from scapy.all import IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, PadN, Raw, conf
 from scapy.layers.ipsec import ESP, SecurityAssociation
@@ -232,6 +233,7 @@ class Scenario:
         self.seq_starts = {}
         self.rates = {}
         self.flushed = []
+        self.side_files = {}
 
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
@@ -664,16 +666,17 @@ def esp_frame_inner(frame):
     return (frame - fixed) // 4 * 4 - 2
 
 
-def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False):
-    """Four tenants with one GCM-256 tunnel SA each way, a warm-up packet per SA, then count
-    frames each way. Sizes are Ethernet frames with FCS, so the stream carries four bytes less.
-    Inbound sizes are those of the ESP frames, or of the plaintext frames with inbound_plain."""
-    for tenant in range(1, 5):
+def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=False, tenants=4):
+    """Four tenants (or as many as given) with one GCM-256 tunnel SA each way, a warm-up packet
+    per SA, then count frames each way. Sizes are Ethernet frames with FCS, so the stream carries
+    four bytes less. Inbound sizes are those of the ESP frames, or of the plaintext frames with
+    inbound_plain."""
+    for tenant in range(1, tenants + 1):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16)
     outbound = [scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-                for tenant in range(1, 5)]
+                for tenant in range(1, tenants + 1)]
     inbound = [scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)
-               for tenant in range(1, 5)] if inbound_frames else []
+               for tenant in range(1, tenants + 1)] if inbound_frames else []
 
     # Warm up every SA so that all contexts are cached
     for sa in outbound:
@@ -685,12 +688,12 @@ def throughput(scenario, outbound_frames, inbound_frames, count, inbound_plain=F
     count = int(os.environ.get("TOP_FRAMES", count))
     for index in range(count):
         size = outbound_frames[index % len(outbound_frames)] - 4
-        frame = scenario.outbound(outbound[index % 4], length=size - 14, v6=False)
+        frame = scenario.outbound(outbound[index % tenants], length=size - 14, v6=False)
         frame.hold = HOLD_DRAIN if index == 0 else 0
         if inbound:
             size = inbound_frames[index % len(inbound_frames)] - 4
             inner = size - 14 if inbound_plain else esp_frame_inner(size)
-            scenario.inbound(inbound[index % 4], length=inner, v6=False)
+            scenario.inbound(inbound[index % tenants], length=inner, v6=False)
 
 
 def imix_sizes(rng, blocks):
@@ -843,10 +846,10 @@ def esn_wrap(scenario):
             scenario.inbound(sa, seq=seq)
 
 
-def cached_pairs(scenario):
-    """Four tenants with one GCM-256 tunnel SA each way."""
+def cached_pairs(scenario, count=4):
+    """Tenants 1 to count with one GCM-256 tunnel SA each way."""
     good = []
-    for tenant in range(1, 5):
+    for tenant in range(1, count + 1):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 128, 128)
         good.append((scenario.add_sa(tenant * 128, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0),
                      scenario.add_sa(tenant * 128 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0)))
@@ -991,20 +994,20 @@ def command_status(scenario):
         scenario.outbound(other)
 
 
-def isolation_miss_storm(scenario, quota=24):
+def isolation_miss_storm(scenario, quota=24, stride=32):
     """Four tenants with one cached GCM-256 tunnel SA each way, alone and then beside four
-    thrashers. Each thrasher has 120 outbound SAs 32 indices apart, caps of four ways and four MSHRs,
-    and offers twice its share of host ingress round robin over its SAs. Between two packets of one
-    SA the thrasher carries far more SAs than its ways and every overflow line can hold, so every
-    packet misses and every victim is a line its own outbound traffic has written."""
+    thrashers. Each thrasher has 3,840 / stride outbound SAs stride indices apart, caps of four ways
+    and four MSHRs, and offers twice its share of host ingress round robin over its SAs. Between two
+    packets of one SA the thrasher carries far more SAs than its ways and every overflow line can
+    hold, so every packet misses and every victim is a line its own outbound traffic has written."""
     good = cached_pairs(scenario)
     storm = []
     for number, tenant in enumerate(range(5, 9)):
         base = 1024 + number * 3840
         scenario.tenant(tenant, DEFAULT_DROP, base, 3840)
         scenario.tenant_limits(tenant, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=quota, loose=1)
-        storm.append([scenario.add_sa(base + 32 * k, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
-                      for k in range(120)])
+        storm.append([scenario.add_sa(base + stride * k, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+                      for k in range(3840 // stride)])
 
     # Two storm frames beside each pair, 22 bytes longer for twice the share
     turns = [0]
@@ -1019,8 +1022,10 @@ def isolation_miss_storm(scenario, quota=24):
 
 def isolation_miss_storm_deep(scenario):
     """The miss storm with the default buffer quota of 600 pages for each thrasher, so that far more
-    of its packets wait on misses in the shared buffer."""
-    isolation_miss_storm(scenario, quota=600)
+    of its packets wait on misses in the shared buffer. A thrasher can then hold about 200 of its
+    534-byte frames, so it gets 480 SAs 8 indices apart and uses each one once per phase. Two of its
+    packets never wait on one SA together, and every packet needs a fill of its own."""
+    isolation_miss_storm(scenario, quota=600, stride=8)
 
 
 def isolation_thrash_in(scenario):
@@ -1028,7 +1033,83 @@ def isolation_thrash_in(scenario):
     isolation_thrash(scenario, DIR_IN)
 
 
-def fairness_two_way(scenario, buf_min=None):
+def isolation_lease_stall(scenario):
+    """Seven tenants with one cached GCM-256 tunnel SA each way, alone and then beside an eighth
+    tenant that sends outbound at a tenth of its share, one frame for every 70 of the others, round
+    robin over 120 SAs 128 apart with caps of four ways and four MSHRs. Each of its SAs is used at
+    most once per phase, so every packet needs a fill and the lease write that follows it."""
+    good = cached_pairs(scenario, 7)
+    thrasher = 8
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=4, occupancy_cap=4, buf_min=8, buf_quota=24, loose=1)
+    misses = [scenario.add_sa(1024 + 128 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(120)]
+    sent = [0]
+
+    def beside(index, number, size):
+        if (index * len(good) + number) % 70 == 0:
+            scenario.outbound(misses[sent[0] % len(misses)], length=size, v6=False)
+            sent[0] += 1
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_lease_end(scenario):
+    """Seven tenants with one cached GCM-256 tunnel SA each way, alone and then beside an eighth
+    tenant that offers about its share on one cached outbound SA in 124-byte frames, four beside
+    every seven frame pairs of the others. With a short SEQ_LEASE and slow lease writes, the SA
+    issues its lease faster than the renewal is answered."""
+    good = cached_pairs(scenario, 7)
+    tenant = 8
+    scenario.tenant(tenant, DEFAULT_DROP, 1024, 128)
+    scenario.tenant_limits(tenant, mshr_cap=8, occupancy_cap=256, buf_min=8, buf_quota=600, loose=1)
+    leased = scenario.add_sa(1024, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.outbound(leased, length=110, v6=False)
+
+    def beside(index, number, size):
+        if number % 2 == 0:
+            scenario.outbound(leased, length=110, v6=False)
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_overflow(scenario, rate=None):
+    """Six tenants with one cached GCM-256 tunnel SA each way, alone and then beside two more. The
+    thrasher (tenant 7) offers three times its share round robin over 720 outbound SAs 16 apart,
+    with a cap of four ways, eight MSHRs and the default buffer quota, so that it sits at its
+    occupancy cap and fills overflow lines. Its 720 frames of a phase use each SA once. Tenant 8
+    has an occupancy cap of zero, so each of its misses needs an overflow line, and sends at half
+    its share over 16 outbound SAs."""
+    good = cached_pairs(scenario, 6)
+    thrasher, second = 7, 8
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=8, occupancy_cap=4, buf_min=8, buf_quota=600, loose=1)
+    if rate:
+        scenario.rates[(0, thrasher)] = (rate, 16384)
+    misses = [scenario.add_sa(1024 + 16 * k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(720)]
+    scenario.tenant(second, DEFAULT_DROP, 896, 128)
+    scenario.tenant_limits(second, mshr_cap=4, occupancy_cap=0, buf_min=32, buf_quota=600)
+    overflow = [scenario.add_sa(896 + k, second, DIR_OUT, GCM256, TUNNEL4, 0, 0) for k in range(16)]
+    turns = [0, 0]
+
+    def beside(index, number, size):
+        if number % 2 == 0:
+            scenario.outbound(misses[turns[0] % len(misses)], length=size, v6=False)
+            turns[0] += 1
+        if number == 0 and index % 2 == 0:
+            scenario.outbound(overflow[turns[1] % len(overflow)], length=size, v6=False)
+            turns[1] += 1
+    isolation_phases(scenario, good, beside)
+
+
+def isolation_overflow_held(scenario):
+    """As isolation_overflow, with the thrasher's token buckets at a third of its share (rate 314,
+    4.2 Gb/s), below the rate at which its fills complete, so that its filled packets wait in its
+    queue. Each of them pins its own line, and once its four ways are pinned every new miss of the
+    thrasher claims an overflow line and keeps it until the packet leaves."""
+    isolation_overflow(scenario, rate=314)
+
+
+def fairness_two_way(scenario, buf_min=None, limit=None):
     """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
     SA, and network ingress offers the peer's frames in proportion to the weights."""
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
@@ -1049,7 +1130,7 @@ def fairness_two_way(scenario, buf_min=None):
         scenario.inbound(sa, length=200, v6=False)
 
     # Offer each direction in proportion to the weights, enough to outlast one window
-    limit = int(os.environ.get("TOP_FAIR_BYTES", 4_000_000))
+    limit = int(os.environ.get("TOP_FAIR_BYTES", limit or 4_000_000))
     offered = {DIR_OUT: [0] * len(weights), DIR_IN: [0] * len(weights)}
     first = True
     while sum(offered[DIR_OUT]) < limit or sum(offered[DIR_IN]) < limit:
@@ -1324,6 +1405,10 @@ SCENARIOS = {
     "isolation_miss_storm": isolation_miss_storm,
     "isolation_miss_storm_deep": isolation_miss_storm_deep,
     "isolation_thrash_in": isolation_thrash_in,
+    "isolation_lease_stall": isolation_lease_stall,
+    "isolation_lease_end": isolation_lease_end,
+    "isolation_overflow": isolation_overflow,
+    "isolation_overflow_held": isolation_overflow_held,
     "fairness_two_way": fairness_two_way,
     "fairness_two_way_held": fairness_two_way_held,
     "inbound_commands_lanes": inbound_commands_lanes,
@@ -1587,21 +1672,126 @@ SCENARIOS.update(mem_error_fill=mem_error_fill, mem_error_command=mem_error_comm
                  mem_error_lease_evict=mem_error_lease_evict, mem_error_events=mem_error_events)
 
 
+PAGE_BYTES = 256
+BUFFER_PAGES = 1024
+RESERVE_PAGES = 32
+FAIR_WINDOW_CYCLES = 65536
+FAIR_LEAD_CYCLES = 16384
+FINGERPRINT_COUNTER = 5
+
+
+# One SA each way carries the whole load, so every packet meets the per-SA order and numbering
+def throughput_one_sa_64_out(scenario):
+    throughput(scenario, [64], [], 3000, tenants=1)
+
+
+def throughput_one_sa_128(scenario):
+    throughput(scenario, [128], [128], 2000, tenants=1)
+
+
+def throughput_one_sa_1500(scenario):
+    throughput(scenario, [1500], [1500], 240, tenants=1)
+
+
+def throughput_one_sa_9216(scenario):
+    throughput(scenario, [9216 + 4], [9216 + 4], 60, tenants=1)
+
+
+def throughput_one_sa_imix(scenario):
+    rng = scenario.rng
+    throughput(scenario, imix_sizes(rng, 100), imix_sizes(rng, 100), 1200, inbound_plain=True,
+               tenants=1)
+
+
+def esp_growth_tunnel4(length):
+    """Bytes that tunnel-mode ESP over IPv4 adds to a frame of length bytes on the stream."""
+    inner = length - 14
+    pad = -(inner + 2) % 4
+    return 20 + 8 + 8 + pad + 2 + 16
+
+
+def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
+    """buf_min of each tenant by the specification's sizing rule: in each direction one DRR turn
+    and the next frame, plus the weighted share of the in-flight limit, and twice the larger
+    direction, because each direction gets half of the minimum."""
+    def ceil_div(numerator, denominator):
+        return -(-numerator // denominator)
+
+    total = sum(weights)
+    minimums = []
+    for weight, length in zip(weights, lengths):
+        needs = []
+        for charged in (length + esp_growth_tunnel4(length), length):
+            pages = ceil_div(charged, PAGE_BYTES)
+            turn = ceil_div(weight * quantum, charged)
+            needs.append((turn + 1) * pages + ceil_div(weight * inflight * pages, total * charged))
+        minimums.append(2 * max(needs))
+    return minimums
+
+
+def fairness_two_way_sized(scenario):
+    """fairness_two_way with buffer minimums from sized_minimums, offering enough for the windows
+    measured and the lead before them at 150 Gb/s."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    sizes = [1518, 594, 594, 9216, 1518, 9216, 594, 1518]
+    minimums = sized_minimums(weights, [size - 4 for size in sizes])
+    total = sum(minimums) + 2 * RESERVE_PAGES
+    if total > BUFFER_PAGES:
+        sys.exit("gen_traffic: minimums of %d pages and reserves do not fit in %d pages" % (
+            sum(minimums), BUFFER_PAGES))
+    print("gen_traffic: buffer minimums %s, %d pages with the reserves" % (minimums, total))
+    cycles = FAIR_LEAD_CYCLES + scenario.windows * FAIR_WINDOW_CYCLES
+    limit = int(cycles * 150e9 / 8 / 425e6 * 1.05)
+    fairness_two_way(scenario, buf_min=minimums, limit=limit)
+    scenario.side_files[".keystream"] = keystream_lines(scenario)
+
+
+def keystream_lines(scenario):
+    """For every outbound SA and sequence number it will use, the AES-GCM keystream block that
+    encrypts bytes 48 to 63 of the ESP payload (counter 5). With it the testbench finds which input
+    frame an egress frame carries, and so which frames admission refused."""
+    lines = []
+    for sa in scenario.sas:
+        if sa.direction != DIR_OUT:
+            continue
+        used = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN and frame.sa == sa.index)
+        encryptor = Cipher(algorithms.AES(sa.key), modes.ECB()).encryptor()
+        for seq in range(1, used + 1):
+            block = sa.salt + seq.to_bytes(8, "big") + FINGERPRINT_COUNTER.to_bytes(4, "big")
+            lines.append("keystream %d %d %s" % (sa.index, seq, encryptor.update(block).hex()))
+    return lines
+
+
+SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
+                 throughput_one_sa_128=throughput_one_sa_128,
+                 throughput_one_sa_1500=throughput_one_sa_1500,
+                 throughput_one_sa_9216=throughput_one_sa_9216,
+                 throughput_one_sa_imix=throughput_one_sa_imix,
+                 fairness_two_way_sized=fairness_two_way_sized)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--windows", type=int, default=1, help="fairness windows to outlast")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     scenario = Scenario(rng)
+    scenario.windows = args.windows
     SCENARIOS[args.scenario](scenario)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     # Write beside the target and rename, so that runs sharing a file never read it half written
     part = "%s.%d.part" % (args.out, os.getpid())
     scenario.write(part)
     os.replace(part, args.out)
+    for suffix, lines in scenario.side_files.items():
+        part = "%s%s.%d.part" % (args.out, suffix, os.getpid())
+        with open(part, "w") as handle:
+            handle.writelines(line + "\n" for line in lines)
+        os.replace(part, args.out + suffix)
     outbound = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN)
     print("gen_traffic: %s seed %d: %d SAs, %d outbound and %d inbound frames in %s" % (
         args.scenario, args.seed, len(scenario.sas), outbound, len(scenario.frames) - outbound,

@@ -156,6 +156,25 @@ module tb_top;
   int phase_writebacks[int];
   int out_of_reset;
 
+  // Fates of the frames of the sized two-way fairness test, found at the egress ports
+  localparam int FINGERPRINT_INPUT = 62;
+  localparam int FINGERPRINT_ESP = 98;
+  localparam int FINGERPRINT_BYTES = 16;
+  localparam int HEAD_BYTES = 128;
+  localparam longint INBOUND_KEY = 65536;
+  bit watch_refusals;
+  string case_path;
+  logic [127:0] keystream[longint];
+  int fate_order[$];
+  int fate_next[longint];
+  int fate_stop[longint];
+  longint spi_sa[longint unsigned];
+  bit refused[int];
+  longint left_at[int];
+  int egress_beat[2];
+  int egress_index[2] = '{-1, -1};
+  byte unsigned egress_head[2][HEAD_BYTES];
+
   // Count context write-backs
   always @(posedge clk)
     if (rst_n && driver != null && axi.awvalid && axi.awready && axi.awlen > 0 &&
@@ -446,6 +465,9 @@ module tb_top;
     while (!drained() && tb_top_pkg::cycle - start < limit) cycles(64);
     if (!drained()) begin
       fail($sformatf("%0d frames still expected after %0d cycles", board.pending, limit));
+      $display("  %0d frames not yet offered on host ingress, %0d on network ingress",
+               host_dma.queue.size(), mac_rx.queue.size());
+      board.show_waiting(16);
       return;
     end
     do begin
@@ -1047,6 +1069,12 @@ module tb_top;
 
   // Warm up every SA, then offer the weighted backlog and meter network egress
   task automatic drive_fairness();
+    if (watch_refusals) begin
+      prepare_fates();
+      fork
+        watch_egress();
+      join_none
+    end
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.hold == HOLD_DRAIN) begin
@@ -1114,6 +1142,7 @@ module tb_top;
     rate = offered_gbps / 8.0 / CLOCK_GHZ;
     mac_rx.bytes_per_cycle = rate;
     prepare_loose();
+    find_baseline_tenants();
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
       if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) begin
@@ -1148,7 +1177,7 @@ module tb_top;
       if (i > start && (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE)) break;
       if (frame.port != port) continue;
       all_bytes += frame.data.size() + WIRE_OVERHEAD;
-      if (!model.loose_tenant.exists(frame.tenant)) good_bytes += frame.data.size() + WIRE_OVERHEAD;
+      if (measured_tenant(frame.tenant)) good_bytes += frame.data.size() + WIRE_OVERHEAD;
     end
     return good_bytes > 0 ? real'(all_bytes) / real'(good_bytes) : 1.0;
   endfunction
@@ -1192,7 +1221,7 @@ module tb_top;
     end
     first += ISOLATION_LEAD;
     foreach (model.tenants[tenant]) begin
-      if (model.loose_tenant.exists(tenant)) continue;
+      if (!measured_tenant(tenant)) continue;
       for (int dir = 0; dir < 2; dir++) begin
         longint latencies[$];
         longint bytes;
@@ -1209,14 +1238,17 @@ module tb_top;
         key = $sformatf("%0d/%0d", tenant, dir);
         latencies.sort();
         carried[key][phase] = real'(bytes) / real'(last - first);
-        p99[key][phase] = latencies.size() > 0 ?
-            latencies[(latencies.size() * 99 + 99) / 100 - 1] : 0;
+        p99[key][phase] = percentile_99(latencies);
         $display("isolation %s tenant %0d %s: %0d frames, %0.3f bytes/cycle (%0.2f Gb/s), p99 latency %0d cycles, largest %0d",
                  phase ? "thrashing" : "baseline", tenant, dir ? "inbound" : "outbound",
                  latencies.size(), carried[key][phase], carried[key][phase] * 8.0 * CLOCK_GHZ,
                  p99[key][phase], latencies.size() > 0 ? latencies[$] : 0);
       end
     end
+  endfunction
+
+  function automatic longint percentile_99(const ref longint sorted[$]);
+    return sorted.size() > 0 ? sorted[(sorted.size() * 99 + 99) / 100 - 1] : 0;
   endfunction
 
   // Compare the phases
@@ -1249,7 +1281,7 @@ module tb_top;
                        ISOLATION_P99_RISE));
     end
     // Require one fill per thrashing packet
-    begin
+    if (test_name != "isolation_lease_end") begin
       int fills;
       int frames;
       int stored;
@@ -1268,6 +1300,78 @@ module tb_top;
         fail("no dirty victim was written back in the storm phase");
     end
     $display("isolation: largest loss %0.2f %%, largest p99 rise %0d cycles", worst_loss, worst_rise);
+  endfunction
+
+  // Isolation beside slow lease writes and overflow lines
+  localparam int OVERFLOW_LATENCY_LIMIT = 10000;
+  bit baseline_tenant[int];
+
+  // Note the tenants that send in the baseline phase
+  function automatic void find_baseline_tenants();
+    int phase;
+    phase = -1;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN || frame.hold == HOLD_PHASE) phase++;
+      if (phase == 0) baseline_tenant[frame.tenant] = 1;
+    end
+  endfunction
+
+  function automatic bit measured_tenant(int tenant);
+    return baseline_tenant.exists(tenant) && !model.loose_tenant.exists(tenant);
+  endfunction
+
+  // Slow write responses for traffic, and answer them quickly again for the readback
+  function automatic void slow_writes(bit traffic);
+    int latency;
+    if (!traffic) begin
+      memory.write_latency_min = 2;
+      memory.write_latency_max = 30;
+      return;
+    end
+    if ($value$plusargs("mem_write_latency_min=%d", latency)) memory.write_latency_min = latency;
+    if ($value$plusargs("mem_write_latency_max=%d", latency)) memory.write_latency_max = latency;
+    $display("[%0d] host memory answers reads in %0d to %0d cycles and writes in %0d to %0d",
+             tb_top_pkg::cycle, memory.latency_min, memory.latency_max, memory.write_latency_min,
+             memory.write_latency_max);
+  endfunction
+
+  // The leased SA must have used up its lease while the renewal was unanswered
+  function automatic void report_lease_end();
+    int frames;
+    frames = 0;
+    foreach (board.loose_frames[tenant]) frames += board.loose_frames[tenant];
+    $display("lease end: %0d of %0d frames of the leased SA left, %0d used up an acknowledged lease while its renewal was unanswered",
+             frames, model.loose_count[DIR_OUT], lease_runouts);
+    if (frames == 0) fail("no frame of the leased SA left the engine");
+    if (lease_runouts == 0)
+      fail("the leased SA never used up its lease while a renewal was unanswered");
+  endfunction
+
+  // Every frame of a tenant that misses into overflow lines leaves within the bound
+  function automatic void report_overflow();
+    foreach (model.tenants[tenant]) begin
+      longint latencies[$];
+      int sent;
+      if (baseline_tenant.exists(tenant) || model.loose_tenant.exists(tenant)) continue;
+      sent = 0;
+      foreach (frame_phase[i]) begin
+        frame_c frame = scenario.frames[i];
+        if (frame.tenant != tenant) continue;
+        sent++;
+        if (board.first_beat.exists(i)) latencies.push_back(board.first_beat[i] - frame.first_offer);
+      end
+      latencies.sort();
+      $display("overflow: tenant %0d: %0d of %0d frames left, p99 latency %0d cycles, largest %0d, limit %0d",
+               tenant, latencies.size(), sent, percentile_99(latencies),
+               latencies.size() > 0 ? latencies[$] : 0, OVERFLOW_LATENCY_LIMIT);
+      if (latencies.size() < sent)
+        fail($sformatf("overflow: %0d frames of tenant %0d never left", sent - latencies.size(),
+                       tenant));
+      if (latencies.size() > 0 && latencies[$] > OVERFLOW_LATENCY_LIMIT)
+        fail($sformatf("overflow: a frame of tenant %0d took %0d cycles, limit %0d", tenant,
+                       latencies[$], OVERFLOW_LATENCY_LIMIT));
+    end
   endfunction
 
   // Ingress, egress and tenant counts agree once the engine is idle
@@ -1429,12 +1533,16 @@ module tb_top;
   bit mem_background_fast;
   bit mem_background_done;
 
-  // Shorten the lease and check every number sent against the acknowledged leases
   task automatic mem_error_setup();
-    int lease;
-    lease_check = 1;
     memory.trace = $test$plusargs("mem_trace");
     void'($value$plusargs("background_gap=%d", mem_gap));
+    lease_setup();
+  endtask
+
+  // Shorten the lease and check every number sent against the acknowledged leases
+  task automatic lease_setup();
+    int lease;
+    lease_check = 1;
     if ($value$plusargs("seq_lease=%d", lease)) begin
       wait_ready();
       registers.write_ok(REG_SEQ_LEASE, lease);
@@ -2423,6 +2531,227 @@ module tb_top;
     if (status[2]) fail("STATUS.MEM_ERROR is set after every error was cleared");
   endtask
 
+  // Pass the fairness window count on to the generator
+  function automatic string generator_windows();
+    int windows;
+    if ($value$plusargs("windows=%d", windows)) return $sformatf(" --windows %0d", windows);
+    return "";
+  endfunction
+
+  // Group the frames by SA in input order and read the outbound keystream blocks
+  task automatic prepare_fates();
+    longint keys[$];
+    string path;
+    int fd;
+    foreach (scenario.sas[i]) if (scenario.sas[i].dir == DIR_OUT) spi_sa[scenario.sas[i].spi] = scenario.sas[i].index;
+    foreach (scenario.frames[i]) begin
+      longint key;
+      key = fate_key(i);
+      if (!fate_stop.exists(key)) keys.push_back(key);
+      fate_stop[key] = 0;
+    end
+    foreach (keys[k]) begin
+      fate_next[keys[k]] = fate_order.size();
+      foreach (scenario.frames[i]) if (fate_key(i) == keys[k]) fate_order.push_back(i);
+      fate_stop[keys[k]] = fate_order.size();
+    end
+
+    path = $sformatf("%s.keystream", case_path);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      string word;
+      int sa;
+      longint seq;
+      logic [127:0] block;
+      if ($fscanf(fd, "%s %d %d %h\n", word, sa, seq, block) == 4)
+        keystream[(longint'(sa) << 32) | seq] = block;
+    end
+    $fclose(fd);
+    $display("[%0d] frame fates: %0d frames on %0d SAs, %0d keystream blocks", tb_top_pkg::cycle,
+             fate_order.size(), keys.size(), keystream.size());
+  endtask
+
+  // Identify every egress frame from the cycle after the frames are grouped
+  task automatic watch_egress();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (net_out.tvalid && net_out.tready)
+        egress_capture(DIR_OUT, net_out.tdata, net_out.tuser, net_out.tlast);
+      if (host_out.tvalid && host_out.tready)
+        egress_capture(DIR_IN, host_out.tdata, host_out.tuser, host_out.tlast);
+    end
+  endtask
+
+  function automatic longint fate_key(int index);
+    frame_c frame;
+    frame = scenario.frames[index];
+    if (frame.port == PORT_HOST_IN) return frame.sa;
+    return INBOUND_KEY + model.spi_table[spi_key(frame.tenant, frame.spi)];
+  endfunction
+
+  // Bytes 48 to 63 of the inner packet of an input frame
+  function automatic logic [127:0] input_block(int index);
+    frame_c frame;
+    logic [127:0] block;
+    frame = scenario.frames[index];
+    for (int b = 0; b < FINGERPRINT_BYTES; b++)
+      block[127-8*b-:8] = frame.port == PORT_HOST_IN ? frame.data[FINGERPRINT_INPUT+b] :
+          frame.expected[FINGERPRINT_INPUT+b];
+    return block;
+  endfunction
+
+  // Keep the first two beats of a frame, name its input frame, and stamp its tlast
+  function automatic void egress_capture(int dir, logic [511:0] data, logic [31:0] user, logic last);
+    int beat;
+    beat = egress_beat[dir];
+    if (beat * 64 < HEAD_BYTES)
+      for (int i = 0; i < 64; i++) egress_head[dir][64*beat+i] = data[8*i+:8];
+    if (beat == 1) egress_index[dir] = egress_identify(dir, user);
+    if (!last) begin
+      egress_beat[dir]++;
+      return;
+    end
+    if (beat == 0) fail($sformatf("%s egress: a one-beat frame cannot be identified", dir ? "host" : "network"));
+    if (egress_index[dir] >= 0) left_at[egress_index[dir]] = tb_top_pkg::cycle;
+    egress_beat[dir] = 0;
+    egress_index[dir] = -1;
+  endfunction
+
+  // Find the input frame that an egress frame carries; the frames of its SA passed over were refused
+  function automatic int egress_identify(int dir, logic [31:0] user);
+    logic [127:0] seen;
+    longint key;
+    for (int b = 0; b < FINGERPRINT_BYTES; b++)
+      seen[127-8*b-:8] = egress_head[dir][(dir ? FINGERPRINT_INPUT : FINGERPRINT_ESP)+b];
+
+    // Undo the encryption with the keystream of the frame's own sequence number
+    if (dir == DIR_OUT) begin
+      longint unsigned spi;
+      longint unsigned seq;
+      spi = {egress_head[dir][34], egress_head[dir][35], egress_head[dir][36], egress_head[dir][37]};
+      seq = {egress_head[dir][38], egress_head[dir][39], egress_head[dir][40], egress_head[dir][41]};
+      if (!spi_sa.exists(spi) || !keystream.exists((spi_sa[spi] << 32) | seq)) begin
+        fail($sformatf("network egress: SPI %08x sequence %0d has no keystream block", spi, seq));
+        return -1;
+      end
+      key = spi_sa[spi];
+      seen ^= keystream[(key << 32) | seq];
+    end else begin
+      key = INBOUND_KEY + user[18:5];
+    end
+
+    if (!fate_next.exists(key)) begin
+      fail($sformatf("%s egress: frame of unknown SA %0d", dir ? "host" : "network", key % INBOUND_KEY));
+      return -1;
+    end
+    while (fate_next[key] < fate_stop[key]) begin
+      int index;
+      index = fate_order[fate_next[key]];
+      fate_next[key]++;
+      if (input_block(index) == seen) return index;
+      if (!scenario.frames[index].accepted) break;
+      refused[index] = 1;
+    end
+    fail($sformatf("%s egress: no input frame of SA %0d matches the frame that left", dir ? "host" : "network",
+                   key % INBOUND_KEY));
+    return -1;
+  endfunction
+
+  // Check the refusals against the counters, then give each tenant's fewest frames inside per window
+  task automatic report_backlog(int dir, fairness_meter_c counted, ingress_driver_c port);
+    int refused_by[int];
+    longint unsigned buf_full;
+    int refused_total;
+    int status;
+    longint unsigned counters[14];
+
+    // Frames of an SA after its last one out were refused
+    foreach (fate_next[key]) begin
+      if ((key >= INBOUND_KEY) != dir) continue;
+      for (int next = fate_next[key]; next < fate_stop[key]; next++)
+        if (scenario.frames[fate_order[next]].accepted) refused[fate_order[next]] = 1;
+    end
+
+    // Compare with the tenant counters and the BUF_FULL counter
+    refused_total = 0;
+    foreach (scenario.frames[i]) begin
+      frame_c frame;
+      frame = scenario.frames[i];
+      if ((frame.port == PORT_NET_IN) != dir || !frame.accepted) continue;
+      if (!refused_by.exists(frame.tenant)) refused_by[frame.tenant] = 0;
+      if (refused.exists(i)) begin
+        refused_by[frame.tenant]++;
+        refused_total++;
+      end else if (!left_at.exists(i)) begin
+        fail($sformatf("%s frame %0d was neither refused nor seen leaving", counted.name, i));
+      end
+    end
+    registers.read64((dir ? REG_INGRESS_COUNT_IN : REG_INGRESS_COUNT_OUT) + 8 * INGRESS_BUF_FULL, buf_full);
+    $display("%s frame fates: %0d frames refused, BUF_FULL counts %0d", counted.name, refused_total,
+             buf_full);
+    if (buf_full != refused_total)
+      fail($sformatf("%s: %0d frames found refused at egress, BUF_FULL counts %0d", counted.name,
+                     refused_total, buf_full));
+    foreach (counted.weights[tenant]) begin
+      driver.stats_read(1, tenant, 0, dir, status, counters);
+      if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
+      if (port.accepted_by_tenant[tenant] - refused_by[tenant] != counters[0])
+        fail($sformatf("%s tenant %0d: %0d frames taken less %0d refused, but %0d sent", counted.name,
+                       tenant, port.accepted_by_tenant[tenant], refused_by[tenant], counters[0]));
+    end
+
+    for (int window = 0; window < counted.windows; window++) begin
+      longint start;
+      longint stop;
+      start = counted.window_start + window * counted.WINDOW_CYCLES;
+      stop = start + counted.WINDOW_CYCLES;
+      $display("%s backlog window %0d:", counted.name, window);
+      foreach (counted.weights[tenant]) begin
+        longint admitted[$];
+        longint left[$];
+        int refusals;
+        int held;
+        int fewest;
+        int in_count;
+        int out_count;
+        refusals = 0;
+        foreach (scenario.frames[i]) begin
+          frame_c frame;
+          frame = scenario.frames[i];
+          if ((frame.port == PORT_NET_IN) != dir || frame.tenant != tenant || !frame.accepted) continue;
+          if (refused.exists(i)) begin
+            if (frame.last_accept >= start && frame.last_accept < stop) refusals++;
+            continue;
+          end
+          admitted.push_back(frame.last_accept);
+          if (left_at.exists(i)) left.push_back(left_at[i]);
+        end
+        admitted.sort();
+        left.sort();
+
+        // Walk the window's admissions and departures in time order
+        in_count = 0;
+        out_count = 0;
+        while (in_count < admitted.size() && admitted[in_count] <= start) in_count++;
+        while (out_count < left.size() && left[out_count] <= start) out_count++;
+        fewest = in_count - out_count;
+        while (out_count < left.size() && left[out_count] < stop) begin
+          while (in_count < admitted.size() && admitted[in_count] <= left[out_count]) in_count++;
+          out_count++;
+          held = in_count - out_count;
+          if (held < fewest) fewest = held;
+        end
+        $display("  tenant %0d: %0d frames refused under BUF_FULL, fewest frames inside %0d%s", tenant,
+                 refusals, fewest, fewest < 2 ? ", not backlogged throughout" : "");
+      end
+    end
+  endtask
+
   // Test sequence
   initial begin
     string python;
@@ -2452,8 +2781,9 @@ module tb_top;
 
     // Generate the scenario's frames and results
     path = $sformatf("dv/tests/cases/top/%s_%0d.txt", case_name, seed);
-    code = $system($sformatf("%s dv/top/gen_traffic.py --scenario %s --seed %0d --out %s", python,
-                             test_name, seed, path));
+    case_path = path;
+    code = $system($sformatf("%s dv/top/gen_traffic.py --scenario %s --seed %0d --out %s%s", python,
+                             test_name, seed, path, generator_windows()));
     if (code != 0) begin
       fail($sformatf("traffic generator exit %0d", code));
       finish();
@@ -2473,10 +2803,13 @@ module tb_top;
     void'($value$plusargs("evt_log2=%d", driver.evt_log2));
     event_order = $test$plusargs("event_order");
     throughput_test = test_name.substr(0, 9) == "throughput";
-    two_way = test_name inside {"fairness_two_way", "fairness_two_way_held"};
+    two_way = test_name inside {"fairness_two_way", "fairness_two_way_held", "fairness_two_way_sized"};
+    watch_refusals = test_name == "fairness_two_way_sized";
     fairness_test = test_name == "fairness_weights" || two_way;
     isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
-                                       "isolation_miss_storm_deep"};
+                                       "isolation_miss_storm_deep", "isolation_lease_stall",
+                                       "isolation_lease_end", "isolation_overflow",
+                                       "isolation_overflow_held"};
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
     if (fairness_test) begin
@@ -2536,6 +2869,7 @@ module tb_top;
       $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
     end
     if (test_name.substr(0, 8) == "mem_error") mem_error_setup();
+    if (test_name.substr(0, 14) == "isolation_lease") lease_setup();
     // Shorten memory latency for setup
     if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
       latency_min = memory.latency_min;
@@ -2548,6 +2882,7 @@ module tb_top;
       memory.latency_min = latency_min;
       memory.latency_max = latency_max;
     end
+    slow_writes(1);
     if (scenario.seq_starts.size() > 0) apply_seq_starts();
     if (test_name == "command_status") command_checks();
 
@@ -2580,11 +2915,14 @@ module tb_top;
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
     if (isolation_test) report_isolation();
+    if (test_name == "isolation_lease_end") report_lease_end();
+    if (test_name.substr(0, 17) == "isolation_overflow") report_overflow();
 
     // Read the counters back at the setup latency
     if (setup_latency > 0 && (isolation_test || fairness_test)) begin
       memory.latency_min = setup_latency / 4;
       memory.latency_max = setup_latency;
+      slow_writes(0);
     end
     if (fairness_test) begin
       meter.report(quantum);
@@ -2592,6 +2930,10 @@ module tb_top;
       if (two_way) begin
         meter_in.report(quantum);
         fairness_checks(DIR_IN, meter_in);
+      end
+      if (watch_refusals) begin
+        report_backlog(DIR_OUT, meter, host_dma);
+        report_backlog(DIR_IN, meter_in, mac_rx);
       end
     end else begin
       final_checks();
