@@ -50,13 +50,14 @@ lint:
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test $(if $(TESTS),--tests $(TESTS))
 
+# Passing runs of make test under MUTANTS_BASELINE stand in for the fault-free runs
+MUTANTS_BASELINE ?=
+
 .PHONY: mutants
 mutants:
 	@test -n "$(UNITS)" || { echo "make mutants: give UNITS=\"unit ...\""; exit 1; }
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants $(UNITS)
-
-# Passing runs of make test under MUTANTS_BASELINE stand in for the fault-free runs
-MUTANTS_BASELINE ?=
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants $(UNITS) \
+	  $(if $(MUTANTS_BASELINE),--baseline-runs $(MUTANTS_BASELINE))
 
 .PHONY: mutants-ci
 mutants-ci:
