@@ -106,10 +106,11 @@ were measured one at a time on the shared eight-core machine, under a load
 average of 40 to 90 from other work, so their wall times are far above those
 of an idle machine and the CPU times are the better guide. The test stage
 needs about 106 minutes of CPU and its longest run (``top_fairness_weights``)
-254 s. The other stages need about 85 minutes together, counting about 55 for
-``make coverage-lines`` from the builds below and about 15 for the six proofs.
-An idle eight-core machine should therefore finish ``make ci`` in about 25
-minutes, which is an estimate and has not been measured.
+254 s. The other stages need about 80 minutes together, counting about 55 for
+``make coverage-lines`` from the builds below. An idle eight-core machine
+should therefore finish ``make ci`` in about 25 minutes, which is an estimate
+and has not been measured. The figures were taken before the one-SA
+throughput, lease and overflow isolation tests joined the top-level list.
 
 =========================  ===========  ===========  ====================================================
 Target                     Wall (m:s)   CPU (m:s)    Result
@@ -123,7 +124,7 @@ Target                     Wall (m:s)   CPU (m:s)    Result
                                                      from ``build/test``)
 ``make lint``              2:56         1:15         28 builds, no finding (``JOBS=4``)
 ``make elab``              0:25         0:09         28 builds, no finding
-``make formal``            not run      not run      2:34 in the last whole run
+``make formal``            9:24         7:37         6 of 6 proofs and covers pass
 =========================  ===========  ===========  ====================================================
 
 Every run starts the state of ``dut`` from random two-state values drawn from
