@@ -88,7 +88,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 185 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` was stopped after 9 of its 50 builds and has no figure of its own."
+   ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 180 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` took 10:01 with six jobs, most of it the top-level build and a smoke test after it."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 32 ps (``make synth``, the lanes built once, 4,281,567 cells). Every failing path runs from one register through one inverter to a lane border: the registered bank request ``rd.req_bank`` of each lane's ESP reader into the crossbar (32 ps) and the buffer's registered link response ``link.rd_resp_valid`` into each lane (12 ps). The lane is built once for the time its places leave its ports, so the miss is the share of the period that the estimate gives the border, not logic that a change on the sending side can shorten. With the cache built once as well the run missed by 36 ps on the same kind of path at the cache's borders and on the release register into its reset. Closing it needs a register on the receiving side of these ports, or the bank register moved across the border into the crossbar. A register in the crossbar costs a read cycle, and ``top_latency_1500`` measures 95 of its 96 cycles. The best run of the earlier RTL missed by 12 ps (``doc/synthesis.rst``). The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."

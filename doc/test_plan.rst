@@ -106,20 +106,21 @@ were measured one at a time on the shared eight-core machine, under a load
 average of 40 to 90 from other work, so their wall times are far above those
 of an idle machine and the CPU times are the better guide. The test stage
 needs about 106 minutes of CPU and its longest run (``top_fairness_weights``)
-254 s. The other stages need about 80 minutes together, counting about 55 for
-``make coverage-lines`` from the builds below. An idle eight-core machine
+254 s. The other stages need about 75 minutes together, 50 of them for
+``make coverage-lines``. An idle eight-core machine
 should therefore finish ``make ci`` in about 25 minutes, which is an estimate
-and has not been measured. The figures were taken before the one-SA
-throughput, lease and overflow isolation tests joined the top-level list.
+and has not been measured. The test, mutant and lint figures were taken
+before the one-SA throughput, lease and overflow isolation tests joined the
+top-level list.
 
 =========================  ===========  ===========  ====================================================
 Target                     Wall (m:s)   CPU (m:s)    Result
 =========================  ===========  ===========  ====================================================
 ``make test``              52:25        106:14       419 passed, 0 failed, 4 known failures (``JOBS=4``)
-``make coverage-lines``    stopped      partial      Stopped after 9 of 50 builds. The top-level build
-                                                     took 324 s of CPU, the unit builds 41 to 144 s, a
-                                                     common one about 20 s. The smoke tests ran 113 to
-                                                     243 s in Verilator.
+``make coverage-lines``    10:01        50:23        50 builds (24:19 of CPU), 356 runs, none failed
+                                                     (``JOBS=6``, load average 6 to 27). The top-level
+                                                     build took 517 s and the two smoke tests after it
+                                                     53 and 79 s.
 ``make mutants-ci``        8:33         13:11        36 killed (``JOBS=3``, baseline of 146 runs taken
                                                      from ``build/test``)
 ``make lint``              2:56         1:15         28 builds, no finding (``JOBS=4``)
