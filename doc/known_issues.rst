@@ -89,7 +89,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "The last whole run took 37 minutes 35 seconds on an eight-core machine with nothing else running (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49), over the half-hour aim. The longest test runs, ``top_fairness_weights`` (610 s) and ``top_fairness_weights_paced`` (459 s), bound the test stage."
+   ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 180 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` took 10:01 with six jobs, most of it the top-level build and a smoke test after it."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 41 ps in its latest run (``make synth SYNTH_THREADS=2`` on commit ``898946e``, the lanes built once, 4,275,626 cells, ``doc/synthesis.rst``). The bank request and link response paths of the run before (32 ps and 12 ps) are closed by flops on their receiving side. What still misses, each a flop and an inverter on the sending side of a lane border: the crossbar's cell response into the lanes, ``rd.resp_valid`` (41 ps) and ``rd.resp_slot`` (20 ps), and the finish stage's ``pad_ok`` and ``icv_ok`` bits of ``lane_done.done`` (7 ps and 0.03 ps), which commit already takes into a register. The ESP reader has registered the cell response at the lane border since commit ``614a251``, but no full synthesis has run on it, so the fix is not measured. The best worst slack of any full run is -32 ps (commit ``3fcaac0``). The estimate lists at most four paths of each kind in a module, so the list may be incomplete."
