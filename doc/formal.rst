@@ -79,32 +79,15 @@ numbers.
        lowered the quota below its use, until the use falls back within it.
    * - ``a_total_is_sum``
      - A tenant's total equals the sum of its two directions.
-   * - ``a_half_never_denied``
-     - A request is refused only if its direction holds its half of the
-       minimum or the tenant is at its quota.
-   * - ``a_grant_within_claim``
-     - A page above a direction's half is granted only while the tenant's
-       claim (each direction counted as the larger of its pages and its half)
-       is below the quota.
-   * - ``a_claim_within_quota``
-     - No tenant's claim exceeds its quota, except after a configuration,
-       until the claim falls back within it. A backlog in one direction
-       therefore always leaves the other direction's half inside the quota.
-   * - ``a_above_min_exact``
-     - The running count of pages above the halves, which sizes the shared
-       pool, equals the sum over every tenant and direction.
 
-``a_free_counted``, ``a_fresh_in_range``, ``a_prefetch_in_range``,
-``a_part_is_half_out`` and ``a_part_is_half_in`` are helpers that make the
-induction close. They state that the free count is the sum of unused, listed
-and prefetched pages, that neither the fresh counter nor the prefetch FIFO
-passes its size, and that the registered halves match the minimum.
+``a_free_counted``, ``a_fresh_in_range`` and ``a_prefetch_in_range`` are
+helpers that make the induction close. They state that the free count is the
+sum of unused, listed and prefetched pages, and that neither the fresh counter
+nor the prefetch FIFO passes its size.
 
 The covers reach a full buffer (``c_all_charged``, step 18), a page recycled
 through the list (``c_recycled``, step 17), a request refused at quota
-(``c_at_quota``), a tenant at its quota (``c_full_quota``) and an inbound page
-granted within the half while the outbound pages above their half have taken
-the rest of the quota (``c_half_kept``).
+(``c_at_quota``) and a tenant at its quota (``c_full_quota``).
 
 In simulation, ``a_pages_conserved`` is in ``mcx_buf_chk`` and the quota
 properties are in ``mcx_buf_admission_chk``.

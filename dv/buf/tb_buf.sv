@@ -158,32 +158,15 @@ module tb_buf;
   // Admission model: the grant rule on pages, applied in request order
   int unsigned cfg_min[TENANTS];
   int unsigned cfg_quota[TENANTS];
-  int unsigned model_used[TENANTS][DIRS];
+  int unsigned model_used[TENANTS];
   int unsigned model_lent[DIRS];
-
-  // Inbound half rounded down, outbound the rest
-  function automatic int unsigned model_half(int unsigned tenant, dir_e dir);
-    return dir == DIR_IN ? cfg_min[tenant] / 2 : cfg_min[tenant] - cfg_min[tenant] / 2;
-  endfunction
-
-  function automatic int unsigned model_above_half(int unsigned tenant, dir_e dir);
-    int unsigned half = model_half(tenant, dir);
-    return model_used[tenant][dir] > half ? model_used[tenant][dir] - half : 0;
-  endfunction
 
   function automatic int unsigned model_above();
     int unsigned sum = 0;
     for (int t = 0; t < TENANTS; t++) begin
-      for (int d = 0; d < DIRS; d++) sum += model_above_half(t, dir_e'(d));
+      if (model_used[t] > cfg_min[t]) sum += model_used[t] - cfg_min[t];
     end
     return sum;
-  endfunction
-
-  function automatic int unsigned model_claim(int unsigned tenant);
-    int unsigned claim = 0;
-    for (int d = 0; d < DIRS; d++)
-    claim += model_half(tenant, dir_e'(d)) + model_above_half(tenant, dir_e'(d));
-    return claim;
   endfunction
 
   function automatic bit model_grant(int unsigned tenant, dir_e dir);
@@ -192,7 +175,7 @@ module tb_buf;
     int unsigned pool_size;
     int unsigned pool_used;
     int unsigned reserve;
-    bit below_half;
+    bit below_min;
     bit pool_room;
     bit reserve_room;
     for (int t = 0; t < TENANTS; t++) min_sum += cfg_min[t];
@@ -201,26 +184,26 @@ module tb_buf;
     pool_used = model_above() > model_lent[0] + model_lent[1]
         ? model_above() - model_lent[0] - model_lent[1] : 0;
     reserve = dir == DIR_IN ? reserve_in : reserve_out;
-    below_half = model_used[tenant][dir] < model_half(tenant, dir);
+    below_min = model_used[tenant] < cfg_min[tenant];
     pool_room = pool_used < pool_size;
     reserve_room = model_lent[dir] < reserve;
-    if (model_used[tenant][DIR_OUT] + model_used[tenant][DIR_IN] >= cfg_quota[tenant]) return 0;
-    if (!below_half) begin
-      if (model_claim(tenant) >= cfg_quota[tenant]) return 0;
-      if (!(pool_room || reserve_room)) return 0;
-      if (!pool_room) model_lent[dir]++;
-    end
-    model_used[tenant][dir]++;
+    if (model_used[tenant] >= cfg_quota[tenant]) return 0;
+    if (!(below_min || pool_room || reserve_room)) return 0;
+    if (!below_min && !pool_room) model_lent[dir]++;
+    model_used[tenant]++;
     return 1;
   endfunction
 
   function automatic void model_release(int unsigned tenant, dir_e dir, int unsigned pages);
     int unsigned above_old;
+    int unsigned above_new;
     int unsigned returned;
-    above_old = model_above_half(tenant, dir);
-    model_used[tenant][dir] -= pages;
-    returned = above_old - model_above_half(tenant, dir);
+    above_old = model_used[tenant] > cfg_min[tenant] ? model_used[tenant] - cfg_min[tenant] : 0;
+    above_new = model_used[tenant] - pages > cfg_min[tenant]
+        ? model_used[tenant] - pages - cfg_min[tenant] : 0;
+    returned = above_old - above_new;
     model_lent[dir] = model_lent[dir] > returned ? model_lent[dir] - returned : 0;
+    model_used[tenant] -= pages;
   endfunction
 
   // Build a frame and decide what the unit must do with it
@@ -884,9 +867,9 @@ module tb_buf;
     foreach (inflight_pages[d]) inflight_pages[d] = 0;
     foreach (model_occupancy[t, d]) model_occupancy[t][d] = 0;
     foreach (cfg_min[t]) begin
-      cfg_min[t]   = 0;
+      cfg_min[t] = 0;
       cfg_quota[t] = 0;
-      for (int d = 0; d < DIRS; d++) model_used[t][d] = 0;
+      model_used[t] = 0;
     end
     foreach (model_lent[d]) model_lent[d] = 0;
     foreach (frames_sent[d]) begin
@@ -1042,23 +1025,17 @@ module tb_buf;
     check_accounting("after reset and traffic");
   endtask
 
-  // Frames stored whole and admitted page by page as the model predicts
-  task automatic exact_setup();
+  task automatic test_quota();
+    // Pool traffic only in these steps: readers hold nothing
     stored_ready_percent = 100;
     bad_percent = 0;
     truncate_percent = 0;
     exact_model = 1;
-  endtask
-
-  task automatic test_quota();
-    int unsigned drops_before;
-    // Pool traffic only in these steps: readers hold nothing
-    exact_setup();
     configure_tenants();
     set_tenant(5, 4, 10);
     set_tenant(6, 8, 40);
 
-    $display("[%0d] tenant 5 inbound up to its quota of 10 pages less its outbound half", cycle);
+    $display("[%0d] tenant 5 up to its quota of 10 pages", cycle);
     hold_pool = 1;
     for (int i = 0; i < 6; i++) send_exact(DIR_IN, 500, 5);
     if (bufull_drops == 0) fail("tenant 5 never hit its quota");
@@ -1069,10 +1046,7 @@ module tb_buf;
     check_accounting("pool and inbound reserve used");
 
     $display("[%0d] tenant 6 still gets its minimum, tenant 2 the outbound reserve", cycle);
-    drops_before = bufull_drops;
-    for (int i = 0; i < 2; i++) send_exact(DIR_IN, 512, 6);
-    for (int i = 0; i < 2; i++) send_exact(DIR_OUT, 400, 6);
-    if (bufull_drops != drops_before) fail("tenant 6 refused within its minimum");
+    for (int i = 0; i < 4; i++) send_exact(DIR_IN, 512, 6);
     for (int i = 0; i < 6; i++) send_exact(DIR_OUT, 2048, 2);
     check_accounting("minimum and outbound reserve");
 
@@ -1087,68 +1061,14 @@ module tb_buf;
     check_accounting("quota scenarios done");
   endtask
 
-  // Send frames of two pages, then check the pages held and the frames refused
-  task automatic send_pairs(dir_e dir, int unsigned tenant, int unsigned count, int unsigned held,
-                            int unsigned refused, string where);
-    int unsigned drops_before = bufull_drops;
-    for (int i = 0; i < count; i++) send_exact(dir, dir == DIR_IN ? 512 : 400, tenant);
-    if (occupancy[tenant][dir] != PAGE_COUNT_W'(held)) begin
-      fail($sformatf(
-           "%s: tenant %0d dir %0d holds %0d pages, expected %0d",
-           where,
-           tenant,
-           dir,
-           occupancy[tenant][dir],
-           held
-           ));
-    end
-    if (bufull_drops - drops_before != refused) begin
-      fail($sformatf(
-           "%s: %0d frames refused, expected %0d", where, bufull_drops - drops_before, refused));
-    end
-    check_accounting(where);
-  endtask
-
-  // Each direction keeps its half of the minimum, and the claim keeps the other half in the quota
-  task automatic test_half_split();
-    exact_setup();
-    configure_tenants();
-    set_tenant(3, 16, 64);
-
-    $display("[%0d] tenant 1 takes the shared pool and both reserves", cycle);
-    hold_pool = 1;
-    for (int i = 0; i < 40; i++) send_exact(DIR_IN, MAX_FRAME_BYTES, 1);
-    for (int i = 0; i < 40; i++) send_exact(DIR_OUT, 100, 1);
-    check_accounting("pool and reserves used");
-
-    $display("[%0d] tenant 3 outbound backlog stops at its outbound half", cycle);
-    send_pairs(DIR_OUT, 3, 6, model_half(3, DIR_OUT), 2, "outbound half");
-
-    $display("[%0d] tenant 3 inbound still gets its inbound half", cycle);
-    send_pairs(DIR_IN, 3, 4, model_half(3, DIR_IN), 0, "inbound half");
-
-    $display("[%0d] release everything", cycle);
-    hold_pool = 0;
-    drain(100000);
-    check_accounting("all released");
-
-    $display("[%0d] quota of 20: outbound stops at the quota less the inbound half", cycle);
-    set_tenant(3, 16, 20);
-    hold_pool = 1;
-    send_pairs(DIR_OUT, 3, 8, 20 - model_half(3, DIR_IN), 2, "outbound up to the claim");
-    send_pairs(DIR_IN, 3, 5, model_half(3, DIR_IN), 1, "inbound half at the quota");
-
-    $display("[%0d] release everything", cycle);
-    hold_pool = 0;
-    drain(100000);
-    check_accounting("half split done");
-  endtask
-
   // Quota and minimum are zero until TENANT_SET, so every frame is refused
   task automatic test_unconfigured();
     int unsigned lengths[4] = '{60, 256, 1500, MAX_FRAME_BYTES};
     int unsigned drops_expected = 0;
-    exact_setup();
+    stored_ready_percent = 100;
+    bad_percent = 0;
+    truncate_percent = 0;
+    exact_model = 1;
 
     $display("[%0d] frames of tenants never configured", cycle);
     foreach (lengths[i]) begin
@@ -1314,7 +1234,6 @@ module tb_buf;
       "random": test_random();
       "reset": test_reset();
       "quota": test_quota();
-      "half_split": test_half_split();
       "unconfigured": test_unconfigured();
       "first_cell_spread": test_first_cell_spread();
       "saturate": test_saturate();

@@ -38,7 +38,6 @@ module mcx_admission
   logic [PAGE_COUNT_W-1:0] used_total[TENANT_COUNT];
   logic [PAGE_COUNT_W-1:0] used_dir[TENANT_COUNT][DIRS];
   logic [PAGE_COUNT_W-1:0] min_pages[TENANT_COUNT];
-  logic [PAGE_COUNT_W-1:0] min_part[TENANT_COUNT][DIRS];
   logic [PAGE_COUNT_W-1:0] quota_pages[TENANT_COUNT];
   logic [WIDE_W-1:0] min_sum;
   logic [PAGE_COUNT_W-1:0] above_min;
@@ -49,13 +48,10 @@ module mcx_admission
   tenant_t grant_tenant;
   dir_e grant_dir;
   logic [PAGE_COUNT_W-1:0] grant_used;
-  logic [PAGE_COUNT_W-1:0] grant_used_dir;
-  logic [PAGE_COUNT_W-1:0] grant_part;
-  logic [WIDE_W-1:0] grant_claim;
+  logic [PAGE_COUNT_W-1:0] grant_min;
   logic [PAGE_COUNT_W-1:0] reserve_limit;
   logic within_quota;
   logic within_min;
-  logic within_claim;
   logic pool_room;
   logic reserve_room;
   logic allow;
@@ -69,7 +65,7 @@ module mcx_admission
   logic cfg_on_release;
   logic [WIDE_W-1:0] grant_term;
   logic [WIDE_W-1:0] release_term;
-  logic [WIDE_W-1:0] cfg_term[DIRS];
+  logic [WIDE_W-1:0] cfg_term;
   logic [WIDE_W-1:0] release_return;
   tenant_t requests_tenant[REQUESTERS];
   dir_e requests_dir[REQUESTERS];
@@ -119,35 +115,15 @@ module mcx_admission
     pool_used = WIDE_W'(above_min) > reserved ? WIDE_W'(above_min) - reserved : '0;
   end
 
-  // Minimum half of each direction, the odd page outbound
-  function automatic logic [PAGE_COUNT_W-1:0] part_of(input logic [PAGE_COUNT_W-1:0] minimum,
-                                                      input dir_e dir);
-    return dir == DIR_IN ? minimum >> 1 : minimum - (minimum >> 1);
-  endfunction
-
-  function automatic logic [WIDE_W-1:0] held_or_part(input logic [PAGE_COUNT_W-1:0] used,
-                                                     input logic [PAGE_COUNT_W-1:0] part);
-    return WIDE_W'(used > part ? used : part);
-  endfunction
-
   // Grant rule
   assign grant_used = used_total[grant_tenant];
-  assign grant_used_dir = used_dir[grant_tenant][grant_dir];
-  assign grant_part = min_part[grant_tenant][grant_dir];
-  assign grant_claim = held_or_part(
-      used_dir[grant_tenant][DIR_OUT], min_part[grant_tenant][DIR_OUT]
-  ) + held_or_part(
-      used_dir[grant_tenant][DIR_IN], min_part[grant_tenant][DIR_IN]
-  );
+  assign grant_min = min_pages[grant_tenant];
   assign reserve_limit = grant_dir == DIR_IN ? reserve_in : reserve_out;
   assign within_quota = grant_used < quota_pages[grant_tenant];
-  assign within_min = grant_used_dir < grant_part;
-  assign within_claim = grant_claim < WIDE_W'(quota_pages[grant_tenant]);
+  assign within_min = grant_used < grant_min;
   assign pool_room = pool_used < pool_size;
   assign reserve_room = reserve_used[grant_dir] < reserve_limit;
-
-  // Pages above the half come out of the quota left after the other half, so that half stays free
-  assign allow = within_quota && (within_min || (within_claim && (pool_room || reserve_room)));
+  assign allow = within_quota && (within_min || pool_room || reserve_room);
   assign grant = |requests && allow && free_valid;
   assign deny = |requests && !allow;
   assign free_pop = grant;
@@ -191,57 +167,49 @@ module mcx_admission
     end
   end
 
-  // Pages above the halves, exact for a grant, a release and a minimum change in one cycle
+  // Pages above minimums, exact for a grant, a release and a minimum change in one cycle
   function automatic logic [WIDE_W-1:0] above(input logic [PAGE_COUNT_W-1:0] used,
-                                              input logic [PAGE_COUNT_W-1:0] part);
-    return used > part ? WIDE_W'(used - part) : '0;
+                                              input logic [PAGE_COUNT_W-1:0] minimum);
+    return used > minimum ? WIDE_W'(used - minimum) : '0;
   endfunction
 
   always_comb begin
-    logic [PAGE_COUNT_W-1:0] cfg_min;
+    logic [PAGE_COUNT_W-1:0] used_before;
     logic [PAGE_COUNT_W-1:0] used_after;
-    logic [PAGE_COUNT_W-1:0] part_after;
-    logic [PAGE_COUNT_W-1:0] release_before;
-    logic [PAGE_COUNT_W-1:0] release_part;
-    logic [PAGE_COUNT_W-1:0] cfg_used;
+    logic [PAGE_COUNT_W-1:0] min_after;
+    logic [PAGE_COUNT_W-1:0] cfg_min;
 
     cfg_min = tenant_cfg.cfg.buf_min_pages;
     used_after = '0;
-    part_after = '0;
-    release_same = grant && release_accept && release_tenant == grant_tenant
-        && release_dir == grant_dir;
+    min_after = '0;
+    release_same = grant && release_accept && release_tenant == grant_tenant;
     cfg_on_grant = tenant_cfg.valid && tenant_cfg.tenant == grant_tenant;
     cfg_on_release = tenant_cfg.valid && tenant_cfg.tenant == release_tenant;
 
-    // Grant tenant and direction
+    // Grant tenant
     grant_term = '0;
     if (grant) begin
-      used_after = grant_used_dir + 1'b1 - (release_same ? release_pages : '0);
-      part_after = cfg_on_grant ? part_of(cfg_min, grant_dir) : grant_part;
-      grant_term = above(used_after, part_after) - above(grant_used_dir, grant_part);
+      used_after = grant_used + 1'b1 - (release_same ? release_pages : '0);
+      min_after  = cfg_on_grant ? cfg_min : grant_min;
+      grant_term = above(used_after, min_after) - above(grant_used, grant_min);
     end
 
-    // Release tenant and direction when they differ from the grant
+    // Release tenant when it is not the grant tenant
     release_term = '0;
-    release_before = used_dir[release_tenant][release_dir];
-    release_part = min_part[release_tenant][release_dir];
-    release_return = above(release_before, release_part) -
-        above(release_before - release_pages, release_part);
+    used_before = used_total[release_tenant];
+    release_return = above(used_before, min_pages[release_tenant]) -
+        above(used_before - release_pages, min_pages[release_tenant]);
     if (release_accept && !release_same) begin
-      part_after = cfg_on_release ? part_of(cfg_min, release_dir) : release_part;
-      release_term = above(release_before - release_pages, part_after) -
-          above(release_before, release_part);
+      min_after = cfg_on_release ? cfg_min : min_pages[release_tenant];
+      release_term = above(used_before - release_pages, min_after) -
+          above(used_before, min_pages[release_tenant]);
     end
 
-    // Configured tenant in each direction that neither of the above touched
-    for (int d = 0; d < DIRS; d++) begin
-      cfg_term[d] = '0;
-      cfg_used = used_dir[tenant_cfg.tenant][d];
-      if (tenant_cfg.valid && !(grant && cfg_on_grant && grant_dir == dir_e'(d))
-          && !(release_accept && cfg_on_release && release_dir == dir_e'(d))) begin
-        cfg_term[d] = above(cfg_used, part_of(cfg_min, dir_e'(d))) -
-            above(cfg_used, min_part[tenant_cfg.tenant][d]);
-      end
+    // Configured tenant when neither of the above
+    cfg_term = '0;
+    if (tenant_cfg.valid && !(grant && cfg_on_grant) && !(release_accept && cfg_on_release)) begin
+      cfg_term = above(used_total[tenant_cfg.tenant], cfg_min) -
+          above(used_total[tenant_cfg.tenant], min_pages[tenant_cfg.tenant]);
     end
   end
 
@@ -252,10 +220,9 @@ module mcx_admission
         reserve_used[d] <= '0;
       end
     end else begin
-      above_min <= PAGE_COUNT_W'(WIDE_W'(above_min) + grant_term + release_term
-          + cfg_term[DIR_OUT] + cfg_term[DIR_IN]);
+      above_min <= PAGE_COUNT_W'(WIDE_W'(above_min) + grant_term + release_term + cfg_term);
 
-      // Released pages above the half repay the reserve first
+      // Released pages above the minimum repay the reserve first
       for (int d = 0; d < DIRS; d++) begin
         logic [PAGE_COUNT_W-1:0] lent;
         lent = reserve_used[d];
@@ -277,17 +244,11 @@ module mcx_admission
       for (int t = 0; t < TENANT_COUNT; t++) begin
         min_pages[t]   <= '0;
         quota_pages[t] <= '0;
-        for (int d = 0; d < DIRS; d++) begin
-          min_part[t][d] <= '0;
-        end
       end
     end else if (tenant_cfg.valid) begin
       min_sum <= min_sum - WIDE_W'(min_pages[tenant_cfg.tenant])
           + WIDE_W'(tenant_cfg.cfg.buf_min_pages);
       min_pages[tenant_cfg.tenant] <= tenant_cfg.cfg.buf_min_pages;
-      for (int d = 0; d < DIRS; d++) begin
-        min_part[tenant_cfg.tenant][d] <= part_of(tenant_cfg.cfg.buf_min_pages, dir_e'(d));
-      end
       quota_pages[tenant_cfg.tenant] <= tenant_cfg.cfg.buf_quota_pages;
     end
   end
