@@ -422,11 +422,29 @@ the stored value *S*, writes *S* + ``SEQ_LEASE`` back and issues no number until
 that write has its response. Numbers *S*, *S* + 1 and so on are then issued.
 SA_ADD also writes a lease before the first number is issued. Once half of a
 lease has been issued, the engine writes the old end plus ``SEQ_LEASE`` as the
-next lease. If that write has no response when the lease runs out, dispatch
-stops for every queue until the response arrives, because dispatch is in order.
-A lease end past 2^64 - 1 is stored as 0 and is never renewed. A write-back on
-eviction stores the next number to issue, so an eviction leaves no gap. Only a
-reset (whose records the epoch rule invalidates) can leave one.
+next lease. A lease end past 2^64 - 1 is stored as 0 and is never renewed. A
+write-back on eviction stores the next number to issue, so an eviction leaves
+no gap. Only a reset (whose records the epoch rule invalidates) can leave one.
+
+A lease write holds up only its own tenant, because no packet waits at
+dispatch for one:
+
+* The packets of an SA whose fill or SA_ADD lease write has no response yet
+  wait in the scheduler, beside the tenant's outbound queue, with every later
+  packet of the same SA. When the response arrives they join the end of the
+  queue in arrival order. The tenant's other SAs and every other queue go on.
+* When an outbound packet is given number *n* with *E* - *n* <= 10, where *E*
+  is the end of the acknowledged lease, while the renewal has no response yet,
+  its tenant's outbound queue is not served until the response arrives. The
+  packets already picked by then take the remaining numbers. Other tenants and
+  the tenant's inbound queue go on.
+
+An error response ends the wait as well, and the SA's packets are then dropped
+as `Memory errors`_ describes. A packet still waits at dispatch, which holds
+every queue, only when it meets its lease end with no renewal in flight. That
+happens when ``SEQ_LEASE`` is below 32, or when the lease write queue had no
+room for the renewal at every read of the SA from half the lease to its last
+ten numbers.
 
 A lease write is one beat at ``CTX_BASE`` + 1,024 x SA index + 448 with the
 strobes of bytes 56 to 63 set, which is ``seq_lease`` at record offset 504.
@@ -504,9 +522,14 @@ keeps its place, so a drop never reorders the survivors.
 
 An outbound packet is released to egress once its predecessor on the SA is
 done and its first output cell is written. It is done for its successor when
-it is released with its output fully written, when egress starts sending it,
-or when it commits as a drop. Fully written packets are sent in release order.
-A later packet of the SA can therefore never be sent before an earlier one.
+it is chosen for release with its output fully written, when egress starts
+sending it, or when it commits. Fully written packets are sent in release
+order. A later packet of the SA can therefore never be sent before an earlier
+one.
+
+One SA can carry the line rate in each direction. Its packets are spread over
+the lanes, so several of them are encrypted or decrypted at once, and they
+leave in order behind one another.
 
 Commits of one SA, with their statistics and lifetime charges, follow arrival
 order in both directions. A packet dispatched after every earlier packet of its
@@ -703,14 +726,14 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    8, 1, ``weight``, "DRR weight, 1 to 255"
    9, 1, ``default``, "0 bypass, 1 drop, 2 exception"
    10, 1, ``rate_enable``, Bit 0 enables the token bucket
-   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32"
+   11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32. It also caps the overflow lines that the tenant's misses hold."
    12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
    16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
    20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each), half for each direction, see `Buffer admission`_"
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
-   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count."
+   32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count against it."
 
 A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
 tenant's two queues gains ``rate`` x 128 / 256 bytes once every 128 cycles, up
@@ -1102,13 +1125,14 @@ reference model must accept both.
    "SPI insert, cuckoo move or removal and a lookup of that SPI", "The lookup sees the old or the new mapping, and finds a moved SA in its old or its new place, never neither."
    Miss by a tenant at its occupancy cap or set limit, "Victim order: an invalid way (below cap and set limit), the tenant's own least recently used unpinned way, another tenant's cold unpinned way (below cap and set limit), else the MSHR's overflow line."
    Miss by a tenant at its MSHR cap, "The packet waits on the tenant's pending list, and so does every later packet of the tenant in either direction until the list is empty. Other tenants go on."
+   "Miss into an overflow line by a tenant whose misses hold as many overflow lines as its ``mshr_cap``", "The packet waits on the tenant's pending list as if the tenant were at its MSHR cap. Its parked packets are retried only after one of those lines is freed, which happens once the packets pinning it have committed. Other tenants' misses into overflow lines go on. Lines claimed by a command's lock are not counted."
    "Miss while write-back entries or MSHRs run short (fewer than five of 64 entries free for a victim that may be dirty, or fewer than three MSHRs free)", "The packet waits on its tenant's pending list as if the tenant were at its MSHR cap, and every later packet of that tenant, hits included, joins the list until it is empty. Hits of other tenants never wait, and their misses wait only while the same resource is short."
    Doorbell write during a command fetch, "The new ``CMD_PROD`` is kept. Commands up to it are fetched after the current fetch, once each and in ring order."
    Doorbell write of the current ``CMD_PROD``, Nothing happens.
    Completion ring full, The next command waits until ``CPL_CONS`` frees an entry.
    Event ring full, Events are lost and counted. An ``EVENTS_LOST`` record comes first when there is room.
    ``EVT_CONS`` or ``CPL_CONS`` write while the engine tests for room, The order is free. The engine sees the new value at the latest one cycle later.
-   Two packets of one SA committing back to back, Committed in order in consecutive cycles. The second sees the window and the counters as updated by the first.
+   Two packets of one SA committing back to back, "Committed in order. The second sees the window and the counters as updated by the first, even when its update follows in the next cycle."
    Dispatch on an SA in the cycle in which its last packet commits or becomes done, The event is taken as having happened a cycle earlier. The new packet never waits for it.
    Replay pre-check and a commit of the same inbound SA, The pre-check sees every commit answered in an earlier cycle and none later. A replay that it misses is dropped at commit under the same ``REPLAY`` reason.
    ICV failure on a packet whose later packet has passed ICV, "The later packet waits. The failed packet is dropped under ``ICV`` without touching the window, then the later packet commits."
@@ -1121,7 +1145,10 @@ reference model must accept both.
    Register read and write in the same cycle, "The write is served first. A read also waits while a write with both its address and data is held."
    ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
    "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
-   A filled line before its lease write has a response, No sequence number is issued from the line until the response.
+   A filled line before its lease write has a response, "No sequence number is issued from the line until the response. The SA's packets wait beside their queue and join it at the response, in order. Other SAs of the tenant and other queues go on."
+   An outbound SA near its lease end with its renewal unanswered, "Its tenant's outbound queue waits for the response once a packet leaves 10 or fewer acknowledged numbers. Other queues go on."
+   "A fill's lease write answered before its packets reach the scheduler", "They join the queue at once, as after a hit."
+   "FLUSH while a fill's packets wait for its lease write", "The flush waits for the response, then drops them under ``FLUSHED`` with the rest of the queue."
 
 Unsupported
 -----------
