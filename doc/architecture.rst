@@ -200,25 +200,14 @@ cell *k* has been read. Outbound output trails input by the header growth, and
 inbound output is taken from later input.
 
 Admission charges pages to a tenant and direction. Each tenant has a
-guaranteed minimum and a quota, and each direction has a reserve. The minimum is
-split in two halves, the inbound half rounded down, and each direction's half
-is kept for that direction only, so an outbound backlog never takes the pages
-that the tenant's inbound frames need to stay backlogged, and the reverse. A
-page is granted when the tenant stays within its quota and either its direction
-stays within its half, or the tenant's claim (each direction counted as the
-larger of its pages and its half) stays below the quota and the shared pool or
-the direction's reserve has room. The claim test keeps the other direction's
-unused half inside the quota. The shared pool is the buffer less all minimums,
-both reserves and the pages in use above the halves. A packet that cannot get a
-page is dropped at ``tlast`` and its pages are released. A packet waiting on a
-cache miss holds only pages charged to its own tenant.
-
-Admission keeps the pages of every tenant and direction, the minimum halves and
-one running count of the pages above the halves. A grant, a release and a
-TENANT_SET can land in one cycle, so the count is updated from the change of
-each tenant and direction that they touch, each counted once. Every term is a
-compare and a subtract on 11 bits, with no sum over the tenants on the grant
-path.
+guaranteed minimum and a quota, and each direction has a reserve. A page is
+granted when the tenant stays within its quota and either stays within its
+minimum, finds room in the shared pool, or finds room in the direction's
+reserve. The shared pool is the buffer less all minimums, both reserves and the
+pages in use above minimums. The minimum covers both directions of the tenant
+together, so a backlog in one direction can hold all of it. A packet that
+cannot get a page is dropped at ``tlast`` and its pages are released. A packet
+waiting on a cache miss holds only pages charged to its own tenant.
 
 Crossbar
 --------

@@ -729,7 +729,7 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32. It also caps the overflow lines that the tenant's misses hold."
    12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
    16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
-   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each), half for each direction, see `Buffer admission`_"
+   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each) for both directions together, see `Buffer admission`_"
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
@@ -990,33 +990,25 @@ The buffer holds 1,024 pages of 256 bytes. Admission charges every page of a
 frame to its tenant and direction as the frame arrives, and the pages are
 returned when the packet is sent or dropped. Each tenant has a minimum
 (``buf_min``) and a quota (``buf_quota``), set by TENANT_SET, and each
-direction has a reserve (``RESERVE_OUT``, ``RESERVE_IN``).
+direction has a reserve (``RESERVE_OUT``, ``RESERVE_IN``). The shared pool is
+1,024 pages less every minimum and both reserves.
 
-A tenant's minimum is split between its two directions. The inbound part is
-``buf_min`` / 2 rounded down and the outbound part is the rest. Neither part is
-lent to the other direction, so a backlog in one direction cannot take the pages
-that the other direction is guaranteed. The shared pool is 1,024 pages less
-every minimum and both reserves.
+A page for direction *d* is granted when the tenant holds fewer than
+``buf_quota`` pages in both directions together and one of these holds:
 
-A tenant's claim counts each of its directions as the larger of the pages it
-holds and its part of the minimum. A page for direction *d* is granted when the
-tenant holds fewer than ``buf_quota`` pages and one of these holds:
+* the tenant holds fewer than ``buf_min`` pages in both directions together,
+* the shared pool has room, or
+* the reserve of direction *d* has room.
 
-* direction *d* holds fewer pages than its part of the minimum, or
-* the claim is below ``buf_quota`` and the shared pool or the reserve of
-  direction *d* has room.
+A page above the minimum is counted against the pool while the pool has room,
+and against the direction's reserve otherwise. Pages released above the
+minimum repay the reserve of their direction first. A frame that is refused a
+page is dropped at ``tlast`` under ``BUF_FULL`` and its pages are released, so
+a 9,216-byte frame is lost if any one of its 36 pages is refused.
 
-A page above a direction's part of the minimum is counted against the pool
-while the pool has room, and against the direction's reserve otherwise. Pages
-released above that part repay the direction's reserve first. A frame that is
-refused a page is dropped at ``tlast`` under ``BUF_FULL`` and its pages are
-released, so a 9,216-byte frame is lost if any one of its 36 pages is refused.
-
-For example, a tenant with ``buf_min`` = 9 and ``buf_quota`` = 20 has an
-inbound part of 4 pages and an outbound part of 5. While it holds 15 outbound
-pages its claim is 19, so one more outbound page can be granted from the pool
-or the reserve, and its first 4 inbound pages are granted whatever the pool
-holds.
+The minimum is shared by the tenant's two directions. A backlog in one
+direction can therefore hold the whole minimum, and the other direction's
+frames then get pages only from the pool or their reserve.
 
 Scheduling
 ----------
@@ -1060,39 +1052,43 @@ in each direction:
 
 Here *w* is the tenant's weight, *W* the sum of the weights of the direction's
 backlogged queues, *L* the bytes a frame is charged by DRR (its length inbound,
-its length plus the ESP growth outbound) and *p* the pages a frame holds (an
+its length plus the ESP growth outbound), *B* its length on the ingress port,
+which is what the in-flight count holds, and *p* the pages a frame holds (an
 outbound apply frame includes the extra page for its ESP output). In pages the
 need of one direction is
 
-   (*n* + 1) x *p* + ceil(*w* x ``INFLIGHT`` / *W* x *p* / *L*)
+   (*n* + 1) x *p* + ceil(*w* x ``INFLIGHT`` / *W* x *p* / *B*)
 
-and ``buf_min`` must be twice the larger of the two directions' needs, because
-each direction gets half of it. The sum of every ``buf_min`` and both reserves
-must fit in 1,024 pages, or TENANT_SET fails with ``BAD_CONFIG``.
+and ``buf_min`` must be at least the sum of the two directions' needs. The sum
+of every ``buf_min`` and both reserves must fit in 1,024 pages, or TENANT_SET
+fails with ``BAD_CONFIG``. Because the minimum is shared, a tenant keeps this
+guarantee in a direction only while its other direction holds no more than its
+own need.
 
 The table gives the needs of the eight tenants of the fairness target with
 ``DRR_QUANTUM`` = 1,024, both ``INFLIGHT`` limits at 32,768 and *W* = 30. The
 frames are tunnel-mode AES-256-GCM over IPv4, and their lengths are taken on
-the port, without FCS.
+the port, without FCS, so the 1,518-byte frames of the target are 1,514 bytes
+here.
 
 .. csv-table::
-   :header: Tenant, Weight, Frame (bytes), "Outbound *L*, *p*, *n*", Outbound need, "Inbound *L*, *p*, *n*", Inbound need, ``buf_min``
+   :header: Tenant, Weight, *B* (bytes), "Outbound *L*, *p*, *n*", Outbound need, "Inbound *L*, *p*, *n*", Inbound need, ``buf_min``
    :widths: 8 8 11 16 11 16 11 11
 
-   1, 1, "1,514", "1,570, 7, 1", 19, "1,514, 6, 1", 17, 38
+   1, 1, "1,514", "1,570, 7, 1", 20, "1,514, 6, 1", 17, 37
    2, 1, 590, "646, 3, 2", 15, "590, 3, 2", 15, 30
-   3, 2, 590, "646, 3, 4", 26, "590, 3, 4", 27, 54
-   4, 2, "9,212", "9,266, 37, 1", 83, "9,212, 36, 1", 81, 166
-   5, 4, "1,514", "1,570, 7, 3", 48, "1,514, 6, 3", 42, 96
-   6, 4, "9,212", "9,266, 37, 1", 92, "9,212, 36, 1", 90, 184
-   7, 8, 590, "646, 3, 13", 83, "590, 3, 14", 90, 180
-   8, 8, "1,514", "1,570, 7, 6", 88, "1,514, 6, 6", 77, 176
+   3, 2, 590, "646, 3, 4", 27, "590, 3, 4", 27, 54
+   4, 2, "9,212", "9,266, 37, 1", 83, "9,212, 36, 1", 81, 164
+   5, 4, "1,514", "1,570, 7, 3", 49, "1,514, 6, 3", 42, 91
+   6, 4, "9,212", "9,266, 37, 1", 92, "9,212, 36, 1", 90, 182
+   7, 8, 590, "646, 3, 13", 87, "590, 3, 14", 90, 177
+   8, 8, "1,514", "1,570, 7, 6", 90, "1,514, 6, 6", 77, 167
 
 For tenant 7 inbound, for example, one turn is ceil(8,192 / 590) = 14 frames,
 so the turn and the next frame hold 15 x 3 = 45 pages, and the in-flight share
 of 8 / 30 x 32,768 = 8,738 bytes is ceil(8,738 x 3 / 590) = 45 pages, 90 in all.
-The minimums add up to 924 pages, and with the two reserves of 32 pages the
-total is 988 of the 1,024 pages, which leaves a shared pool of 36 pages.
+The minimums add up to 902 pages, and with the two reserves of 32 pages the
+total is 966 of the 1,024 pages, which leaves a shared pool of 58 pages.
 
 Note that the in-flight share is an average. Just after its turn a tenant can
 hold its whole turn in flight, more than its share, and then the next frame
