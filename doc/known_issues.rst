@@ -20,7 +20,7 @@ Top-level tests that do not pass
    ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, runs out of a 64-number lease 15 times while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
-   ``top_fairness_two_way_sized``, "With the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages), tenant 7 (weight 8, 594-byte frames) exceeds its outbound share by 28,748 bytes (bound 17,408) and tenant 6 (weight 4, 9,216-byte frames) falls short of it by 29,234 bytes (bound 13,312) in the one window measured. Inbound stays within every bound (largest deviation 15,876 bytes, tenant 7). Admission refuses 1,100 outbound and 902 inbound frames under ``BUF_FULL``, 534 and 466 of them of tenant 7."
+   ``top_fairness_two_way_sized``, "The minimums are twice the larger direction's need (38, 30, 54, 166, 96, 184, 180 and 176 pages), at least the sum that the sizing rule asks for. Outbound stays within every bound (largest deviation 16,659 bytes, tenant 8), but inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408) in the one window measured. Its outbound direction kept at least 35 frames inside the engine and its inbound direction as few as 9, because both directions draw on one minimum (see the buffer weaknesses). Admission refuses 1,120 outbound and 950 inbound frames under ``BUF_FULL``, 477 and 424 of them of tenant 7."
    ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI."
 
 Weaknesses found in the design
@@ -41,7 +41,9 @@ Weaknesses found in the design
    Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
-   Buffer, "Admission does not share a full buffer by DRR weight. Under two-way overload the frames of high-weight tenants with short frames and of tenants with 9,216-byte frames are refused under ``BUF_FULL`` as they arrive, so their queues run dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "Seen at the ports. A 9,216-byte frame is lost if any of its 36 pages is refused, and a tenant's minimum protects only the frames it holds. Sharing the buffer by weight needs admission to know the queues' credit."
+   Buffer, "Admission does not share a full buffer by DRR weight. Pages above the minimums go to whichever frame arrives first, so under two-way overload a tenant keeps its weighted share only while its minimum is sized as in the interface specification (``Sizing buffer minimums``). With smaller minimums its frames are refused under ``BUF_FULL``, its queue runs dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "A 9,216-byte frame is lost if any of its 36 pages is refused. Sharing the pool by weight would need admission to know the queues' credit."
+   Buffer, "A tenant's minimum covers both of its directions, so a backlog in one direction can hold the whole minimum and leave the other direction's frames to the pool and its reserve.", "A split into one half for each direction was built and run. It brought ``top_fairness_two_way_sized`` to a single miss (tenant 7 outbound, 19,191 bytes against 17,408), but ``top_fairness_weights_paced``, which uses one direction with the default minimum of 96 pages, then failed by 56,924 bytes, because its tenants of 9,216-byte frames could hold only 48 pages. A half that is lent to the other direction while its own direction has carried no traffic would serve both, but the lent pages must be returned before the idle direction's first frames can be stored, and they would wait at the ingress port meanwhile."
+   Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
    Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
