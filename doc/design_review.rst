@@ -36,7 +36,7 @@ failing.
    DR-12,"P1 of an SA is released for cut-through while network egress is busy, and P2 of the same SA is released behind it. P2's output is fully written first and goes out before P1.",H,An outbound packet is done for its successor only once egress has started it or its output is fully written. Fully written packets are sent in release order.,"``commit_short_overtake``, passing"
    DR-13,An inbound window lives only in a dirty cache line when the engine is reset. A later fill reads the stale record under the same key and accepts a replay of a packet accepted before the reset.,H,``CTX_EPOCH`` register. Every record carries its epoch and a fill that finds another epoch treats the SA as invalid. The driver changes the epoch and re-adds every SA with fresh keys after reset.,"``top_reset_mid_traffic`` (epoch rule) and ``cache_wrong_epoch``, passing"
    DR-14,"An inbound packet sealed with the old key is admitted but not yet looked up when SA_UPDATE swaps the context. It looks up after the swap, fails ICV, and the completion can return before it commits.",H,"Admitted and looked-up counts per tenant and direction. The command waits until the looked-up count reaches the admitted count taken at its start, then swaps or deletes.","``cmd_hitless`` (snapshot wait before the swap), passing"
-   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing. ``top_fairness_two_way`` (both directions at once), failing: tenants of 9,216-byte frames fall short of their share because their queues run dry. ``top_fairness_two_way_held`` (minimums raised for them), failing: backlogged tenants of weight 8 fall short by up to 142,243 bytes"
+   DR-15,"With one DRR pointer over all 128 queues, a direction closed by its in-flight limit makes the pointer pass its queues or stall on them, so weighted shares drift past one quantum plus 9,216 bytes.",H,"Separate DRR pointer and current-queue state per direction, frozen while the direction is closed. A two-way round robin between directions takes the dispatch slot.","``drr_two_way_congested``, passing. ``top_fairness_two_way`` (both directions at once, default minimums), failing: tenants of 9,216-byte frames fall short of their share by up to 75,396 bytes because their queues run dry. ``top_fairness_two_way_held`` (minimums by frame size), failing: tenants of weight 8 fall short by up to 127,296 bytes. ``top_fairness_two_way_sized`` (minimums by the sizing rule), failing inbound only: tenant 7 short by 34,855 bytes, because both directions draw on one minimum"
    DR-16,"A tenant at its occupancy cap still takes invalid ways and fills all 8 ways of a set, so it exceeds its cap and another tenant's SA in that set lives in overflow lines.",H,"The occupancy cap is checked before an invalid way is taken, and ``SET_WAY_LIMIT`` (default 4) bounds a tenant's ways per set.","``cache_occupancy_cap`` and ``cache_set_way_limit``, passing"
    DR-17,"The engine is reset while a 9,216-byte frame is arriving. After reset the port takes the rest of the frame as a new one and parses payload as headers. A sender that abandons a frame merges it with the next.",H,"Every stream carries ``tuser.sof``. After reset an ingress port discards beats until ``sof``, and ``sof`` inside an open frame ends it as malformed.","``parser_abort_reset``, ``top_reset_mid_traffic`` and ``top_reset_open_frames``, passing"
    DR-18,"An SA sits in an overflow line whose MSHR has been freed. A new packet of the SA misses in its set and a second line is filled, so two lines of one SA hold different windows.",H,"A lookup also compares the tags of the overflow lines, so one SA never has two lines.","``make model``, passing"

@@ -648,8 +648,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_overflow_held``, 1, known-fail, "Not yet measured with the thrasher's token buckets at a third of its share."
    ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
    ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and it runs out of its lease 15 times with the renewal unanswered."
-   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 66,029 bytes (tenant 6 outbound, bound 13,312), because their queues run dry while the shared buffer is full. See the fairness tests below."
-   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 7 (weight 8, 594-byte frames, at least 189 frames inside the engine) falls short of its outbound share by 142,243 bytes (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames, at times one frame inside) exceeds its share by 99,752 bytes (bound 13,312)."
+   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 75,396 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
+   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
    ``top_fairness_two_way_sized``, 1, known-fail, "Outbound stays within every bound. Inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408), because its outbound direction holds most of the minimum that both directions share."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
@@ -782,10 +782,10 @@ and the fewest frames admitted and not yet sent.
    :widths: 28, 14, 20, 20, 18
 
    ``top_fairness_weights``, "153.99, 154.87", "20,525 (tenant 7)", "19,143 (tenant 7)", "17,408"
-   ``top_fairness_weights_paced``, "97.96, 97.97", "7,677 (tenant 6)", "3,832 (tenant 4)", "17,408"
-   ``top_fairness_two_way`` (outbound), 97.80, "66,029 (tenant 6)", not measured, "17,408"
-   ``top_fairness_two_way`` (inbound), 102.99, "34,447 (tenant 6)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (outbound), 98.19, "142,243 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (inbound), 102.73, "80,233 (tenant 7)", not measured, "17,408"
+   ``top_fairness_weights_paced``, "97.97, 97.97", "8,105 (tenant 7)", "3,832 (tenant 4)", "17,408"
+   ``top_fairness_two_way`` (outbound), 97.84, "75,396 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way`` (inbound), 103.01, "40,266 (tenant 4)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (outbound), 98.07, "127,296 (tenant 8)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (inbound), 102.66, "99,494 (tenant 7)", not measured, "17,408"
    ``top_fairness_two_way_sized`` (outbound), 97.96, "16,659 (tenant 8)", not measured, "17,408"
    ``top_fairness_two_way_sized`` (inbound), 102.78, "34,855 (tenant 7)", not measured, "17,408"
