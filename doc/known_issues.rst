@@ -42,7 +42,7 @@ Weaknesses found in the design
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
    Buffer, "Admission does not share a full buffer by DRR weight. Pages above the minimums go to whichever frame arrives first, so under two-way overload a tenant keeps its weighted share only while its minimum is sized as in the interface specification (``Sizing buffer minimums``). With smaller minimums its frames are refused under ``BUF_FULL``, its queue runs dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "A 9,216-byte frame is lost if any of its 36 pages is refused. Sharing the pool by weight would need admission to know the queues' credit."
-   Buffer, "A tenant's minimum covers both of its directions, so a backlog in one direction can hold the whole minimum and leave the other direction's frames to the pool and its reserve.", "A split into one half for each direction was built and run. It brought ``top_fairness_two_way_sized`` to a single miss (tenant 7 outbound, 19,191 bytes against 17,408), but ``top_fairness_weights_paced``, which uses one direction with the default minimum of 96 pages, then failed by 56,924 bytes, because its tenants of 9,216-byte frames could hold only 48 pages. A half that is lent to the other direction while its own direction has carried no traffic would serve both, but the lent pages must be returned before the idle direction's first frames can be stored, and they would wait at the ingress port meanwhile."
+   Buffer, "A tenant's minimum covers both of its directions, so a backlog in one direction can hold the whole minimum and leave the other direction's frames to the pool and its reserve (``top_fairness_two_way_sized``).", "A split into one half for each direction was built and run on otherwise the same RTL. ``top_fairness_two_way_sized`` then passed (largest deviation 6,108 bytes outbound and 6,495 inbound), but ``top_fairness_weights_paced``, which uses one direction with the default minimum of 96 pages, failed by 64,942 bytes, because its tenants of 9,216-byte frames could hold only 48 pages. A half that is lent to the other direction while its own direction has carried no traffic would serve both, but the lent pages must be returned before the idle direction's first frames can be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
