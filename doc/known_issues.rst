@@ -18,10 +18,10 @@ Top-level tests that do not pass
    ``top_isolation_lease_stall``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant that sends at a tenth of its share, each packet on an SA that is not cached, with host memory answering reads and writes after 200 to 2,000 cycles. The cached tenants lose up to 7.52 % of their rate (limit 2 %) and their p99 latency rises by up to 2,691 cycles (limit 256). The eighth tenant carried 24 frames with 24 context fills. The first packet of each filled SA waits at dispatch for its lease write, which holds every queue (see the scheduler's weakness below)."
    ``top_isolation_overflow_held``, "Six cached tenants at 12.5 Gb/s each way beside a thrasher at its occupancy cap of four ways whose token buckets hold it to a third of its share, so that its filled packets wait and keep their lines, and beside tenant 8 with an occupancy cap of zero that sends 120 frames on 16 outbound SAs. A frame of tenant 8 took 12,907 cycles from its first input beat to its first output beat (p99 12,851, limit 10,000), and one frame, the last of SA 902, had not left 900,000 cycles after the last input. The testbench counts admission refusals per direction only, so it cannot tell whether that frame was refused under ``BUF_FULL`` while tenant 8 held more than its 96-page minimum or was lost. The cached tenants stay within the limits (0.03 % and 38 cycles)."
    ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, sends 270 of its numbers within 16 of the end of a 64-number lease, down to the last number, while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
-   ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
-   ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."
-   ``top_fairness_two_way_sized``, "With the buffer minimums of the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages), tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 29,234 bytes (bound 13,312) and tenant 7 (weight 8, 594-byte frames) exceeds it by 28,748 bytes (bound 17,408) in the one window measured. Inbound stays within every bound (largest deviation 15,876 bytes). Admission refuses 1,100 outbound and 902 inbound frames under ``BUF_FULL``, and outbound tenants 1, 4, 5 and 6 have at times no frame inside the engine."
-   ``top_fairness_two_way_sized_long``, "The same test over four consecutive windows (``make fairness-long``, outside CI). Outbound misses in every window, by up to 159,692 bytes (tenant 6 in window 2, bound 13,312). In windows 2 and 3 network egress carries only 90.98 and 86.94 Gb/s, and every outbound tenant has at times no frame inside the engine while admission still refuses its frames (3,978 outbound frames refused in all). Inbound stays within every bound in all four windows (largest deviation 6,502 bytes), and every inbound tenant keeps frames inside throughout."
+   ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 75,396 bytes (bound 13,312) and tenant 4 of its inbound share by 40,266 (bound 11,264) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 44,909 bytes (bound 17,408). Admission refuses 1,018 outbound and 755 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
+   ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 (594-byte frames) by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 99,494). Admission refuses 1,299 outbound and 1,033 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
+   ``top_fairness_two_way_sized``, "The minimums are twice the larger direction's need (38, 30, 54, 166, 96, 184, 180 and 176 pages), at least the sum that the sizing rule asks for. Outbound stays within every bound (largest deviation 16,659 bytes, tenant 8), but inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408) in the one window measured. Its outbound direction kept at least 35 frames inside the engine and its inbound direction as few as 9, because both directions draw on one minimum (see the buffer weaknesses). Admission refuses 1,120 outbound and 950 inbound frames under ``BUF_FULL``, 477 and 424 of them of tenant 7."
+   ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI."
 
 Weaknesses found in the design
 ------------------------------
@@ -41,7 +41,9 @@ Weaknesses found in the design
    Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
-   Buffer, "Admission does not share a full buffer by DRR weight. Under two-way overload the frames of high-weight tenants with short frames and of tenants with 9,216-byte frames are refused under ``BUF_FULL`` as they arrive, so their queues run dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "Seen at the ports. A 9,216-byte frame is lost if any of its 36 pages is refused, and a tenant's minimum protects only the frames it holds. Sharing the buffer by weight needs admission to know the queues' credit."
+   Buffer, "Admission does not share a full buffer by DRR weight. Pages above the minimums go to whichever frame arrives first, so under two-way overload a tenant keeps its weighted share only while its minimum is sized as in the interface specification (``Sizing buffer minimums``). With smaller minimums its frames are refused under ``BUF_FULL``, its queue runs dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "A 9,216-byte frame is lost if any of its 36 pages is refused. Sharing the pool by weight would need admission to know the queues' credit."
+   Buffer, "A tenant's minimum covers both of its directions, so a backlog in one direction can hold the whole minimum and leave the other direction's frames to the pool and its reserve (``top_fairness_two_way_sized``).", "A split into one half for each direction was built and run on otherwise the same RTL. ``top_fairness_two_way_sized`` then passed (largest deviation 6,108 bytes outbound and 6,495 inbound), but ``top_fairness_weights_paced``, which uses one direction with the default minimum of 96 pages, failed by 64,942 bytes, because its tenants of 9,216-byte frames could hold only 48 pages. A half that is lent to the other direction while its own direction has carried no traffic would serve both, but the lent pages must be returned before the idle direction's first frames can be stored, and those frames would wait at the ingress port meanwhile."
+   Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
    Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
