@@ -2162,6 +2162,38 @@ module tb_cache_env
     end
   endtask
 
+  // A thrasher at its occupancy cap, whose queue is held and let go in turns, misses on every
+  // packet while a tenant with no ways sends several packets on each of 16 SAs
+  task automatic test_overflow_shared();
+    localparam int Thrasher = 0;
+    localparam int Other = 1;
+    localparam int OtherSas = 16;
+    localparam int StormCycles = 60000;
+    int thrash_sa;
+    set_way_limit = 4'd8;
+    set_tenant(Thrasher, 8, 4);
+    set_tenant(Other, 8, 0);
+    for (int k = 0; k < 1600; k++) put_record(1000 + k, Thrasher);
+    for (int k = 0; k < OtherSas; k++) put_record(4000 + k, Other);
+
+    $display("storm of %0d cycles", StormCycles);
+    thrash_sa = 0;
+    for (int c = 0; c < StormCycles; c += 4) begin
+      hold_tenant[Thrasher] = (c % 4000) < 3000;
+      if (c % 80 == 0 && thrash_sa < 1600) begin
+        send(Thrasher, 1000 + thrash_sa);
+        thrash_sa++;
+      end
+      if (c % 40 == 20) send(Other, 4000 + $urandom_range(OtherSas - 1, 0));
+      repeat (4) @(posedge clk);
+    end
+    $display("tenant %0d: %0d fills served, %0d parks", Other, fills_served[Other],
+             pending_parks[Other]);
+    if (fills_served[Other] == 0) fail("no fill of the tenant without ways was served in the storm");
+    hold_tenant[Thrasher] = 1'b0;
+    wait_quiet(300000);
+  endtask
+
   task automatic test_flush_isolation();
     localparam int Flushed = 10;
     localparam int Other = 11;
@@ -2269,6 +2301,7 @@ module tb_cache_env
       "cache_writeback_error": test_writeback_error();
       "cache_flush_isolation": test_flush_isolation();
       "cache_overflow_cap": test_overflow_cap();
+      "cache_overflow_shared": test_overflow_shared();
       "cache_blocked_miss": test_blocked_miss();
       "cache_blocked_inflight": test_blocked_inflight();
       "cache_blocked_commands": test_blocked_commands();
