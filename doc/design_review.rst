@@ -73,4 +73,4 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
    DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue.",H,Open. Dispatch is in order and would need an in-order replay of the queue behind the packet.,"``top_isolation_lease_stall`` and ``top_isolation_lease_end``, failing"
-   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap``, passing"
+   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap`` and ``cache_overflow_shared``, passing. ``top_isolation_overflow`` and ``top_isolation_overflow_held`` fail before and after the cap, because frames of the tenant without ways leave out of the order of their SA or not at all"
