@@ -40,8 +40,8 @@ the units:
   extension headers, UDP port 4500 with the non-ESP marker, and ESP, one beat per cycle.
 - Classification by sideband policy and tenant default, with the SA range checked before lookup.
 - SPI lookup in two CRC-32 and CRC-32C hashed tables with cuckoo insertion beside lookups.
-- A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps and an
-  old-context table for hitless SA_UPDATE and SA_DELETE. A miss that finds no write-back entry or
+- A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps (the MSHR
+  cap also bounds a tenant's overflow lines) and an old-context table for hitless SA_UPDATE and SA_DELETE. A miss that finds no write-back entry or
   spare MSHR parks on its tenant's pending list, so hits of other tenants never wait for it.
 - A 256 KiB shared packet buffer with per-tenant minimum and quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
