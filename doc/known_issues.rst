@@ -17,7 +17,7 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_isolation_lease_stall``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant that sends at a tenth of its share, each packet on an SA that is not cached, with host memory answering reads and writes after 200 to 2,000 cycles. The cached tenants lose up to 7.52 % of their rate (limit 2 %) and their p99 latency rises by up to 2,691 cycles (limit 256). The eighth tenant carried 24 frames with 24 context fills. The first packet of each filled SA waits at dispatch for its lease write, which holds every queue (see the scheduler's weakness below)."
    ``top_isolation_overflow``, "Six cached tenants at 12.5 Gb/s each way beside a thrasher at its occupancy cap of four ways that misses on every packet, and beside tenant 8 with an occupancy cap of zero that sends 120 frames on 16 outbound SAs. Frames of tenant 8 on SAs 896, 897, 902, 907 and 909 leave numbered out of their arrival order. For example, on SA 897 the frame numbered 5 carries the packet that arrived sixth and the one numbered 6 the packet that arrived fifth (13 frames differ from the scapy results, first at the outer ECN bits that tunnel mode copies from the inner header). Six frames of these SAs, the last of each, had not left 900,000 cycles after the last input, and the tenant's counters miss them. The specification numbers the packets of an SA in arrival order. The cached tenants stay within the limits (0.03 % and 47 cycles). With overflow lines counted against the MSHR cap, tenant 8 holds at most 8 of its 16 SAs in overflow lines and parks more often. Then 3 frames differ (SAs 896, 902 and 905), 7 frames of six SAs never leave (110 of 120 left, the slowest in 4,014 cycles), and the cached tenants stay within 0.03 % and 49 cycles."
-   ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share, so that its filled packets wait and keep their lines. Frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames, the last one or two of each of those SAs, had not left 900,000 cycles after the last input). Of the 84 frames that matched, the slowest took 4,826 cycles. The cached tenants stay within the limits (0.03 % and 39 cycles)."
+   ``top_isolation_overflow_held``, "As ``top_isolation_overflow``, with the thrasher's token buckets at a third of its share, so that its filled packets wait and keep their lines. Frames of tenant 8 on 14 of its 16 SAs leave numbered out of their arrival order (18 frames differ) or not at all (18 frames, the last one or two of each of those SAs, had not left 900,000 cycles after the last input). Of the 84 frames that matched, the slowest took 4,826 cycles. The cached tenants stay within the limits (0.03 % and 39 cycles). With overflow lines counted against the MSHR cap, 19 frames differ, 12 never leave, 89 of 120 match (the slowest in 4,091 cycles), and the cached tenants stay within 0.03 % and 36 cycles."
    ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, runs out of a 64-number lease 15 times while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
    ``top_fairness_two_way``, "With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, the tenants with 9,216-byte frames fall short of their share in the one window measured (tenant 6 by 78,393 bytes outbound, tenant 4 by 40,230 inbound, against bounds of 13,312 and 11,264), and tenant 7 (594-byte frames) exceeds its outbound share by 74,187 bytes (bound 17,408). Buffer admission refuses 988 frames outbound and 772 inbound under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "With buffer minimums raised for the tenants of 9,216-byte frames (280 pages), tenant 7 (weight 8, 594-byte frames) falls short of its outbound share by 143,608 bytes and tenant 8 by 123,950 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 106,517 bytes (bound 13,312) and tenant 4 by 68,406 (bound 11,264). Inbound shows the same pattern (tenant 7 short by 106,588). DRR carries the debt of a queue that empties, as specified: ``drr_debt_carry`` checks it against a reference DRR, and the debt checker bound into every DRR direction found no turn in this test that started with other than its queue's debt. The shortfall comes from admission. Tenant 7 had 859 of its 1,566 outbound frames refused under ``BUF_FULL``, so its queue ran dry in 134 of 139 turns, while every frame of the jumbo tenants was admitted under their minimums. DRR then divides only the frames that were admitted, and the bound of the specification holds for queues that stay backlogged."

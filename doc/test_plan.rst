@@ -284,7 +284,7 @@ Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
    ``top_isolation_miss_storm``, 0.07, 66, 524, 524, 524
    ``top_isolation_miss_storm_deep``, 0.07, 62, 662, 662, 662
    ``top_isolation_overflow``, 0.03, 49, 367, 480, 480
-   ``top_isolation_overflow_held``, 0.03, 39, 243, 345, 345
+   ``top_isolation_overflow_held``, 0.03, 36, 243, 351, 351
    ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
 
 Lifetime and event tests
