@@ -15,9 +15,6 @@ Top-level tests that do not pass
    :widths: 35, 65
 
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
-   ``top_isolation_lease_stall``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant that sends at a tenth of its share, each packet on an SA that is not cached, with host memory answering reads and writes after 200 to 2,000 cycles. The cached tenants lose up to 7.52 % of their rate (limit 2 %) and their p99 latency rises by up to 2,691 cycles (limit 256). The eighth tenant carried 24 frames with 24 context fills. The first packet of each filled SA waits at dispatch for its lease write, which holds every queue (see the scheduler's weakness below)."
-   ``top_isolation_overflow_held``, "Six cached tenants at 12.5 Gb/s each way beside a thrasher at its occupancy cap of four ways whose token buckets hold it to a third of its share, so that its filled packets wait and keep their lines, and beside tenant 8 with an occupancy cap of zero that sends 120 frames on 16 outbound SAs. A frame of tenant 8 took 12,907 cycles from its first input beat to its first output beat (p99 12,851, limit 10,000), and one frame, the last of SA 902, had not left 900,000 cycles after the last input. The testbench counts admission refusals per direction only, so it cannot tell whether that frame was refused under ``BUF_FULL`` while tenant 8 held more than its 96-page minimum or was lost. The cached tenants stay within the limits (0.03 % and 38 cycles)."
-   ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, sends 270 of its numbers within 16 of the end of a 64-number lease, down to the last number, while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 75,396 bytes (bound 13,312) and tenant 4 of its inbound share by 40,266 (bound 11,264) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 44,909 bytes (bound 17,408). Admission refuses 1,018 outbound and 755 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 (594-byte frames) by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 99,494). Admission refuses 1,299 outbound and 1,033 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
    ``top_fairness_two_way_sized``, "The minimums are twice the larger direction's need (38, 30, 54, 166, 96, 184, 180 and 176 pages), at least the sum that the sizing rule asks for. Outbound stays within every bound (largest deviation 16,659 bytes, tenant 8), but inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408) in the one window measured. Its outbound direction kept at least 35 frames inside the engine and its inbound direction as few as 9, because both directions draw on one minimum (see the buffer weaknesses). Admission refuses 1,120 outbound and 950 inbound frames under ``BUF_FULL``, 477 and 424 of them of tenant 7."
@@ -70,7 +67,6 @@ Weaknesses of the testbench
    ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.
    ``top_isolation_thrash``, "Its SAs collide only if the cache set is taken from the low SA bits, and an SA returns after only about 14 carried packets of the thrasher.", "The check that every thrasher packet needs its own fill does not depend on the set function. Overflow lines can keep a thrasher's SA cached past its four ways, so ``top_isolation_thrash_in`` and ``top_isolation_miss_storm`` use 360 and 120 SAs. ``top_isolation_miss_storm_deep`` uses 480 SAs per thrasher, each once, because a thrasher may hold about 200 waiting packets there and two packets of one SA waiting together would share a fill."
    "``top_isolation_lease_stall``, ``top_isolation_lease_end``", "A number is checked against the acknowledged lease end when its packet leaves, not when dispatch issues it, so a number issued past the lease whose renewal is answered before the packet leaves is not caught.", "Dispatch cannot be seen at the ports. The lease end check passes in both tests, and ``top_mem_error_lease`` checks the same rule where the renewal is never answered."
-   ``top_isolation_lease_end``, "The lease end with the renewal unanswered is taken as reached when one of the last 16 numbers of an acknowledged lease leaves while a lease write of the SA waits for its response. The margin allows a design that holds the SA back a few numbers before its lease end. ``SEQ_LEASE`` is one register, so every SA of the test runs on leases of 64.", "The cached tenants' SAs issue 32 numbers in about 4,700 cycles, well past the 2,000-cycle write latency, so only the leased SA reaches its lease end."
    "``top_isolation_overflow``, ``top_isolation_overflow_held``", "Tenant 8 has a buffer minimum of 96 pages, because its frames are checked byte for byte. With 32 pages its frames waited long enough to be refused under ``BUF_FULL``, and the refusals showed only as shifted sequence numbers, because the ingress counters are per direction and the testbench charges every refusal to the loose thrasher. A frame of the tenant with an occupancy cap of zero must leave within 10,000 cycles, a bound of the test and not of the specification. The ports cannot show that its misses took overflow lines, only that the victim order of the specification leaves them no other place.", "The specification states no latency for a miss that waits for an overflow line."
    ``top_fairness_two_way``, "One 65,536-cycle window is measured, not every window.", A two-way run simulates too slowly for more within the 900-second limit of ``make test``.
    ``top_inbound_commands_lanes``, "At least three packets of the SA are accepted and not delivered when each command is issued, but the ports cannot show that they sit in lanes rather than in the queue.", Long packets and a 32 KiB in-flight limit make it likely.

@@ -364,12 +364,13 @@ Each figure below was measured by ``make test TESTS=<test>`` on seed 1.
    :header: Test, Largest loss (%), Largest p99 rise (cycles), Thrasher frames carried, Context fills, Write-backs
    :widths: 30, 14, 16, 14, 12, 14
 
-   ``top_isolation_thrash_in``, 0.00, 8, 110, 110, 110
-   ``top_isolation_miss_storm``, 0.07, 66, 524, 524, 524
-   ``top_isolation_miss_storm_deep``, 0.07, 62, 662, 662, 662
-   ``top_isolation_overflow``, 0.03, 49, 367, 480, 480
-   ``top_isolation_overflow_held``, 0.03, 36, 243, 351, 351
-   ``top_isolation_lease_stall``, 7.52, "2,691", 24, 24, 24
+   ``top_isolation_thrash_in``, 0.00, 6, 106, 106, 106
+   ``top_isolation_miss_storm``, 0.07, 53, 546, 546, 546
+   ``top_isolation_miss_storm_deep``, 0.07, 50, 680, 680, 680
+   ``top_isolation_overflow``, 0.47, 44, 337, 457, 457
+   ``top_isolation_overflow_held``, 0.47, 45, 220, 340, 340
+   ``top_isolation_lease_stall``, 0.00, 15, 24, 24, 24
+   ``top_isolation_lease_end``, 0.05, 82, none, none, none
 
 Lifetime and event tests
 ------------------------
@@ -675,10 +676,10 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, passing,
-   ``top_isolation_overflow``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 3,490 cycles, largest 3,564."
-   ``top_isolation_overflow_held``, 1, known-fail, "The cached tenants stay within the limits (largest loss 0.03 %, largest p99 rise 38 cycles), but a frame of tenant 8 took 12,907 cycles (limit 10,000) and one frame, the last of SA 902, had not left 900,000 cycles after the last input."
-   ``top_isolation_lease_stall``, 1, known-fail, "The cached tenants lose up to 7.52 % of their rate (tenant 2 outbound) and their p99 latency rises by up to 2,691 cycles (tenant 1 outbound). The eighth tenant's 24 frames left with 24 context fills."
-   ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and 270 of its numbers, down to the last number of a lease, leave within 16 of the lease end with the renewal unanswered."
+   ``top_isolation_overflow``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 4,822 cycles, largest 4,826."
+   ``top_isolation_overflow_held``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,278 cycles, largest 5,625."
+   ``top_isolation_lease_stall``, 1, passing,
+   ``top_isolation_lease_end``, 1, passing,
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 75,396 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
    ``top_fairness_two_way_sized``, 1, known-fail, "Outbound stays within every bound. Inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408), because its outbound direction holds most of the minimum that both directions share."
