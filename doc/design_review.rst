@@ -72,5 +72,5 @@ final. Rows marked open are listed in ``known_issues.rst`` and are not fixed.
    DR-36,"The lease write of SA_ADD fails, or an idle line is evicted while its renewal is outstanding. The outcome is not stated.",M,"SA_ADD completes and the SA expires hard with a ``MEM_ERROR`` event. A write-back's sequencing read waits for the renewal's response, and its statistics read follows the sequencing answer.","``seq_lease_error_fill``, ``seq_lease_error_renew``, ``cache_wb_after_renewal_error``, passing"
    DR-37,"A fill fails while a command waits on it and packets have parked behind the command's lock. Whether they are dropped or refilled is not stated.",M,They are dropped under ``SA_INVALID`` at unlock. FLUSH never waits on a fill.,"``cache_fill_error_command``, passing"
    DR-38,"A failed event write advances ``EVT_PROD``, so the driver reads last lap's record in that slot as a new event, and the event is lost uncounted.",H,"``EVT_PROD`` stops short of the slot and the event is counted in ``EVENTS_LOST``. The slot is written again with an ``EVENTS_LOST`` record, and the records issued behind it are kept.","``evt_mem_errors``, ``evt_fail_one``, ``evt_fail_stuck``, ``top_mem_error_events``, passing"
-   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue. On that design ``make test TESTS=top_isolation_lease_stall`` measured a largest loss of 7.52 % and a p99 rise of 2,691 cycles, and ``make test TESTS=top_isolation_lease_end`` 10.22 % and 3,366 cycles.",H,"A filled outbound SA's packets, and later hits on it, wait on a hold list beside their queue until the SA's last open lease write is answered. A packet numbered within 10 of the acknowledged lease end while the renewal is open takes only its tenant's outbound queue out of DRR until the answer. The stage still waits when no renewal is in flight (``doc/known_issues.rst``).","``lease_fill_hold``, ``lease_end_full_rate``, ``seq_lease_two_fills``, passing. ``make test TESTS=top_isolation_lease_stall`` passes (0.00 %, 21 cycles). ``make test TESTS=top_isolation_lease_end`` is within both limits (0.05 %, 72 cycles) but fails its own check that the SA used up a lease with the renewal open."
-   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap`` and ``cache_overflow_shared``, passing. ``top_isolation_overflow`` and ``top_isolation_overflow_held`` fail before and after the cap, because frames of the tenant without ways leave out of the order of their SA or not at all"
+   DR-39,"A fill's lease write takes up to 2,000 cycles and the filled packet waits for it at dispatch, which holds every queue. On that design ``make test TESTS=top_isolation_lease_stall`` measured a largest loss of 7.52 % and a p99 rise of 2,691 cycles, and ``make test TESTS=top_isolation_lease_end`` 10.22 % and 3,366 cycles.",H,"A filled outbound SA's packets, and later hits on it, wait on a hold list beside their queue until the SA's last open lease write is answered. A packet numbered within 10 of the acknowledged lease end while the renewal is open takes only its tenant's outbound queue out of DRR until the answer. The stage still waits when no renewal is in flight (``doc/known_issues.rst``).","``lease_fill_hold``, ``lease_end_full_rate``, ``seq_lease_two_fills``, ``lease_hold_empty_splice``, ``top_isolation_lease_stall`` (0.00 %, 15 cycles) and ``top_isolation_lease_end`` (0.05 %, 82 cycles), passing"
+   DR-40,"A thrasher holds most overflow lines, and the record path serves fills first in, first out across tenants.",M,"A tenant's overflow lines count against its MSHR cap. A new miss into an overflow line parks while its tenant holds that many, and its pending list is retried only below that count. The record path stays first in, first out, because a fill waits for at most c records of a tenant with MSHR cap c, 25c cycles, which is within the 256-cycle latency limit for caps up to 10. Larger caps are a known issue.","``cache_overflow_cap``, ``cache_overflow_shared``, ``top_isolation_overflow`` (0.47 %, 44 cycles) and ``top_isolation_overflow_held`` (0.47 %, 45 cycles), passing"
