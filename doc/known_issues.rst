@@ -90,7 +90,7 @@ Checks not run or not complete
    ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 180 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` took 10:01 with six jobs, most of it the top-level build and a smoke test after it."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
-   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 41 ps in its latest run (``make synth SYNTH_THREADS=2`` on commit ``898946e``, the lanes built once, 4,275,626 cells, ``doc/synthesis.rst``). The bank request and link response paths of the run before (32 ps and 12 ps) are closed by flops on their receiving side. What still misses, each a flop and an inverter on the sending side of a lane border: the crossbar's cell response into the lanes, ``rd.resp_valid`` (41 ps) and ``rd.resp_slot`` (20 ps), and the finish stage's ``pad_ok`` and ``icv_ok`` bits of ``lane_done.done`` (7 ps and 0.03 ps), which commit already takes into a register. The ESP reader has registered the cell response at the lane border since commit ``614a251``, but no full synthesis has run on it, so the fix is not measured. The best worst slack of any full run is -32 ps (commit ``3fcaac0``). The estimate lists at most four paths of each kind in a module, so the list may be incomplete."
+   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 3.2 ps in its latest run (``make synth SYNTH_THREADS=4`` on commit ``2e57aaf``, the lanes built once, 4,279,543 cells, ``doc/synthesis.rst``), on one path: the padding verdict of the finish stage (``finish_pad_ok``) through the inverter on its flop's inverted output to the lane's ``lane_done`` port. The crossbar and link borders of the runs before (41 ps and 32 ps) are closed. Both sides of this border are flops already. A copy of the flop that drives only the port was not built, and two runs of the full design were made, so the miss stands. The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out, and ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` were laid out before their RTL last changed. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."

@@ -125,12 +125,40 @@ Full design
 
 The latest run of the full design built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
-constraints of ``syn/mcx.sdc``. It ran with two threads on commit
-``898946e``, whose crossbar registers the bank requests and the window head
-of every output at its border and whose ESP reader registers the link
-response at the lane border. A run of the same commit with four threads was
-stopped by the system after 721 s, when the machine ran out of memory beside
-other jobs, and gave no result.
+constraints of ``syn/mcx.sdc``. It ran with four threads on commit
+``2e57aaf``, which adds to the run below the ESP reader's registers for the
+cell response at the lane border, the lease holds of the scheduler, the
+overflow-line cap of the cache and the staged release and commit of one SA.
+
+.. csv-table::
+   :header: Figure, Value
+   :widths: 40, 60
+
+   Commit, ``2e57aaf``
+   Make target, ``make synth SYNTH_THREADS=4``
+   Cells, "4,279,543"
+   Registers, "686,500"
+   Area (µm²) with macros, "1,139,554"
+   Worst slack of the estimate, -3.2 ps
+   Worst path, "``u_frame.u_writer.u_finish.finish_pad_ok`` to ``lane_done.done[32]`` (port) in ``mcx_gcm_lane``"
+   Paths of the estimate with negative slack, 1
+   Run time, "889 s (1,150 s of CPU time)"
+
+The only failing path leaves the lane from the flop of the finish stage that
+holds the padding verdict, through the inverter on its inverted output, and
+misses by 3.2 ps. Its neighbour ``finish_icv_ok`` meets by 3.1 ps. Commit
+takes both bits into a held result register, so both sides of the border are
+flops already, and the flop also feeds its own hold multiplexer. A copy of the
+two flops that drives only the port would leave the border with a plain flop
+output. It has not been built, and this second run of the full design is the
+last one made, so the miss stands at 3.2 ps.
+
+The run before it, with two threads on commit ``898946e`` (whose crossbar
+registers the bank requests and the window head of every output at its border
+and whose ESP reader registers the link response at the lane border), gave
+the figures below. A run of the same commit with four threads was stopped by
+the system after 721 s, when the machine ran out of memory beside other jobs,
+and gave no result.
 
 .. csv-table::
    :header: Figure, Value
@@ -171,8 +199,8 @@ the lane ports take the cell response only 93 ps after the crossbar's flop,
 because inside the lane the slot select of the response fans out to the
 4,096 data bits of the read slots. Since commit ``614a251`` the ESP reader
 takes the response valid, slot and data into flops of its own at the lane
-border, so the select starts from lane flops. No full synthesis has run on
-that commit, so whether it closes these paths is not measured.
+border, so the select starts from lane flops, and the run on ``2e57aaf``
+above shows these paths closed.
 
 The two ``lane_done`` bits leave the lane from flops of the finish stage, and
 commit takes them into a held result register with an enable, so both sides
