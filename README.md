@@ -158,7 +158,7 @@ each unit, and every further block lengthens the layout run.
 | Packet buffer | `mcx_buf`, `mcx_pkt_buf` (wiring around their blocks) |
 | Context cache | `mcx_sa_cache`, `mcx_cache_read`, `mcx_cache_wb`, `mcx_cache_cmd`, `mcx_cache_tenants`, `mcx_cache_blocked`, `mcx_cache_event`, `mcx_cache_skid` |
 | Command manager | `mcx_cmd_mgr`, `mcx_cmd_cpl` |
-| Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush` |
+| Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush`, `mcx_sched_hold` |
 | Lanes | `mcx_gcm_lane`, `mcx_gcm_core`, `mcx_aes_pipe`, `mcx_ghash`, `mcx_key_slots` |
 | ESP framer | `mcx_esp_frame`, `mcx_esp_writer`, `mcx_esp_align`, `mcx_esp_packer` |
 | Commit | `mcx_commit`, `mcx_commit_lanes`, `mcx_commit_pick` |
