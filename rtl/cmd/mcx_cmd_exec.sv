@@ -216,6 +216,7 @@ module mcx_cmd_exec
     new_cfg.rate_enable = field8(cmd, TCMD_OFF_RATE_ENABLE) [0];
     new_cfg.burst = field32(cmd, TCMD_OFF_BURST) [23:0];
     new_cfg.buf_min_pages = field32(cmd, TCMD_OFF_BUF_MIN) [PAGE_COUNT_W-1:0];
+    new_cfg.buf_min_split = field32(cmd, TCMD_OFF_BUF_MIN) [TCMD_BUF_MIN_SPLIT_BIT];
     new_cfg.buf_quota_pages = field32(cmd, TCMD_OFF_BUF_QUOTA) [PAGE_COUNT_W-1:0];
     new_cfg.default_action = default_e'(default_field[1:0]);
     new_cfg.sa_base = range_base[SA_W-1:0];

@@ -324,6 +324,7 @@ package mcx_pkg;
     logic                    rate_enable;
     logic [23:0]             burst;
     logic [PAGE_COUNT_W-1:0] buf_min_pages;
+    logic                    buf_min_split;
     logic [PAGE_COUNT_W-1:0] buf_quota_pages;
     default_e                default_action;
     sa_t                     sa_base;
@@ -517,6 +518,9 @@ package mcx_pkg;
   localparam int unsigned TCMD_OFF_SA_BASE = 28;
   localparam int unsigned TCMD_OFF_SA_COUNT = 30;
   localparam int unsigned TCMD_OFF_OCCUPANCY_CAP = 32;
+
+  // TENANT_SET buf_min word
+  localparam int unsigned TCMD_BUF_MIN_SPLIT_BIT = 16;
 
   // Completion record byte offsets
   localparam int unsigned CPL_OFF_OPCODE = 0;
