@@ -38,6 +38,8 @@ module mcx_admission
   logic [PAGE_COUNT_W-1:0] used_total[TENANT_COUNT];
   logic [PAGE_COUNT_W-1:0] used_dir[TENANT_COUNT][DIRS];
   logic [PAGE_COUNT_W-1:0] min_pages[TENANT_COUNT];
+  logic [PAGE_COUNT_W-1:0] min_part[TENANT_COUNT][DIRS];
+  logic [TENANT_COUNT-1:0] min_split;
   logic [PAGE_COUNT_W-1:0] quota_pages[TENANT_COUNT];
   logic [WIDE_W-1:0] min_sum;
   logic [PAGE_COUNT_W-1:0] above_min;
@@ -48,10 +50,14 @@ module mcx_admission
   tenant_t grant_tenant;
   dir_e grant_dir;
   logic [PAGE_COUNT_W-1:0] grant_used;
-  logic [PAGE_COUNT_W-1:0] grant_min;
+  logic grant_split;
+  logic [PAGE_COUNT_W-1:0] grant_level;
+  logic [PAGE_COUNT_W-1:0] grant_floor;
+  logic [WIDE_W-1:0] grant_claim;
   logic [PAGE_COUNT_W-1:0] reserve_limit;
   logic within_quota;
   logic within_min;
+  logic within_claim;
   logic pool_room;
   logic reserve_room;
   logic allow;
@@ -66,6 +72,8 @@ module mcx_admission
   logic [WIDE_W-1:0] grant_term;
   logic [WIDE_W-1:0] release_term;
   logic [WIDE_W-1:0] cfg_term;
+  logic [PAGE_COUNT_W-1:0] release_level;
+  logic [PAGE_COUNT_W-1:0] release_floor;
   logic [WIDE_W-1:0] release_return;
   tenant_t requests_tenant[REQUESTERS];
   dir_e requests_dir[REQUESTERS];
@@ -115,15 +123,37 @@ module mcx_admission
     pool_used = WIDE_W'(above_min) > reserved ? WIDE_W'(above_min) - reserved : '0;
   end
 
+  // Half of a split minimum for each direction, the odd page outbound
+  function automatic logic [PAGE_COUNT_W-1:0] part_of(input logic [PAGE_COUNT_W-1:0] minimum,
+                                                      input dir_e dir);
+    return dir == DIR_IN ? minimum >> 1 : minimum - (minimum >> 1);
+  endfunction
+
+  function automatic logic [WIDE_W-1:0] held_or_part(input logic [PAGE_COUNT_W-1:0] used,
+                                                     input logic [PAGE_COUNT_W-1:0] part);
+    return WIDE_W'(used > part ? used : part);
+  endfunction
+
   // Grant rule
   assign grant_used = used_total[grant_tenant];
-  assign grant_min = min_pages[grant_tenant];
+  assign grant_split = min_split[grant_tenant];
+  assign grant_level = grant_split ? used_dir[grant_tenant][grant_dir] : grant_used;
+  assign grant_floor = grant_split ? min_part[grant_tenant][grant_dir] : min_pages[grant_tenant];
+  assign grant_claim = held_or_part(
+      used_dir[grant_tenant][DIR_OUT], min_part[grant_tenant][DIR_OUT]
+  ) + held_or_part(
+      used_dir[grant_tenant][DIR_IN], min_part[grant_tenant][DIR_IN]
+  );
   assign reserve_limit = grant_dir == DIR_IN ? reserve_in : reserve_out;
   assign within_quota = grant_used < quota_pages[grant_tenant];
-  assign within_min = grant_used < grant_min;
+  assign within_min = grant_level < grant_floor;
+  assign within_claim = !grant_split || grant_claim < WIDE_W'(quota_pages[grant_tenant]);
   assign pool_room = pool_used < pool_size;
   assign reserve_room = reserve_used[grant_dir] < reserve_limit;
-  assign allow = within_quota && (within_min || pool_room || reserve_room);
+
+  // A split tenant takes pages above a half only from the quota left after its other half, so a
+  // backlog in one direction cannot take the pages kept for the other.
+  assign allow = within_quota && (within_min || (within_claim && (pool_room || reserve_room)));
   assign grant = |requests && allow && free_valid;
   assign deny = |requests && !allow;
   assign free_pop = grant;
@@ -167,51 +197,89 @@ module mcx_admission
     end
   end
 
-  // Pages above minimums, exact for a grant, a release and a minimum change in one cycle
-  function automatic logic [WIDE_W-1:0] above(input logic [PAGE_COUNT_W-1:0] used,
+  // Pages above the minimum, or above each half of a split minimum
+  function automatic logic [WIDE_W-1:0] above(input logic [WIDE_W-1:0] used,
                                               input logic [PAGE_COUNT_W-1:0] minimum);
-    return used > minimum ? WIDE_W'(used - minimum) : '0;
+    return used > WIDE_W'(minimum) ? used - WIDE_W'(minimum) : '0;
   endfunction
 
+  function automatic logic [WIDE_W-1:0] tenant_above(input logic [WIDE_W-1:0] used_out,
+                                                     input logic [WIDE_W-1:0] used_in,
+                                                     input logic [PAGE_COUNT_W-1:0] minimum,
+                                                     input logic split);
+    if (split) begin
+      return above(used_out, part_of(minimum, DIR_OUT)) + above(used_in, part_of(minimum, DIR_IN));
+    end
+    return above(used_out + used_in, minimum);
+  endfunction
+
+  // Change of each tenant touched this cycle, exact for a grant, a release and a TENANT_SET
   always_comb begin
-    logic [PAGE_COUNT_W-1:0] used_before;
-    logic [PAGE_COUNT_W-1:0] used_after;
-    logic [PAGE_COUNT_W-1:0] min_after;
     logic [PAGE_COUNT_W-1:0] cfg_min;
+    logic cfg_split;
+    logic [WIDE_W-1:0] after[DIRS];
+    logic [PAGE_COUNT_W-1:0] min_after;
+    logic split_after;
 
     cfg_min = tenant_cfg.cfg.buf_min_pages;
-    used_after = '0;
-    min_after = '0;
+    cfg_split = tenant_cfg.cfg.buf_min_split;
     release_same = grant && release_accept && release_tenant == grant_tenant;
     cfg_on_grant = tenant_cfg.valid && tenant_cfg.tenant == grant_tenant;
     cfg_on_release = tenant_cfg.valid && tenant_cfg.tenant == release_tenant;
 
-    // Grant tenant
+    // Grant tenant, with its release and configuration
     grant_term = '0;
+    for (int d = 0; d < DIRS; d++) begin
+      after[d] = WIDE_W'(used_dir[grant_tenant][d]) + WIDE_W'(grant_dir == dir_e'(d))
+          - (release_same && release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
+    end
+    min_after = cfg_on_grant ? cfg_min : min_pages[grant_tenant];
+    split_after = cfg_on_grant ? cfg_split : grant_split;
     if (grant) begin
-      used_after = grant_used + 1'b1 - (release_same ? release_pages : '0);
-      min_after  = cfg_on_grant ? cfg_min : grant_min;
-      grant_term = above(used_after, min_after) - above(grant_used, grant_min);
+      grant_term = tenant_above(after[DIR_OUT], after[DIR_IN], min_after, split_after)
+          - tenant_above(WIDE_W'(used_dir[grant_tenant][DIR_OUT]),
+                         WIDE_W'(used_dir[grant_tenant][DIR_IN]),
+                         min_pages[grant_tenant],
+                         grant_split);
     end
 
     // Release tenant when it is not the grant tenant
     release_term = '0;
-    used_before = used_total[release_tenant];
-    release_return = above(used_before, min_pages[release_tenant]) -
-        above(used_before - release_pages, min_pages[release_tenant]);
+    for (int d = 0; d < DIRS; d++) begin
+      after[d] = WIDE_W'(used_dir[release_tenant][d])
+          - (release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
+    end
+    min_after = cfg_on_release ? cfg_min : min_pages[release_tenant];
+    split_after = cfg_on_release ? cfg_split : min_split[release_tenant];
     if (release_accept && !release_same) begin
-      min_after = cfg_on_release ? cfg_min : min_pages[release_tenant];
-      release_term = above(used_before - release_pages, min_after) -
-          above(used_before, min_pages[release_tenant]);
+      release_term = tenant_above(after[DIR_OUT], after[DIR_IN], min_after, split_after)
+          - tenant_above(WIDE_W'(used_dir[release_tenant][DIR_OUT]),
+                         WIDE_W'(used_dir[release_tenant][DIR_IN]),
+                         min_pages[release_tenant],
+                         min_split[release_tenant]);
     end
 
     // Configured tenant when neither of the above
     cfg_term = '0;
     if (tenant_cfg.valid && !(grant && cfg_on_grant) && !(release_accept && cfg_on_release)) begin
-      cfg_term = above(used_total[tenant_cfg.tenant], cfg_min) -
-          above(used_total[tenant_cfg.tenant], min_pages[tenant_cfg.tenant]);
+      cfg_term = tenant_above(WIDE_W'(used_dir[tenant_cfg.tenant][DIR_OUT]),
+                              WIDE_W'(used_dir[tenant_cfg.tenant][DIR_IN]),
+                              cfg_min,
+                              cfg_split)
+          - tenant_above(WIDE_W'(used_dir[tenant_cfg.tenant][DIR_OUT]),
+                         WIDE_W'(used_dir[tenant_cfg.tenant][DIR_IN]),
+                         min_pages[tenant_cfg.tenant],
+                         min_split[tenant_cfg.tenant]);
     end
   end
+
+  // Released pages above the minimum or the half, under the rule before any TENANT_SET
+  assign release_level = min_split[release_tenant] ? used_dir[release_tenant][release_dir]
+      : used_total[release_tenant];
+  assign release_floor = min_split[release_tenant] ? min_part[release_tenant][release_dir]
+      : min_pages[release_tenant];
+  assign release_return = above(WIDE_W'(release_level), release_floor)
+      - above(WIDE_W'(release_level) - WIDE_W'(release_pages), release_floor);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,7 +290,7 @@ module mcx_admission
     end else begin
       above_min <= PAGE_COUNT_W'(WIDE_W'(above_min) + grant_term + release_term + cfg_term);
 
-      // Released pages above the minimum repay the reserve first
+      // Released pages above the minimum or half repay the reserve first
       for (int d = 0; d < DIRS; d++) begin
         logic [PAGE_COUNT_W-1:0] lent;
         lent = reserve_used[d];
@@ -240,15 +308,23 @@ module mcx_admission
   // Tenant buffer configuration
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      min_sum <= '0;
+      min_sum   <= '0;
+      min_split <= '0;
       for (int t = 0; t < TENANT_COUNT; t++) begin
         min_pages[t]   <= '0;
         quota_pages[t] <= '0;
+        for (int d = 0; d < DIRS; d++) begin
+          min_part[t][d] <= '0;
+        end
       end
     end else if (tenant_cfg.valid) begin
       min_sum <= min_sum - WIDE_W'(min_pages[tenant_cfg.tenant])
           + WIDE_W'(tenant_cfg.cfg.buf_min_pages);
       min_pages[tenant_cfg.tenant] <= tenant_cfg.cfg.buf_min_pages;
+      min_split[tenant_cfg.tenant] <= tenant_cfg.cfg.buf_min_split;
+      for (int d = 0; d < DIRS; d++) begin
+        min_part[tenant_cfg.tenant][d] <= part_of(tenant_cfg.cfg.buf_min_pages, dir_e'(d));
+      end
       quota_pages[tenant_cfg.tenant] <= tenant_cfg.cfg.buf_quota_pages;
     end
   end
