@@ -238,10 +238,13 @@ class Scenario:
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
 
-    def tenant_limits(self, number, mshr_cap, occupancy_cap, buf_min, buf_quota, loose=0, phase=0):
+    def tenant_limits(self, number, mshr_cap, occupancy_cap, buf_min, buf_quota, loose=0, phase=0,
+                      buf_min_split=0):
         """Caps and buffer pages other than the defaults (8 MSHRs, 256 ways, 96 and 600 pages).
-        A loose tenant's frames are checked by SA, length and order only."""
-        self.limits[(phase, number)] = (mshr_cap, occupancy_cap, buf_min, buf_quota, loose)
+        A loose tenant's frames are checked by SA, length and order only. With buf_min_split the
+        minimum is kept as one half for each direction."""
+        self.limits[(phase, number)] = (mshr_cap, occupancy_cap, buf_min, buf_quota, loose,
+                                        buf_min_split)
 
     def add_sa(self, *args, **kwargs):
         sa = Sa(*args, rng=self.rng, **kwargs)
@@ -480,7 +483,7 @@ class Scenario:
                 handle.write("TENANT %d %d %d %d %d %d\n" % (phase, number, weight, default, sa_base,
                                                              sa_count))
             for (phase, number), values in sorted(self.limits.items()):
-                handle.write("LIMITS %d %d %d %d %d %d %d\n" % (phase, number, *values))
+                handle.write("LIMITS %d %d %d %d %d %d %d %d\n" % (phase, number, *values))
             for (phase, number), (rate, burst) in sorted(self.rates.items()):
                 handle.write("RATE %d %d %d %d\n" % (phase, number, rate, burst))
             for sa in self.sas:
@@ -1109,7 +1112,7 @@ def isolation_overflow_held(scenario):
     isolation_overflow(scenario, rate=314)
 
 
-def fairness_two_way(scenario, buf_min=None, limit=None):
+def fairness_two_way(scenario, buf_min=None, limit=None, buf_min_split=0):
     """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
     SA, and network ingress offers the peer's frames in proportion to the weights."""
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
@@ -1119,7 +1122,7 @@ def fairness_two_way(scenario, buf_min=None, limit=None):
         scenario.tenant(tenant, DEFAULT_DROP, tenant * 16, 16, weight=weight)
         if buf_min:
             scenario.tenant_limits(tenant, mshr_cap=8, occupancy_cap=256, buf_min=buf_min[tenant - 1],
-                                   buf_quota=600)
+                                   buf_quota=600, buf_min_split=buf_min_split)
         outbound.append(scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TUNNEL4, 0, 0))
         inbound.append(scenario.add_sa(tenant * 16 + 1, tenant, DIR_IN, GCM256, TUNNEL4, 0, 0))
 
@@ -1713,7 +1716,7 @@ def esp_growth_tunnel4(length):
 def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
     """buf_min of each tenant by the specification's sizing rule: in each direction one DRR turn
     and the next frame, plus the weighted share of the in-flight limit, and twice the larger
-    direction, because each direction gets half of the minimum."""
+    direction, because the tenants split the minimum into one half for each direction."""
     def ceil_div(numerator, denominator):
         return -(-numerator // denominator)
 
@@ -1742,7 +1745,7 @@ def fairness_two_way_sized(scenario):
     print("gen_traffic: buffer minimums %s, %d pages with the reserves" % (minimums, total))
     cycles = FAIR_LEAD_CYCLES + scenario.windows * FAIR_WINDOW_CYCLES
     limit = int(cycles * 150e9 / 8 / 425e6 * 1.05)
-    fairness_two_way(scenario, buf_min=minimums, limit=limit)
+    fairness_two_way(scenario, buf_min=minimums, limit=limit, buf_min_split=1)
     scenario.side_files[".keystream"] = keystream_lines(scenario)
 
 

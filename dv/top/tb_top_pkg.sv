@@ -313,6 +313,7 @@ package tb_top_pkg;
     int mshr_cap = 8;
     int occupancy_cap = 256;
     int buf_min = 96;
+    bit buf_min_split;
     int buf_quota = 600;
     bit loose;
     int rate_enable;
@@ -392,13 +393,15 @@ package tb_top_pkg;
           int buf_min;
           int buf_quota;
           int loose;
-          void'($fscanf(fd, "%d %d %d %d %d %d %d", phase, number, mshr_cap, occupancy_cap, buf_min,
-                        buf_quota, loose));
+          int buf_min_split;
+          void'($fscanf(fd, "%d %d %d %d %d %d %d %d", phase, number, mshr_cap, occupancy_cap,
+                        buf_min, buf_quota, loose, buf_min_split));
           foreach (tenants[i]) begin
             if (tenants[i].phase == phase && tenants[i].number == number) begin
               tenants[i].mshr_cap = mshr_cap;
               tenants[i].occupancy_cap = occupancy_cap;
               tenants[i].buf_min = buf_min;
+              tenants[i].buf_min_split = buf_min_split != 0;
               tenants[i].buf_quota = buf_quota;
               tenants[i].loose = loose;
             end
@@ -2560,7 +2563,8 @@ package tb_top_pkg;
       record[TCMD_OFF_WEIGHT] = tenant.weight;
       record[TCMD_OFF_DEFAULT] = tenant.default_action;
       record[TCMD_OFF_MSHR_CAP] = tenant.mshr_cap;
-      put_bytes(record, TCMD_OFF_BUF_MIN, tenant.buf_min, 4);
+      put_bytes(record, TCMD_OFF_BUF_MIN,
+                tenant.buf_min | int'(tenant.buf_min_split) << TCMD_BUF_MIN_SPLIT_BIT, 4);
       put_bytes(record, TCMD_OFF_BUF_QUOTA, tenant.buf_quota, 4);
       put_bytes(record, TCMD_OFF_SA_BASE, tenant.sa_base, 2);
       put_bytes(record, TCMD_OFF_SA_COUNT, tenant.sa_count, 2);
