@@ -157,16 +157,51 @@ module tb_buf;
 
   // Admission model: the grant rule on pages, applied in request order
   int unsigned cfg_min[TENANTS];
+  bit cfg_split[TENANTS];
   int unsigned cfg_quota[TENANTS];
-  int unsigned model_used[TENANTS];
+  int unsigned model_used[TENANTS][DIRS];
   int unsigned model_lent[DIRS];
+
+  // Inbound half rounded down, outbound the rest
+  function automatic int unsigned model_half(int unsigned tenant, dir_e dir);
+    return dir == DIR_IN ? cfg_min[tenant] / 2 : cfg_min[tenant] - cfg_min[tenant] / 2;
+  endfunction
+
+  function automatic int unsigned model_total(int unsigned tenant);
+    return model_used[tenant][DIR_OUT] + model_used[tenant][DIR_IN];
+  endfunction
+
+  // Pages a direction holds above the level that its tenant's rule guarantees
+  function automatic int unsigned model_level(int unsigned tenant, dir_e dir);
+    return cfg_split[tenant] ? model_used[tenant][dir] : model_total(tenant);
+  endfunction
+
+  function automatic int unsigned model_floor(int unsigned tenant, dir_e dir);
+    return cfg_split[tenant] ? model_half(tenant, dir) : cfg_min[tenant];
+  endfunction
+
+  function automatic int unsigned model_above_half(int unsigned tenant, dir_e dir);
+    int unsigned half = model_half(tenant, dir);
+    return model_used[tenant][dir] > half ? model_used[tenant][dir] - half : 0;
+  endfunction
 
   function automatic int unsigned model_above();
     int unsigned sum = 0;
     for (int t = 0; t < TENANTS; t++) begin
-      if (model_used[t] > cfg_min[t]) sum += model_used[t] - cfg_min[t];
+      if (cfg_split[t]) begin
+        for (int d = 0; d < DIRS; d++) sum += model_above_half(t, dir_e'(d));
+      end else if (model_total(t) > cfg_min[t]) begin
+        sum += model_total(t) - cfg_min[t];
+      end
     end
     return sum;
+  endfunction
+
+  function automatic int unsigned model_claim(int unsigned tenant);
+    int unsigned claim = 0;
+    for (int d = 0; d < DIRS; d++)
+    claim += model_half(tenant, dir_e'(d)) + model_above_half(tenant, dir_e'(d));
+    return claim;
   endfunction
 
   function automatic bit model_grant(int unsigned tenant, dir_e dir);
@@ -184,26 +219,30 @@ module tb_buf;
     pool_used = model_above() > model_lent[0] + model_lent[1]
         ? model_above() - model_lent[0] - model_lent[1] : 0;
     reserve = dir == DIR_IN ? reserve_in : reserve_out;
-    below_min = model_used[tenant] < cfg_min[tenant];
+    below_min = model_level(tenant, dir) < model_floor(tenant, dir);
     pool_room = pool_used < pool_size;
     reserve_room = model_lent[dir] < reserve;
-    if (model_used[tenant] >= cfg_quota[tenant]) return 0;
-    if (!(below_min || pool_room || reserve_room)) return 0;
-    if (!below_min && !pool_room) model_lent[dir]++;
-    model_used[tenant]++;
+    if (model_total(tenant) >= cfg_quota[tenant]) return 0;
+    if (!below_min) begin
+      if (cfg_split[tenant] && model_claim(tenant) >= cfg_quota[tenant]) return 0;
+      if (!(pool_room || reserve_room)) return 0;
+      if (!pool_room) model_lent[dir]++;
+    end
+    model_used[tenant][dir]++;
     return 1;
   endfunction
 
   function automatic void model_release(int unsigned tenant, dir_e dir, int unsigned pages);
+    int unsigned level = model_level(tenant, dir);
+    int unsigned kept = model_floor(tenant, dir);
     int unsigned above_old;
     int unsigned above_new;
     int unsigned returned;
-    above_old = model_used[tenant] > cfg_min[tenant] ? model_used[tenant] - cfg_min[tenant] : 0;
-    above_new = model_used[tenant] - pages > cfg_min[tenant]
-        ? model_used[tenant] - pages - cfg_min[tenant] : 0;
+    above_old = level > kept ? level - kept : 0;
+    above_new = level - pages > kept ? level - pages - kept : 0;
     returned = above_old - above_new;
     model_lent[dir] = model_lent[dir] > returned ? model_lent[dir] - returned : 0;
-    model_used[tenant] -= pages;
+    model_used[tenant][dir] -= pages;
   endfunction
 
   // Build a frame and decide what the unit must do with it
@@ -836,14 +875,17 @@ module tb_buf;
   end
 
   // Configuration
-  task automatic set_tenant(int unsigned tenant, int unsigned min_pages, int unsigned quota);
+  task automatic set_tenant(int unsigned tenant, int unsigned min_pages, int unsigned quota,
+                            bit split = 0);
     @(negedge clk);
     tenant_cfg.valid = 1'b1;
     tenant_cfg.tenant = tenant_t'(tenant);
     tenant_cfg.cfg = '0;
     tenant_cfg.cfg.buf_min_pages = PAGE_COUNT_W'(min_pages);
+    tenant_cfg.cfg.buf_min_split = split;
     tenant_cfg.cfg.buf_quota_pages = PAGE_COUNT_W'(quota);
     cfg_min[tenant] = min_pages;
+    cfg_split[tenant] = split;
     cfg_quota[tenant] = quota;
     @(negedge clk);
     tenant_cfg.valid = 1'b0;
@@ -867,9 +909,10 @@ module tb_buf;
     foreach (inflight_pages[d]) inflight_pages[d] = 0;
     foreach (model_occupancy[t, d]) model_occupancy[t][d] = 0;
     foreach (cfg_min[t]) begin
-      cfg_min[t] = 0;
+      cfg_min[t]   = 0;
+      cfg_split[t] = 0;
       cfg_quota[t] = 0;
-      model_used[t] = 0;
+      for (int d = 0; d < DIRS; d++) model_used[t][d] = 0;
     end
     foreach (model_lent[d]) model_lent[d] = 0;
     foreach (frames_sent[d]) begin
@@ -1025,12 +1068,17 @@ module tb_buf;
     check_accounting("after reset and traffic");
   endtask
 
-  task automatic test_quota();
-    // Pool traffic only in these steps: readers hold nothing
+  // Store frames whole and admit them page by page as the model predicts
+  task automatic exact_setup();
     stored_ready_percent = 100;
     bad_percent = 0;
     truncate_percent = 0;
     exact_model = 1;
+  endtask
+
+  task automatic test_quota();
+    // Pool traffic only in these steps: readers hold nothing
+    exact_setup();
     configure_tenants();
     set_tenant(5, 4, 10);
     set_tenant(6, 8, 40);
@@ -1061,14 +1109,109 @@ module tb_buf;
     check_accounting("quota scenarios done");
   endtask
 
+  // Send frames of two pages, then check the pages held and the frames refused
+  task automatic send_pairs(dir_e dir, int unsigned tenant, int unsigned count, int unsigned held,
+                            int unsigned refused, string where);
+    int unsigned drops_before = bufull_drops;
+    for (int i = 0; i < count; i++) send_exact(dir, dir == DIR_IN ? 512 : 400, tenant);
+    if (occupancy[tenant][dir] != PAGE_COUNT_W'(held)) begin
+      fail($sformatf(
+           "%s: tenant %0d dir %0d holds %0d pages, expected %0d",
+           where,
+           tenant,
+           dir,
+           occupancy[tenant][dir],
+           held
+           ));
+    end
+    if (bufull_drops - drops_before != refused) begin
+      fail($sformatf(
+           "%s: %0d frames refused, expected %0d", where, bufull_drops - drops_before, refused));
+    end
+    check_accounting(where);
+  endtask
+
+  // Fill the shared pool and both reserves with tenant 1
+  task automatic fill_pool();
+    $display("[%0d] tenant 1 takes the shared pool and both reserves", cycle);
+    hold_pool = 1;
+    for (int i = 0; i < 40; i++) send_exact(DIR_IN, MAX_FRAME_BYTES, 1);
+    for (int i = 0; i < 40; i++) send_exact(DIR_OUT, 100, 1);
+    for (int i = 0; i < 8; i++) send_exact(DIR_IN, 100, 1);
+    check_accounting("pool and reserves used");
+  endtask
+
+  task automatic release_all(string where);
+    $display("[%0d] release everything", cycle);
+    hold_pool = 0;
+    drain(100000);
+    check_accounting(where);
+  endtask
+
+  // A split minimum keeps one half for each direction, and the claim keeps the other half
+  // inside the quota
+  task automatic test_half_split();
+    exact_setup();
+    configure_tenants();
+    set_tenant(3, 16, 64, 1);
+    fill_pool();
+
+    $display("[%0d] tenant 3 outbound backlog stops at its outbound half", cycle);
+    send_pairs(DIR_OUT, 3, 6, model_half(3, DIR_OUT), 2, "outbound half");
+
+    $display("[%0d] tenant 3 inbound still gets its inbound half", cycle);
+    send_pairs(DIR_IN, 3, 4, model_half(3, DIR_IN), 0, "inbound half");
+    release_all("split minimum released");
+
+    $display("[%0d] quota of 20: outbound stops at the quota less the inbound half", cycle);
+    set_tenant(3, 16, 20, 1);
+    hold_pool = 1;
+    send_pairs(DIR_OUT, 3, 8, 20 - model_half(3, DIR_IN), 2, "outbound up to the claim");
+    send_pairs(DIR_IN, 3, 5, model_half(3, DIR_IN), 1, "inbound half at the quota");
+    release_all("claim released");
+
+    $display("[%0d] switch tenant 3 to halves while it holds pages above its minimum", cycle);
+    set_tenant(3, 17, 64, 0);
+    hold_pool = 1;
+    send_pairs(DIR_OUT, 3, 12, 24, 0, "outbound above the shared minimum");
+    set_tenant(3, 17, 64, 1);
+    check_accounting("minimum split with pages held");
+    send_pairs(DIR_IN, 3, 4, 8, 0, "inbound within its half after the switch");
+
+    $display("[%0d] switch back to one shared minimum with pages held", cycle);
+    set_tenant(3, 17, 64, 0);
+    send_pairs(DIR_IN, 3, 2, 12, 0, "inbound from the pool after the switch back");
+    release_all("half split done");
+  endtask
+
+  // A shared minimum can be taken whole by one direction, and the other direction then
+  // gets pages only from the pool or its reserve
+  task automatic test_shared_min();
+    exact_setup();
+    configure_tenants();
+    set_tenant(3, 16, 64, 0);
+    fill_pool();
+
+    $display("[%0d] tenant 3 outbound backlog takes its whole minimum", cycle);
+    send_pairs(DIR_OUT, 3, 10, cfg_min[3], 2, "outbound whole minimum");
+
+    $display("[%0d] tenant 3 inbound finds no page left", cycle);
+    send_pairs(DIR_IN, 3, 3, 0, 3, "inbound after the outbound backlog");
+    release_all("shared minimum released");
+
+    $display("[%0d] the same tenant with a split minimum keeps its inbound half", cycle);
+    set_tenant(3, 16, 64, 1);
+    fill_pool();
+    send_pairs(DIR_OUT, 3, 10, model_half(3, DIR_OUT), 6, "outbound half only");
+    send_pairs(DIR_IN, 3, 3, 2 * 3, 0, "inbound within its half");
+    release_all("shared minimum done");
+  endtask
+
   // Quota and minimum are zero until TENANT_SET, so every frame is refused
   task automatic test_unconfigured();
     int unsigned lengths[4] = '{60, 256, 1500, MAX_FRAME_BYTES};
     int unsigned drops_expected = 0;
-    stored_ready_percent = 100;
-    bad_percent = 0;
-    truncate_percent = 0;
-    exact_model = 1;
+    exact_setup();
 
     $display("[%0d] frames of tenants never configured", cycle);
     foreach (lengths[i]) begin
@@ -1234,6 +1377,8 @@ module tb_buf;
       "random": test_random();
       "reset": test_reset();
       "quota": test_quota();
+      "half_split": test_half_split();
+      "shared_min": test_shared_min();
       "unconfigured": test_unconfigured();
       "first_cell_spread": test_first_cell_spread();
       "saturate": test_saturate();
