@@ -204,10 +204,23 @@ guaranteed minimum and a quota, and each direction has a reserve. A page is
 granted when the tenant stays within its quota and either stays within its
 minimum, finds room in the shared pool, or finds room in the direction's
 reserve. The shared pool is the buffer less all minimums, both reserves and the
-pages in use above minimums. The minimum covers both directions of the tenant
-together, so a backlog in one direction can hold all of it. A packet that
-cannot get a page is dropped at ``tlast`` and its pages are released. A packet
-waiting on a cache miss holds only pages charged to its own tenant.
+pages in use above minimums. A packet that cannot get a page is dropped at
+``tlast`` and its pages are released. A packet waiting on a cache miss holds
+only pages charged to its own tenant.
+
+The minimum is kept by one of two rules, chosen per tenant by the
+``buf_min_split`` bit of TENANT_SET. A shared minimum covers both directions
+together, so a backlog in one direction can hold all of it. A split minimum
+keeps half for each direction, and a direction above its half is also bounded
+by the quota less the other direction's unused half. ``mcx_admission`` holds
+the minimum, its two halves and the bit in flops beside each tenant's counters,
+so the grant decision reads one tenant's entry through a multiplexer and
+compares it in the same cycle. The running count of pages above the minimums
+(``above_min``) is updated from the grant tenant, the release tenant and the
+configured tenant of that cycle. Each term compares the tenant's count under
+its rule before the cycle with its count under the rule after it, so a
+TENANT_SET that changes the bit while the tenant holds pages keeps the count
+exact.
 
 Crossbar
 --------

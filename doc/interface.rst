@@ -729,7 +729,7 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    11, 1, ``mshr_cap``, "MSHRs the tenant may hold, 1 to 32. It also caps the overflow lines that the tenant's misses hold."
    12, 4, ``rate``, "Bits 15:0, token rate in 1/256 byte per cycle"
    16, 4, ``burst``, "Bits 23:0, bucket depth in bytes"
-   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each) for both directions together, see `Buffer admission`_"
+   20, 4, ``buf_min``, "Bits 10:0, guaranteed buffer pages (256 bytes each). Bit 16 (``buf_min_split``) is 0 to share them between both directions and 1 to keep half of them for each direction, see `Buffer admission`_."
    24, 4, ``buf_quota``, "Bits 10:0, buffer pages the tenant may hold"
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
@@ -996,9 +996,25 @@ direction has a reserve (``RESERVE_OUT``, ``RESERVE_IN``). The shared pool is
 A page for direction *d* is granted when the tenant holds fewer than
 ``buf_quota`` pages in both directions together and one of these holds:
 
-* the tenant holds fewer than ``buf_min`` pages in both directions together,
+* the tenant is below its minimum for direction *d*,
 * the shared pool has room, or
 * the reserve of direction *d* has room.
+
+The ``buf_min_split`` bit of TENANT_SET selects how the minimum is kept. The
+inbound half of a split minimum is ``buf_min`` / 2 rounded down, and the
+outbound half is the rest, so an odd page goes outbound.
+
+.. csv-table::
+   :header: ``buf_min_split``, Below the minimum for direction *d* when, Pages above the minimum
+   :widths: 16 44 40
+
+   0 (shared), "The tenant holds fewer than ``buf_min`` pages in both directions together", "The tenant's pages in both directions beyond ``buf_min``"
+   1 (split), "The tenant holds fewer pages in direction *d* than that direction's half", "The sum over both directions of the pages beyond each half"
+
+A split tenant also gets a page beyond its half of direction *d* only while its
+claim is below ``buf_quota``. The claim counts each direction as the larger of
+its pages and its half, so the other direction's half always remains within
+the quota.
 
 A page above the minimum is counted against the pool while the pool has room,
 and against the direction's reserve otherwise. Pages released above the
@@ -1006,9 +1022,22 @@ minimum repay the reserve of their direction first. A frame that is refused a
 page is dropped at ``tlast`` under ``BUF_FULL`` and its pages are released, so
 a 9,216-byte frame is lost if any one of its 36 pages is refused.
 
-The minimum is shared by the tenant's two directions. A backlog in one
-direction can therefore hold the whole minimum, and the other direction's
-frames then get pages only from the pool or their reserve.
+A TENANT_SET may change ``buf_min``, ``buf_min_split`` or ``buf_quota`` while
+the tenant holds pages. The pages stay charged, and from the next cycle they
+are counted against the pool under the new rule.
+
+Choosing the rule
+~~~~~~~~~~~~~~~~~
+
+Leave ``buf_min_split`` clear for a tenant whose traffic runs mostly in one
+direction. A backlog in that direction can use the whole minimum. Note that a
+backlog in one direction can then hold the whole minimum, and the other
+direction's frames get pages only from the pool or their reserve.
+
+Set ``buf_min_split`` for a tenant that must keep its weighted share in both
+directions at once. Each direction then keeps its half whatever the other
+direction holds, but a backlog in one direction gets only its half before it
+competes for the pool.
 
 Scheduling
 ----------
@@ -1059,36 +1088,40 @@ need of one direction is
 
    (*n* + 1) x *p* + ceil(*w* x ``INFLIGHT`` / *W* x *p* / *B*)
 
-and ``buf_min`` must be at least the sum of the two directions' needs. The sum
-of every ``buf_min`` and both reserves must fit in 1,024 pages, or TENANT_SET
-fails with ``BAD_CONFIG``. Because the minimum is shared, a tenant keeps this
-guarantee in a direction only while its other direction holds no more than its
-own need.
+A tenant that is backlogged in one direction only keeps ``buf_min_split``
+clear, and its ``buf_min`` must be at least that direction's need. A tenant
+that is backlogged in both directions sets ``buf_min_split``, and each half
+must hold its own direction's need, so ``buf_min`` must be at least twice the
+larger need. A shared minimum of the sum of both needs is not enough, because
+a backlog in one direction can hold more than its need and take the other
+direction's pages. The sum of every ``buf_min`` and both reserves must fit in
+1,024 pages, or TENANT_SET fails with ``BAD_CONFIG``.
 
 The table gives the needs of the eight tenants of the fairness target with
 ``DRR_QUANTUM`` = 1,024, both ``INFLIGHT`` limits at 32,768 and *W* = 30. The
 frames are tunnel-mode AES-256-GCM over IPv4, and their lengths are taken on
 the port, without FCS, so the 1,518-byte frames of the target are 1,514 bytes
-here.
+here. The ``buf_min`` column is for a split minimum.
 
 .. csv-table::
    :header: Tenant, Weight, *B* (bytes), "Outbound *L*, *p*, *n*", Outbound need, "Inbound *L*, *p*, *n*", Inbound need, ``buf_min``
    :widths: 8 8 11 16 11 16 11 11
 
-   1, 1, "1,514", "1,570, 7, 1", 20, "1,514, 6, 1", 17, 37
+   1, 1, "1,514", "1,570, 7, 1", 20, "1,514, 6, 1", 17, 40
    2, 1, 590, "646, 3, 2", 15, "590, 3, 2", 15, 30
    3, 2, 590, "646, 3, 4", 27, "590, 3, 4", 27, 54
-   4, 2, "9,212", "9,266, 37, 1", 83, "9,212, 36, 1", 81, 164
-   5, 4, "1,514", "1,570, 7, 3", 49, "1,514, 6, 3", 42, 91
-   6, 4, "9,212", "9,266, 37, 1", 92, "9,212, 36, 1", 90, 182
-   7, 8, 590, "646, 3, 13", 87, "590, 3, 14", 90, 177
-   8, 8, "1,514", "1,570, 7, 6", 90, "1,514, 6, 6", 77, 167
+   4, 2, "9,212", "9,266, 37, 1", 83, "9,212, 36, 1", 81, 166
+   5, 4, "1,514", "1,570, 7, 3", 49, "1,514, 6, 3", 42, 98
+   6, 4, "9,212", "9,266, 37, 1", 92, "9,212, 36, 1", 90, 184
+   7, 8, 590, "646, 3, 13", 87, "590, 3, 14", 90, 180
+   8, 8, "1,514", "1,570, 7, 6", 90, "1,514, 6, 6", 77, 180
 
 For tenant 7 inbound, for example, one turn is ceil(8,192 / 590) = 14 frames,
 so the turn and the next frame hold 15 x 3 = 45 pages, and the in-flight share
 of 8 / 30 x 32,768 = 8,738 bytes is ceil(8,738 x 3 / 590) = 45 pages, 90 in all.
-The minimums add up to 902 pages, and with the two reserves of 32 pages the
-total is 966 of the 1,024 pages, which leaves a shared pool of 58 pages.
+Its inbound half of 90 pages sets its ``buf_min`` to 180. The minimums add up
+to 932 pages, and with the two reserves of 32 pages the total is 996 of the
+1,024 pages, which leaves a shared pool of 28 pages.
 
 Note that the in-flight share is an average. Just after its turn a tenant can
 hold its whole turn in flight, more than its share, and then the next frame
@@ -1135,7 +1168,7 @@ reference model must accept both.
    Outbound packet waiting for cut-through and its successor fully written, "The successor waits, because the predecessor is not done until its egress has started it or its output is fully written."
    Outbound packets of two SAs on one egress, A fully written packet goes before a cut-through start. Otherwise the order is free.
    One direction at its in-flight limit, "Its DRR pointer, current queue and deficits stay as they are. The other direction takes every dispatch slot."
-   TENANT_SET while the tenant has queued packets, "Queued packets keep their place. Weight, rate and caps apply to the next decision, buffer limits to the next page."
+   TENANT_SET while the tenant has queued packets, "Queued packets keep their place. Weight, rate and caps apply to the next decision, buffer limits and ``buf_min_split`` to the next page."
    FLUSH with packets in lanes, Those packets commit normally. Queued and parked packets are dropped under ``FLUSHED``.
    STATS_READ while packets commit, The snapshot is taken in one cycle. Whether a packet committing in that cycle is included is free.
    Register read and write in the same cycle, "The write is served first. A read also waits while a write with both its address and data is held."

@@ -20,8 +20,7 @@ Top-level tests that do not pass
    ``top_isolation_lease_end``, "Seven cached tenants at 12.5 Gb/s each way beside an eighth tenant whose one outbound SA, at about its share in 124-byte frames, sends 270 of its numbers within 16 of the end of a 64-number lease, down to the last number, while its renewal waits 2,000 cycles for its write response. The cached tenants lose up to 10.22 % of their rate (limit 2 %) and their p99 latency rises by up to 3,366 cycles (limit 256). The specification stops dispatch for every queue at a lease end with the renewal unanswered, so the other tenants wait with the SA. The SA's own numbers are gapless, in order and within the acknowledged leases."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 75,396 bytes (bound 13,312) and tenant 4 of its inbound share by 40,266 (bound 11,264) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 44,909 bytes (bound 17,408). Admission refuses 1,018 outbound and 755 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 (594-byte frames) by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 99,494). Admission refuses 1,299 outbound and 1,033 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
-   ``top_fairness_two_way_sized``, "The minimums are twice the larger direction's need (38, 30, 54, 166, 96, 184, 180 and 176 pages), at least the sum that the sizing rule asks for. Outbound stays within every bound (largest deviation 16,659 bytes, tenant 8), but inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408) in the one window measured. Its outbound direction kept at least 35 frames inside the engine and its inbound direction as few as 9, because both directions draw on one minimum (see the buffer weaknesses). Admission refuses 1,120 outbound and 950 inbound frames under ``BUF_FULL``, 477 and 424 of them of tenant 7."
-   ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI."
+   ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI. It has not been run since its tenants set ``buf_min_split``, so its figures in the test plan are those of the shared minimum."
 
 Weaknesses found in the design
 ------------------------------
@@ -42,7 +41,7 @@ Weaknesses found in the design
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
    Buffer, "Admission does not share a full buffer by DRR weight. Pages above the minimums go to whichever frame arrives first, so under two-way overload a tenant keeps its weighted share only while its minimum is sized as in the interface specification (``Sizing buffer minimums``). With smaller minimums its frames are refused under ``BUF_FULL``, its queue runs dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "A 9,216-byte frame is lost if any of its 36 pages is refused. Sharing the pool by weight would need admission to know the queues' credit."
-   Buffer, "A tenant's minimum covers both of its directions, so a backlog in one direction can hold the whole minimum and leave the other direction's frames to the pool and its reserve (``top_fairness_two_way_sized``).", "A split into one half for each direction was built and run on otherwise the same RTL. ``top_fairness_two_way_sized`` then passed (largest deviation 6,108 bytes outbound and 6,495 inbound), but ``top_fairness_weights_paced``, which uses one direction with the default minimum of 96 pages, failed by 64,942 bytes, because its tenants of 9,216-byte frames could hold only 48 pages. A half that is lent to the other direction while its own direction has carried no traffic would serve both, but the lent pages must be returned before the idle direction's first frames can be stored, and those frames would wait at the ingress port meanwhile."
+   Buffer, "Each tenant keeps its minimum by one of two rules, chosen by ``buf_min_split``. A shared minimum lets a backlog in one direction hold all of it, and the other direction then gets pages only from the pool and its reserve. A split minimum keeps half for each direction, but a backlog in one direction gets only its half before it competes for the pool, so a tenant that runs one way at a minimum sized for one direction must keep the bit clear (``top_fairness_weights_paced``).", "Neither rule lends an idle direction's half to the other. Lending would serve both kinds of tenant, but the lent pages would have to come back before the idle direction's first frames could be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
    Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.

@@ -184,7 +184,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and at least one of the last 16 numbers of an acknowledged lease leaves while the renewal is unanswered."
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
-   ``top_fairness_two_way_sized``, "The same, with buffer minimums of twice the larger direction's need under the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
+   ``top_fairness_two_way_sized``, "The same, with split buffer minimums (``buf_min_split`` set) of twice the larger direction's need under the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
    ``top_flush_two_way``, "A tenant whose token buckets (rate 1, burst 0) let one packet per direction leave while five more wait in each queue, then FLUSH, TENANT_SET without a rate limit and more packets on both SAs. A second tenant sends throughout.", "The waiting packets are ``FLUSHED`` in the tenant and SA counters, numbers and windows carry on after the flush, and the other tenant is untouched"
    ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
@@ -498,6 +498,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``, ``cache_overflow_cap``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
+   "Shared and split buffer minimums (``buf_min_split``)", ``top_fairness_two_way_sized``, "``buf_shared_min``, ``buf_half_split``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
    "Blocked SAs after a failed write-back", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``", none
    "Memory errors on lease writes", "``top_mem_error_lease``, ``top_mem_error_lease_evict``", "``seq_lease_error_fill``, ``seq_lease_error_renew``"
@@ -681,7 +682,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_lease_end``, 1, known-fail, "The cached tenants lose up to 10.22 % of their rate and their p99 latency rises by up to 3,366 cycles (tenant 2 outbound). The leased SA's 961 frames all leave in order, within the acknowledged leases, and 270 of its numbers, down to the last number of a lease, leave within 16 of the lease end with the renewal unanswered."
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 75,396 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
-   ``top_fairness_two_way_sized``, 1, known-fail, "Outbound stays within every bound. Inbound tenant 7 (weight 8, 590-byte frames) falls short of its share by 34,855 bytes (bound 17,408), because its outbound direction holds most of the minimum that both directions share."
+   ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 6,827 bytes outbound (tenant 7) and 5,969 inbound (tenant 4), bound 17,408."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
    ``top_parser_edges``, "1, 2", passing,
@@ -692,7 +693,6 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_one_sa_9216``, 1, passing,
    ``top_throughput_one_sa_imix``, 1, passing,
    ``top_throughput_one_sa_64_out``, 1, passing,
-   ``top_fairness_two_way_sized``, 1, known-fail, "Outbound misses in its one window: tenant 6 falls short of its share by 29,234 bytes (bound 13,312) and tenant 7 exceeds it by 28,748 (bound 17,408). Inbound stays within every bound."
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
@@ -789,10 +789,11 @@ lets more of their frames in, and checks DRR itself. It fails too: the
 tenants of 9,216-byte frames, whose queues still empty at times, take far more
 than their share, and the backlogged tenants of weight 8 far less.
 
-``top_fairness_two_way_sized`` sets each tenant's ``buf_min`` to twice the
-larger of its two directions' needs under the sizing rule of the interface
-specification (section *Sizing buffer minimums*), 988 pages with both
-reserves, which covers the sum of the needs that the rule asks for. The generator computes the minimums from the rule and
+``top_fairness_two_way_sized`` sets ``buf_min_split`` for its eight tenants
+and each tenant's ``buf_min`` to twice the larger of its two directions' needs
+under the sizing rule of the interface specification (section *Sizing buffer
+minimums*), 988 pages with both reserves, so each half holds its own
+direction's need. The generator computes the minimums from the rule and
 stops if they do not fit the buffer. It offers frames for the lead and every
 window measured, one window in ``make test`` and four consecutive windows in
 ``make fairness-long``, which runs ``top_fairness_two_way_sized_long`` from
@@ -819,15 +820,16 @@ and the fewest frames admitted and not yet sent.
    ``top_fairness_two_way`` (inbound), 103.01, "40,266 (tenant 4)", not measured, "17,408"
    ``top_fairness_two_way_held`` (outbound), 98.07, "127,296 (tenant 8)", not measured, "17,408"
    ``top_fairness_two_way_held`` (inbound), 102.66, "99,494 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (outbound), 97.96, "16,659 (tenant 8)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (inbound), 102.78, "34,855 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (outbound), 97.98, "6,827 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (inbound), 102.86, "5,969 (tenant 4)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
 ``top_fairness_two_way_sized``. It took 29 minutes of wall time in the
 simulator on the shared eight-core machine at a load average of about 75. The
 one-window test took 7 to 13 minutes there, and 4 minutes of CPU time. The
 outbound queues run dry from the third window on, while the inbound direction
-keeps its share.
+keeps its share. These four windows were measured with a shared minimum, before the
+test set ``buf_min_split``.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
    :header: Window, Outbound egress (Gb/s), Outbound largest (bytes), Inbound egress (Gb/s), Inbound largest (bytes)

@@ -230,6 +230,10 @@ enum mcx_default {
 #define MCX_CMD_FLAG_ESN          (1u << 2)
 #define MCX_CMD_FLAG_BY_TENANT    (1u << 3)
 
+/* TENANT_SET buf_min word */
+#define MCX_BUF_MIN_PAGES_MASK    0x7FFu
+#define MCX_BUF_MIN_SPLIT         (1u << 16)
+
 /* SA_ADD, SA_UPDATE, SA_DELETE, STATS_READ, FLUSH */
 struct mcx_cmd {
   uint8_t opcode;
