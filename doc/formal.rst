@@ -79,18 +79,46 @@ numbers.
        lowered the quota below its use, until the use falls back within it.
    * - ``a_total_is_sum``
      - A tenant's total equals the sum of its two directions.
+   * - ``a_min_never_denied``
+     - A request is refused only if the tenant is at its quota or has reached
+       its minimum for the direction, which is the whole minimum for both
+       directions together when ``buf_min_split`` is clear and the direction's
+       half when it is set.
+   * - ``a_grant_within_claim``
+     - A split tenant gets a page above a direction's half only while its
+       claim (each direction counted as the larger of its pages and its half)
+       is below the quota.
+   * - ``a_claim_within_quota``
+     - No split tenant's claim exceeds its quota, except after a
+       configuration, until the claim falls back within it. A backlog in one
+       direction therefore always leaves the other direction's half inside the
+       quota.
 
-``a_free_counted``, ``a_fresh_in_range`` and ``a_prefetch_in_range`` are
-helpers that make the induction close. They state that the free count is the
-sum of unused, listed and prefetched pages, and that neither the fresh counter
-nor the prefetch FIFO passes its size.
+``a_free_counted``, ``a_fresh_in_range``, ``a_prefetch_in_range``,
+``a_part_is_half_out`` and ``a_part_is_half_in`` are helpers that make the
+induction close. They state that the free count is the sum of unused, listed
+and prefetched pages, that neither the fresh counter nor the prefetch FIFO
+passes its size, and that the registered halves match the minimum.
 
 The covers reach a full buffer (``c_all_charged``, step 18), a page recycled
 through the list (``c_recycled``, step 17), a request refused at quota
-(``c_at_quota``) and a tenant at its quota (``c_full_quota``).
+(``c_at_quota``), a tenant at its quota (``c_full_quota``), an inbound page
+granted to a split tenant within its half while its outbound pages above
+their half have taken the rest of the quota (``c_half_kept``), and an outbound
+page granted to a shared tenant beyond its outbound half with no inbound pages
+held (``c_shared_taken``).
 
 In simulation, ``a_pages_conserved`` is in ``mcx_buf_chk`` and the quota
 properties are in ``mcx_buf_admission_chk``.
+
+``a_above_min_exact`` states that the running count of pages above the
+minimums, which sizes the shared pool, equals the sum over every tenant under
+its own rule. It runs in ``mcx_buf_admission_chk`` only. In the proof job the
+induction step did not finish within 13 minutes, with or without helpers that
+bound each direction's count by the buffer size, while the job without it
+proves in under 2 minutes. The directed test ``buf_half_split`` changes
+``buf_min_split`` while pages are held, and the property is checked on every
+cycle of every test that binds the checker.
 
 DRR progress
 ------------
