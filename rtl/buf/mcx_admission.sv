@@ -203,21 +203,22 @@ module mcx_admission
     return used > WIDE_W'(minimum) ? used - WIDE_W'(minimum) : '0;
   endfunction
 
-  function automatic logic [WIDE_W-1:0] tenant_above(input logic [WIDE_W-1:0] used_out,
-                                                     input logic [WIDE_W-1:0] used_in,
+  function automatic logic [WIDE_W-1:0] tenant_above(input logic [WIDE_W-1:0] used[DIRS],
                                                      input logic [PAGE_COUNT_W-1:0] minimum,
                                                      input logic split);
     if (split) begin
-      return above(used_out, part_of(minimum, DIR_OUT)) + above(used_in, part_of(minimum, DIR_IN));
+      return above(used[DIR_OUT], part_of(minimum, DIR_OUT)) +
+          above(used[DIR_IN], part_of(minimum, DIR_IN));
     end
-    return above(used_out + used_in, minimum);
+    return above(used[DIR_OUT] + used[DIR_IN], minimum);
   endfunction
 
   // Change of each tenant touched this cycle, exact for a grant, a release and a TENANT_SET
   always_comb begin
     logic [PAGE_COUNT_W-1:0] cfg_min;
     logic cfg_split;
-    logic [WIDE_W-1:0] after[DIRS];
+    logic [WIDE_W-1:0] held[DIRS];
+    logic [WIDE_W-1:0] held_after[DIRS];
     logic [PAGE_COUNT_W-1:0] min_after;
     logic split_after;
 
@@ -228,48 +229,40 @@ module mcx_admission
     cfg_on_release = tenant_cfg.valid && tenant_cfg.tenant == release_tenant;
 
     // Grant tenant, with its release and configuration
-    grant_term = '0;
     for (int d = 0; d < DIRS; d++) begin
-      after[d] = WIDE_W'(used_dir[grant_tenant][d]) + WIDE_W'(grant_dir == dir_e'(d))
+      held[d] = WIDE_W'(used_dir[grant_tenant][d]);
+      held_after[d] = held[d] + WIDE_W'(grant_dir == dir_e'(d))
           - (release_same && release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
     end
-    min_after = cfg_on_grant ? cfg_min : min_pages[grant_tenant];
+    min_after   = cfg_on_grant ? cfg_min : min_pages[grant_tenant];
     split_after = cfg_on_grant ? cfg_split : grant_split;
+    grant_term  = '0;
     if (grant) begin
-      grant_term = tenant_above(after[DIR_OUT], after[DIR_IN], min_after, split_after)
-          - tenant_above(WIDE_W'(used_dir[grant_tenant][DIR_OUT]),
-                         WIDE_W'(used_dir[grant_tenant][DIR_IN]),
-                         min_pages[grant_tenant],
-                         grant_split);
+      grant_term = tenant_above(held_after, min_after, split_after) -
+          tenant_above(held, min_pages[grant_tenant], grant_split);
     end
 
     // Release tenant when it is not the grant tenant
-    release_term = '0;
     for (int d = 0; d < DIRS; d++) begin
-      after[d] = WIDE_W'(used_dir[release_tenant][d])
-          - (release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
+      held[d] = WIDE_W'(used_dir[release_tenant][d]);
+      held_after[d] = held[d] - (release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
     end
     min_after = cfg_on_release ? cfg_min : min_pages[release_tenant];
     split_after = cfg_on_release ? cfg_split : min_split[release_tenant];
+    release_term = '0;
     if (release_accept && !release_same) begin
-      release_term = tenant_above(after[DIR_OUT], after[DIR_IN], min_after, split_after)
-          - tenant_above(WIDE_W'(used_dir[release_tenant][DIR_OUT]),
-                         WIDE_W'(used_dir[release_tenant][DIR_IN]),
-                         min_pages[release_tenant],
-                         min_split[release_tenant]);
+      release_term = tenant_above(held_after, min_after, split_after) -
+          tenant_above(held, min_pages[release_tenant], min_split[release_tenant]);
     end
 
     // Configured tenant when neither of the above
+    for (int d = 0; d < DIRS; d++) begin
+      held[d] = WIDE_W'(used_dir[tenant_cfg.tenant][d]);
+    end
     cfg_term = '0;
     if (tenant_cfg.valid && !(grant && cfg_on_grant) && !(release_accept && cfg_on_release)) begin
-      cfg_term = tenant_above(WIDE_W'(used_dir[tenant_cfg.tenant][DIR_OUT]),
-                              WIDE_W'(used_dir[tenant_cfg.tenant][DIR_IN]),
-                              cfg_min,
-                              cfg_split)
-          - tenant_above(WIDE_W'(used_dir[tenant_cfg.tenant][DIR_OUT]),
-                         WIDE_W'(used_dir[tenant_cfg.tenant][DIR_IN]),
-                         min_pages[tenant_cfg.tenant],
-                         min_split[tenant_cfg.tenant]);
+      cfg_term = tenant_above(held, cfg_min, cfg_split) -
+          tenant_above(held, min_pages[tenant_cfg.tenant], min_split[tenant_cfg.tenant]);
     end
   end
 
@@ -278,8 +271,11 @@ module mcx_admission
       : used_total[release_tenant];
   assign release_floor = min_split[release_tenant] ? min_part[release_tenant][release_dir]
       : min_pages[release_tenant];
-  assign release_return = above(WIDE_W'(release_level), release_floor)
-      - above(WIDE_W'(release_level) - WIDE_W'(release_pages), release_floor);
+  assign release_return = above(
+      WIDE_W'(release_level), release_floor
+  ) - above(
+      WIDE_W'(release_level) - WIDE_W'(release_pages), release_floor
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
