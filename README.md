@@ -43,7 +43,7 @@ the units:
 - A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps and an
   old-context table for hitless SA_UPDATE and SA_DELETE. A miss that finds no write-back entry or
   spare MSHR parks on its tenant's pending list, so hits of other tenants never wait for it.
-- A 256 KiB shared packet buffer with per-tenant minimum and quota and a reserve per direction.
+- A 256 KiB shared packet buffer with a per-tenant minimum, shared by both directions or split into one half for each, a per-tenant quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
 - Six AES-GCM lanes with ESP encapsulation and decapsulation, written in place.
 - Outbound sequence numbers with leases, inbound ESN inference and anti-replay over a window of up
@@ -92,7 +92,9 @@ queue backs up and the test measures the offered mix (`top_fairness_weights`, a 
 overloaded at once (`top_fairness_two_way`, `top_fairness_two_way_held`) tenants miss their weighted share by up
 to 143,608 bytes, because buffer admission refuses their frames under `BUF_FULL` and their queues run dry. DRR
 carries a queue's debt as specified (`drr_debt_carry`). This misses the target and is listed in
-`doc/known_issues.rst`. The first-beat latency meets its target with no cycle to spare.
+`doc/known_issues.rst`. With split minimums sized by the rule of the interface specification
+(`top_fairness_two_way_sized`) both directions stay within the bound, with largest deviations of 6,827 bytes
+outbound and 5,969 bytes inbound in the one window measured. The first-beat latency meets its target with no cycle to spare.
 
 | Check | Result | Measured by |
 |---|---|---|
