@@ -61,6 +61,7 @@ Weaknesses of the testbench
    :header: Test, Weakness, Reason
    :widths: 25, 40, 35
 
+   ``top_fairness_two_way_sized``, "The test derives each tenant's in-flight share from the charged frame length, where the sizing rule of the interface specification uses the port length, so its minimums for tenants 1, 5 and 8 (38, 96 and 176 pages) are 2 to 4 pages below the rule's table (40, 98 and 180).", "The test passes at the smaller minimums. Its generator was not changed."
    ``top_seq_overflow``, The testbench writes the next sequence number into ``seq_lease`` of each record in host memory after a FLUSH., This stands in for 2^32 packets. A driver never writes a record behind the engine.
    ``top_events``, Every MSI bound allows 64 cycles for the write channel and the engine's pipeline., The specification states no delay for them.
    ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.
@@ -88,11 +89,11 @@ Checks not run or not complete
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
    ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 180 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` took 10:01 with six jobs, most of it the top-level build and a smoke test after it."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
-   ``make formal``, The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded.
+   ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 3.2 ps in its latest run (``make synth SYNTH_THREADS=4`` on commit ``2e57aaf``, the lanes built once, 4,279,543 cells, ``doc/synthesis.rst``), on one path: the padding verdict of the finish stage (``finish_pad_ok``) through the inverter on its flop's inverted output to the lane's ``lane_done`` port. The crossbar and link borders of the runs before (41 ps and 32 ps) are closed. Both sides of this border are flops already. A copy of the flop that drives only the port was not built, and two runs of the full design were made, so the miss stands. The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to their RTL, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out, and ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` were laid out before their RTL last changed. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not, and ``make pnr`` has not run end to end on one commit. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
+   ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to the RTL they were laid out from, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out. The RTL of ``mcx_admission``, ``mcx_xbar``, ``mcx_cache_decide``, ``mcx_cache_tags`` (through the cache package), ``mcx_cmd_exec``, ``mcx_commit_tags``, ``mcx_esp_reader``, ``mcx_parser``, ``mcx_dispatch_decide``, ``mcx_dispatch_handoff``, ``mcx_sched_lists`` and ``mcx_seq_out`` changed after their layout, so their figures describe earlier RTL. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not. ``make pnr`` has not run end to end on one commit, because a run of every block takes several hours on eight cores. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells, and so is ``mcx_dispatch`` with all its sub-units, which has not been laid out yet. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "All 58 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``). Many blocks were laid out from commits older than the current one. The RTL of ``mcx_xbar``, ``mcx_esp_reader`` and ``mcx_parser`` changed after their layout (border registers and the result FIFO bypass), and every other RTL file changed since lies outside the blocks by its name, but the blocks were not proved against the current commit itself. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells)."
-   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check pass on the netlists of both full synthesis runs of the current RTL (``make gls``), and every control output is known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each."
+   Equivalence, "The 59 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``), not to the current commit. The RTL of ``mcx_admission``, ``mcx_xbar``, ``mcx_cache_decide``, ``mcx_cache_tags`` (through the cache package), ``mcx_cmd_exec``, ``mcx_commit_tags``, ``mcx_esp_reader``, ``mcx_parser``, ``mcx_dispatch_decide``, ``mcx_dispatch_handoff``, ``mcx_sched_lists`` and ``mcx_seq_out`` changed after their layout. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells) and ``mcx_buf_bank``."
+   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check passed on the netlists of two full synthesis runs of earlier RTL (``make gls``), and every control output was known and low in reset from unknown values. They have not run on the netlist of the current RTL. The runs have no delays, so they show reset and function and not timing, on one seed each."

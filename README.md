@@ -41,13 +41,17 @@ the units:
 - Classification by sideband policy and tenant default, with the SA range checked before lookup.
 - SPI lookup in two CRC-32 and CRC-32C hashed tables with cuckoo insertion beside lookups.
 - A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps (the MSHR
-  cap also bounds a tenant's overflow lines) and an old-context table for hitless SA_UPDATE and SA_DELETE. A miss that finds no write-back entry or
-  spare MSHR parks on its tenant's pending list, so hits of other tenants never wait for it.
-- A 256 KiB shared packet buffer with a per-tenant minimum, shared by both directions or split into one half for each, a per-tenant quota and a reserve per direction.
+  cap also bounds a tenant's overflow lines) and an old-context table for hitless SA_UPDATE and
+  SA_DELETE. A miss that finds no write-back entry or spare MSHR parks on its tenant's pending list,
+  so hits of other tenants never wait for it.
+- A 256 KiB shared packet buffer with a per-tenant minimum, shared by both directions or split into
+  one half for each, a per-tenant quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
-- Six AES-GCM lanes with ESP encapsulation and decapsulation, written in place.
+- Six AES-GCM lanes with ESP encapsulation and decapsulation, written in place. The packets of one
+  SA spread over several lanes, so one SA carries line rate.
 - Outbound sequence numbers with leases, inbound ESN inference and anti-replay over a window of up
-  to 1,024 packets, updated only at commit.
+  to 1,024 packets, updated only at commit. The packets of an SA whose lease write is unanswered
+  wait beside their queue, so host memory latency holds up only their own tenant.
 - Per-SA order restored at commit, every packet sent or counted under exactly one drop reason.
 - The command ring (SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ, FLUSH) with completions,
   lifetimes, counters, a coalescing event ring and MSI.
@@ -67,34 +71,40 @@ are offered 105 Gb/s at once.
 
 | Result | Outbound | Inbound | Target | Measured by |
 |---|---|---|---|---|
-| 128-byte frames | 104.96 Gb/s | 104.74 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
-| 1,500-byte frames | 104.99 Gb/s | 104.99 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
+| 128-byte frames | 104.88 Gb/s | 104.77 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
+| 1,500-byte frames | 104.98 Gb/s | 104.96 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
 | 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.83 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.78 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
 | 64-byte frames, outbound only | 99.85 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
-| One SA each way, 128-byte frames | 105.04 Gb/s | 104.93 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` |
-| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` |
-| One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` |
-| One SA each way, IMIX | 104.76 Gb/s | 104.64 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` |
+| One SA each way, 128-byte frames | 105.05 Gb/s | 104.86 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` |
+| One SA each way, 1,500-byte frames | 104.99 Gb/s | 105.02 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` |
+| One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` |
+| One SA each way, IMIX | 104.88 Gb/s | 104.63 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` |
 | One SA, 64-byte frames, outbound only | 100.00 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` |
-| First output beat of a 1,500-byte outbound packet, idle engine | 96 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
+| First output beat of a 1,500-byte outbound packet, idle engine | 93 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
+
+A single SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction, 2.6
+with 1,500-byte frames and 5.5 with 128-byte frames, and commit restores its order. The testbench
+prints the lane use of every SA.
 
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
-| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 5,426 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
-| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant | 0.06 % | 2 % | `make test TESTS=top_isolation_thrash` |
-| The same: largest rise of another tenant's 99th-percentile latency | 36 cycles | 256 cycles | `make test TESTS=top_isolation_thrash` |
-| The same with an inbound thrasher: largest loss, largest p99 rise | 0.00 %, 6 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
-| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles: largest loss and p99 rise of the four cached tenants | 0.07 %, 64 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 8,105 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 6,827 and 5,969 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
+| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 26 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
+| The same with an inbound thrasher | 0.00 %, 6 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
+| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 53 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
+| A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 15 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
+| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 82 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
+| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.47 %, 44 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
-queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). With both directions
-overloaded at once (`top_fairness_two_way`, `top_fairness_two_way_held`) tenants miss their weighted share by up
-to 143,608 bytes, because buffer admission refuses their frames under `BUF_FULL` and their queues run dry. DRR
-carries a queue's debt as specified (`drr_debt_carry`). This misses the target and is listed in
-`doc/known_issues.rst`. With split minimums sized by the rule of the interface specification
-(`top_fairness_two_way_sized`) both directions stay within the bound, with largest deviations of 6,827 bytes
-outbound and 5,969 bytes inbound in the one window measured. The first-beat latency meets its target with no cycle to spare.
+queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). Under
+two-way overload a tenant keeps its weighted share only while its buffer minimum is sized for it and,
+for a tenant that sends both ways, split between its directions (`buf_min_split` of TENANT_SET).
+`top_fairness_two_way` and `top_fairness_two_way_held` over-commit the buffer and miss their shares,
+as listed in `doc/known_issues.rst`. Four consecutive two-way windows are measured outside CI by
+`make fairness-long`.
 
 | Check | Result | Measured by |
 |---|---|---|
@@ -102,11 +112,11 @@ outbound and 5,969 bytes inbound in the one window measured. The first-beat late
 | Coverage | 99.4 % of the lines and 98.4 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
 | Mutants | 36 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
-| Murphi | context protocol (9.0 million states) and dispatch-to-commit pipeline (0.47 million states) pass | `make model` |
-| Synthesis | the full design (4,281,567 cells, 678,402 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 32 ps, on paths from a register through an inverter to the border of a lane, whose share of the period the estimate sets (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
-| Layout | all 58 blocks meet every target at both corners (all nets routed, no DRC violation, no negative setup or hold slack), each laid out on its own; `make pnr` has not run end to end on one commit (`doc/layout.rst`, `doc/known_issues.rst`) | `make pnr-layout` |
-| Equivalence | every one of the 58 routed block netlists, the largest 168,468 cells, proved equal to its RTL, and a changed gate is found | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine (4,281,567 cells, up to 7.4 GB), and started from unknown values every control output is known and low in reset | `make gls` |
+| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass, `doc/models.rst` says what the cut-down context model leaves out | `make model` |
+| Synthesis | the full design (4,279,543 cells, 686,500 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 3.2 ps, on one path from the padding verdict flop of a lane's finish stage to the lane border (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
+| Layout | 59 blocks meet every target at both corners (all nets routed, no DRC violation, no negative setup or hold slack), each laid out on its own, most of them from RTL older than this commit; the new `mcx_dispatch` block has not been laid out, and `make pnr` has not run end to end on one commit (`doc/layout.rst`, `doc/known_issues.rst`) | `make pnr-layout` |
+| Equivalence | every one of those 59 routed block netlists, the largest 168,468 cells, proved equal to the RTL of the commit it was laid out from, and a changed gate is found | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` passed on the synthesized netlist of the whole engine of an earlier commit (4,281,567 cells, up to 7.4 GB), and started from unknown values every control output was known and low in reset; not run on this commit | `make gls` |
 
 ## Building and testing
 
