@@ -17,7 +17,6 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 75,396 bytes (bound 13,312) and tenant 4 of its inbound share by 40,266 (bound 11,264) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 44,909 bytes (bound 17,408). Admission refuses 1,018 outbound and 755 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 (594-byte frames) by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 99,494). Admission refuses 1,299 outbound and 1,033 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
-   ``top_fairness_two_way_sized_long``, "The same test over four windows (``make fairness-long``), outside CI. It has not been run since its tenants set ``buf_min_split``, so its figures in the test plan are those of the shared minimum."
 
 Weaknesses found in the design
 ------------------------------
@@ -87,7 +86,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "``make ci`` now runs its stages side by side and has not run whole since. The last whole run, with the stages one after another, took 37 minutes 35 seconds on eight cores (lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49). Measured one stage at a time under a load average of 40 to 90, the stages need about 180 minutes of CPU (``make test`` 106), so an idle eight-core machine should take about 25 minutes, an estimate that a whole run must confirm. The top-level tests added since (one-SA throughput, lease and overflow isolation) are not in these figures. ``make coverage-lines`` took 10:01 with six jobs, most of it the top-level build and a smoke test after it."
+   ``make ci`` run time, "A whole run with the stages side by side took 29:35 on eight cores (lint 12:26, elab 3:01, test 28:18, formal 24:22 and coverage-lines 21:43 side by side, then mutants 1:17 and the coverage report 0:01), with ``make fairness-long`` running beside it. That is within the half-hour aim with no margin, and the test stage bounds it. A machine with fewer cores takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 3.2 ps in its latest run (``make synth SYNTH_THREADS=4`` on commit ``2e57aaf``, the lanes built once, 4,279,543 cells, ``doc/synthesis.rst``), on one path: the padding verdict of the finish stage (``finish_pad_ok``) through the inverter on its flop's inverted output to the lane's ``lane_done`` port. The crossbar and link borders of the runs before (41 ps and 32 ps) are closed. Both sides of this border are flops already. A copy of the flop that drives only the port was not built, and two runs of the full design were made, so the miss stands. The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."

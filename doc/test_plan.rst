@@ -825,21 +825,16 @@ and the fewest frames admitted and not yet sent.
    ``top_fairness_two_way_sized`` (inbound), 102.86, "5,969 (tenant 4)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
-``top_fairness_two_way_sized``. It took 29 minutes of wall time in the
-simulator on the shared eight-core machine at a load average of about 75. The
-one-window test took 7 to 13 minutes there, and 4 minutes of CPU time. The
-outbound queues run dry from the third window on, while the inbound direction
-keeps its share. These four windows were measured with a shared minimum, before the
-test set ``buf_min_split``.
+``top_fairness_two_way_sized``, with its tenants' minimums split between the
+directions. It passed in 22 minutes of wall time (648 s of CPU time) in the
+simulator beside a whole CI run on the shared eight-core machine.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
-   :header: Window, Outbound egress (Gb/s), Outbound largest (bytes), Inbound egress (Gb/s), Inbound largest (bytes)
-   :widths: 12, 20, 24, 20, 24
+   :header: Direction, Egress in each window (Gb/s), Largest deviation over the four windows (bytes), Bound (bytes)
+   :widths: 16, 34, 30, 20
 
-   0, 97.92, "24,487 (tenant 6)", 102.85, "5,980 (tenant 4)"
-   1, 97.89, "52,384 (tenant 7)", 102.86, "3,633 (tenant 8)"
-   2, 90.98, "159,692 (tenant 6)", 102.87, "6,502 (tenant 6)"
-   3, 86.94, "54,936 (tenant 7)", 102.87, "3,250 (tenant 4)"
+   Outbound, "97.98, 97.99, 97.96, 97.98", "13,751 (tenant 7)", "17,408"
+   Inbound, "102.86, 102.87, 102.87, 102.87", "6,488 (tenant 6)", "13,312"
 
 The top-level testbench also builds in Verilator, which ``make coverage`` uses
 at ``-O0``. A build for speed at ``-O1`` compiled 9 of its 249 files in 18

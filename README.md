@@ -103,15 +103,16 @@ queue backs up and the test measures the offered mix (`top_fairness_weights`, a 
 two-way overload a tenant keeps its weighted share only while its buffer minimum is sized for it and,
 for a tenant that sends both ways, split between its directions (`buf_min_split` of TENANT_SET).
 `top_fairness_two_way` and `top_fairness_two_way_held` over-commit the buffer and miss their shares,
-as listed in `doc/known_issues.rst`. Four consecutive two-way windows are measured outside CI by
-`make fairness-long`.
+as listed in `doc/known_issues.rst`. Over four consecutive two-way windows (`make fairness-long`,
+outside CI) the largest deviation is 13,751 bytes outbound and 6,488 bytes inbound, within every
+tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 419 of 423 runs of 205 tests pass in the last whole CI run (`make ci`, 37:35 on eight cores: lint 1:04, elab 0:08, test 19:49, mutants 3:11, formal 2:34, coverage 10:49); the four known-fail tests of `doc/known_issues.rst` fail as listed | `make test` |
-| Coverage | 99.4 % of the lines and 98.4 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
+| Tests | 450 of 453 runs of 224 tests pass in a whole CI run of this RTL (`make ci`, 29:35 on eight cores with the stages side by side and `make fairness-long` beside them: lint 12:26, elab 3:01, test 28:18, formal 24:22, coverage-lines 21:43, then mutants 1:17 and the coverage report 0:01); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
+| Coverage | 99.4 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
 | Mutants | 36 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
-| Formal | buffer page and quota conservation and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles | `make formal` |
+| Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass, `doc/models.rst` says what the cut-down context model leaves out | `make model` |
 | Synthesis | the full design (4,279,543 cells, 686,500 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 3.2 ps, on one path from the padding verdict flop of a lane's finish stage to the lane border (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
 | Layout | 59 blocks meet every target at both corners (all nets routed, no DRC violation, no negative setup or hold slack), each laid out on its own, most of them from RTL older than this commit; the new `mcx_dispatch` block has not been laid out, and `make pnr` has not run end to end on one commit (`doc/layout.rst`, `doc/known_issues.rst`) | `make pnr-layout` |
