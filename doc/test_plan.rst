@@ -101,31 +101,20 @@ run once more, in Verilator, for line coverage. The mutants start after the
 tests because the passing runs of ``make test`` stand for their fault-free
 baseline, so no test runs again for it.
 
-``make ci`` has not yet run whole with the stages side by side. The stages
-were measured one at a time on the shared eight-core machine, under a load
-average of 40 to 90 from other work, so their wall times are far above those
-of an idle machine and the CPU times are the better guide. The test stage
-needs about 106 minutes of CPU and its longest run (``top_fairness_weights``)
-254 s. The other stages need about 75 minutes together, 50 of them for
-``make coverage-lines``. An idle eight-core machine
-should therefore finish ``make ci`` in about 25 minutes, which is an estimate
-and has not been measured. The test, mutant and lint figures were taken
-before the one-SA throughput, lease and overflow isolation tests joined the
-top-level list.
+A whole ``make ci`` of the current RTL, run by ``.ci/run`` in a fresh clone on
+the eight-core machine with ``make fairness-long`` beside it, took 29:35. The
+stages below ran side by side, so each wall time includes the wait for cores.
 
 =========================  ===========  ===========  ====================================================
-Target                     Wall (m:s)   CPU (m:s)    Result
+Stage                      Start (m:s)  Wall (m:s)   Result
 =========================  ===========  ===========  ====================================================
-``make test``              52:25        106:14       419 passed, 0 failed, 4 known failures (``JOBS=4``)
-``make coverage-lines``    10:01        50:23        50 builds (24:19 of CPU), 356 runs, none failed
-                                                     (``JOBS=6``, load average 6 to 27). The top-level
-                                                     build took 517 s and the two smoke tests after it
-                                                     53 and 79 s.
-``make mutants-ci``        8:33         13:11        36 killed (``JOBS=3``, baseline of 146 runs taken
-                                                     from ``build/test``)
-``make lint``              2:56         1:15         28 builds, no finding (``JOBS=4``)
-``make elab``              0:25         0:09         28 builds, no finding
-``make formal``            9:24         7:37         6 of 6 proofs and covers pass
+test                       0:00         28:18        450 passed, 0 failed, 3 known failures, 123:47 of CPU
+coverage-lines             0:00         21:43        lines 99.4 %, branches 98.5 %
+formal                     0:00         24:22        6 of 6 proofs and covers pass
+lint                       0:00         12:26        28 builds, no finding
+elab                       0:00         3:01         28 builds, no finding
+mutants                    28:18        1:17         36 killed, baseline taken from the test runs
+coverage-report            28:18        0:01         148 of 149 planned bins, one excused
 =========================  ===========  ===========  ====================================================
 
 Every run starts the state of ``dut`` from random two-state values drawn from
