@@ -31,6 +31,7 @@ help:
 	@echo "make coverage-lines, coverage-report  the Verilator half of make coverage, then the verdict"
 	@echo "make formal        SymbiYosys proofs of commit order, DRR progress and buffer pages"
 	@echo "make model         run the Murphi models"
+	@echo "make fairness-long four two-way fairness windows (outside CI)"
 	@echo "make synth         synthesize and time the full design (outside CI)"
 	@echo "make synth-units   synthesize every unit top (SYNTH_TOPS=\"a b\" for a subset)"
 	@echo "make pnr           lay out every block of pnr/blocks, prove each equal to its RTL, run the netlist test (outside CI)"

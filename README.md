@@ -132,6 +132,7 @@ cryptography, in a venv under `build/`).
 | `make test` | every test of `dv/*/tests.list` on its seeds, from a random start state, with assertions |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each against the test that must catch it |
 | `make model` | the Murphi models of the context protocol and the commit pipeline (outside CI) |
+| `make fairness-long` | four consecutive 65,536-cycle windows of the two-way fairness test (outside CI) |
 | `make formal` | SymbiYosys proofs of commit order, DRR progress and buffer page conservation |
 | `make coverage` | line and branch coverage of the RTL in Verilator and the test plan's cover points |
 | `make synth`, `make synth-units` | synthesis and timing of the full design or of each unit (outside CI) |
