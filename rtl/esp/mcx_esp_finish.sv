@@ -145,6 +145,8 @@ module mcx_esp_finish
   logic [SlotWidth-1:0] finish_slot;
   logic finish_icv_ok;
   logic finish_pad_ok;
+  logic done_icv_ok;
+  logic done_pad_ok;
   logic [7:0] finish_pad_length;
   logic finish_push;
   logic [$clog2(WRITE_DEPTH+FINISH_SLOTS+1)-1:0] finish_outstanding;
@@ -338,13 +340,28 @@ module mcx_esp_finish
   assign lane_done.progress_tag = job_tag;
   assign lane_done.progress_cells = job_hold ? '0 : cells_written;
 
+  // Copies of the two verdicts that drive only the result port, so that the
+  // lane border leaves from a plain flop output and not from the flops that
+  // also feed their own hold. A verdict is written in FINISH_WAIT and read in
+  // FINISH_DONE, at least five cycles later, so the copy one cycle behind it
+  // always holds the same value when the result is offered.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_icv_ok <= 1'b0;
+      done_pad_ok <= 1'b0;
+    end else begin
+      done_icv_ok <= finish_icv_ok;
+      done_pad_ok <= finish_pad_ok;
+    end
+  end
+
   // Result to commit
   assign lane_done.done_valid = finish_state == FINISH_DONE && finish_outstanding == '0;
   always_comb begin
     lane_done.done = '0;
     lane_done.done.tag = finish_job.tag;
-    lane_done.done.icv_ok = finish_icv_ok;
-    lane_done.done.pad_ok = finish_pad_ok;
+    lane_done.done.icv_ok = done_icv_ok;
+    lane_done.done.pad_ok = done_pad_ok;
     lane_done.done.out_length = finish_length;
     lane_done.done.next_header = finish_job.dir == DIR_OUT ? finish_job.next_header :
         finish_trailer_header;
