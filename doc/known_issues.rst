@@ -89,7 +89,7 @@ Checks not run or not complete
    ``make ci`` run time, "A whole run with the stages side by side took 29:35 on eight cores (lint 12:26, elab 3:01, test 28:18, formal 24:22 and coverage-lines 21:43 side by side, then mutants 1:17 and the coverage report 0:01), with ``make fairness-long`` running beside it. That is within the half-hour aim with no margin, and the test stage bounds it. A machine with fewer cores takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design misses 2,353 ps in the synthesis estimate by 3.2 ps in its latest run (``make synth SYNTH_THREADS=4`` on commit ``2e57aaf``, the lanes built once, 4,279,543 cells, ``doc/synthesis.rst``), on one path: the padding verdict of the finish stage (``finish_pad_ok``) through the inverter on its flop's inverted output to the lane's ``lane_done`` port. The crossbar and link borders of the runs before (41 ps and 32 ps) are closed. Both sides of this border are flops already. A copy of the flop that drives only the port was not built, and two runs of the full design were made, so the miss stands. The estimate lists at most four paths of each kind in a module, so the list of failing paths may be incomplete."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 5.3 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``0a49a46``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to the RTL they were laid out from, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out. The RTL of ``mcx_admission``, ``mcx_xbar``, ``mcx_cache_decide``, ``mcx_cache_tags`` (through the cache package), ``mcx_cmd_exec``, ``mcx_commit_tags``, ``mcx_esp_reader``, ``mcx_parser``, ``mcx_dispatch_decide``, ``mcx_dispatch_handoff``, ``mcx_sched_lists`` and ``mcx_seq_out`` changed after their layout, so their figures describe earlier RTL. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not. ``make pnr`` has not run end to end on one commit, because a run of every block takes several hours on eight cores. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."

@@ -125,10 +125,51 @@ Full design
 
 The latest run of the full design built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
-constraints of ``syn/mcx.sdc``. It ran with four threads on commit
-``2e57aaf``, which adds to the run below the ESP reader's registers for the
-cell response at the lane border, the lease holds of the scheduler, the
-overflow-line cap of the cache and the staged release and commit of one SA.
+constraints of ``syn/mcx.sdc``. It ran with six threads on commit
+``0a49a46``, the RTL of release 1.0, which adds to the run on ``2e57aaf``
+below a copy of the two verdict flops of the lane's finish stage that drives
+only the ``lane_done`` port. The engine meets the clock of 2,353 ps in the
+estimate with 5.3 ps to spare.
+
+.. csv-table::
+   :header: Figure, Value
+   :widths: 40, 60
+
+   Commit, ``0a49a46``
+   Make target, ``make synth SYNTH_THREADS=6``
+   Cells, "4,308,067"
+   Registers, "688,593"
+   Area (µm²) with macros, "1,141,891"
+   Worst slack of the estimate, 5.3 ps
+   Worst path, "``rst_n`` (port) to ``lane_rst_n`` in ``mcx_gcm_lane``"
+   Paths of the estimate with negative slack, 0
+   Run time, "390 s (969 s of CPU time)"
+   Peak memory, 16.0 GB
+
+The netlist holds 1,150 RAM macros (779 ``fakeregfile_64x64``, 237
+``fakeregfile_32x46``, 122 ``fakeram7_256x256`` and 12
+``fakeram7_2048x39``). The five paths of least slack are listed below, in ps.
+
+.. csv-table::
+   :header: Slack, Module, Start, End
+   :widths: 10, 18, 36, 36
+
+   5.3, ``mcx_gcm_lane``, ``rst_n`` (port), ``lane_rst_n``
+   8.9, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_icv_ok``, ``lane_done.done[33]`` (port)
+   9.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.u_write_fifo.read_pointer``, ``wr.cell_sel`` (port)
+   9.1, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_pad_ok``, ``lane_done.done[32]`` (port)
+   11.7, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[116]``, ``lane_done.done[41]`` (port)
+
+The verdict path that failed the run on ``2e57aaf`` by 3.2 ps now meets by
+9.1 ps, because the copy's output drives only the port. The copy is loaded
+every cycle from the verdict flop, which is written five or more cycles
+before commit reads the result, so the port carries the same value.
+
+The run before it, with four threads on commit ``2e57aaf`` (which adds to the
+run on ``898946e`` below the ESP reader's registers for the cell response at
+the lane border, the lease holds of the scheduler, the overflow-line cap of
+the cache and the staged release and commit of one SA), gave the figures
+below.
 
 .. csv-table::
    :header: Figure, Value
@@ -144,14 +185,11 @@ overflow-line cap of the cache and the staged release and commit of one SA.
    Paths of the estimate with negative slack, 1
    Run time, "889 s (1,150 s of CPU time)"
 
-The only failing path leaves the lane from the flop of the finish stage that
-holds the padding verdict, through the inverter on its inverted output, and
-misses by 3.2 ps. Its neighbour ``finish_icv_ok`` meets by 3.1 ps. Commit
-takes both bits into a held result register, so both sides of the border are
-flops already, and the flop also feeds its own hold multiplexer. A copy of the
-two flops that drives only the port would leave the border with a plain flop
-output. It has not been built, and this second run of the full design is the
-last one made, so the miss stands at 3.2 ps.
+Its only failing path left the lane from the flop of the finish stage that
+held the padding verdict, through the inverter on its inverted output, and
+missed by 3.2 ps, while its neighbour ``finish_icv_ok`` met by 3.1 ps. Commit
+takes both bits into a held result register, so both sides of the border were
+flops already, but the verdict flop also fed its own hold multiplexer.
 
 The run before it, with two threads on commit ``898946e`` (whose crossbar
 registers the bank requests and the window head of every output at its border
@@ -175,7 +213,7 @@ and gave no result.
    Run time, "2,769 s (1,167 s of CPU time)"
    Peak memory, 11.7 GB
 
-The netlist holds the same 1,151 RAM macros as the earlier runs (779
+The netlist of that run held 1,151 RAM macros, as the earlier runs (779
 ``fakeregfile_64x64``, 238 ``fakeregfile_32x46``, 122 ``fakeram7_256x256``
 and 12 ``fakeram7_2048x39``). Every failing path of the estimate is listed
 below, with slack in ps. The module is the one whose estimate holds the path.
