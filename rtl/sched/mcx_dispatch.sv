@@ -37,7 +37,10 @@ module mcx_dispatch
 
   // Context read
   logic s4_valid;
+  // The check queue does not store the destination address (see below)
+  // verilator lint_off UNUSEDSIGNAL
   check_t s4_check;
+  // verilator lint_on UNUSEDSIGNAL
   key_material_t s4_keys;
 
   // Check queue and credits
@@ -47,6 +50,18 @@ module mcx_dispatch
   logic check_valid;
   logic check_ready;
   check_t check_head;
+
+  // The destination address of a packet is checked before the check queue and
+  // read nowhere after it, so the queue holds every bit of an entry but the
+  // address, which leaves the queue as zero
+  localparam int unsigned CheckW = $bits(check_t);
+  localparam int unsigned AddrW = $bits(ip_addr_t);
+  localparam int unsigned AddrLsb = CheckW - $bits(pkt_desc_t) + $bits(s4_check.desc.dscp) +
+      $bits(s4_check.desc.ecn) + $bits(s4_check.desc.ttl);
+  localparam int unsigned QueuedW = CheckW - AddrW;
+  logic [QueuedW-1:0] check_in_bits;
+  logic [QueuedW-1:0] check_out_bits;
+
   // Credits keep both queues from filling, and their checkers see the ready
   // verilator lint_off UNUSEDSIGNAL
   logic check_in_ready;
@@ -130,8 +145,10 @@ module mcx_dispatch
     end
   end
 
+  assign check_in_bits = {s4_check[CheckW-1:AddrLsb+AddrW], s4_check[AddrLsb-1:0]};
+
   mcx_fifo_ram #(
-      .WIDTH ($bits(check_t)),
+      .WIDTH (QueuedW),
       .DEPTH (CHECK_DEPTH),
       .BYPASS(1'b1)
   ) u_check_queue (
@@ -139,12 +156,14 @@ module mcx_dispatch
       .rst_n    (rst_n),
       .in_valid (s4_valid),
       .in_ready (check_in_ready),
-      .in_data  (s4_check),
+      .in_data  (check_in_bits),
       .out_valid(check_valid),
       .out_ready(check_ready),
-      .out_data (check_head),
+      .out_data (check_out_bits),
       .count    (check_count)
   );
+
+  assign check_head = {check_out_bits[QueuedW-1:AddrLsb], AddrW'(0), check_out_bits[AddrLsb-1:0]};
 
   // Keys wait in RAM until their lane takes the job
   mcx_fifo_ram #(
