@@ -77,7 +77,17 @@ module mcx_dispatch_decide
   logic hard_hit;
   logic soft_hit;
   logic lease_wait;
-  seq_t lease_left;
+  // Lease end test, split so that no borrow crosses the wide part (see below)
+  localparam int unsigned NearK = LEASE_MARGIN + 1;
+  localparam int unsigned NearW = $clog2(NearK + 1);
+  localparam int unsigned NearHighW = SEQ_W - NearW;
+  logic [NearW:0] near_low;
+  logic [NearHighW-1:0] near_end_high;
+  logic [NearHighW-1:0] near_seq_high;
+  logic [NearHighW-1:0] near_diff;
+  logic near_high_equal;
+  logic near_high_next;
+  logic lease_near;
   logic lease_arm;
   drop_reason_e reason;
   pkt_len_t r_length;
@@ -211,10 +221,27 @@ module mcx_dispatch_decide
       seq_now == seq.resp_lease_end;
 
   // Arm a lease-end wait while a renewal is open and the packets behind could use up the lease
-  assign lease_left = seq.resp_lease_end - seq_now;
+  // The lease is near its end when lease_end - seq_now <= NearK. The difference is split at bit
+  // NearW (NearK < 2^NearW): its low part comes from a narrow subtraction with its borrow, and its
+  // high part is zero when the high parts are equal (no borrow) or when the lease end's is the
+  // sequence number's plus one (borrow). The second holds when the bits that differ are a run
+  // from bit 0 and the sequence number holds ones below the top of the run and a zero at its
+  // top, or when the high part of the sequence number is all ones and that of the lease end
+  // zero. Each test is an equality or a reduction, so no carry runs along the 64 bits in the
+  // cycle of the sequence read response.
+  assign near_low = {1'b0, seq.resp_lease_end[NearW-1:0]} - {1'b0, seq_now[NearW-1:0]};
+  assign near_end_high = seq.resp_lease_end[SEQ_W-1:NearW];
+  assign near_seq_high = seq_now[SEQ_W-1:NearW];
+  assign near_diff = near_end_high ^ near_seq_high;
+  assign near_high_equal = near_diff == '0;
+  assign near_high_next = (near_diff[0] && ((near_diff >> 1) & ~near_diff) == '0 &&
+      (near_diff & (near_seq_high ^ (near_diff >> 1))) == '0) ||
+      (&near_seq_high && near_end_high == '0);
+  assign lease_near = (near_low[NearW] ? near_high_next : near_high_equal) &&
+      near_low[NearW-1:0] <= NearW'(NearK);
+
   assign lease_arm = r_check.apply && outbound && reason == DROP_NONE &&
-      seq.resp_lease_pending && seq.resp_lease_end != '0 &&
-      lease_left <= SEQ_W'(LEASE_MARGIN + 1);
+      seq.resp_lease_pending && seq.resp_lease_end != '0 && lease_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
