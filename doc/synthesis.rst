@@ -126,27 +126,25 @@ Full design
 The latest run of the full design built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
 constraints of ``syn/mcx.sdc``. It ran with six threads on commit
-``0a49a46``, the RTL of release 1.0, which adds to the run on ``2e57aaf``
-below a copy of the two verdict flops of the lane's finish stage that drives
-only the ``lane_done`` port. The engine meets the clock of 2,353 ps in the
-estimate with 5.3 ps to spare.
+``a1c743f``, the RTL of release 1.0. The engine meets the clock of 2,353 ps
+in the estimate with 5.3 ps to spare.
 
 .. csv-table::
    :header: Figure, Value
    :widths: 40, 60
 
-   Commit, ``0a49a46``
+   Commit, ``a1c743f``
    Make target, ``make synth SYNTH_THREADS=6``
-   Cells, "4,308,067"
-   Registers, "688,593"
-   Area (µm²) with macros, "1,141,891"
+   Cells, "4,308,505"
+   Registers, "688,623"
+   Area (µm²) with macros, "1,141,849"
    Worst slack of the estimate, 5.3 ps
    Worst path, "``rst_n`` (port) to ``lane_rst_n`` in ``mcx_gcm_lane``"
    Paths of the estimate with negative slack, 0
-   Run time, "390 s (969 s of CPU time)"
-   Peak memory, 16.0 GB
+   Run time, "428 s (1,086 s of CPU time)"
+   Peak memory, 14.8 GB
 
-The netlist holds 1,150 RAM macros (779 ``fakeregfile_64x64``, 237
+The netlist holds 1,149 RAM macros (779 ``fakeregfile_64x64``, 236
 ``fakeregfile_32x46``, 122 ``fakeram7_256x256`` and 12
 ``fakeram7_2048x39``). The five paths of least slack are listed below, in ps.
 
@@ -156,16 +154,41 @@ The netlist holds 1,150 RAM macros (779 ``fakeregfile_64x64``, 237
 
    5.3, ``mcx_gcm_lane``, ``rst_n`` (port), ``lane_rst_n``
    8.9, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_icv_ok``, ``lane_done.done[33]`` (port)
-   9.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.u_write_fifo.read_pointer``, ``wr.cell_sel`` (port)
    9.1, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_pad_ok``, ``lane_done.done[32]`` (port)
+   10.2, ``mcx_top``, ``u_buf.g_writer[1].u_writer.u_requests.read_pointer[2]``, ``u_buf.u_admission.above_min[10]``
    11.7, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[116]``, ``lane_done.done[41]`` (port)
 
-The verdict path that failed the run on ``2e57aaf`` by 3.2 ps now meets by
-9.1 ps, because the copy's output drives only the port. The copy is loaded
-every cycle from the verdict flop, which is written five or more cycles
-before commit reads the result, so the port carries the same value.
+It is the third run of the full design on three commits in a row, each of
+which changed the RTL as below.
 
-The run before it, with four threads on commit ``2e57aaf`` (which adds to the
+* Commit ``0a49a46`` added a copy of the two verdict flops of the lane's
+  finish stage that drives only the ``lane_done`` port. Its run (``make synth
+  SYNTH_THREADS=6``, 390 s, 4,308,067 cells, 688,593 registers) met with
+  5.3 ps to spare on the same worst path as above, and the verdict path that
+  had failed the run on ``2e57aaf`` by 3.2 ps met by 9.1 ps. The copy is
+  loaded every cycle from the verdict flop, which is written five or more
+  cycles before commit reads the result, so the port carries the same value.
+* Commit ``1ddcf80`` took the destination address out of the dispatch check
+  queue, because it is checked before the queue and read nowhere after it.
+  Synthesis had removed the two register-file macros of the queue that held
+  only address bits, which the equivalence checker could not pair with the
+  RTL. Its run (422 s, 4,302,302 cells) missed by 98.7 ps on one path, from
+  the read slot of the sequencing output stage (``u_seq.u_out.read_slot_q``)
+  to the lease-end arm of the dispatch decision
+  (``u_sched.u_dispatch.u_decide.arm_valid``). The path ran through the
+  forwarded sequence number into a 64-bit subtraction built as a chain of
+  full adders, and in the run on ``0a49a46`` it had not been among the five
+  worst.
+* Commit ``a1c743f``, the run above, tests the lease end on the difference
+  split at bit 4: a
+  4-bit subtraction gives the low part and its borrow, and the high part is
+  zero when the high parts are equal or differ by one, which equalities and
+  reductions decide. A SAT proof in Yosys showed the split test equal to
+  the subtraction for all 64-bit values. It ran once, on a copy of the
+  expressions, and is not kept in the repository or in ``make formal``. The
+  path is gone from the five worst.
+
+The run before these three, with four threads on commit ``2e57aaf`` (which adds to the
 run on ``898946e`` below the ESP reader's registers for the cell response at
 the lane border, the lease holds of the scheduler, the overflow-line cap of
 the cache and the staged release and commit of one SA), gave the figures
