@@ -193,7 +193,7 @@ the same at both sizes, and a lookup over the entries is one level shallower.
 
 The three queues of the dispatch stage are ``mcx_fifo_ram`` blocks at their
 engine widths (``mcx_dispatch_templates``, ``mcx_dispatch_checks`` and
-``mcx_dispatch_keys``). ``mcx_parser`` has grown to 98,803 cells since its stream
+``mcx_dispatch_keys``). ``mcx_parser`` has grown to 101,421 cells since its stream
 sideband took the full ingress width, and it is laid out whole.
 
 A sub-unit is timed with the same port budgets as a unit (20 % of the period
@@ -230,136 +230,123 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below were measured with ``make pnr-layout PNR_BLOCKS=<block>
-PNR_CORES=1`` (``PNR_CORES=2`` for ``mcx_parser``), up to three blocks at a
-time, with the port reference described above and the RTL of the commit in
-each block's ``rtl.txt``. Slack is in picoseconds, the worst of all paths at
-the corner, with wires extracted from the routed layout. Cells are the
-standard cells and macros of the synthesized and of the routed netlist,
-without fill and tap cells, as ``scripts/pnr_report.py`` counts them. Every
-block whose final report was written has every signal net routed.
+The results below come from one run of ``make pnr PNR_JOBS=4 PNR_CORES=2
+EQCHECK_JOBS=2`` on commit ``a1c743f``, the RTL of release 1.0, in a clean
+clone on eight cores, after ``make synth`` of the same commit. Every block of
+``pnr/blocks`` was synthesized and laid out from that commit, with the hold
+uncertainty of 10 ps and the port reference described above. The table is the
+one that ``scripts/pnr_report.py`` printed at the end of the layout step.
+Slack is in picoseconds, the worst of all paths at the corner, with wires
+extracted from the routed layout. Cells are the standard cells and macros of
+the synthesized and of the routed netlist, without fill and tap cells, as
+``scripts/pnr_report.py`` counts them. Every block has every signal net
+routed.
 
 .. csv-table::
    :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
    :widths: 24, 10, 10, 9, 9, 9, 9, 8, 12
 
-   ``mcx_ram_sp``, "1", "181", 1573.0, 64.9, 1592.6, 3.9, "0", met
-   ``mcx_arb_prio``, "6", "13", 1187.0, 60.3, 1276.1, 28.2, "0", met
-   ``mcx_arb_rr``, "21", "35", 928.3, 28.1, 1151.9, 9.7, "0", met
-   ``mcx_ram_1r1w``, "92", "708", 1433.1, 60.6, 1546.0, 7.8, "0", met
-   ``mcx_reg_slice``, "59", "99", 1484.6, 39.4, 1667.9, 7.7, "0", met
-   ``mcx_fifo``, "156", "218", 1455.4, 45.5, 1649.9, 8.8, "0", met
-   ``mcx_commit_decide``, "221", "96", 941.5, 3.6, 1164.4, 0.2, "0", met
-   ``mcx_commit_unsent``, "244", "330", 659.1, 44.7, 1261.7, 5.0, "0", met
-   ``mcx_crc32``, "268", "344", 261.2, 182.3, 836.1, 88.6, "0", met
-   ``mcx_ffs_from``, "714", "857", 526.7, 143.3, 960.2, 69.0, "0", met
-   ``mcx_buf_links``, "984", "5,471", 848.4, 37.3, 1117.3, 8.5, "0", met
+   ``mcx_ram_sp``, "1", "101", 1572.4, 44.9, 1592.4, 15.4, "0", met
+   ``mcx_arb_prio``, "6", "13", 1187.0, 100.3, 1276.1, 68.2, "0", met
+   ``mcx_arb_rr``, "21", "35", 928.3, 68.1, 1151.9, 49.7, "0", met
+   ``mcx_ram_1r1w``, "92", "623", 1431.8, 43.7, 1546.3, 21.0, "0", met
+   ``mcx_reg_slice``, "59", "83", 1523.9, 66.4, 1685.2, 32.8, "0", met
+   ``mcx_fifo``, "156", "183", 1488.7, 72.7, 1668.4, 31.7, "0", met
+   ``mcx_commit_decide``, "221", "96", 941.5, 43.6, 1164.4, 40.2, "0", met
+   ``mcx_commit_unsent``, "244", "330", 657.8, 84.6, 1261.2, 43.3, "0", met
+   ``mcx_crc32``, "268", "344", 261.2, 222.3, 836.1, 128.6, "0", met
+   ``mcx_ffs_from``, "714", "857", 526.7, 183.3, 960.2, 109.0, "0", met
+   ``mcx_buf_links``, "984", "5,287", 720.8, 48.6, 1119.9, 31.3, "0", met
    ``mcx_buf_bank``, "1,047", "3,364", 1157.3, 41.5, 1507.9, 14.7, "0", met
-   ``mcx_fifo_ram``, "1,403", "3,045", 963.9, 39.9, 1407.3, 7.0, "0", met
-   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 77.9, 862.7, 34.3, "0", met
-   ``mcx_dispatch_handoff``, "2,600", "3,519", 140.9, 20.8, 1011.0, 4.9, "0", met
-   ``mcx_cache_decide``, "2,827", "4,275", 243.2, 3.7, 827.4, 0.2, "0", met
-   ``mcx_regs``, "3,523", "6,560", 1237.4, 15.0, 1297.9, 2.4, "0", met
-   ``mcx_commit_finish``, "4,345", "6,253", 1296.8, 51.4, 1576.1, 7.9, "0", met
-   ``mcx_drr_dir``, "4,613", "6,303", 370.5, 62.3, 1140.3, 7.9, "0", met
-   ``mcx_esp_cells``, "5,364", "8,064", 161.5, 44.1, 1026.4, 6.3, "0", met
-   ``mcx_commit_link``, "5,463", "10,200", 989.6, 30.0, 1222.2, 8.0, "0", met
-   ``mcx_aes_round``, "5,622", "6,046", 175.4, 85.2, 787.5, 38.9, "0", met
-   ``mcx_axi_master``, "6,935", "15,038", 873.6, 23.3, 1118.9, 6.1, "0", met
-   ``mcx_commit_pool``, "7,942", "10,261", 1080.1, 46.3, 1466.5, 8.1, "0", met
-   ``mcx_esp_hdr``, "8,149", "13,081", 229.2, 23.3, 1050.5, 3.6, "0", met
-   ``mcx_dispatch_decide``, "8,437", "14,245", 152.8, 21.8, 811.8, 3.6, "0", met
-   ``mcx_key_expand``, "8,745", "15,012", 1079.3, 31.3, 1505.8, 5.3, "0", met
-   ``mcx_ghash_stream``, "9,080", "16,066", 1051.3, 19.5, 1294.5, 5.3, "0", met
-   ``mcx_event_wr``, "15,999", "23,010", 103.0, 40.9, 874.5, 7.4, "0", met
-   ``mcx_esp_finish_bank``, "12,744", "35,701", 1009.7, 17.7, 1402.0, 2.0, "0", met
-   ``mcx_dispatch_templates``, "12,403", "20,853", 1260.9, 30.9, 1542.0, 6.7, "0", met
-   ``mcx_dispatch_checks``, "12,972", "21,413", 1259.8, 34.8, 1511.9, 6.9, "0", met
-   ``mcx_stats_counters``, "17,062", "45,323", 255.2, 22.9, 1115.7, 10.0, "0", met
-   ``mcx_egress``, "13,778", "23,101", 549.6, 33.9, 1212.0, 5.2, "0", met
-   ``mcx_esp_finish``, "14,873", "37,238", 623.4, 28.7, 1080.0, 4.9, "0", met
-   ``mcx_dispatch_ctx``, "14,604", "29,331", 338.9, 22.9, 1100.3, 3.5, "0", met
-   ``mcx_cmd_fetch``, "15,095", "21,921", 346.1, 31.1, 1117.3, 7.4, "0", met
-   ``mcx_classify``, "15,817", "23,319", 536.1, 33.4, 1317.5, 7.0, "0", met
-   ``mcx_seq_out``, "27,682", "42,286", 339.9, 40.1, 891.2, 7.5, "0", met
-   ``mcx_esp_reader``, "15,867", "22,442", 1087.5, 35.5, 1287.2, 8.2, "0", met
-   ``mcx_admission``, "16,859", "22,328", 161.4, 15.8, 850.1, 5.0, "0", met
-   ``mcx_ctx_array``, "17,406", "89,122", 169.9, 9.9, 900.7, 9.0, "0", met
-   ``mcx_spi_lookup``, "19,985", "26,739", 184.7, 28.7, 1031.5, 5.0, "0", met
-   ``mcx_stats_summary``, "17,662", "22,396", 396.6, 72.9, 1175.1, 8.4, "0", met
-   ``mcx_token_bucket``, "28,464", "33,122", 345.4, 59.5, 1161.3, 7.7, "0", met
-   ``mcx_seq_window``, "28,246", "40,795", 109.2, 23.1, 1075.4, 7.8, "0", met
-   ``mcx_commit_tags``, "21,000", "26,113", 479.4, 68.4, 930.6, 8.3, "0", met
-   ``mcx_esp_patch``, "25,702", "33,474", 109.5, 48.7, 763.8, 8.8, "0", met
-   ``mcx_dispatch_keys``, "25,414", "51,171", 1284.7, 28.8, 1532.3, 8.6, "0", met
-   ``mcx_buf_wr_arb``, "27,547", "53,478", 397.0, 36.6, 872.2, 5.7, "0", met
-   ``mcx_sched_lists``, "26,147", "46,340", 434.3, 50.6, 917.4, 8.6, "0", met
-   ``mcx_gf128_mul``, "30,708", "33,677", 855.7, 50.3, 1347.5, 8.7, "0", met
-   ``mcx_mshr``, "34,975", "68,961", 330.8, 19.9, 862.6, 5.0, "0", met
-   ``mcx_ingress_wr``, "36,144", "54,906", 500.8, 33.2, 1117.1, 6.5, "0", met
-   ``mcx_xbar``, "29,253", "66,604", 520.7, 53.5, 1197.3, 6.2, "0", met
-   ``mcx_cache_tags``, "33,758", "40,880", 247.8, 50.4, 820.2, 8.2, "0", met
-   ``mcx_cmd_exec``, "36,321", "83,503", 344.7, 18.0, 1097.2, 7.0, "0", met
-   ``mcx_hpow``, "38,363", "44,459", 1019.9, 41.4, 1558.4, 8.1, "0", met
-   ``mcx_parser``, "98,803", "168,468", 429.6, 29.7, 1253.6, 2.6, "0", met
+   ``mcx_fifo_ram``, "1,403", "2,851", 959.9, 79.5, 1402.1, 31.5, "0", met
+   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 117.9, 862.7, 74.3, "0", met
+   ``mcx_dispatch_handoff``, "2,798", "3,333", 159.6, 58.8, 1020.6, 24.9, "0", met
+   ``mcx_cache_decide``, "2,812", "4,239", 238.4, 43.7, 824.3, 40.2, "0", met
+   ``mcx_regs``, "3,523", "5,785", 1236.3, 50.7, 1297.3, 28.9, "0", met
+   ``mcx_commit_finish``, "4,345", "4,843", 1329.0, 63.7, 1588.2, 31.3, "0", met
+   ``mcx_drr_dir``, "4,613", "5,350", 349.6, 64.9, 1127.7, 24.0, "0", met
+   ``mcx_esp_cells``, "5,364", "6,945", 192.6, 49.9, 1023.7, 32.3, "0", met
+   ``mcx_commit_link``, "5,463", "8,460", 1056.8, 43.8, 1252.3, 25.4, "0", met
+   ``mcx_aes_round``, "5,622", "6,046", 175.4, 125.2, 787.5, 78.9, "0", met
+   ``mcx_axi_master``, "6,935", "11,815", 913.1, 42.4, 1133.8, 29.0, "0", met
+   ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met
+   ``mcx_esp_hdr``, "8,149", "10,226", 230.5, 47.1, 1048.8, 23.6, "0", met
+   ``mcx_dispatch_decide``, "8,709", "12,120", 160.2, 47.3, 826.7, 26.1, "0", met
+   ``mcx_key_expand``, "8,745", "11,344", 1142.6, 51.4, 1531.7, 28.3, "0", met
+   ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met
+   ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met
+   ``mcx_esp_finish_bank``, "12,744", "23,779", 1047.1, 20.9, 1421.8, 22.3, "0", met
+   ``mcx_dispatch_templates``, "12,403", "16,647", 1279.3, 68.6, 1536.7, 31.0, "0", met
+   ``mcx_dispatch_checks``, "11,028", "14,861", 1301.4, 62.9, 1545.4, 30.9, "0", met
+   ``mcx_stats_counters``, "17,062", "44,214", 254.5, 51.9, 1138.5, 21.0, "0", met
+   ``mcx_egress``, "13,778", "17,716", 561.7, 59.2, 1230.8, 23.8, "0", met
+   ``mcx_esp_finish``, "14,880", "34,022", 610.5, 6.6, 1072.1, 16.6, "0", met
+   ``mcx_dispatch_ctx``, "14,604", "22,358", 335.0, 32.7, 1099.8, 24.4, "0", met
+   ``mcx_cmd_fetch``, "15,095", "17,426", 372.3, 23.8, 1130.5, 26.4, "0", met
+   ``mcx_classify``, "15,795", "17,790", 644.4, 45.3, 1427.1, 25.4, "0", met
+   ``mcx_seq_out``, "23,327", "31,742", 361.6, 31.0, 913.2, 20.5, "0", met
+   ``mcx_esp_reader``, "16,913", "18,961", 1174.3, 20.4, 1283.0, 21.8, "0", met
+   ``mcx_admission``, "22,820", "26,706", 59.2, 31.2, 760.6, 28.4, "0", met
+   ``mcx_ctx_array``, "17,406", "80,361", 249.6, 33.5, 939.5, 32.0, "0", met
+   ``mcx_spi_lookup``, "19,985", "22,252", 208.9, 38.2, 1043.1, 22.0, "0", met
+   ``mcx_stats_summary``, "17,662", "18,630", 408.1, 67.0, 1154.1, 25.1, "0", met
+   ``mcx_token_bucket``, "28,464", "30,193", 385.3, 65.6, 1170.7, 24.7, "0", met
+   ``mcx_seq_window``, "28,246", "42,461", 194.4, 34.5, 1082.0, 25.3, "0", met
+   ``mcx_commit_tags``, "24,247", "26,134", 440.0, 64.7, 937.4, 23.9, "0", met
+   ``mcx_esp_patch``, "25,702", "33,373", 103.9, 76.0, 735.6, 29.9, "0", met
+   ``mcx_dispatch_keys``, "25,414", "37,460", 1271.5, 29.4, 1498.1, 25.9, "0", met
+   ``mcx_buf_wr_arb``, "27,547", "44,478", 414.3, 51.5, 896.6, 25.1, "0", met
+   ``mcx_sched_lists``, "30,785", "45,966", 439.9, 20.7, 902.7, 15.6, "0", met
+   ``mcx_gf128_mul``, "30,708", "33,501", 878.0, 71.4, 1367.3, 26.3, "0", met
+   ``mcx_mshr``, "34,975", "56,001", 389.3, 36.5, 883.7, 28.4, "0", met
+   ``mcx_ingress_wr``, "36,144", "40,749", 537.0, 49.7, 1117.8, 23.8, "0", met
+   ``mcx_xbar``, "29,922", "49,062", 479.6, 58.2, 1166.9, 24.0, "0", met
+   ``mcx_cache_tags``, "33,758", "36,883", 250.0, 55.4, 822.7, 27.0, "0", met
+   ``mcx_cmd_exec``, "36,435", "59,314", 348.9, 7.6, 1108.6, 11.2, "0", met
+   ``mcx_hpow``, "38,363", "43,407", 1097.8, 55.6, 1570.3, 29.3, "0", met
+   ``mcx_parser``, "101,421", "111,906", 357.9, 36.4, 1281.2, 9.8, "0", met
+   ``mcx_dispatch``, "99,246", "133,889", 144.9, 29.7, 799.1, 5.2, "0", met
 
-All 59 blocks laid out meet every target: every signal net is routed, the
-router reports no DRC violation, and setup and hold slack are positive at
-both corners. ``scripts/pnr_report.py`` passes on all of them.
-``mcx_dispatch`` has not been laid out yet.
+All 60 blocks meet every target: every signal net is routed, the router
+reports no DRC violation, and setup and hold slack are positive at both
+corners. ``scripts/pnr_report.py`` passes on all of them. The least setup
+slack is 59.2 ps (``mcx_admission`` at the slow corner) and the least hold
+slack 5.2 ps (``mcx_dispatch`` at the fast corner).
 
-``mcx_buf_bank`` was laid out later than the others, with ``make pnr-layout
-PNR_BLOCKS=mcx_buf_bank PNR_CORES=2`` in 227 s, and it is the only block laid
-out with the hold uncertainty of 10 ps. Its eight ``fakeram7_256x256`` macros
-were placed by the macro placer with the settings above.
+``mcx_dispatch`` (99,246 cells synthesized, 133,889 routed) holds the whole
+dispatch stage with its 99 register-file macros, and ``mcx_buf_bank`` one
+bank of the packet buffer, whose eight ``fakeram7_256x256`` macros were placed
+by the macro placer with the settings above.
 
-Each block was synthesized from the RTL of the commit named in its
-``rtl.txt``. The RTL of the layout blocks did not change between those
-commits, except that ``mcx_xbar``, ``mcx_esp_reader``, ``mcx_egress`` and
-``mcx_event_wr`` were laid out from the crossbar and event writer changes
-(commit ``11fe784``). Since then the RTL of ``mcx_xbar`` (bank requests and
-window head registered at its border), ``mcx_esp_reader`` (link and cell
-responses registered at the lane border) and ``mcx_parser`` (result FIFO
-passed when empty) has changed, and these three blocks have not been laid out
-again.
+Four blocks missed hold after detailed routing and went through the routed
+repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array`` (-38.5 ps before
+the repair), ``mcx_dispatch`` (-37.6 ps), ``mcx_parser`` (-9.8 ps) and
+``mcx_spi_lookup`` (-6.1 ps). The other 56 met after detailed routing and kept
+their routing as it was. The hold slack that the repair step gave after its
+last round is the same as that of the final report in all four blocks.
 
-The routed repair of ``pnr/detail_route_post.tcl`` was added while the
-blocks ran. Eleven blocks went through it from the start (``mcx_buf_wr_arb``,
-``mcx_event_wr``, ``mcx_egress``, ``mcx_esp_reader``, ``mcx_xbar``,
-``mcx_sched_lists``, ``mcx_gf128_mul``, ``mcx_ingress_wr``,
-``mcx_cache_tags``, ``mcx_cmd_exec`` and ``mcx_hpow``), and two were taken on
-from their own global routing through it. ``mcx_ctx_array`` had missed hold
-at the slow corner by 6.8 ps without it, on a path from a register-file macro
-into a register, and ``mcx_mshr`` had stopped at detailed routing because its
-run started before the step was complete. The other blocks did not go through
-it, and their final reports meet every target. Note that the timing of the repair step and that of the final report
-disagree. The step sees less hold slack and more setup slack, for example
-2.9 ps of hold and 1,211.9 ps of setup in ``mcx_esp_reader``, where the final
-report gives 8.2 ps and 1,087.5 ps, and it saw a hold miss of 27.4 ps in
-``mcx_ctx_array`` where the final report of a routing from the same global
-routing gave 6.8 ps. The final report decides. The step found hold misses of
-0.5 to 44.0 ps in every block that went through it but ``mcx_esp_reader``
-and repaired them, so it would likely change the blocks laid out without it.
+Most of the growth from the synthesized to the routed netlist is buffers at
+the ports and for hold. Across the blocks, 984,473 synthesized cells became
+1,381,651 routed cells. The routed netlists hold 66,302 hold buffers and
+192,291 buffers at the ports (91,006 at inputs and 101,285 at outputs),
+counted by the instance names that the repair steps give them. In a layout
+run of earlier RTL with a hold uncertainty of 50 ps, 871,746 synthesized
+cells had become 1,503,444 routed cells with 325,885 hold buffers, because
+every data input's minimum delay (47 ps) was below that uncertainty.
 
-Most of the growth from the synthesized to the routed netlist is hold and
-port buffers. Across the blocks, 871,746 synthesized cells became 1,503,444
-routed cells, with 325,885 hold buffers and 167,030 buffers at the ports.
-These blocks were laid out with a hold uncertainty of 50 ps, the same as for
-setup, so every data input needed hold buffers, because its minimum delay
-(47 ps) was less than that uncertainty and the hold time of the register, and
-registers that feed each other directly needed them at the fast corner as
-well. ``syn/mcx.sdc`` now gives hold an uncertainty of 10 ps, because jitter
-does not enter a hold check, which launches and captures on the same edge.
-The blocks of the table have not been laid out again with it, so their
-buffer counts are those of the old figure. In the blocks with RAM macros the clock tree reaches the
-macros up to 365 ps before the registers (``mcx_stats_counters``,
-``mcx_ctx_array`` 360 ps, ``mcx_seq_window`` 315 ps), so each macro read path
-is padded for hold. Blocks without macros have a skew of 15 ps or less.
+The final reports give a clock skew of up to 404.6 ps in the blocks with RAM
+macros (``mcx_stats_counters``, ``mcx_seq_window`` 402.7 ps, ``mcx_mshr``
+378.3 ps, ``mcx_ctx_array`` 377.0 ps), because the tree reaches the macros
+before the registers, so each macro read path is padded for hold. The largest
+blocks without macros (``mcx_xbar``, ``mcx_cmd_exec``, ``mcx_esp_finish``,
+``mcx_token_bucket``, ``mcx_hpow`` and ``mcx_gf128_mul``) give 62 to 97 ps.
 
-Each block took about one minute (``mcx_commit_unsent``) to 23 minutes
-(``mcx_ctx_array``) on one core, and ``mcx_parser`` 16 minutes on two, with
-two or three blocks running beside simulations on eight cores. All blocks
-together took 18,542 s.
+The layout step took 61 minutes of wall time, four blocks at a time on two
+cores each. For its first 28 minutes ``make ci`` ran beside it, and it was
+then stopped for 10 minutes while ``make ci`` finished, so its times are not a
+guide. A run of the commit before the last two RTL changes (``0a49a46``),
+with nothing beside it, took 21 minutes and 5,065 s of block time, from 24 s
+(``mcx_arb_prio``) to 530 s (``mcx_dispatch``), and met every target as well.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -385,89 +372,94 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below were measured with ``make eqcheck
-EQCHECK_BLOCKS=<block>`` on three threads, on the routed netlist of each
-layout in the results table above, against the RTL of the commit in its
-``rtl.txt``. Cells are counted in the checked netlist, macros included. RTL
-unknowns counts the places where the RTL leaves a value unknown, which are
-proved with those values free.
+The results below come from the equivalence step of the same run of ``make
+pnr`` on commit ``a1c743f``, two blocks at a time on three threads each, on
+the routed netlist of each layout in the results table above, against the
+RTL of that commit. Cells are counted in the checked netlist, macros
+included. RTL unknowns counts the places where the RTL leaves a value
+unknown, which are proved with those values free.
 
 .. csv-table::
    :header: Block, Netlist, RTL commit, Cells, RTL unknowns, Result, Time (s)
    :widths: 24, 10, 10, 10, 10, 24, 10
 
-   ``mcx_admission``, routed, ba19d21, "22,328", none, Equal, 39
-   ``mcx_aes_round``, routed, 9d4a72d, "6,046", none, Equal, 5
-   ``mcx_arb_prio``, routed, 5fae08c, 13, none, Equal, 4
-   ``mcx_arb_rr``, routed, 5fae08c, 35, none, Equal, 2
-   ``mcx_axi_master``, routed, 9d4a72d, "15,038", none, Equal, 20
-   ``mcx_buf_links``, routed, 9d4a72d, "5,471", none, Equal, 7
-   ``mcx_buf_bank``, routed, 614a251, "3,364", none, Equal, 7
-   ``mcx_buf_wr_arb``, routed, f4e341b, "53,478", none, Equal, 16
-   ``mcx_cache_decide``, routed, 9d4a72d, "4,275", none, Equal, 8
-   ``mcx_cache_tags``, routed, bc9446a, "40,880", 1, Equal, 42
-   ``mcx_classify``, routed, ba19d21, "23,319", none, Equal, 6
-   ``mcx_cmd_exec``, routed, bc9446a, "83,503", 1, Equal, 19
-   ``mcx_cmd_fetch``, routed, ba19d21, "21,921", none, Equal, 7
-   ``mcx_commit_decide``, routed, 9d4a72d, 96, none, Equal, 2
-   ``mcx_commit_finish``, routed, 9d4a72d, "6,253", none, Equal, 6
-   ``mcx_commit_link``, routed, 9d4a72d, "10,200", none, Equal, 5
-   ``mcx_commit_pool``, routed, 9d4a72d, "10,261", none, Equal, 18
-   ``mcx_commit_tags``, routed, ba19d21, "26,113", none, Equal, 24
-   ``mcx_commit_unsent``, routed, 9d4a72d, 330, none, Equal, 5
-   ``mcx_crc32``, routed, 9d4a72d, 344, none, Equal, 5
-   ``mcx_ctx_array``, routed, ba19d21, "89,122", none, Equal, 71
-   ``mcx_dispatch_checks``, routed, 9d4a72d, "21,413", 1, Equal, 7
-   ``mcx_dispatch_ctx``, routed, ba19d21, "29,331", none, Equal, 6
-   ``mcx_dispatch_decide``, routed, 9d4a72d, "14,245", 1, Equal, 4
-   ``mcx_dispatch_handoff``, routed, 9d4a72d, "3,519", 2, Equal, 7
-   ``mcx_dispatch_keys``, routed, ba19d21, "51,171", 2, Equal, 32
-   ``mcx_dispatch_templates``, routed, 9d4a72d, "20,853", 1, Equal, 8
-   ``mcx_drr_dir``, routed, 9d4a72d, "6,303", none, Equal, 5
-   ``mcx_egress``, routed, 11fe784, "23,101", none, Equal, 9
-   ``mcx_esp_cells``, routed, 9d4a72d, "8,064", none, Equal, 6
-   ``mcx_esp_finish``, routed, ba19d21, "37,238", 1, Equal, 10
-   ``mcx_esp_finish_bank``, routed, 7876ef5, "35,701", none, Equal, 13
-   ``mcx_esp_hdr``, routed, 9d4a72d, "13,081", none, Equal, 45
-   ``mcx_esp_icv_place``, routed, 9d4a72d, "4,650", none, Equal, 8
-   ``mcx_esp_patch``, routed, ba19d21, "33,474", none, Equal, 34
-   ``mcx_esp_reader``, routed, 11fe784, "22,442", 1, Equal, 5
-   ``mcx_event_wr``, routed, 11fe784, "23,010", none, Equal, 9
-   ``mcx_ffs_from``, routed, 9d4a72d, 857, none, Equal, 5
-   ``mcx_fifo``, routed, 9d4a72d, 218, none, Equal, 2
-   ``mcx_fifo_ram``, routed, 9d4a72d, "3,045", 1, Equal, 7
-   ``mcx_gf128_mul``, routed, 11fe784, "33,677", none, Equal, 39
-   ``mcx_ghash_stream``, routed, 9d4a72d, "16,066", none, Equal, 4
-   ``mcx_hpow``, routed, 1ecf08b, "44,459", 1, Equal, 12
-   ``mcx_ingress_wr``, routed, 11fe784, "54,906", 1, Equal, 55
-   ``mcx_key_expand``, routed, 9d4a72d, "15,012", 1, Equal, 4
-   ``mcx_mshr``, routed, 037bf20, "68,961", 1, Equal, 47
-   ``mcx_parser``, routed, 5fae08c, "168,468", 1, Equal, 136
-   ``mcx_ram_1r1w``, routed, 5fae08c, 708, none, Equal, 3
-   ``mcx_ram_sp``, routed, 5fae08c, 181, none, Equal, 7
-   ``mcx_reg_slice``, routed, 5fae08c, 99, none, Equal, 3
-   ``mcx_regs``, routed, 9d4a72d, "6,560", none, Equal, 12
-   ``mcx_sched_lists``, routed, 11fe784, "46,340", 1, Equal, 213
-   ``mcx_seq_out``, routed, ba19d21, "42,286", 1, Equal, 41
-   ``mcx_seq_window``, routed, ba19d21, "40,795", none, Equal, 18
-   ``mcx_spi_lookup``, routed, ba19d21, "26,739", 1, Equal, 20
-   ``mcx_stats_counters``, routed, 9d4a72d, "45,323", 1, Equal, 43
-   ``mcx_stats_summary``, routed, ba19d21, "22,396", none, Equal, 13
-   ``mcx_token_bucket``, routed, ba19d21, "33,122", none, Equal, 48
-   ``mcx_xbar``, routed, 11fe784, "66,604", none, Equal, 93
+   ``mcx_admission``, routed, a1c743f, "26,706", none, Equal, 29
+   ``mcx_aes_round``, routed, a1c743f, "6,046", none, Equal, 3
+   ``mcx_arb_prio``, routed, a1c743f, 13, none, Equal, 1
+   ``mcx_arb_rr``, routed, a1c743f, 35, none, Equal, 0
+   ``mcx_axi_master``, routed, a1c743f, "11,815", none, Equal, 3
+   ``mcx_buf_bank``, routed, a1c743f, "3,364", none, Equal, 0
+   ``mcx_buf_links``, routed, a1c743f, "5,287", none, Equal, 1
+   ``mcx_buf_wr_arb``, routed, a1c743f, "44,478", none, Equal, 10
+   ``mcx_cache_decide``, routed, a1c743f, "4,239", none, Equal, 2
+   ``mcx_cache_tags``, routed, a1c743f, "36,883", 1, Equal, 29
+   ``mcx_classify``, routed, a1c743f, "17,790", none, Equal, 3
+   ``mcx_cmd_exec``, routed, a1c743f, "59,314", 1, Equal, 12
+   ``mcx_cmd_fetch``, routed, a1c743f, "17,426", none, Equal, 3
+   ``mcx_commit_decide``, routed, a1c743f, 96, none, Equal, 0
+   ``mcx_commit_finish``, routed, a1c743f, "4,843", none, Equal, 2
+   ``mcx_commit_link``, routed, a1c743f, "8,460", none, Equal, 2
+   ``mcx_commit_pool``, routed, a1c743f, "8,201", none, Equal, 3
+   ``mcx_commit_tags``, routed, a1c743f, "26,134", none, Equal, 11
+   ``mcx_commit_unsent``, routed, a1c743f, 330, none, Equal, 0
+   ``mcx_crc32``, routed, a1c743f, 344, none, Equal, 1
+   ``mcx_ctx_array``, routed, a1c743f, "80,361", none, Equal, 13
+   ``mcx_dispatch``, routed, a1c743f, "133,889", 8, Equal, 35
+   ``mcx_dispatch_checks``, routed, a1c743f, "14,861", 1, Equal, 4
+   ``mcx_dispatch_ctx``, routed, a1c743f, "22,358", none, Equal, 2
+   ``mcx_dispatch_decide``, routed, a1c743f, "12,120", 1, Equal, 4
+   ``mcx_dispatch_handoff``, routed, a1c743f, "3,333", 2, Equal, 1
+   ``mcx_dispatch_keys``, routed, a1c743f, "37,460", 2, Equal, 6
+   ``mcx_dispatch_templates``, routed, a1c743f, "16,647", 1, Equal, 3
+   ``mcx_drr_dir``, routed, a1c743f, "5,350", none, Equal, 2
+   ``mcx_egress``, routed, a1c743f, "17,716", none, Equal, 5
+   ``mcx_esp_cells``, routed, a1c743f, "6,945", none, Equal, 2
+   ``mcx_esp_finish``, routed, a1c743f, "34,022", 1, Equal, 5
+   ``mcx_esp_finish_bank``, routed, a1c743f, "23,779", none, Equal, 4
+   ``mcx_esp_hdr``, routed, a1c743f, "10,226", none, Equal, 25
+   ``mcx_esp_icv_place``, routed, a1c743f, "4,650", none, Equal, 1
+   ``mcx_esp_patch``, routed, a1c743f, "33,373", none, Equal, 14
+   ``mcx_esp_reader``, routed, a1c743f, "18,961", 1, Equal, 5
+   ``mcx_event_wr``, routed, a1c743f, "18,761", none, Equal, 5
+   ``mcx_ffs_from``, routed, a1c743f, 857, none, Equal, 1
+   ``mcx_fifo``, routed, a1c743f, 183, none, Equal, 0
+   ``mcx_fifo_ram``, routed, a1c743f, "2,851", 1, Equal, 1
+   ``mcx_gf128_mul``, routed, a1c743f, "33,501", none, Equal, 5
+   ``mcx_ghash_stream``, routed, a1c743f, "13,124", none, Equal, 3
+   ``mcx_hpow``, routed, a1c743f, "43,407", 1, Equal, 10
+   ``mcx_ingress_wr``, routed, a1c743f, "40,749", 1, Equal, 11
+   ``mcx_key_expand``, routed, a1c743f, "11,344", 1, Equal, 2
+   ``mcx_mshr``, routed, a1c743f, "56,001", 1, Equal, 12
+   ``mcx_parser``, routed, a1c743f, "111,906", 1, Equal, 43
+   ``mcx_ram_1r1w``, routed, a1c743f, 623, none, Equal, 0
+   ``mcx_ram_sp``, routed, a1c743f, 101, none, Equal, 1
+   ``mcx_reg_slice``, routed, a1c743f, 83, none, Equal, 1
+   ``mcx_regs``, routed, a1c743f, "5,785", none, Equal, 4
+   ``mcx_sched_lists``, routed, a1c743f, "45,966", 2, Equal, 50
+   ``mcx_seq_out``, routed, a1c743f, "31,742", 1, Equal, 15
+   ``mcx_seq_window``, routed, a1c743f, "42,461", none, Equal, 13
+   ``mcx_spi_lookup``, routed, a1c743f, "22,252", 1, Equal, 10
+   ``mcx_stats_counters``, routed, a1c743f, "44,214", 1, Equal, 26
+   ``mcx_stats_summary``, routed, a1c743f, "18,630", none, Equal, 8
+   ``mcx_token_bucket``, routed, a1c743f, "30,193", none, Equal, 20
+   ``mcx_xbar``, routed, a1c743f, "49,062", none, Equal, 9
 
-Of the 59 blocks laid out, 59 are proved equal to their RTL on the layouts
-above. ``mcx_buf_bank`` was checked with ``make eqcheck
-EQCHECK_BLOCKS=mcx_buf_bank EQCHECK_THREADS=2``, and its own changed-gate
-check (a ``NOR2x1`` made a ``NAND2x1``) was found different in 6 s.
-A block marked "not checked yet" had no result from the checker when this
-table was taken.
+All 60 routed netlists are proved equal to the RTL of commit ``a1c743f``,
+the largest (``mcx_parser``, 111,906 cells) in 43 s. The equivalence step
+took about five minutes of wall time.
 
 The changed-gate check ran on ``mcx_arb_prio``, the smallest passed block with
 a gate. Its first ``AND2x2`` was replaced by an ``OR2x2`` in a copy of the
-routed netlist, and the checker found the difference in 5 s. In an earlier
+routed netlist, and the checker found the difference in 1 s. In an earlier
 run the checker gave no answer within 1,216 s on a changed gate in
 ``mcx_parser``, so a changed gate in a block of that size can go unreported.
+
+In the run of commit ``0a49a46`` the checker gave no answer on
+``mcx_dispatch``, because synthesis had removed two register-file macros of
+the dispatch check queue that held only bits of the destination address,
+which nothing reads after the queue, while the reference kept them and the
+checker found no partner for them. The check queue no longer stores the
+address (commit ``1ddcf80``), and the block is proved equal above.
 
 You run the gate-level test with ``make gls`` after ``make synth``. It
 compiles the top-level testbench against ``build/synth/mcx_top/mcx_top.v``
@@ -495,18 +487,18 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "Full netlist of the current RTL, lanes kept (``make synth``), ``make gls``", "4,281,567", Pass, "18, 9,678", 539 s, "4,918 MiB"
-   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,281,567", Pass, "18, 7,321", 325 s, "7,438 MiB"
-   "Full netlist of the current RTL, lanes and cache kept, ``make gls``", "4,286,941", Pass, "18, 9,678", 91 s, "6,274 MiB"
+   "Full netlist of commit ``a1c743f``, lanes kept (``make synth``), ``make gls`` in ``make pnr``", "4,308,505", Pass, "18, 9,678", 77 s, "5,197 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,308,505", Pass, "18, 7,321", 56 s, "5,204 MiB"
+   "Full netlist of earlier RTL, lanes and cache kept, ``make gls``", "4,286,941", Pass, "18, 9,678", 91 s, "6,274 MiB"
    "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,286,941", Pass, "18, 7,321", 105 s, "5,562 MiB"
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-The full netlists come from the two synthesis runs of the current RTL in
-``doc/synthesis.rst``, one with only ``mcx_gcm_lane`` built once (the default
-of ``SYNTH_KEEP``) and one with ``mcx_sa_cache`` built once as well. Each run
-used three threads, and the first two rows ran beside CI, so the times are
-only a guide. The two ``make gls-rtl`` rows are of earlier RTL.
+The first two rows run the netlist of ``make synth`` on commit ``a1c743f``
+(``doc/synthesis.rst``), the first as the last step of ``make pnr`` and the
+second right after it, with three threads. The other rows are of earlier
+RTL: a synthesis run with ``mcx_sa_cache`` built once as well as the lanes,
+and two ``make gls-rtl`` runs.
 
 Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
 frames and ``top_smoke_inbound`` six inbound ones, and both read the counters
