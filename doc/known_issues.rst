@@ -5,7 +5,9 @@ Every unit has RTL and its own testbench, and the units run together as
 ``mcx_top``. Every test in ``dv/*/tests.list`` passes except the tests
 below, which are marked ``known-fail`` there. The other points are weaknesses
 found in the design and checks that have not run or not met their target.
-Each line gives the reason.
+Each line gives the reason. For release 1.0 the whole list was read for data
+corruption, loss of a packet outside the drop reasons of the specification
+and hangs, and none of its points is one.
 
 Top-level tests that do not pass
 --------------------------------
@@ -40,7 +42,7 @@ Weaknesses found in the design
    Buffer, "Each tenant keeps its minimum by one of two rules, chosen by ``buf_min_split``. A shared minimum lets a backlog in one direction hold all of it, and the other direction then gets pages only from the pool and its reserve. A split minimum keeps half for each direction, but a backlog in one direction gets only its half before it competes for the pool, so a tenant that runs one way at a minimum sized for one direction must keep the bit clear (``top_fairness_weights_paced``).", "Neither rule lends an idle direction's half to the other. Lending would serve both kinds of tenant, but the lent pages would have to come back before the idle direction's first frames could be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
-   Dispatch, "The two dispatch FIFOs on RAM use 49 small register-file macros (32 x 46 bits).", Narrowing the check entry would cut that.
+   Dispatch, "The two dispatch FIFOs on RAM use 46 small register-file macros (32 x 46 bits), 22 for the check queue and 24 for the header templates.", "The check queue no longer stores the destination address, which is checked before it. Narrowing the entries to the fields read after the queue would cut more."
    Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
    Cache, "For 256 cycles after reset the cache takes no lookups or commands while the blocked-SA store is swept to zero.", "The RAM has no reset. Frames queue behind the cache in that time."
    Cache, "A packet fill that waited on a failed write-back of its outbound SA still writes its sequencing and statistics fields and a lease into the blocked record.", "The record is not read again until SA_DELETE and SA_ADD, so the values are never used."
@@ -86,13 +88,15 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "A whole run with the stages side by side took 29:35 on eight cores (lint 12:26, elab 3:01, test 28:18, formal 24:22 and coverage-lines 21:43 side by side, then mutants 1:17 and the coverage report 0:01), with ``make fairness-long`` running beside it. That is within the half-hour aim with no margin, and the test stage bounds it. A machine with fewer cores takes longer."
+   ``make ci`` run time, "The whole run of the release RTL took 32:39 on eight cores with ``make pnr`` beside it for its first 28 minutes (lint 22:02, elab 4:13, test 30:59, formal 31:20 and coverage-lines 20:37 side by side, then mutants 1:40 and the coverage report 0:00). The run before it, with only ``make fairness-long`` beside it, took 29:35. Both are at or past the half-hour aim, and the test and formal stages bound it. A machine with fewer cores takes longer. Top-level tests took up to 833 s of the 900 s limit of a run (``top_fairness_weights``) under that load."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 5.3 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``0a49a46``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 5.3 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``a1c743f``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
+   ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
+   Lease-end test of the dispatch decision, "The split test of ``lease_end - seq_now`` in ``mcx_dispatch_decide`` was proved equal to the 64-bit subtraction once, by a SAT proof on a copy of the expressions, which is not kept in ``make formal``. In the repository it is checked by the lease tests in simulation only (``lease_end_full_rate``, ``top_isolation_lease_end``)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "59 of the 60 layout blocks meet every target at both corners and are proved equal to the RTL they were laid out from, each laid out and checked on its own (``make pnr-layout`` and ``make eqcheck`` per block, ``doc/layout.rst``). ``mcx_dispatch`` has not been laid out. The RTL of ``mcx_admission``, ``mcx_xbar``, ``mcx_cache_decide``, ``mcx_cache_tags`` (through the cache package), ``mcx_cmd_exec``, ``mcx_commit_tags``, ``mcx_esp_reader``, ``mcx_parser``, ``mcx_dispatch_decide``, ``mcx_dispatch_handoff``, ``mcx_sched_lists`` and ``mcx_seq_out`` changed after their layout, so their figures describe earlier RTL. The repair on extracted wires after detailed routing was added while the blocks ran, so 13 blocks went through it and 45 did not. ``make pnr`` has not run end to end on one commit, because a run of every block takes several hours on eight cores. The repair step's own extraction sees up to about 20 ps less hold slack than the final report, for a reason not found."
-   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to 365 ps before the registers (``mcx_stats_counters``, ``mcx_ctx_array``, ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers added about 490,000 cells to the 872,000 synthesized cells of the blocks, when hold took the setup uncertainty of 50 ps and every data input's minimum delay (47 ps) was below it. Hold now takes 10 ps (``syn/mcx.sdc``), but the blocks have not been laid out again, so how many of these buffers go is not measured. Blocks with many ports get large, sparse cores."
-   Layout blocks, "``mcx_parser`` (98,803 cells) is laid out whole although it is past 40,000 cells, and so is ``mcx_dispatch`` with all its sub-units, which has not been laid out yet. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "The 59 routed block netlists are proved equal to the RTL of the commit named in their ``rtl.txt`` (``make eqcheck``), not to the current commit. The RTL of ``mcx_admission``, ``mcx_xbar``, ``mcx_cache_decide``, ``mcx_cache_tags`` (through the cache package), ``mcx_cmd_exec``, ``mcx_commit_tags``, ``mcx_esp_reader``, ``mcx_parser``, ``mcx_dispatch_decide``, ``mcx_dispatch_handoff``, ``mcx_sched_lists`` and ``mcx_seq_out`` changed after their layout. In 19 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns in ten blocks whose origin was not traced), and the proof lets those values take any value. The check that a changed gate is found has run only on ``mcx_arb_prio`` (13 cells) and ``mcx_buf_bank``."
-   Gate-level simulation, "``top_smoke_outbound``, ``top_smoke_inbound`` and the reset check passed on the netlists of two full synthesis runs of earlier RTL (``make gls``), and every control output was known and low in reset from unknown values. They have not run on the netlist of the current RTL. The runs have no delays, so they show reset and function and not timing, on one seed each."
+   ``make pnr``, "``make pnr`` ran end to end on commit ``a1c743f`` and passed: all 60 blocks meet every target at both corners, all 60 routed netlists are proved equal to the RTL of that commit, and ``make gls`` passed on the full netlist of ``make synth`` of that commit (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design, so the paths between blocks are timed only by the estimate of ``make synth``. Four blocks needed the repair on extracted wires after detailed routing."
+   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."
+   Layout blocks, "``mcx_parser`` (101,421 cells) and ``mcx_dispatch`` (99,246 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
+   Equivalence, "In 20 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
+   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of commit ``a1c743f`` (``make gls``), and every control output was known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -101,20 +101,24 @@ run once more, in Verilator, for line coverage. The mutants start after the
 tests because the passing runs of ``make test`` stand for their fault-free
 baseline, so no test runs again for it.
 
-A whole ``make ci`` of the current RTL, run by ``.ci/run`` in a fresh clone on
-the eight-core machine with ``make fairness-long`` beside it, took 29:35. The
-stages below ran side by side, so each wall time includes the wait for cores.
+A whole ``make ci`` of the release RTL (commit ``a1c743f``), run by
+``.ci/run`` in a fresh clone on the eight-core machine, took 32:39 (32:55 with
+the installs of ``.ci/run``). The stages below ran side by side, so each wall
+time includes the wait for cores. For its first 28 minutes ``make pnr`` ran
+beside it, with a load of about 60 runnable processes, so these times are
+longer than those of a run alone. The run before it, with only ``make
+fairness-long`` beside it, took 29:35.
 
 =========================  ===========  ===========  ====================================================
 Stage                      Start (m:s)  Wall (m:s)   Result
 =========================  ===========  ===========  ====================================================
-test                       0:00         28:18        450 passed, 0 failed, 3 known failures, 123:47 of CPU
-coverage-lines             0:00         21:43        lines 99.4 %, branches 98.5 %
-formal                     0:00         24:22        6 of 6 proofs and covers pass
-lint                       0:00         12:26        28 builds, no finding
-elab                       0:00         3:01         28 builds, no finding
-mutants                    28:18        1:17         36 killed, baseline taken from the test runs
-coverage-report            28:18        0:01         148 of 149 planned bins, one excused
+test                       0:00         30:59        450 passed, 0 failed, 3 known failures, 152:51 of CPU
+coverage-lines             0:00         20:37        lines 99.4 %, branches 98.5 %
+formal                     0:00         31:20        6 of 6 proofs and covers pass
+lint                       0:00         22:02        28 builds, no finding
+elab                       0:00         4:13         28 builds, no finding
+mutants                    30:59        1:40         36 killed, baseline taken from the test runs
+coverage-report            30:59        0:00         148 of 149 planned bins, one excused
 =========================  ===========  ===========  ====================================================
 
 Every run starts the state of ``dut`` from random two-state values drawn from
