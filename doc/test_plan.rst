@@ -819,8 +819,9 @@ and the fewest frames admitted and not yet sent.
 
 ``make fairness-long`` measures four consecutive windows of
 ``top_fairness_two_way_sized``, with its tenants' minimums split between the
-directions. It passed in 22 minutes of wall time (648 s of CPU time) in the
-simulator beside a whole CI run on the shared eight-core machine.
+directions. On the release RTL (commit ``a1c743f``) it passed in 546 s of
+wall time (664 s of CPU time) in the simulator, with the same figures as a
+run of earlier RTL, which took 22 minutes beside a whole CI run.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
    :header: Direction, Egress in each window (Gb/s), Largest deviation over the four windows (bytes), Bound (bytes)
