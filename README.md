@@ -1,5 +1,11 @@
 # Maceio-IPsec
 
+Release 1.0, RTL commit `a1c743f`. The `ID` register reads `0x4D435801`. Every feature listed below is
+exercised by the tests of CI, which pass but for three known-fail fairness tests; the full design meets the
+425 MHz clock in the estimate of synthesis; each of the 60 layout blocks meets it after routing at both
+corners and is proved equal to its RTL; and the open points of `doc/known_issues.rst` hold no known data
+corruption or hang.
+
 Maceio-IPsec is a full-duplex inline IPsec ESP engine for a multi-tenant SmartNIC. It sits between a
 100GbE MAC client and the host packet DMA. It encrypts what the host sends and decrypts and verifies
 what arrives from the wire, with AES-GCM-128/256 and GMAC, in tunnel and transport mode over IPv4
@@ -65,6 +71,9 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
+Every figure below was measured on the RTL of release 1.0, commit `a1c743f` (later commits change
+documents only), unless its row names an earlier run.
+
 Figures from the simulator at the top level, seed 1, with every SA cached and AES-256-GCM tunnel mode.
 Throughput counts each frame with 24 bytes of wire overhead, over the steady window, while both directions
 are offered 105 Gb/s at once.
@@ -109,15 +118,15 @@ tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 450 of 453 runs of 224 tests pass in a whole CI run of this RTL (`make ci`, 29:35 on eight cores with the stages side by side and `make fairness-long` beside them: lint 12:26, elab 3:01, test 28:18, formal 24:22, coverage-lines 21:43, then mutants 1:17 and the coverage report 0:01); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
+| Tests | 450 of 453 runs of 224 tests pass in a whole CI run of the release RTL (`make ci`, 32:39 on eight cores with the stages side by side and `make pnr` beside them for 28 minutes: lint 22:02, elab 4:13, test 30:59, formal 31:20, coverage-lines 20:37, then mutants 1:40 and the coverage report 0:00); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
 | Coverage | 99.4 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
 | Mutants | 36 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles; the exact count of pages above the minimums is checked in simulation only | `make formal` |
-| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass, `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design (4,279,543 cells, 686,500 registers, 1.14 mm² with macros) misses 2,353 ps in the estimate of the layout by 3.2 ps, on one path from the padding verdict flop of a lane's finish stage to the lane border (`doc/synthesis.rst`, `doc/known_issues.rst`) | `make synth` |
-| Layout | 59 blocks meet every target at both corners (all nets routed, no DRC violation, no negative setup or hold slack), each laid out on its own, most of them from RTL older than this commit; the new `mcx_dispatch` block has not been laid out, and `make pnr` has not run end to end on one commit (`doc/layout.rst`, `doc/known_issues.rst`) | `make pnr-layout` |
-| Equivalence | every one of those 59 routed block netlists, the largest 168,468 cells, proved equal to the RTL of the commit it was laid out from, and a changed gate is found | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` passed on the synthesized netlist of the whole engine of an earlier commit (4,281,567 cells, up to 7.4 GB), and started from unknown values every control output was known and low in reset; not run on this commit | `make gls` |
+| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit, `doc/models.rst` says what the cut-down context model leaves out | `make model` |
+| Synthesis | the full design (4,308,505 cells, 688,623 registers, 1.14 mm² with macros) meets 2,353 ps in the estimate of the layout with 5.3 ps to spare (worst path from the `rst_n` port to a lane's reset register, `doc/synthesis.rst`) | `make synth` |
+| Layout | all 60 blocks of `pnr/blocks`, laid out from the release commit in one run, meet every target at both corners: all nets routed, no DRC violation, least setup slack 59.2 ps and least hold slack 5.2 ps; 984,473 synthesized cells became 1,381,651 routed cells (`doc/layout.rst`) | `make pnr` |
+| Equivalence | all 60 routed block netlists of that run, the largest 133,889 cells, proved equal to the RTL of the release commit, and a changed gate is found | `make eqcheck`, in `make pnr` |
+| Gate-level | `top_smoke_outbound` (in `make pnr`) and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,308,505 cells, 5.2 GB, 77 s and 56 s), and started from unknown values every control output was known and low in reset | `make gls` |
 
 ## Building and testing
 
@@ -157,10 +166,18 @@ of dispatch, are blocks of their own. Three sub-units are laid out at a reduced 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own. The parser (98,803 cells) is laid out whole, past the 40,000-cell guide. From the
+blocks of their own. The parser (101,421 cells) and the dispatch stage (99,246 cells, with its 99
+register-file macros) are laid out whole, past the 40,000-cell guide. From the
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
+
+Release 1.0 was laid out in one run of `make pnr` on its RTL commit (`a1c743f`): 60 blocks, from a
+single RAM wrapper tile to the parser, 984,473 cells after synthesis and 1,381,651 after routing, each
+at its own core size at 40 % utilization. Every block meets
+setup and hold at the slow and the fast corner with wires extracted from the routed layout, has no
+DRC violation, and is proved equal to its RTL. The table of every block, with its cells and slacks, is in
+`doc/layout.rst`. The engine has not been placed and routed as one design.
 
 The modules below lie in no block. Their logic is timed only in the synthesis of the full design
 (`make synth`), because the blocks were chosen for the deepest logic and the largest shares of cells of
