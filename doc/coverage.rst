@@ -21,7 +21,9 @@ The script ``scripts/coverage.py`` does the following:
    (see below).
 #. It reads the cover points that ``make test`` left in ``build/test`` for every seed of every top-level test
    that is not marked ``known-fail``. A run that is missing there, or older than its sources, is run first in
-   the simulator, into the same folder and as ``make test`` runs it.
+   the simulator, into the same folder and as ``make test`` runs it. A run's sources are the files of its file
+   list, its testbench folder with its test list, ``tools/sim.sh`` and ``dv/run_tests.py``. The baseline runs of
+   ``make mutants-ci MUTANTS_BASELINE=build/test`` are judged by the same rule.
 #. It merges the Verilator data of the passing runs with ``verilator_coverage`` and the hit counts of the
    cover files, and writes ``summary.txt``.
 

@@ -78,7 +78,6 @@ Weaknesses of the testbench
    Command manager testbench, "Its cache model drives neither the blocked-SA answer of a lock nor its refusal, so the command manager's blocked-SA paths are covered at the top level only.", "``top_mem_error_writeback`` and ``top_mem_error_delete_wb`` reach them."
    ``top_mem_error_events``, "A refused slot must be written again within 500 cycles (4 to 5 were seen), and a refused ``EVENTS_LOST`` record is taken as not counting as an event.", "The specification says ""at once"" and does not say whether such a record counts."
    ``top_mem_error_events``, "An MSI may cover records that ``EVT_PROD`` covered up to 64 cycles before its handshake, so an MSI that signals only part of them, with another for the rest, is not caught. Drop summaries lost on a full ring cannot be seen from the ports, so the full-ring step raises no drops.", "Which event lands in a refused slot depends on timing, and only seeds 1 and 2 run."
-   "``make coverage``, ``make mutants-ci``", "Run alone, ``make coverage`` and ``make mutants-ci MUTANTS_BASELINE=build/test`` take a run of ``make test`` as current from the dates of the files of its file list, its testbench folder and its test list only, so a change to a script under ``tools/`` or ``scripts/`` leaves the run current.", Inside ``make ci`` every run is fresh.
 
 Checks not run or not complete
 ------------------------------

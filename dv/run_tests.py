@@ -88,10 +88,16 @@ def list_files(file_list, seen=None):
     return files
 
 
+# The scripts that build and run every test, beside its own files
+RUN_SCRIPTS = ["tools/sim.sh", __file__]
+
+
 def run_inputs(test):
-    """Newest change to the files a run depends on: its file list, testbench folder and test list."""
+    """Newest change to the files a run depends on: its file list, testbench folder, test list and the
+    scripts that run it."""
     folder = os.path.dirname(test["source"].split(":")[0])
     paths = list_files(test["file_list"]) + [os.path.join(folder, name) for name in os.listdir(folder)]
+    paths += RUN_SCRIPTS
     return max(os.path.getmtime(path) for path in paths if os.path.isfile(path))
 
 
