@@ -62,7 +62,6 @@ Weaknesses of the testbench
    :header: Test, Weakness, Reason
    :widths: 25, 40, 35
 
-   ``top_fairness_two_way_sized``, "The test derives each tenant's in-flight share from the charged frame length, where the sizing rule of the interface specification uses the port length, so its minimums for tenants 1, 5 and 8 (38, 96 and 176 pages) are 2 to 4 pages below the rule's table (40, 98 and 180).", "The test passes at the smaller minimums. Its generator was not changed."
    ``top_seq_overflow``, The testbench writes the next sequence number into ``seq_lease`` of each record in host memory after a FLUSH., This stands in for 2^32 packets. A driver never writes a record behind the engine.
    ``top_events``, Every MSI bound allows 64 cycles for the write channel and the engine's pipeline., The specification states no delay for them.
    ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.

@@ -177,7 +177,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_isolation_lease_end``, "Seven tenants with one cached SA each way at 12.5 Gb/s per tenant and port, first alone, then beside an eighth tenant that offers about its share in 124-byte frames on one cached outbound SA. ``SEQ_LEASE`` of 64, write responses after 2,000 cycles, reads after 200 to 2,000.", "The seven tenants as in ``top_isolation_thrash``. The leased SA's frames leave in order with gapless numbers, none at or past the lease end that host memory has acknowledged, and at least one of the last 16 numbers of an acknowledged lease leaves while the renewal is unanswered."
    ``top_fairness_two_way``, "``top_fairness_weights_paced`` in both directions at once. Each tenant also has an inbound SA, network ingress offers the peer's frames at 150 Gb/s in proportion to the weights, and host egress is drained at 100 Gb/s.", "Each direction on its own, as ``top_fairness_weights``. Inbound frames are charged their ESP frame length."
    ``top_fairness_two_way_held``, "The same, with buffer minimums by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes), so that every queue can stay backlogged", As above
-   ``top_fairness_two_way_sized``, "The same, with split buffer minimums (``buf_min_split`` set) of twice the larger direction's need under the specification's sizing rule (38, 30, 54, 166, 96, 184, 180 and 176 pages for tenants 1 to 8) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
+   ``top_fairness_two_way_sized``, "The same, with split buffer minimums (``buf_min_split`` set) of twice the larger direction's need under the specification's sizing rule (40, 30, 54, 166, 98, 184, 180 and 180 pages for tenants 1 to 8, as in its table) and enough frames offered to outlast every window measured. One window in ``make test``, four consecutive windows in ``make fairness-long`` (``top_fairness_two_way_sized_long``).", "As above. The log also gives each tenant's frames refused under ``BUF_FULL`` and its fewest frames inside the engine in each window."
    ``top_inbound_commands_lanes``, "Eight inbound packets of 7,000 to 8,800 bytes on one SA at 200 Gb/s, then SA_DELETE of the SA. Eight more on a second SA (ESN, IPv6, UDP encapsulation), then SA_UPDATE of it. Packets of both SAs after the completions. Memory latency of 20 to 80 cycles.", "At least three packets of the SA are inside the engine when each command is issued. Packets admitted before the doorbell are delivered, later ones of the deleted SA are ``UNKNOWN_SPI`` and those of the updated SA decrypt under the new key. The STATS_READ check holds."
    ``top_flush_two_way``, "A tenant whose token buckets (rate 1, burst 0) let one packet per direction leave while five more wait in each queue, then FLUSH, TENANT_SET without a rate limit and more packets on both SAs. A second tenant sends throughout.", "The waiting packets are ``FLUSHED`` in the tenant and SA counters, numbers and windows carry on after the flush, and the other tenant is untouched"
    ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
@@ -676,7 +676,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_lease_end``, 1, passing,
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 75,396 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
    ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
-   ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 6,827 bytes outbound (tenant 7) and 5,969 inbound (tenant 4), bound 17,408."
+   ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 8,119 bytes outbound (tenant 7) and 5,963 inbound (tenant 4), bound 17,408."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
    ``top_parser_edges``, "1, 2", passing,
@@ -786,7 +786,7 @@ than their share, and the backlogged tenants of weight 8 far less.
 ``top_fairness_two_way_sized`` sets ``buf_min_split`` for its eight tenants
 and each tenant's ``buf_min`` to twice the larger of its two directions' needs
 under the sizing rule of the interface specification (section *Sizing buffer
-minimums*), 988 pages with both reserves, so each half holds its own
+minimums*), 996 pages with both reserves, so each half holds its own
 direction's need. The generator computes the minimums from the rule and
 stops if they do not fit the buffer. It offers frames for the lead and every
 window measured, one window in ``make test`` and four consecutive windows in
@@ -814,21 +814,21 @@ and the fewest frames admitted and not yet sent.
    ``top_fairness_two_way`` (inbound), 103.01, "40,266 (tenant 4)", not measured, "17,408"
    ``top_fairness_two_way_held`` (outbound), 98.07, "127,296 (tenant 8)", not measured, "17,408"
    ``top_fairness_two_way_held`` (inbound), 102.66, "99,494 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (outbound), 97.98, "6,827 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (inbound), 102.86, "5,969 (tenant 4)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (outbound), 97.98, "8,119 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (inbound), 102.87, "5,963 (tenant 4)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
 ``top_fairness_two_way_sized``, with its tenants' minimums split between the
-directions. On the release RTL (commit ``a1c743f``) it passed in 546 s of
-wall time (664 s of CPU time) in the simulator, with the same figures as a
-run of earlier RTL, which took 22 minutes beside a whole CI run.
+directions, at the minimums of the table of the interface specification. On
+the release RTL (commit ``a1c743f``) it passed in 799 s of wall time (670 s of
+CPU time) in the simulator, with every core busy with other simulations.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)
    :header: Direction, Egress in each window (Gb/s), Largest deviation over the four windows (bytes), Bound (bytes)
    :widths: 16, 34, 30, 20
 
-   Outbound, "97.98, 97.99, 97.96, 97.98", "13,751 (tenant 7)", "17,408"
-   Inbound, "102.86, 102.87, 102.87, 102.87", "6,488 (tenant 6)", "13,312"
+   Outbound, "97.98, 97.96, 97.97, 97.98", "11,980 (tenant 7)", "17,408"
+   Inbound, "102.87, 102.87, 102.88, 102.86", "6,530 (tenant 6)", "13,312"
 
 The top-level testbench also builds in Verilator, which ``make coverage`` uses
 at ``-O0``. A build for speed at ``-O1`` compiled 9 of its 249 files in 18

@@ -1716,7 +1716,10 @@ def esp_growth_tunnel4(length):
 def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
     """buf_min of each tenant by the specification's sizing rule: in each direction one DRR turn
     and the next frame, plus the weighted share of the in-flight limit, and twice the larger
-    direction, because the tenants split the minimum into one half for each direction."""
+    direction, because the tenants split the minimum into one half for each direction. lengths
+    are the frames' bytes on the ingress port. A turn is counted in the bytes DRR charges (with
+    the ESP growth outbound), and the in-flight share in port bytes, which the in-flight count
+    holds."""
     def ceil_div(numerator, denominator):
         return -(-numerator // denominator)
 
@@ -1727,7 +1730,7 @@ def sized_minimums(weights, lengths, quantum=1024, inflight=32768):
         for charged in (length + esp_growth_tunnel4(length), length):
             pages = ceil_div(charged, PAGE_BYTES)
             turn = ceil_div(weight * quantum, charged)
-            needs.append((turn + 1) * pages + ceil_div(weight * inflight * pages, total * charged))
+            needs.append((turn + 1) * pages + ceil_div(weight * inflight * pages, total * length))
         minimums.append(2 * max(needs))
     return minimums
 

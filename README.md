@@ -99,7 +99,7 @@ prints the lane use of every SA.
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
 | Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 8,105 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
-| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 6,827 and 5,969 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
+| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 8,119 and 5,963 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
 | Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 26 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
 | The same with an inbound thrasher | 0.00 %, 6 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
 | Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 53 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
@@ -113,7 +113,7 @@ two-way overload a tenant keeps its weighted share only while its buffer minimum
 for a tenant that sends both ways, split between its directions (`buf_min_split` of TENANT_SET).
 `top_fairness_two_way` and `top_fairness_two_way_held` over-commit the buffer and miss their shares,
 as listed in `doc/known_issues.rst`. Over four consecutive two-way windows (`make fairness-long`,
-outside CI) the largest deviation is 13,751 bytes outbound and 6,488 bytes inbound, within every
+outside CI) the largest deviation is 11,980 bytes outbound and 6,530 bytes inbound, within every
 tenant's bound.
 
 | Check | Result | Measured by |
