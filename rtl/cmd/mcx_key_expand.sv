@@ -60,14 +60,15 @@ module mcx_key_expand #(
 
   assign last_round = int'(round) == (aes256_q ? ROUNDS_256 : ROUNDS_128);
 
-  // Control
+  // Restart on every start, even while busy. A command that fails at its lock completes before
+  // its schedule ends, and the next command's keys must replace that schedule, not follow it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
       done <= 1'b0;
     end else begin
-      done <= busy && last_round;
-      if (start && !busy) begin
+      done <= busy && last_round && !start;
+      if (start) begin
         busy <= 1'b1;
       end else if (last_round) begin
         busy <= 1'b0;
@@ -77,7 +78,7 @@ module mcx_key_expand #(
 
   // One round key per cycle
   always_ff @(posedge clk) begin
-    if (start && !busy) begin
+    if (start) begin
       aes256_q <= aes256;
       rcon <= 8'h01;
       round_keys <= '0;
