@@ -563,8 +563,8 @@ module tb_cmd_mgr;
 
   // SA_ADD and its predicted outcome
   function automatic void sa_add(int tenant, int sa, logic inbound, spi_t spi_value,
-                                 int window = 64, int mode = 0);
-    logic aes256 = $urandom_range(1);
+                                 int window = 64, int mode = 0, int suite = -1);
+    logic aes256 = suite < 0 ? 1'($urandom_range(1)) : 1'(suite);
     int k = draw_key(aes256);
     record_t bytes = header(OP_SA_ADD, tenant, sa);
     cmd_status_e status = STATUS_OK;
@@ -753,6 +753,19 @@ module tb_cmd_mgr;
     sa_add(1, 72, 1'b1, 32'h1000);
     sa_add(2, 5000, 1'b0, 32'h1004);
     sa_change(OP_SA_UPDATE, 2, 200);
+  endfunction
+
+  // Key commands straight after an SA_ADD that fails at its lock, while that schedule still runs
+  function automatic void add_after_failed_add();
+    for (int t = 0; t < 8; t++) sa_add(t, t * 64, 1'b0, 32'h2000 + 32'(t));
+    for (int n = 0; n < 48; n++) begin
+      int failing = $urandom_range(7);
+      int other = (failing + 1 + $urandom_range(6)) % 8;
+      int sa = other * 64 + 1 + n;
+      if ($urandom_range(1)) sa_add(failing, failing * 64, 1'b0, 32'h3000 + 32'(n), 64, 0, 1);
+      else sa_add(failing, failing * 64 + 1 + n, 1'b0, 32'h3000 + 32'(n), 64, 3, 1);
+      sa_add(other, sa, 1'($urandom_range(1)), 32'h4000 + 32'(n));
+    end
   endfunction
 
   // Counter reads and flushes among SA commands, with traffic moving the lookup counts
@@ -1312,6 +1325,7 @@ module tb_cmd_mgr;
     $display("cycle %0d: %s", cycle, test);
     tenant_commands();
     if (test == "cmd_ownership") ownership_commands();
+    else if (test == "cmd_add_after_fail") add_after_failed_add();
     else if (test == "cmd_stats_flush") stats_flush_commands();
     else random_commands(test == "cmd_hitless" ? 60 : 150);
     if (test == "cmd_mem_errors") begin
