@@ -39,6 +39,7 @@ module tb_stream_harness #(
   int unsigned phase_cycle;
   int unsigned valid_percent;
   int unsigned ready_percent;
+  longint unsigned offered_percent;
   phase_e phase;
   bit draining;
 
@@ -149,6 +150,7 @@ module tb_stream_harness #(
     if (rst_n && reset_left == 0) begin
       phase_cycle++;
       if (phase_cycle == PhaseCycles) next_phase();
+      offered_percent += valid_percent < ready_percent ? valid_percent : ready_percent;
       if (!in_valid || in_ready) begin
         in_valid <= !draining && chance(valid_percent);
         in_data  <= random_word();
@@ -173,9 +175,11 @@ module tb_stream_harness #(
     end
   end
 
+  // Require a quarter of the transfers that the drawn rates offered, because slow phases can be drawn
   task automatic finish();
-    $display("%0d pushed, %0d popped, %0d resets, %0d errors", pushes, pops, resets, errors);
-    if (errors == 0 && pops > cycles / 8) begin
+    $display("%0d pushed, %0d popped, %0d offered at the drawn rates, %0d resets, %0d errors", pushes, pops,
+             offered_percent / 100, resets, errors);
+    if (errors == 0 && 400 * longint'(pops) > offered_percent && pops > cycles / 100) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
