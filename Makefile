@@ -24,7 +24,7 @@ include tools/tools.mk
 help:
 	@echo "make lint          Verilator -Wall and slang on every shipped build"
 	@echo "make elab          synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make test          every test of dv/*/tests.list for every seed (TESTS=a,b for a subset)"
+	@echo "make test          every test of dv/*/tests.list for every seed (TESTS=a,b for a subset, SEEDS=a,b for other seeds)"
 	@echo "make mutants       run the mutant table rows of UNITS=\"unit ...\""
 	@echo "make mutants-ci    run the mutant rows of the units in dv/mutants.units"
 	@echo "make coverage      line and branch coverage in Verilator, cover points from the make test runs (TESTS=a,b)"
@@ -49,7 +49,8 @@ lint:
 
 .PHONY: test
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test $(if $(TESTS),--tests $(TESTS))
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test $(if $(TESTS),--tests $(TESTS)) \
+	  $(if $(SEEDS),--seeds $(SEEDS))
 
 # Passing runs of make test under MUTANTS_BASELINE stand in for the fault-free runs
 MUTANTS_BASELINE ?=

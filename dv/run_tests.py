@@ -257,6 +257,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")),
                         help="wall-clock seconds a run")
     parser.add_argument("--first-seed", action="store_true", help="run each test's first seed only")
+    parser.add_argument("--seeds", default="", help="comma-separated seeds that replace every test's own")
     parser.add_argument("--json", help="write the results to this file")
     parser.add_argument("--expected", default=EXPECTED_SECONDS, help="table of expected seconds a run")
     args = parser.parse_args()
@@ -270,6 +271,9 @@ def main():
         if unknown:
             sys.exit("unknown test: " + ", ".join(unknown))
         tests = [test for test in tests if test["name"] in wanted]
+    if args.seeds:
+        for test in tests:
+            test["seeds"] = [int(seed) for seed in args.seeds.split(",") if seed]
 
     # Every known failure must be explained in the known issues
     known_issues = ""
