@@ -57,6 +57,34 @@ The tests are listed in ``dv/top/tests.list``. You run one with::
 The generator needs scapy and cryptography from ``make venv``. A test that
 cannot run its generator, read its case file or finish within its cycle
 watchdog (``+max_cycles``, default 3,000,000) prints ``TEST FAILED``.
+``SEEDS=11,12`` runs the chosen tests on those seeds in place of their own.
+
+Seeds beyond those of CI
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test not marked ``known-fail`` was also run on seeds that CI does not
+use: seeds 11 to 14 for the unit tests and 11 and 12 for the top-level tests,
+786 runs in all. Three command manager runs failed (``cmd_basic`` seed 13,
+``cmd_ownership`` seed 14 and ``cmd_reset`` seed 11). An SA_ADD that failed at
+its lock completed while its key schedule still ran, the key schedule ignored
+the next command's start, and the next SA_ADD installed the failed command's
+round keys and H powers. The key schedule now restarts on every start, all
+three runs pass, and ``cmd_add_after_fail`` sends an SA_ADD straight after one
+that fails at its lock, 48 times a run. It failed on seeds 1 and 2 of the old
+RTL. One run of ``fifo_depth5`` failed the stream harness's progress bound,
+which now counts a quarter of the transfers that the drawn rates offer.
+
+Some top-level tests were also run with their stalls and host memory latencies
+well past those of ``dv/top/tests.list`` (egress and host stalls up to 80 %,
+reads up to 3,000 cycles), 46 runs of 22 tests. Five failed, each on a bound
+of the testbench and not on a rule of the specification, as far as the logs
+were read. With event writes of up to 3,000 cycles ``top_mixed`` lost
+``NULL_SA`` events on the full queue of four, which the specification allows
+and the test does not model. ``top_mem_error_writes`` saw MSIs later than its
+bound of 64 cycles. ``top_mem_error_lease`` with lease writes of 500 to 3,000
+cycles dropped one frame more under ``HARD_LIFE`` than its model, a frame that
+waited for the renewal that the test then refused. These runs are listed in
+``doc/known_issues.rst``.
 
 ``make test`` starts the longest runs first, in the order of the expected
 seconds in ``dv/expected_seconds.txt``, so that no long top-level test starts
