@@ -523,6 +523,7 @@ module tb;
   } answer_t;
 
   answer_t answers[$];
+  int unsigned replay_slots[$];
 
   // Drive first, then look at what the next edge takes
   always @(negedge clk) begin
@@ -536,6 +537,7 @@ module tb;
       end
       if (seq.req_valid && seq.req_ready) begin
         answer_t answer;
+        replay_slots.push_back(int'(seq.req_slot));
         if (int'(seq.req_slot) >= SA_SLOTS) begin
           fail($sformatf("replay request for slot %0d", seq.req_slot));
         end else begin
@@ -1096,6 +1098,97 @@ module tb;
              ROUNDS, FOLLOWERS, widest);
   endtask
 
+  // Find the next tag of a pick, round robin from the tag after the last one picked
+  function automatic int unsigned round_robin_next(input int unsigned last, input bit ready[TAGS]);
+    for (int offset = 1; offset <= TAGS; offset++) begin
+      int unsigned tag;
+      tag = (last + offset) % TAGS;
+      if (ready[tag]) begin
+        return tag;
+      end
+    end
+    return TAGS;
+  endfunction
+
+  // Hold the replay checks while inbound packets of four SAs finish out of tag order, so two tags
+  // fill the pick's out and stage registers and the other two wait on either side of the last pick
+  task automatic test_pick_round_robin();
+    localparam int unsigned COUNT = 4;
+    localparam int unsigned PICK_CYCLES = 3;
+    int unsigned holds[COUNT] = '{0, 70, 25, 70};
+    int unsigned ids[COUNT];
+    int unsigned by_finish[$];
+    int unsigned expected[$];
+    int unsigned tag_owner[int unsigned];
+    bit ready[TAGS];
+    int unsigned last;
+    bit wrapped;
+    seq_ready_pct = 0;
+    lane_delay_max = 0;
+    lane_cell_gap_max = 0;
+    dispatch_gap_max = 0;
+
+    // Dispatch one packet per SA, each on a lane of its own
+    for (int n = 0; n < COUNT; n++) begin
+      packet_t p;
+      p = make_packet(KIND_IN_LANE, n, 100);
+      p.icv_ok = 1'b1;
+      p.pad_ok = 1'b1;
+      p.lane = n;
+      p.lane_hold = holds[n];
+      send_packet(p, ids[n]);
+      tag_owner[packets[ids[n]].tag] = ids[n];
+    end
+
+    // Wait for every lane, then order the packets by the cycle their results were taken
+    for (int n = 0; n < COUNT; n++) begin
+      wait (packets[ids[n]].lane_finished >= 0);
+    end
+    repeat (20) @(posedge clk);
+    if (replay_slots.size() != 0) begin
+      fail("a replay check was taken while the checks were held");
+    end
+    by_finish = ids;
+    by_finish.sort() with (packets[item].lane_finished);
+    for (int n = 1; n < 3; n++) begin
+      if (packets[by_finish[n]].lane_finished <
+          packets[by_finish[n-1]].lane_finished + PICK_CYCLES) begin
+        fail("the first three lane results were too close together, the case was not set up");
+      end
+    end
+
+    // Model the pick: the first two results each find it idle, the others wait for the held checks
+    ready = '{default: 1'b0};
+    last = TAGS - 1;
+    wrapped = 1'b0;
+    for (int n = 0; n < COUNT; n++) begin
+      int unsigned tag;
+      for (int k = n; k < (n < 2 ? n + 1 : COUNT); k++) begin
+        ready[packets[by_finish[k]].tag] = 1'b1;
+      end
+      tag = round_robin_next(last, ready);
+      wrapped |= n >= 2 && tag < last;
+      expected.push_back(tag_owner[tag]);
+      ready[tag] = 1'b0;
+      last = tag;
+    end
+    if (!wrapped) begin
+      fail("no waiting tag lay behind the last pick, the case was not set up");
+    end
+
+    // Release the checks and compare the order of the SAs they name
+    seq_ready_pct = 100;
+    wait (replay_slots.size() == COUNT);
+    for (int n = 0; n < COUNT; n++) begin
+      $display("commit %0d: slot %0d, expected packet %0d of slot %0d on tag %0d", n,
+               replay_slots[n], expected[n], packets[expected[n]].slot, packets[expected[n]].tag);
+      if (replay_slots[n] != int'(packets[expected[n]].slot)) begin
+        fail($sformatf("commit %0d named slot %0d, expected slot %0d", n, replay_slots[n],
+                       packets[expected[n]].slot));
+      end
+    end
+  endtask
+
   // Slow lanes so every tag is in use, few chains so tags come back to the chains they left
   task automatic test_tag_reuse();
     lane_delay_max   = 400;
@@ -1196,6 +1289,7 @@ module tb;
       "commit_short_overtake": test_short_overtake();
       "commit_icv_fail_after_later_verified": test_icv_fail_after_later_verified();
       "commit_one_sa_back_to_back": test_one_sa_back_to_back();
+      "commit_pick_round_robin": test_pick_round_robin();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
