@@ -267,7 +267,7 @@ def run(args):
     # A kill counts only where the test passes without the fault
     tests = sorted({test for row in rows for test in row["test"].split(",")})
     reused, fresh = reuse_baseline(tests, args.baseline_runs)
-    baseline = reused
+    baseline = list(reused)
     if fresh:
         baseline += run_copy(os.path.join(args.build, "baseline"), ",".join(fresh), args.timeout,
                              jobs=args.jobs)
