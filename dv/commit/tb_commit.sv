@@ -1043,7 +1043,14 @@ module tb;
     $display("later packet %0d verified at cycle %0d while packet %0d is in its lane", second,
              packets[second].lane_finished, first);
     wait (packets[first].freed && packets[second].freed && packets[again].freed);
-    if (packets[second].sent_at < packets[first].freed_at) begin
+
+    // Give the last beat a few cycles, because a chain is freed once its cells are read
+    for (int wait_cycles = 0; wait_cycles < 8 && packets[second].sent_at < 0; wait_cycles++) begin
+      @(posedge clk);
+    end
+    if (packets[second].sent_at < 0) begin
+      fail("verified packet was freed but never left");
+    end else if (packets[second].sent_at < packets[first].freed_at) begin
       fail("verified packet left before the failing packet ahead of it was dropped");
     end
     $display("failing packet dropped at cycle %0d, later packet sent at cycle %0d",
