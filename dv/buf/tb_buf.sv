@@ -318,6 +318,15 @@ module tb_buf;
   for (genvar d = 0; d < DIRS; d++) begin : g_source
     frame_c send_queue[$];
     int unsigned tready_low;
+    bit beat_placed;
+
+    // Catch a beat taken twice, because the writer counts every handshake as a new beat
+    always @(posedge clk) begin
+      if (rst_n && !flush && beat_in[d].tvalid && beat_in[d].tready) begin
+        if (!beat_placed) fail($sformatf("writer %0d took a beat the source did not place", d));
+        beat_placed = 0;
+      end
+    end
 
     initial begin
       beat_in[d].tvalid = 1'b0;
@@ -347,6 +356,7 @@ module tb_buf;
         beat_in[d].tuser = USER_W'(user);
         beat_in[d].tkeep = last && frame.length % BEAT_BYTES != 0
             ? {KEEP_W{1'b1}} >> (BEAT_BYTES - frame.length % BEAT_BYTES) : {KEEP_W{1'b1}};
+        beat_placed = 1;
         #4;
         while (!beat_in[d].tready && !stale(
             frame
@@ -1001,6 +1011,10 @@ module tb_buf;
         if (i == count - 1) truncate_percent = 0;
         frame = make_frame(dir_e'(d), length, $urandom_range(tenants - 1), 1'b0);
         truncate_percent = truncate;
+
+        // Drop tvalid while the page limit holds the next frame back. Without pacing the last
+        // beat would stay valid, and the writer would take a one-beat frame again every cycle.
+        if (live_pages + frame.pages > live_limit) g_source[d].idle();
         while (live_pages + frame.pages > live_limit && !flush) @(negedge clk);
         if (stale(frame)) continue;
         live_pages += frame.pages;
