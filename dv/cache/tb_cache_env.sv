@@ -1344,11 +1344,21 @@ module tb_cache_env
       send(k % 4, 5 + 128 * k);
     end
     repeat ($urandom_range(3000, 1500)) @(posedge clk);
+
+    // Wait for a read at the memory, because misses can sit in their registers behind write-backs
+    // of their SAs with no read issued
+    for (int waited = 0; waited < 4000 && reads.size() + streams.size() == 0; waited++) begin
+      @(posedge clk);
+    end
     outstanding = reads.size() + streams.size();
     $display("reset with %0d fills and %0d write-backs outstanding", outstanding, writes.size());
     if (outstanding == 0) fail("no fill was outstanding at the reset");
+    rst_n <= 1'b0;
+    @(posedge clk);
 
-    // The driver moves to a new epoch, so every record written before is invalid
+    // Move the models to the new epoch only once reset is seen, as the driver writes CTX_EPOCH
+    // after reset. Doing it on the last live edge races the checks of that edge, which then judge
+    // a splice or dispatch made under the old epoch against the new state.
     send_q.delete();
     ctx_epoch = Epoch + 1;
     for (int k = 0; k < 24; k++) expect_valid[5+128*k] = 1'b0;
@@ -1356,8 +1366,7 @@ module tb_cache_env
     next_sent.delete();
     sent_total = 0;
     seen_total = 0;
-    rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
 
     // A bypass packet waits at the lookup port and must be taken only once reset has ended
     send(0, 5, ACTION_BYPASS);
