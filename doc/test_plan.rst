@@ -74,6 +74,21 @@ that fails at its lock, 48 times a run. It failed on seeds 1 and 2 of the old
 RTL. One run of ``fifo_depth5`` failed the stream harness's progress bound,
 which now counts a quarter of the transfers that the drawn rates offer.
 
+The unit tests then ran on seeds 21 to 36, 2,784 runs, of which four failed,
+each on a fault of its testbench:
+
+* ``buf_saturate`` seed 21 held ``tvalid`` on the one beat of a short frame
+  while it waited for pages, so the writer took it as a new frame every cycle,
+  as a stream must. The source now drops ``tvalid`` while it waits and fails on
+  a beat taken that it did not place.
+* ``cache_reset_mid_traffic`` seed 36 moved its model to the new epoch on the
+  last edge before reset, and a splice taken on that edge was judged by it. The
+  model now moves once reset is seen, and the test waits for a read at the
+  memory before it resets.
+* ``commit_icv_fail_after_later_verified`` seeds 28 and 34 judged the order
+  when the verified packet's chain was freed, one cycle before its last beat
+  left. The test now waits for that beat.
+
 Some top-level tests were also run with their stalls and host memory latencies
 well past those of ``dv/top/tests.list`` (egress and host stalls up to 80 %,
 reads up to 3,000 cycles), 46 runs of 22 tests. Five failed, each on a bound
