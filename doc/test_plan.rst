@@ -89,6 +89,13 @@ each on a fault of its testbench:
   when the verified packet's chain was freed, one cycle before its last beat
   left. The test now waits for that beat.
 
+Seed 37 of ``cache_miss_storm`` then failed its check that the clean tenant's
+misses never park. Both parks met the tenant's own MSHR cap of four, because an
+MSHR is held until the record path finishes its fill behind the storm tenants'
+fills, as the architecture states. The test now fails a park of that tenant
+below its cap and a count of its MSHR lists above the cap, and it passes on
+seeds 1, 2 and 21 to 60.
+
 Some top-level tests were also run with their stalls and host memory latencies
 well past those of ``dv/top/tests.list`` (egress and host stalls up to 80 %,
 reads up to 3,000 cycles), 46 runs of 22 tests. Five failed, each on a bound

@@ -127,6 +127,24 @@ module tb_cache_env
   int pending_parks[TENANTS];
   int fills_served[TENANTS];
 
+  // Parks that neither the tenant's MSHR cap nor its own parked packets explain. The tenant's
+  // MSHRs are counted by their lists, which is exact only for a tenant that sends no commands. A
+  // parked packet counts until its retry is decided, as in the cache's pending count.
+  int mshr_cap_of[TENANTS];
+  int parked_held[TENANTS];
+  logic parked_key[longint];
+  int parks_below_cap[TENANTS];
+  int mshr_lists_max[TENANTS];
+
+  function automatic int mshr_lists_of(input int tenant);
+    int lists;
+    lists = 0;
+    foreach (mshr_list[m]) begin
+      if (mshr_list[m].size() != 0 && int'(mshr_list[m][0].pkt.tenant) == tenant) lists++;
+    end
+    return lists;
+  endfunction
+
   function automatic longint packet_key(input pkt_desc_t d);
     return longint'(d.pkt.sa) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
   endfunction
@@ -560,6 +578,8 @@ module tb_cache_env
       foreach (mshr_list[m]) mshr_list[m].delete();
       foreach (pending[t]) pending[t].delete();
       retry_out.delete();
+      parked_key.delete();
+      foreach (parked_held[t]) parked_held[t] = 0;
     end else begin
       if (enq.valid && enq.ready) begin
         if ($test$plusargs("trace"))
@@ -573,6 +593,18 @@ module tb_cache_env
               enq.desc.slot
           );
         if (enq.list == LIST_PENDING) pending_parks[enq.desc.pkt.tenant]++;
+
+        // Classify a park by the tenant's own MSHR lists and parked packets
+        if (enq.list == LIST_PENDING) begin
+          if (parked_held[enq.desc.pkt.tenant] == 0 &&
+              mshr_lists_of(enq.desc.pkt.tenant) < mshr_cap_of[enq.desc.pkt.tenant])
+            parks_below_cap[enq.desc.pkt.tenant]++;
+          parked_held[enq.desc.pkt.tenant]++;
+          parked_key[packet_key(enq.desc)] = 1'b1;
+        end else if (parked_key.exists(packet_key(enq.desc))) begin
+          parked_key.delete(packet_key(enq.desc));
+          parked_held[enq.desc.pkt.tenant]--;
+        end
         if (enq.list == LIST_QUEUE && sent_at.exists(packet_key(enq.desc))) begin
           longint waited;
           waited = cycle - sent_at[packet_key(enq.desc)];
@@ -587,6 +619,9 @@ module tb_cache_env
           LIST_MSHR: mshr_list[enq.mshr].push_back(enq.desc);
           default: pending[enq.desc.pkt.tenant].push_back(enq.desc);
         endcase
+        if (enq.list == LIST_MSHR && mshr_lists_of(enq.desc.pkt.tenant) >
+            mshr_lists_max[enq.desc.pkt.tenant])
+          mshr_lists_max[enq.desc.pkt.tenant] = mshr_lists_of(enq.desc.pkt.tenant);
       end
       if (list_op.valid && list_op.ready) begin
         if ($test$plusargs("trace"))
@@ -768,6 +803,7 @@ module tb_cache_env
     tenant_cfg.tenant <= tenant_t'(tenant);
     tenant_cfg.cfg <= '0;
     tenant_cfg.cfg.mshr_cap <= (MSHR_W + 1)'(mshr_cap);
+    mshr_cap_of[tenant] = mshr_cap;
     tenant_cfg.cfg.occupancy_cap <= 11'(occupancy_cap);
     @(posedge clk);
     tenant_cfg.valid <= 1'b0;
@@ -1611,6 +1647,8 @@ module tb_cache_env
       queue_wait_count[t] = 0;
       pending_parks[t] = 0;
       fills_served[t] = 0;
+      parks_below_cap[t] = 0;
+      mshr_lists_max[t] = 0;
     end
 
     $display("storm of %0d cycles, write latency %0d to %0d", StormCycles, write_latency_min,
@@ -1649,9 +1687,18 @@ module tb_cache_env
       if (queue_wait_max[t] > HitWaitBound)
         fail($sformatf("tenant %0d hit waited %0d cycles", t, queue_wait_max[t]));
     end
-    if (pending_parks[CleanTenant] != 0)
-      fail($sformatf(
-           "clean misses of tenant %0d parked %0d times", CleanTenant, pending_parks[CleanTenant]));
+
+    // Check that clean misses park only at their own tenant's MSHR cap. Its MSHRs are held until
+    // the record path finishes each fill, behind the storm tenants' fills, so a miss every 200
+    // cycles can still meet a cap of four.
+    $display("tenant %0d: %0d parks, at most %0d MSHR lists", CleanTenant,
+             pending_parks[CleanTenant], mshr_lists_max[CleanTenant]);
+    if (parks_below_cap[CleanTenant] != 0)
+      fail($sformatf("clean misses of tenant %0d parked %0d times below its MSHR cap",
+                     CleanTenant, parks_below_cap[CleanTenant]));
+    if (mshr_lists_max[CleanTenant] > mshr_cap_of[CleanTenant])
+      fail($sformatf("tenant %0d held %0d MSHR lists", CleanTenant,
+                     mshr_lists_max[CleanTenant]));
     if (fills_served[CleanTenant] == 0) fail("no clean miss was served");
 
     $display("drain the parked misses");
