@@ -392,12 +392,14 @@ module mcx_stats
     end
   end
 
+  // Leave unknown SPIs out of the summaries, because they are dropped silently
   mcx_stats_summary u_summary (
       .clk           (clk),
       .rst_n         (rst_n),
       .coal_count    (evt_coal_count),
       .coal_timer    (evt_coal_timer),
-      .drop_valid    (tenant_update && !stat.update.sent),
+      .drop_valid    (tenant_update && !stat.update.sent &&
+                      stat.update.drop_reason != DROP_UNKNOWN_SPI),
       .drop_tenant   (stat.update.tenant),
       .drop_reason   (stat.update.drop_reason),
       .summary_valid (summary_valid),
