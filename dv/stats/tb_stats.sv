@@ -778,8 +778,12 @@ module tb;
         reason = drop_reason_e'($urandom_range(1, 12));
         send_update(tenant_t'(tenant), DIR_OUT, 1'b0, '0, 1'b0, reason, pkt_len_t'(64),
                     pkt_len_t'(64));
-        drops[tenant].push_back(reason);
-        total++;
+
+        // Unknown SPIs are dropped silently, so no summary counts them
+        if (reason != DROP_UNKNOWN_SPI) begin
+          drops[tenant].push_back(reason);
+          total++;
+        end
       end
     end
     @(negedge clk);
