@@ -45,7 +45,19 @@ At the end of a test the testbench waits for every expected frame and for
 ``STATUS.IDLE``, then reads back the ingress counters, the tenant counters of
 both directions and the counters of every SA with ``STATS_READ``, and the event
 ring. The specification leaves the timing of drop summaries free, so their
-counts are compared as a total per tenant.
+counts are compared as a total per tenant, which never counts an
+``UNKNOWN_SPI`` drop. An expected event without its record fails the test
+unless its write was refused, the ring was full when it occurred or, for a
+``NULL_SA`` event, the earlier ``NULL_SA`` events not yet written could have
+filled the queue of four. Finally the host memory must have no transaction
+left within 20,000 cycles.
+
+Throughout a test the host memory model fails every address that is not on a
+64-byte boundary and every partial write strobe outside the MSI and the lease
+write, the host egress sideband must carry SA 0 whenever ``sa_valid`` is clear,
+and a decrypted frame whose sequence number its SA has already delivered
+fails. A case file must be whole, and a test that expects frames must match at
+least one.
 
 Running the tests
 -----------------
@@ -201,7 +213,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_throughput_one_sa_64_out``, "As ``top_throughput_64_out`` on one outbound SA", "Outbound rate at least 90 Gb/s, frames in order with gapless numbers"
    ``top_fairness_weights``, "Eight tenants with weights 1, 1, 2, 2, 4, 4, 8 and 8 and one cached AES-256-GCM tunnel SA each, ``DRR_QUANTUM`` of 1,024, no rate limit. Outbound frames offered at 150 Gb/s in total, in proportion to the weights, with no egress backpressure.", "In each of two 65,536-cycle windows, every tenant's bytes on network egress are within its weight x ``DRR_QUANTUM`` + 9,216 bytes of its weighted share of the bytes that left"
    ``top_fairness_weights_paced``, "The same, with network egress drained at 100 Gb/s as a MAC would", As above
-   ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell."
+   ``top_rekey_three_lanes``, "Ten outbound packets of 3,000 to 6,000 bytes and five long inbound packets on two SAs of one tenant, then SA_UPDATE of both with new keys. Six more outbound packets while the commands run, then both SAs under the new keys. Memory latency of 20 to 80 cycles, so the commands meet the packets in the lanes and the queue. The inbound packets follow the outbound ones, so the network port does not finish them early.", "Packets admitted before the doorbell carry the old key, packets admitted after the completion the new key, and those in between either. Numbers and windows carry on. A STATS_READ after each completion counts every packet admitted before its doorbell. Each command meets jobs of the outbound SA in at least three lanes and of the inbound SA in at least one, because five inbound packets beside ten outbound ones cannot hold three of the six lanes."
    ``top_delete_inflight``, "The same load, then SA_DELETE of both SAs while another outbound SA of the tenant keeps sending. Packets of the deleted SAs after the completions.", "Packets admitted before the doorbell are sent, later ones are ``SA_INVALID`` (outbound) and ``UNKNOWN_SPI`` (inbound), the other SA is untouched, and the STATS_READ check holds"
    ``top_esn_wrap``, "Two inbound ESN SAs (windows of 64 and 1,024) climb to 2^32 - 1 with two holes, cross into the next high half, then fill the holes, repeat numbers on both sides, and send a packet behind the window and one sealed with a high half that cannot be inferred", "Late numbers below the wrap are delivered, repeats are ``REPLAY``, wrongly inferred high halves are ``ICV``, per the specification's ESN inference"
    ``top_isolation_thrash``, "Four tenants with one cached SA each way at 15 Gb/s per tenant and port, first alone, then beside a fifth tenant that offers 60 Gb/s on 120 outbound SAs with a cap of four ways", "Every other tenant keeps at least 98 % of its carried rate and its 99th-percentile first-beat latency rises by at most 256 cycles, each direction on its own. The thrasher needs one context fill per packet."
@@ -633,8 +645,6 @@ reading.
 
 * Frames carry no Ethernet padding, because bypass frames are sent unchanged
   while bytes past the IP length are not sent on.
-* A drop summary may or may not count ``UNKNOWN_SPI`` drops, so either total
-  is accepted.
 * Outputs are checked as quiet from the second cycle of a reset, because a
   synchronous reset reaches registered outputs at its first edge.
 * SA_ADD on an index whose record has an old epoch succeeds, because such a

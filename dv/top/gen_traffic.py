@@ -768,10 +768,12 @@ def rekey_three_lanes(scenario):
     scenario.sas += [outbound_new, inbound_new]
 
     # Fill the lanes and the queue with long packets of both SAs
+    # The inbound packets come last, because the commands wait for them and the network port
+    # would otherwise finish them while the host port still offers the outbound ones.
     for index in range(10):
         scenario.outbound(outbound, length=rng.randrange(3000, 6000), v6=False, update=outbound_new)
-        if index % 2:
-            scenario.inbound(inbound, length=rng.randrange(2000, 4000))
+    for index in range(5):
+        scenario.inbound(inbound, length=rng.randrange(2000, 4000))
     last_old = len(scenario.frames) - 1
     scenario.commands.append(("SA_UPDATE", 0, 1, outbound.index, last_old))
     scenario.commands.append(("SA_UPDATE", 0, 1, inbound.index, last_old))
@@ -794,11 +796,11 @@ def delete_inflight(scenario):
     inbound = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
     survivor = scenario.add_sa(3, 1, DIR_OUT, GCM128, TUNNEL4, 0, 0)
 
-    # Fill the lanes and the queue with long packets of the SAs to delete
+    # Fill the lanes and the queue with long packets of the SAs to delete, inbound last as above
     for index in range(10):
         scenario.outbound(outbound, length=rng.randrange(3000, 6000))
-        if index % 2:
-            scenario.inbound(inbound, length=rng.randrange(2000, 4000))
+    for index in range(5):
+        scenario.inbound(inbound, length=rng.randrange(2000, 4000))
     last_old = len(scenario.frames) - 1
     scenario.commands.append(("SA_DELETE", 0, 1, outbound.index, last_old))
     scenario.commands.append(("SA_DELETE", 0, 1, inbound.index, last_old))

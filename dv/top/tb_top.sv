@@ -392,11 +392,18 @@ module tb_top;
     commands_running--;
   endtask
 
-  // Count the SA's packets inside the engine when its command is issued
+  // Count the SA's packets inside the engine and its lanes when its command is issued
+  // The outbound SA must hold three lanes. The inbound SA sends five packets beside the ten
+  // outbound ones on six lanes, so its command need only meet one of its jobs in a lane.
+  localparam int COMMAND_LANES = 3;
+
   function automatic void count_inside(command_c command);
     sa_c sa;
     int held;
+    int lanes;
+    int needed;
     sa = model.sas[command.sa];
+    needed = sa.dir == DIR_OUT ? COMMAND_LANES : 1;
     held = 0;
     foreach (scenario.frames[i]) begin
       frame_c frame = scenario.frames[i];
@@ -405,11 +412,16 @@ module tb_top;
           frame.port == PORT_NET_IN && frame.spi == sa.spi && frame.tenant == sa.tenant)
         held++;
     end
-    $display("[%0d] %s: %0d packets of SA %0d inside the engine", tb_top_pkg::cycle, command.kind,
-             held, command.sa);
+    lanes = lanes_holding.exists(lane_sa_name(sa.dir, sa.spi)) ?
+        lanes_holding[lane_sa_name(sa.dir, sa.spi)] : 0;
+    $display("[%0d] %s: %0d packets of SA %0d inside the engine, jobs of it in %0d lanes",
+             tb_top_pkg::cycle, command.kind, held, command.sa, lanes);
     if (test_name == "inbound_commands_lanes" && held < 3)
       fail($sformatf("%s on SA %0d issued with %0d of its packets inside, expected at least 3",
                      command.kind, command.sa, held));
+    if (test_name inside {"rekey_three_lanes", "delete_inflight"} && lanes < needed)
+      fail($sformatf("%s on SA %0d issued with jobs of the SA in %0d lanes, expected at least %0d",
+                     command.kind, command.sa, lanes, needed));
   endfunction
 
   // Flush once the tenant's first packets have left, then lift its rate limit
@@ -475,6 +487,20 @@ module tb_top;
       if (!status[0]) cycles(64);
     end while (!status[0] && tb_top_pkg::cycle - start < limit);
     if (!status[0]) fail("STATUS.IDLE stays clear after the last frame");
+  endtask
+
+  // Every memory transaction finishes once the engine is idle
+  localparam int MEMORY_QUIET_CYCLES = 20000;
+
+  task automatic check_memory_quiet();
+    longint start;
+    start = tb_top_pkg::cycle;
+    while (memory.busy() && tb_top_pkg::cycle - start < MEMORY_QUIET_CYCLES) cycles(16);
+    if (memory.busy())
+      fail($sformatf("host memory still holds %s %0d cycles after the checks", memory.outstanding(),
+                     MEMORY_QUIET_CYCLES));
+    else
+      $display("[%0d] host memory quiet", tb_top_pkg::cycle);
   endtask
 
   task automatic push(frame_c frame);
@@ -696,6 +722,8 @@ module tb_top;
       if (seen.kind == EVT_DROP_SUMMARY) begin
         if (!summary.exists(seen.tenant)) summary[seen.tenant] = 0;
         summary[seen.tenant] += seen.count;
+        if (seen.reason == DROP_UNKNOWN_SPI)
+          fail($sformatf("drop summary names UNKNOWN_SPI, which raises no event: %s", seen.text()));
       end else begin
         fail($sformatf("unexpected event: %s", seen.text()));
       end
@@ -703,9 +731,10 @@ module tb_top;
     foreach (model.tenants[tenant]) begin
       longint unsigned total;
       total = summary.exists(tenant) ? summary[tenant] : 0;
-      if (total != model.tenant_drops(tenant, 0) && total != model.tenant_drops(tenant, 1))
-        fail($sformatf("tenant %0d: drop summaries count %0d, expected %0d", tenant, total,
-                       model.tenant_drops(tenant, 0)));
+      if (total != model.tenant_drops(tenant, 0))
+        fail($sformatf("tenant %0d: drop summaries count %0d, expected %0d without %0d UNKNOWN_SPI drops",
+                       tenant, total, model.tenant_drops(tenant, 0),
+                       model.tenant_drops(tenant, 1) - model.tenant_drops(tenant, 0)));
     end
     if (model.events.size() > 0 || summary.size() > 0) begin
       if (memory.msi_count == 0) fail("events were written but no MSI followed");
@@ -735,6 +764,7 @@ module tb_top;
     event_c seen_by_key[string][$];
     event_c summaries[int][$];
     event_c ring[$];
+    event_c missing[$];
     longint unsigned lost_reported;
     longint unsigned lost_expected;
     logic [31:0] lost_register;
@@ -783,11 +813,13 @@ module tb_top;
           next++;
         end else begin
           lost_expected++;
+          missing.push_back(expected[i]);
         end
       end
       for (int j = next; j < seen.size(); j++)
         fail($sformatf("%s: event out of order or unexpected: %s", key, seen[j].text()));
     end
+    check_losses(missing, refused);
     registers.read_ok(REG_EVENTS_LOST, lost_register);
     $display("events: %0d raised, %0d written, %0d refused, %0d lost, %0d reported lost, EVENTS_LOST %0d",
              model.events.size(), written, refused, lost_expected, lost_reported, lost_register);
@@ -817,6 +849,8 @@ module tb_top;
           $display("drop summary tenant %0d: %s, count %0d", tenant, drop_name(item.reason),
                    item.count);
           total += item.count;
+          if (item.reason == DROP_UNKNOWN_SPI)
+            fail($sformatf("tenant %0d: drop summary names UNKNOWN_SPI, which raises no event", tenant));
           if (!classified_only(tenant)) continue;
           if (position >= model.drop_log[tenant].size() ||
               item.reason != model.drop_log[tenant][position])
@@ -828,14 +862,56 @@ module tb_top;
           position += item.count;
         end
       end
-      if (total != model.tenant_drops(tenant, 0) && total != model.tenant_drops(tenant, 1))
-        fail($sformatf("tenant %0d: drop summaries count %0d, expected %0d", tenant, total,
-                       model.tenant_drops(tenant, 0)));
+      if (total != model.tenant_drops(tenant, 0))
+        fail($sformatf("tenant %0d: drop summaries count %0d, expected %0d without %0d UNKNOWN_SPI drops",
+                       tenant, total, model.tenant_drops(tenant, 0),
+                       model.tenant_drops(tenant, 1) - model.tenant_drops(tenant, 0)));
     end
     $display("MSI writes %0d, coalescing count %0d timer %0d", memory.msi_count, coal_count,
              coal_timer);
     memory.check_coalescing(coal_count, coal_timer, MSI_SLACK);
   endtask
+
+  // An event may leave no record only if the ring was full when it occurred or, for NULL_SA,
+  // if its queue of four could have been full. The engine's event time is bounded by the frame's
+  // first beat and by the model's time plus the commit latency.
+  localparam int EVENT_EARLY = 64;
+  localparam int EVENT_LATE = 20000;
+  localparam int NULL_SA_QUEUE = 4;
+
+  function automatic void check_losses(event_c missing[$], int refused);
+    int on_full_ring;
+    int on_full_queue;
+    on_full_ring = 0;
+    on_full_queue = 0;
+    foreach (missing[i]) begin
+      event_c item = missing[i];
+      if (memory.ring_full_within(item.first_at - EVENT_EARLY, item.raised_at + EVENT_LATE))
+        on_full_ring++;
+      else if (item.kind == EVT_NULL_SA && null_queue_full(item, missing))
+        on_full_queue++;
+      else
+        fail($sformatf("event lost with room in the ring: %s, raised at cycle %0d", item.text(),
+                       item.raised_at));
+    end
+    $display("events lost: %0d refused, %0d on a full ring, %0d possibly on a full NULL_SA queue, %0d rings full",
+             refused, on_full_ring, on_full_queue,
+             memory.evt_full_from.size() + (memory.evt_full_since >= 0));
+  endfunction
+
+  // Bound the NULL_SA queue when the event occurred
+  // Every NULL_SA frame enters at host ingress and its event is raised in frame order, so the
+  // queue can hold only events of earlier frames that were neither written nor lost by then.
+  function automatic bit null_queue_full(event_c item, event_c missing[$]);
+    int waiting;
+    waiting = 0;
+    foreach (model.events[i])
+      if (model.events[i].kind == EVT_NULL_SA && model.events[i].first_at < item.first_at) waiting++;
+    waiting -= memory.null_issued_before(item.first_at);
+    foreach (missing[i])
+      if (missing[i].kind == EVT_NULL_SA && missing[i].first_at < item.first_at) waiting--;
+    return waiting >= NULL_SA_QUEUE;
+  endfunction
 
   // Drops at classification keep arrival order, later ones only per SA
   function automatic bit classified_only(int tenant);
@@ -1149,7 +1225,7 @@ module tb_top;
         wait_drained(400000);
         if (phase >= 0) report_isolation_phase(phase);
         phase++;
-        phase_fills[phase] = memory.context_fills;
+        phase_fills[phase] = thrasher_fills();
         phase_writebacks[phase] = writebacks;
         host_dma.bytes_per_cycle = rate * port_load(i, PORT_HOST_IN);
         mac_rx.bytes_per_cycle = rate * port_load(i, PORT_NET_IN);
@@ -1162,9 +1238,19 @@ module tb_top;
     end
     wait_drained(400000);
     report_isolation_phase(phase);
-    phase_fills[phase + 1] = memory.context_fills;
+    phase_fills[phase + 1] = thrasher_fills();
     phase_writebacks[phase + 1] = writebacks;
   endtask
+
+  // Context fill reads of the thrashing tenants' records
+  function automatic int thrasher_fills();
+    int fills;
+    fills = 0;
+    foreach (model.sas[index])
+      if (model.loose_tenant.exists(model.sas[index].tenant) && memory.fill_reads.exists(index))
+        fills += memory.fill_reads[index];
+    return fills;
+  endfunction
 
   // Wire bytes of a phase on one port over those of its well-behaved tenants
   function automatic real port_load(int start, int port);
@@ -1290,7 +1376,7 @@ module tb_top;
       frames = 0;
       foreach (board.loose_frames[tenant]) frames += board.loose_frames[tenant];
       foreach (board.loose_frames_in[tenant]) frames += board.loose_frames_in[tenant];
-      $display("isolation: thrashing tenants carried %0d frames with %0d context fills and %0d write-backs in their phase",
+      $display("isolation: thrashing tenants carried %0d frames with %0d fills of their own records and %0d write-backs in their phase",
                frames, fills, stored);
       if (fills < frames)
         fail($sformatf("%0d thrashing frames left with only %0d fills, so some hit the cache",
@@ -2911,7 +2997,9 @@ module tb_top;
     end
 
     wait_drained(test_name == "lengths" || test_name == "mixed" ? 2_000_000 : 500_000);
-    $display("[%0d] traffic done: %0d frames matched", tb_top_pkg::cycle, board.matched);
+    $display("[%0d] traffic done: %0d frames matched of %0d expected", tb_top_pkg::cycle,
+             board.matched, board.expected_total);
+    if (board.expected_total > 0 && board.matched == 0) fail("no expected frame left the engine");
     model.summary();
     if (test_name == "latency_1500") report_latency();
     if (throughput_test) report_throughput();
@@ -2945,6 +3033,7 @@ module tb_top;
       if (loose_accepted[DIR_IN] >= model.loose_count[DIR_IN])
         fail("no frame of the crowded tenant was counted under BUF_FULL");
     end
+    check_memory_quiet();
     finish();
   end
 endmodule

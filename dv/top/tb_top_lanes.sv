@@ -34,12 +34,13 @@ module tb_top_lanes
   end
 
   function automatic string sa_name(dir_e dir, spi_t spi);
-    return $sformatf("%s spi 0x%08h", dir == DIR_IN ? "inbound" : "outbound", spi);
+    return tb_top_pkg::lane_sa_name(int'(dir), longint'(spi));
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held.delete();
+      tb_top_pkg::lanes_holding.delete();
     end else begin
       bit [LANES-1:0] lanes_of[string];
 
@@ -51,9 +52,11 @@ module tb_top_lanes
         lanes_of[name][held[tag].lane] = 1'b1;
         job_cycles[name] = (job_cycles.exists(name) ? job_cycles[name] : 0) + 1;
       end
+      tb_top_pkg::lanes_holding.delete();
       foreach (lanes_of[name]) begin
         int count;
         count = $countones(lanes_of[name]);
+        tb_top_pkg::lanes_holding[name] = count;
         busy_cycles[name] = (busy_cycles.exists(name) ? busy_cycles[name] : 0) + 1;
         lane_cycles[name] = (lane_cycles.exists(name) ? lane_cycles[name] : 0) + count;
         if (!most_lanes.exists(name) || count > most_lanes[name]) most_lanes[name] = count;

@@ -24,6 +24,13 @@ package tb_top_pkg;
   int lease_near_end;
   longint lease_closest = -1;
 
+  // Lanes holding a job of each SA in the current cycle, by lane_sa_name
+  int lanes_holding[string];
+
+  function automatic string lane_sa_name(int dir, longint unsigned spi);
+    return $sformatf("%s spi 0x%08h", dir == DIR_IN ? "inbound" : "outbound", spi[31:0]);
+  endfunction
+
   function automatic void fail(string message);
     error_count++;
     $display("ERROR [%0d] %s", cycle, message);
@@ -263,6 +270,8 @@ package tb_top_pkg;
     byte unsigned dst[16];
     longint slot = -1;
     bit failed;
+    longint raised_at = -1;
+    longint first_at = -1;
 
     function string text();
       return $sformatf("type %0d tenant %0d sa %0d proto %0d reason %0d ports %0d/%0d count %0d",
@@ -372,18 +381,27 @@ package tb_top_pkg;
       string tag;
       string text;
       int count;
+      int wanted;
+      bit ended;
       fd = $fopen(path, "r");
       if (fd == 0) begin
         fail($sformatf("cannot open %s", path));
         return 0;
       end
+      ended = 0;
       forever begin
         count = $fscanf(fd, "%s", tag);
-        if (count != 1 || tag == "END") break;
+        if (count != 1) break;
+        if (tag == "END") begin
+          ended = 1;
+          break;
+        end
+        wanted = 0;
         if (tag == "TENANT") begin
           tenant_c tenant = new();
-          void'($fscanf(fd, "%d %d %d %d %d %d", tenant.phase, tenant.number, tenant.weight,
-                        tenant.default_action, tenant.sa_base, tenant.sa_count));
+          count = $fscanf(fd, "%d %d %d %d %d %d", tenant.phase, tenant.number, tenant.weight,
+                          tenant.default_action, tenant.sa_base, tenant.sa_count);
+          wanted = 6;
           tenants.push_back(tenant);
         end else if (tag == "LIMITS") begin
           int phase;
@@ -394,8 +412,9 @@ package tb_top_pkg;
           int buf_quota;
           int loose;
           int buf_min_split;
-          void'($fscanf(fd, "%d %d %d %d %d %d %d %d", phase, number, mshr_cap, occupancy_cap,
-                        buf_min, buf_quota, loose, buf_min_split));
+          count = $fscanf(fd, "%d %d %d %d %d %d %d %d", phase, number, mshr_cap, occupancy_cap,
+                          buf_min, buf_quota, loose, buf_min_split);
+          wanted = 8;
           foreach (tenants[i]) begin
             if (tenants[i].phase == phase && tenants[i].number == number) begin
               tenants[i].mshr_cap = mshr_cap;
@@ -411,7 +430,8 @@ package tb_top_pkg;
           int number;
           int rate;
           int burst;
-          void'($fscanf(fd, "%d %d %d %d", phase, number, rate, burst));
+          count = $fscanf(fd, "%d %d %d %d", phase, number, rate, burst);
+          wanted = 4;
           foreach (tenants[i]) begin
             if (tenants[i].phase == phase && tenants[i].number == number) begin
               tenants[i].rate_enable = 1;
@@ -421,8 +441,10 @@ package tb_top_pkg;
           end
         end else if (tag == "FLUSHED") begin
           int number;
-          void'($fscanf(fd, "%d", number));
-          frames[number].flushed = 1;
+          count = $fscanf(fd, "%d", number);
+          wanted = 1;
+          if (count == 1 && number >= 0 && number < frames.size()) frames[number].flushed = 1;
+          else count = -1;
         end else if (tag == "SA") begin
           sa_c sa = new();
           string key;
@@ -430,7 +452,8 @@ package tb_top_pkg;
           string source;
           string destination;
           byte_q_t bytes;
-          void'($fscanf(
+          wanted = 24;
+          count = $fscanf(
               fd,
               "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %s %s",
               sa.phase,
@@ -457,7 +480,7 @@ package tb_top_pkg;
               salt,
               source,
               destination
-          ));
+          );
           hex_to_bytes(key, sa.key);
           hex_to_bytes(salt, sa.salt_bytes);
           hex_to_bytes(source, bytes);
@@ -469,12 +492,14 @@ package tb_top_pkg;
         end else if (tag == "SEQ") begin
           int index;
           longint unsigned start;
-          void'($fscanf(fd, "%d %h", index, start));
+          count = $fscanf(fd, "%d %h", index, start);
+          wanted = 2;
           seq_starts[index] = start;
         end else if (tag == "CMD") begin
           command_c command = new();
-          void'($fscanf(fd, "%s %d %d %d %d", command.kind, command.phase, command.tenant,
-                        command.sa, command.after_frame));
+          count = $fscanf(fd, "%s %d %d %d %d", command.kind, command.phase, command.tenant,
+                          command.sa, command.after_frame);
+          wanted = 5;
           commands.push_back(command);
         end else if (tag == "FRAME") begin
           frame_c frame = new();
@@ -483,7 +508,8 @@ package tb_top_pkg;
           string data;
           int length;
           byte_q_t bytes;
-          void'($fscanf(
+          wanted = 31;
+          count = $fscanf(
               fd,
               "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %s",
               frame.number,
@@ -517,32 +543,54 @@ package tb_top_pkg;
               source,
               destination,
               data
-          ));
+          );
           hex_to_bytes(source, bytes);
           foreach (frame.src[i]) frame.src[i] = bytes[i];
           hex_to_bytes(destination, bytes);
           foreach (frame.dst[i]) frame.dst[i] = bytes[i];
           hex_to_bytes(data, frame.data);
           if (frame.data.size() != length) fail($sformatf("frame %0d: bad length", frame.number));
+          if (frame.number != frames.size())
+            fail($sformatf("frame %0d in the place of frame %0d", frame.number, frames.size()));
           frames.push_back(frame);
         end else if (tag == "EXPECT") begin
           int number;
-          void'($fscanf(fd, "%d %s", number, text));
-          hex_to_bytes(text, frames[number].expected);
+          count = $fscanf(fd, "%d %s", number, text);
+          wanted = 2;
+          if (count == 2 && number >= 0 && number < frames.size())
+            hex_to_bytes(text, frames[number].expected);
+          else count = -1;
         end else if (tag == "MEMERR") begin
           int number;
-          void'($fscanf(fd, "%d", number));
-          void'($fscanf(fd, "%d %d", frames[number].mem_group, frames[number].mem_drop));
+          int group;
+          int drop;
+          count = $fscanf(fd, "%d %d %d", number, group, drop);
+          wanted = 3;
+          if (count == 3 && number >= 0 && number < frames.size()) begin
+            frames[number].mem_group = group;
+            frames[number].mem_drop = drop;
+          end else begin
+            count = -1;
+          end
         end else if (tag == "ALTEXPECT") begin
           int number;
-          void'($fscanf(fd, "%d %s", number, text));
-          hex_to_bytes(text, frames[number].expected_alt);
+          count = $fscanf(fd, "%d %s", number, text);
+          wanted = 2;
+          if (count == 2 && number >= 0 && number < frames.size())
+            hex_to_bytes(text, frames[number].expected_alt);
+          else count = -1;
         end else begin
           fail($sformatf("unknown record %s in %s", tag, path));
           break;
         end
+        if (count != wanted) begin
+          fail($sformatf("malformed %s record in %s: %0d of %0d fields read", tag, path, count, wanted));
+          break;
+        end
       end
       $fclose(fd);
+      if (!ended) fail($sformatf("%s ends without END", path));
+      if (frames.size() == 0) fail($sformatf("%s holds no frame", path));
       return error_count == 0;
     endfunction
   endclass
@@ -570,10 +618,50 @@ package tb_top_pkg;
     int loose_frames_in[int];
     longint unsigned loose_bytes_in[int];
     longint unsigned loose_sa_bytes[longint unsigned];
+    int expected_total;
+
+    // Sequence numbers of the decrypted frames the model expects, by SA and content
+    longint unsigned decrypted_seqs[string][$];
+
+    function string content_key(int sa, const ref byte_q_t data);
+      longint unsigned hash;
+      hash = 64'hcbf2_9ce4_8422_2325;
+      foreach (data[i]) hash = (hash ^ data[i]) * 64'h0000_0100_0000_01b3;
+      return $sformatf("%0d:%0d:%h", sa, data.size(), hash);
+    endfunction
 
     function void expect_frame(expect_c entry);
       queues[entry.key].push_back(entry);
       pending++;
+      expected_total++;
+      if (entry.port == PORT_HOST_OUT && entry.status == HOST_STATUS_DECRYPTED) begin
+        longint unsigned seqs[$];
+        string content;
+        content = content_key(entry.sa, entry.data);
+
+        // Append through a copy, as for the loose queues
+        if (decrypted_seqs.exists(content)) seqs = decrypted_seqs[content];
+        seqs.push_back(entry.seq);
+        decrypted_seqs[content] = seqs;
+      end
+    endfunction
+
+    // Find the number of a decrypted frame from its content and fail if it was delivered before
+    function void check_replay(const ref byte_q_t data, input int sa);
+      longint unsigned seqs[$];
+      string content;
+      content = content_key(sa, data);
+      if (!decrypted_seqs.exists(content)) return;
+      seqs = decrypted_seqs[content];
+      foreach (seqs[i]) begin
+        string replay_key;
+        replay_key = $sformatf("%0d:%0d", sa, seqs[i]);
+        if (!delivered_seq.exists(replay_key)) begin
+          delivered_seq[replay_key] = 1;
+          return;
+        end
+      end
+      fail($sformatf("SA %0d delivered sequence %0d twice", sa, seqs[0]));
     endfunction
 
     // A reset loses every frame inside the engine
@@ -585,6 +673,8 @@ package tb_top_pkg;
       pending = 0;
       last_out_seq.delete();
       out_sa_by_spi.delete();
+      decrypted_seqs.delete();
+      delivered_seq.delete();
     endfunction
 
     function void observe(int port, const ref byte_q_t data, input int tenant, input int sa,
@@ -627,6 +717,8 @@ package tb_top_pkg;
         if (lease_check) check_lease(out_sa_by_spi[spi], seq);
       end
 
+      if (port == PORT_HOST_OUT && status == HOST_STATUS_DECRYPTED) check_replay(data, sa);
+
       if (!queues.exists(key) || queues[key].size() == 0) begin
         fail($sformatf("%s frame of %0d bytes on key %s that no packet should produce (tenant %0d status %0d)",
                        port == PORT_NET_OUT ? "net_out" : "host_out", data.size(), key, tenant,
@@ -662,18 +754,12 @@ package tb_top_pkg;
                                   head.protected_by.outer_v6, head.protected_by.natt, head.tags,
                                   head.remainder);
       if (port == PORT_HOST_OUT) begin
-        string replay_key;
+        // The sa field is zero whenever sa_valid is clear
         if (tenant != head.tenant || status != head.status || sa_valid != head.sa_valid ||
-            (head.sa_valid && sa != head.sa))
+            sa != (head.sa_valid ? head.sa : 0))
           fail($sformatf("%s: frame %0d sideband tenant %0d sa %0d/%0d status %0d, expected %0d %0d/%0d %0d",
-                         key, head.number, tenant, sa, sa_valid, status, head.tenant, head.sa,
-                         head.sa_valid, head.status));
-        if (status == HOST_STATUS_DECRYPTED) begin
-          replay_key = $sformatf("%0d:%0d", sa, head.seq);
-          if (delivered_seq.exists(replay_key))
-            fail($sformatf("SA %0d delivered sequence %0d twice", sa, head.seq));
-          delivered_seq[replay_key] = 1;
-        end
+                         key, head.number, tenant, sa, sa_valid, status, head.tenant,
+                         head.sa_valid ? head.sa : 0, head.sa_valid, head.status));
       end else if (tenant != head.tenant) begin
         fail($sformatf("%s: frame %0d net_out tenant %0d, expected %0d", key, head.number, tenant,
                        head.tenant));
@@ -1035,6 +1121,8 @@ package tb_top_pkg;
       item.tenant = tenant;
       item.sa = sa;
       item.reason = reason;
+      item.raised_at = cycle;
+      item.first_at = frame != null ? frame.first_accept : cycle;
       if (frame != null) begin
         item.proto = frame.proto;
         item.src_port = frame.proto inside {6, 17, 132} && !frame.fragment ? frame.sport : 0;
@@ -1815,6 +1903,14 @@ package tb_top_pkg;
     longint evt_rewrite_at[longint];
     longint evt_accepts[$];
     event_c evt_lost[$];
+
+    // Ring occupancy as issued, and the spans in which it was full
+    // A slot counts against the room from its first write until the driver consumes it.
+    longint evt_issued_upto;
+    longint evt_full_since = -1;
+    longint evt_full_from[$];
+    longint evt_full_to[$];
+    longint evt_null_issued[$];
     longint covered_at[$];
     longint covered_written[$];
     int reads_seen;
@@ -1827,9 +1923,11 @@ package tb_top_pkg;
     error_rule_t error_rules[$];
     error_seen_t errors[$];
     int record_reads[int];
+    int fill_reads[int];
     int record_writes[int];
     bit trace;
     bit unaligned_seen;
+    int strobe_errors;
 
     function new(virtual tb_top_axi_if bus);
       this.bus = bus;
@@ -1875,11 +1973,17 @@ package tb_top_pkg;
       evt_failed_issued.delete();
       evt_rewrite_at.delete();
       lease_open.delete();
+      if (evt_full_since >= 0) begin
+        evt_full_from.push_back(evt_full_since);
+        evt_full_to.push_back(cycle);
+      end
+      evt_full_since = -1;
+      evt_issued_upto = 0;
     endfunction
 
     function void check_burst(string kind, longint unsigned addr, int len, int size, int burst);
       if (size != 6) fail($sformatf("AXI %s size %0d, expected 6", kind, size));
-      if (lease_check && addr % 64 != 0 && !unaligned_seen) begin
+      if (addr % 64 != 0 && !unaligned_seen) begin
         unaligned_seen = 1;
         fail($sformatf("AXI %s at %h is not aligned to its 64-byte beat (reported once)", kind, addr));
       end
@@ -1991,6 +2095,7 @@ package tb_top_pkg;
         if (record_of(request.addr) >= 0) begin
           int index = record_of(request.addr);
           record_reads[index] = record_reads.exists(index) ? record_reads[index] + 1 : 1;
+          if (!request.id[5]) fill_reads[index] = fill_reads.exists(index) ? fill_reads[index] + 1 : 1;
           if (trace)
             $display("[%0d] record read SA %0d offset %0d, %0d beats", cycle, index,
                      request.addr % CTX_RECORD_BYTES, request.len + 1);
@@ -2101,6 +2206,8 @@ package tb_top_pkg;
                      index, request.addr % CTX_RECORD_BYTES, request.len + 1, wstrb_q[0]);
         end
 
+        if (partial) check_strobes(request, wstrb_q[0]);
+
         // Store nothing that an error response answers
         for (int beat_index = 0; beat_index <= request.len; beat_index++) begin
           if (wlast_q[beat_index] != (beat_index == request.len))
@@ -2134,6 +2241,18 @@ package tb_top_pkg;
           lease_open[request.lease_sa] = lease_open.exists(request.lease_sa) ?
               lease_open[request.lease_sa] + 1 : 1;
       end
+    endfunction
+
+    // Only the MSI write and the lease write may leave bytes out
+    function void check_strobes(burst_t request, logic [63:0] first);
+      bit msi;
+      msi = msi_addr != 0 && request.len == 0 && request.addr == beat_base(msi_addr) &&
+          first == 64'hf << (msi_addr % 64);
+      if (msi || request.lease_sa >= 0) return;
+      strobe_errors++;
+      if (strobe_errors <= 4)
+        fail($sformatf("AXI write at %h, %0d beats, first strobes %h: partial strobes outside the MSI and lease writes",
+                       request.addr, request.len + 1, first));
     endfunction
 
     // Slot of an event ring address, counted from the first slot not yet covered
@@ -2170,6 +2289,10 @@ package tb_top_pkg;
                          slot, item.text()));
         if (evt_failures.exists(slot) && !evt_rewrite_at.exists(slot))
           evt_rewrite_at[slot] = request.accepted_at;
+        if (item.kind == EVT_NULL_SA) evt_null_issued.push_back(request.accepted_at);
+        if (slot + 1 > evt_issued_upto) evt_issued_upto = slot + 1;
+        if (evt_full_since < 0 && evt_issued_upto - evt_consumed >= evt_bytes / 64)
+          evt_full_since = request.accepted_at;
         evt_writes[slot] = evt_writes.exists(slot) ? evt_writes[slot] + 1 : 1;
         evt_in_flight[slot] = 1;
 
@@ -2182,6 +2305,30 @@ package tb_top_pkg;
           $display("[%0d] event slot %0d written (%s), answer %0d", cycle, slot, item.text(),
                    request.resp);
       end
+    endfunction
+
+    // Close the span of a full ring once the driver has made room
+    function void note_consumed();
+      if (evt_full_since < 0 || evt_issued_upto - evt_consumed >= evt_bytes / 64) return;
+      evt_full_from.push_back(evt_full_since);
+      evt_full_to.push_back(cycle);
+      evt_full_since = -1;
+    endfunction
+
+    // The ring was full at some time in [from, to]
+    function bit ring_full_within(longint from, longint to);
+      if (evt_full_since >= 0 && evt_full_since <= to) return 1;
+      foreach (evt_full_from[i])
+        if (evt_full_from[i] <= to && evt_full_to[i] >= from) return 1;
+      return 0;
+    endfunction
+
+    // NULL_SA records whose write was issued before a cycle
+    function int null_issued_before(longint at);
+      int count;
+      count = 0;
+      foreach (evt_null_issued[i]) if (evt_null_issued[i] < at) count++;
+      return count;
     endfunction
 
     // Take the response of an event record write and advance the covered slots
@@ -2313,7 +2460,18 @@ package tb_top_pkg;
     function bit busy();
       foreach (reads[id]) if (reads[id].size() > 0) return 1;
       foreach (responses[id]) if (responses[id].size() > 0) return 1;
-      return writes.size() > 0 || reading || responding;
+      return writes.size() > 0 || wdata_q.size() > 0 || reading || responding;
+    endfunction
+
+    function string outstanding();
+      int read_count;
+      int response_count;
+      read_count = 0;
+      response_count = 0;
+      foreach (reads[id]) read_count += reads[id].size();
+      foreach (responses[id]) response_count += responses[id].size();
+      return $sformatf("%0d reads, %0d writes without all their data, %0d write responses not taken, %0d W beats waiting",
+                       read_count, writes.size(), response_count, wdata_q.size());
     endfunction
   endclass
 
@@ -2709,6 +2867,7 @@ package tb_top_pkg;
         memory.evt_consumed++;
       end
       lite.write_ok(REG_EVT_CONS, evt_cons);
+      memory.note_consumed();
     endtask
   endclass
 endpackage
