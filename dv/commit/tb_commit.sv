@@ -1155,7 +1155,7 @@ module tb;
     if (replay_slots.size() != 0) begin
       fail("a replay check was taken while the checks were held");
     end
-    by_finish = ids;
+    foreach (ids[n]) by_finish.push_back(ids[n]);
     by_finish.sort() with (packets[item].lane_finished);
     for (int n = 1; n < 3; n++) begin
       if (packets[by_finish[n]].lane_finished <
