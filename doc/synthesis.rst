@@ -126,22 +126,22 @@ Full design
 The latest run of the full design built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
 constraints of ``syn/mcx.sdc``. It ran with six threads on commit
-``a1c743f``, the RTL of release 1.0. The engine meets the clock of 2,353 ps
-in the estimate with 5.3 ps to spare.
+``aa7b604``, whose RTL is that of commit ``3a7b0f5``, release 1.0. The engine
+meets the clock of 2,353 ps in the estimate with 4.7 ps to spare.
 
 .. csv-table::
    :header: Figure, Value
    :widths: 40, 60
 
-   Commit, ``a1c743f``
+   Commit, "``aa7b604`` (RTL of ``3a7b0f5``)"
    Make target, ``make synth SYNTH_THREADS=6``
-   Cells, "4,308,505"
+   Cells, "4,311,197"
    Registers, "688,623"
-   Area (µm²) with macros, "1,141,849"
-   Worst slack of the estimate, 5.3 ps
-   Worst path, "``rst_n`` (port) to ``lane_rst_n`` in ``mcx_gcm_lane``"
+   Area (µm²) with macros, "1,141,937"
+   Worst slack of the estimate, 4.7 ps
+   Worst path, "``u_frame.u_writer.u_finish.u_write_fifo.read_pointer`` to the ``wr.cell_sel`` port in ``mcx_gcm_lane``"
    Paths of the estimate with negative slack, 0
-   Run time, "428 s (1,086 s of CPU time)"
+   Run time, "600 s (1,159 s of CPU time), beside the layout and equivalence steps of ``make pnr``"
    Peak memory, 14.8 GB
 
 The netlist holds 1,149 RAM macros (779 ``fakeregfile_64x64``, 236
@@ -152,14 +152,20 @@ The netlist holds 1,149 RAM macros (779 ``fakeregfile_64x64``, 236
    :header: Slack, Module, Start, End
    :widths: 10, 18, 36, 36
 
+   4.7, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.u_write_fifo.read_pointer``, ``wr.cell_sel`` (port)
    5.3, ``mcx_gcm_lane``, ``rst_n`` (port), ``lane_rst_n``
    8.9, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_icv_ok``, ``lane_done.done[33]`` (port)
    9.1, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.done_pad_ok``, ``lane_done.done[32]`` (port)
-   10.2, ``mcx_top``, ``u_buf.g_writer[1].u_writer.u_requests.read_pointer[2]``, ``u_buf.u_admission.above_min[10]``
-   11.7, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[116]``, ``lane_done.done[41]`` (port)
+   11.8, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[116]``, ``lane_done.done[41]`` (port)
 
-It is the third run of the full design on three commits in a row, each of
-which changed the RTL as below.
+The run of commit ``ace9c8f`` (RTL of ``179ed65``, the key schedule fix
+before the drop summary fix) met with 4.4 ps to spare (599 s, 4,306,707
+cells), on a path from a read row register of the replay window RAM to the
+window pre-check (``u_seq.u_window.u_precheck.check_seq[32]``) in
+``mcx_top``. Neither RTL change touched these paths, so the run-to-run
+spread of the estimate on the smallest slacks is a few picoseconds. The runs
+before them were three runs on three commits in a row, each of which changed
+the RTL as below.
 
 * Commit ``0a49a46`` added a copy of the two verdict flops of the lane's
   finish stage that drives only the ``lane_done`` port. Its run (``make synth
@@ -179,7 +185,7 @@ which changed the RTL as below.
   forwarded sequence number into a 64-bit subtraction built as a chain of
   full adders, and in the run on ``0a49a46`` it had not been among the five
   worst.
-* Commit ``a1c743f``, the run above, tests the lease end on the difference
+* Commit ``a1c743f`` (5.3 ps to spare, 4,308,505 cells) tests the lease end on the difference
   split at bit 4: a
   4-bit subtraction gives the low part and its borrow, and the high part is
   zero when the high parts are equal or differ by one, which equalities and
