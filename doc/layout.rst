@@ -230,11 +230,19 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below come from one run of ``make pnr PNR_JOBS=4 PNR_CORES=2
-EQCHECK_JOBS=2`` on commit ``a1c743f``, the RTL of release 1.0, in a clean
-clone on eight cores, after ``make synth`` of the same commit. Every block of
-``pnr/blocks`` was synthesized and laid out from that commit, with the hold
-uncertainty of 10 ps and the port reference described above. The table is the
+The results below come from one run of the layout step of ``make pnr
+PNR_JOBS=4 PNR_CORES=2`` on commit ``ace9c8f`` in a clean clone on eight
+cores, after ``make synth`` of the same commit. Every block of ``pnr/blocks``
+was synthesized and laid out from that commit, with the hold uncertainty of
+10 ps and the port reference described above. The RTL of release 1.0 (commit
+``3a7b0f5``) differs from it in ``rtl/stats/mcx_stats.sv`` alone, which
+leaves UNKNOWN_SPI drops out of the drop summaries. That module lies in no
+block and is instantiated by none, so every block's design is the same in both
+commits, and ``git diff ace9c8f 3a7b0f5 -- rtl pnr syn tools`` shows that one
+file only. The run was stopped after its layout step, each block's
+``rtl.txt`` was then made to name the release commit (``aa7b604``, the commit
+tested by CI, with the RTL of ``3a7b0f5``), and ``make eqcheck`` and ``make
+gls`` were run on that commit as described below. The table is the
 one that ``scripts/pnr_report.py`` printed at the end of the layout step.
 Slack is in picoseconds, the worst of all paths at the corner, with wires
 extracted from the routed layout. Cells are the standard cells and macros of
@@ -272,7 +280,7 @@ routed.
    ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met
    ``mcx_esp_hdr``, "8,149", "10,226", 230.5, 47.1, 1048.8, 23.6, "0", met
    ``mcx_dispatch_decide``, "8,709", "12,120", 160.2, 47.3, 826.7, 26.1, "0", met
-   ``mcx_key_expand``, "8,745", "11,344", 1142.6, 51.4, 1531.7, 28.3, "0", met
+   ``mcx_key_expand``, "8,661", "11,336", 1097.8, 50.9, 1515.7, 30.7, "0", met
    ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met
    ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met
    ``mcx_esp_finish_bank``, "12,744", "23,779", 1047.1, 20.9, 1421.8, 22.3, "0", met
@@ -326,8 +334,8 @@ their routing as it was. The hold slack that the repair step gave after its
 last round is the same as that of the final report in all four blocks.
 
 Most of the growth from the synthesized to the routed netlist is buffers at
-the ports and for hold. Across the blocks, 984,473 synthesized cells became
-1,381,651 routed cells. The routed netlists hold 66,302 hold buffers and
+the ports and for hold. Across the blocks, 984,389 synthesized cells became
+1,381,643 routed cells. The routed netlists hold 66,302 hold buffers and
 192,291 buffers at the ports (91,006 at inputs and 101,285 at outputs),
 counted by the instance names that the repair steps give them. In a layout
 run of earlier RTL with a hold uncertainty of 50 ps, 871,746 synthesized
@@ -341,10 +349,12 @@ before the registers, so each macro read path is padded for hold. The largest
 blocks without macros (``mcx_xbar``, ``mcx_cmd_exec``, ``mcx_esp_finish``,
 ``mcx_token_bucket``, ``mcx_hpow`` and ``mcx_gf128_mul``) give 62 to 97 ps.
 
-The layout step took 61 minutes of wall time, four blocks at a time on two
-cores each. For its first 28 minutes ``make ci`` ran beside it, and it was
-then stopped for 10 minutes while ``make ci`` finished, so its times are not a
-guide. A run of the commit before the last two RTL changes (``0a49a46``),
+The layout step took 121 minutes of wall time and 28,917 s of block time,
+four blocks at a time on two cores each. Simulations ran beside it throughout
+and a whole ``make ci`` for its last 40 minutes, with a load of up to 75
+runnable processes, so its times are not a guide. Against the run of commit
+``a1c743f``, the block of the key schedule (``mcx_key_expand``, 8,661 cells
+synthesized, 11,336 routed) is the only one whose cells or slacks changed. A run of the commit before the last two RTL changes (``0a49a46``),
 with nothing beside it, took 21 minutes and 5,065 s of block time, from 24 s
 (``mcx_arb_prio``) to 530 s (``mcx_dispatch``), and met every target as well.
 
@@ -372,10 +382,11 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below come from the equivalence step of the same run of ``make
-pnr`` on commit ``a1c743f``, two blocks at a time on three threads each, on
-the routed netlist of each layout in the results table above, against the
-RTL of that commit. Cells are counted in the checked netlist, macros
+The results below come from ``make eqcheck EQCHECK_JOBS=3 EQCHECK_THREADS=2``
+on commit ``aa7b604`` (RTL of ``3a7b0f5``, release 1.0), run in the clone of
+the layout run after its layout step, three blocks at a time on two threads
+each, on the routed netlist of each layout in the results table above, against
+the RTL of the release commit that each ``rtl.txt`` names. Cells are counted in the checked netlist, macros
 included. RTL unknowns counts the places where the RTL leaves a value
 unknown, which are proved with those values free.
 
@@ -383,70 +394,70 @@ unknown, which are proved with those values free.
    :header: Block, Netlist, RTL commit, Cells, RTL unknowns, Result, Time (s)
    :widths: 24, 10, 10, 10, 10, 24, 10
 
-   ``mcx_admission``, routed, a1c743f, "26,706", none, Equal, 29
-   ``mcx_aes_round``, routed, a1c743f, "6,046", none, Equal, 3
-   ``mcx_arb_prio``, routed, a1c743f, 13, none, Equal, 1
-   ``mcx_arb_rr``, routed, a1c743f, 35, none, Equal, 0
-   ``mcx_axi_master``, routed, a1c743f, "11,815", none, Equal, 3
-   ``mcx_buf_bank``, routed, a1c743f, "3,364", none, Equal, 0
-   ``mcx_buf_links``, routed, a1c743f, "5,287", none, Equal, 1
-   ``mcx_buf_wr_arb``, routed, a1c743f, "44,478", none, Equal, 10
-   ``mcx_cache_decide``, routed, a1c743f, "4,239", none, Equal, 2
-   ``mcx_cache_tags``, routed, a1c743f, "36,883", 1, Equal, 29
-   ``mcx_classify``, routed, a1c743f, "17,790", none, Equal, 3
-   ``mcx_cmd_exec``, routed, a1c743f, "59,314", 1, Equal, 12
-   ``mcx_cmd_fetch``, routed, a1c743f, "17,426", none, Equal, 3
-   ``mcx_commit_decide``, routed, a1c743f, 96, none, Equal, 0
-   ``mcx_commit_finish``, routed, a1c743f, "4,843", none, Equal, 2
-   ``mcx_commit_link``, routed, a1c743f, "8,460", none, Equal, 2
-   ``mcx_commit_pool``, routed, a1c743f, "8,201", none, Equal, 3
-   ``mcx_commit_tags``, routed, a1c743f, "26,134", none, Equal, 11
-   ``mcx_commit_unsent``, routed, a1c743f, 330, none, Equal, 0
-   ``mcx_crc32``, routed, a1c743f, 344, none, Equal, 1
-   ``mcx_ctx_array``, routed, a1c743f, "80,361", none, Equal, 13
-   ``mcx_dispatch``, routed, a1c743f, "133,889", 8, Equal, 35
-   ``mcx_dispatch_checks``, routed, a1c743f, "14,861", 1, Equal, 4
-   ``mcx_dispatch_ctx``, routed, a1c743f, "22,358", none, Equal, 2
-   ``mcx_dispatch_decide``, routed, a1c743f, "12,120", 1, Equal, 4
-   ``mcx_dispatch_handoff``, routed, a1c743f, "3,333", 2, Equal, 1
-   ``mcx_dispatch_keys``, routed, a1c743f, "37,460", 2, Equal, 6
-   ``mcx_dispatch_templates``, routed, a1c743f, "16,647", 1, Equal, 3
-   ``mcx_drr_dir``, routed, a1c743f, "5,350", none, Equal, 2
-   ``mcx_egress``, routed, a1c743f, "17,716", none, Equal, 5
-   ``mcx_esp_cells``, routed, a1c743f, "6,945", none, Equal, 2
-   ``mcx_esp_finish``, routed, a1c743f, "34,022", 1, Equal, 5
-   ``mcx_esp_finish_bank``, routed, a1c743f, "23,779", none, Equal, 4
-   ``mcx_esp_hdr``, routed, a1c743f, "10,226", none, Equal, 25
-   ``mcx_esp_icv_place``, routed, a1c743f, "4,650", none, Equal, 1
-   ``mcx_esp_patch``, routed, a1c743f, "33,373", none, Equal, 14
-   ``mcx_esp_reader``, routed, a1c743f, "18,961", 1, Equal, 5
-   ``mcx_event_wr``, routed, a1c743f, "18,761", none, Equal, 5
-   ``mcx_ffs_from``, routed, a1c743f, 857, none, Equal, 1
-   ``mcx_fifo``, routed, a1c743f, 183, none, Equal, 0
-   ``mcx_fifo_ram``, routed, a1c743f, "2,851", 1, Equal, 1
-   ``mcx_gf128_mul``, routed, a1c743f, "33,501", none, Equal, 5
-   ``mcx_ghash_stream``, routed, a1c743f, "13,124", none, Equal, 3
-   ``mcx_hpow``, routed, a1c743f, "43,407", 1, Equal, 10
-   ``mcx_ingress_wr``, routed, a1c743f, "40,749", 1, Equal, 11
-   ``mcx_key_expand``, routed, a1c743f, "11,344", 1, Equal, 2
-   ``mcx_mshr``, routed, a1c743f, "56,001", 1, Equal, 12
-   ``mcx_parser``, routed, a1c743f, "111,906", 1, Equal, 43
-   ``mcx_ram_1r1w``, routed, a1c743f, 623, none, Equal, 0
-   ``mcx_ram_sp``, routed, a1c743f, 101, none, Equal, 1
-   ``mcx_reg_slice``, routed, a1c743f, 83, none, Equal, 1
-   ``mcx_regs``, routed, a1c743f, "5,785", none, Equal, 4
-   ``mcx_sched_lists``, routed, a1c743f, "45,966", 2, Equal, 50
-   ``mcx_seq_out``, routed, a1c743f, "31,742", 1, Equal, 15
-   ``mcx_seq_window``, routed, a1c743f, "42,461", none, Equal, 13
-   ``mcx_spi_lookup``, routed, a1c743f, "22,252", 1, Equal, 10
-   ``mcx_stats_counters``, routed, a1c743f, "44,214", 1, Equal, 26
-   ``mcx_stats_summary``, routed, a1c743f, "18,630", none, Equal, 8
-   ``mcx_token_bucket``, routed, a1c743f, "30,193", none, Equal, 20
-   ``mcx_xbar``, routed, a1c743f, "49,062", none, Equal, 9
+   ``mcx_admission``, routed, aa7b604, "26,706", none, Equal, 49
+   ``mcx_aes_round``, routed, aa7b604, "6,046", none, Equal, 4
+   ``mcx_arb_prio``, routed, aa7b604, 13, none, Equal, 1
+   ``mcx_arb_rr``, routed, aa7b604, 35, none, Equal, 1
+   ``mcx_axi_master``, routed, aa7b604, "11,815", none, Equal, 4
+   ``mcx_buf_bank``, routed, aa7b604, "3,364", none, Equal, 1
+   ``mcx_buf_links``, routed, aa7b604, "5,287", none, Equal, 2
+   ``mcx_buf_wr_arb``, routed, aa7b604, "44,478", none, Equal, 16
+   ``mcx_cache_decide``, routed, aa7b604, "4,239", none, Equal, 3
+   ``mcx_cache_tags``, routed, aa7b604, "36,883", 1, Equal, 57
+   ``mcx_classify``, routed, aa7b604, "17,790", none, Equal, 5
+   ``mcx_cmd_exec``, routed, aa7b604, "59,314", 1, Equal, 18
+   ``mcx_cmd_fetch``, routed, aa7b604, "17,426", none, Equal, 4
+   ``mcx_commit_decide``, routed, aa7b604, 96, none, Equal, 1
+   ``mcx_commit_finish``, routed, aa7b604, "4,843", none, Equal, 2
+   ``mcx_commit_link``, routed, aa7b604, "8,460", none, Equal, 3
+   ``mcx_commit_pool``, routed, aa7b604, "8,201", none, Equal, 3
+   ``mcx_commit_tags``, routed, aa7b604, "26,134", none, Equal, 17
+   ``mcx_commit_unsent``, routed, aa7b604, 330, none, Equal, 1
+   ``mcx_crc32``, routed, aa7b604, 344, none, Equal, 1
+   ``mcx_ctx_array``, routed, aa7b604, "80,361", none, Equal, 18
+   ``mcx_dispatch``, routed, aa7b604, "133,889", 8, Equal, 49
+   ``mcx_dispatch_checks``, routed, aa7b604, "14,861", 1, Equal, 4
+   ``mcx_dispatch_ctx``, routed, aa7b604, "22,358", none, Equal, 4
+   ``mcx_dispatch_decide``, routed, aa7b604, "12,120", 1, Equal, 5
+   ``mcx_dispatch_handoff``, routed, aa7b604, "3,333", 2, Equal, 2
+   ``mcx_dispatch_keys``, routed, aa7b604, "37,460", 2, Equal, 8
+   ``mcx_dispatch_templates``, routed, aa7b604, "16,647", 1, Equal, 5
+   ``mcx_drr_dir``, routed, aa7b604, "5,350", none, Equal, 3
+   ``mcx_egress``, routed, aa7b604, "17,716", none, Equal, 8
+   ``mcx_esp_cells``, routed, aa7b604, "6,945", none, Equal, 2
+   ``mcx_esp_finish``, routed, aa7b604, "34,022", 1, Equal, 7
+   ``mcx_esp_finish_bank``, routed, aa7b604, "23,779", none, Equal, 5
+   ``mcx_esp_hdr``, routed, aa7b604, "10,226", none, Equal, 27
+   ``mcx_esp_icv_place``, routed, aa7b604, "4,650", none, Equal, 1
+   ``mcx_esp_patch``, routed, aa7b604, "33,373", none, Equal, 17
+   ``mcx_esp_reader``, routed, aa7b604, "18,961", 1, Equal, 7
+   ``mcx_event_wr``, routed, aa7b604, "18,761", none, Equal, 6
+   ``mcx_ffs_from``, routed, aa7b604, 857, none, Equal, 1
+   ``mcx_fifo``, routed, aa7b604, 183, none, Equal, 1
+   ``mcx_fifo_ram``, routed, aa7b604, "2,851", 1, Equal, 2
+   ``mcx_gf128_mul``, routed, aa7b604, "33,501", none, Equal, 5
+   ``mcx_ghash_stream``, routed, aa7b604, "13,124", none, Equal, 3
+   ``mcx_hpow``, routed, aa7b604, "43,407", 1, Equal, 12
+   ``mcx_ingress_wr``, routed, aa7b604, "40,749", 1, Equal, 14
+   ``mcx_key_expand``, routed, aa7b604, "11,336", none, Equal, 2
+   ``mcx_mshr``, routed, aa7b604, "56,001", 1, Equal, 14
+   ``mcx_parser``, routed, aa7b604, "111,906", 1, Equal, 56
+   ``mcx_ram_1r1w``, routed, aa7b604, 623, none, Equal, 1
+   ``mcx_ram_sp``, routed, aa7b604, 101, none, Equal, 1
+   ``mcx_reg_slice``, routed, aa7b604, 83, none, Equal, 1
+   ``mcx_regs``, routed, aa7b604, "5,785", none, Equal, 5
+   ``mcx_sched_lists``, routed, aa7b604, "45,966", 2, Equal, 65
+   ``mcx_seq_out``, routed, aa7b604, "31,742", 1, Equal, 18
+   ``mcx_seq_window``, routed, aa7b604, "42,461", none, Equal, 16
+   ``mcx_spi_lookup``, routed, aa7b604, "22,252", 1, Equal, 16
+   ``mcx_stats_counters``, routed, aa7b604, "44,214", 1, Equal, 32
+   ``mcx_stats_summary``, routed, aa7b604, "18,630", none, Equal, 11
+   ``mcx_token_bucket``, routed, aa7b604, "30,193", none, Equal, 33
+   ``mcx_xbar``, routed, aa7b604, "49,062", none, Equal, 12
 
-All 60 routed netlists are proved equal to the RTL of commit ``a1c743f``,
-the largest (``mcx_parser``, 111,906 cells) in 43 s. The equivalence step
-took about five minutes of wall time.
+All 60 routed netlists are proved equal to the RTL of the release, the
+largest (``mcx_dispatch``, 133,889 cells) in 49 s. The equivalence step took
+4 minutes of wall time beside ``make synth``.
 
 The changed-gate check ran on ``mcx_arb_prio``, the smallest passed block with
 a gate. Its first ``AND2x2`` was replaced by an ``OR2x2`` in a copy of the
@@ -487,16 +498,18 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "Full netlist of commit ``a1c743f``, lanes kept (``make synth``), ``make gls`` in ``make pnr``", "4,308,505", Pass, "18, 9,678", 77 s, "5,197 MiB"
-   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,308,505", Pass, "18, 7,321", 56 s, "5,204 MiB"
+   "Full netlist of the release (commit ``aa7b604``), lanes kept (``make synth``), ``make gls``", "4,311,197", Pass, "18, 9,678", 102 s, "5,247 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,311,197", Pass, "18, 7,321", 65 s, "5,165 MiB"
+   "Full netlist of commit ``a1c743f``, lanes kept, ``make gls`` in ``make pnr``", "4,308,505", Pass, "18, 9,678", 77 s, "5,197 MiB"
    "Full netlist of earlier RTL, lanes and cache kept, ``make gls``", "4,286,941", Pass, "18, 9,678", 91 s, "6,274 MiB"
    "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,286,941", Pass, "18, 7,321", 105 s, "5,562 MiB"
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-The first two rows run the netlist of ``make synth`` on commit ``a1c743f``
-(``doc/synthesis.rst``), the first as the last step of ``make pnr`` and the
-second right after it, with three threads. The other rows are of earlier
+The first two rows run the netlist of ``make synth`` on the release commit
+(``doc/synthesis.rst``), one after the other with three threads, after the
+equivalence step. The third row ran the netlist of commit ``a1c743f``, before
+the key schedule and drop summary fixes, as the last step of ``make pnr``. The other rows are of earlier
 RTL: a synthesis run with ``mcx_sa_cache`` built once as well as the lanes,
 and two ``make gls-rtl`` runs.
 
