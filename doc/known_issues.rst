@@ -16,9 +16,9 @@ Top-level tests that do not pass
    :header: Test, Reason
    :widths: 35, 65
 
-   ``top_fairness_weights``, "Misses by 20,525 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
-   ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 75,396 bytes (bound 13,312) and tenant 4 of its inbound share by 40,266 (bound 11,264) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 44,909 bytes (bound 17,408). Admission refuses 1,018 outbound and 755 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
-   ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 (594-byte frames) by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 99,494). Admission refuses 1,299 outbound and 1,033 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
+   ``top_fairness_weights``, "Misses by 19,828 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
+   ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 56,720 bytes and of its inbound share by 52,884 (bound 13,312) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 76,203 bytes (bound 17,408). Admission refuses 1,000 outbound and 737 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
+   ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 131,834 bytes and tenant 7 (594-byte frames) by 75,882 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 65,052 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 85,408). Admission refuses 1,312 outbound and 1,006 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
 
 Weaknesses found in the design
 ------------------------------
@@ -89,15 +89,15 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "The whole run of the release RTL took 32:39 on eight cores with ``make pnr`` beside it for its first 28 minutes (lint 22:02, elab 4:13, test 30:59, formal 31:20 and coverage-lines 20:37 side by side, then mutants 1:40 and the coverage report 0:00). The run before it, with only ``make fairness-long`` beside it, took 29:35. Both are at or past the half-hour aim, and the test and formal stages bound it. A machine with fewer cores takes longer. Top-level tests took up to 833 s of the 900 s limit of a run (``top_fairness_weights``) under that load."
+   ``make ci`` run time, "The whole run of the release (commit ``aa7b604``) took 34:25 on eight cores with the layout step of ``make pnr`` beside it throughout (lint 20:30, elab 3:34, test 31:04, formal 34:15 and coverage-lines 21:24 side by side, then mutants 3:21 and the coverage report 0:01). An earlier run with only ``make fairness-long`` beside it took 29:35. Both are at or past the half-hour aim, and the test and formal stages bound it. A machine with fewer cores takes longer. Under that load top-level tests took up to 765 s (``top_fairness_weights``, limit 2,400 s), and ``top_isolation_miss_storm`` took 589 s of its 900 s limit."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 5.3 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``a1c743f``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 4.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``aa7b604``, RTL of ``3a7b0f5``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Lease-end test of the dispatch decision, "The split test of ``lease_end - seq_now`` in ``mcx_dispatch_decide`` was proved equal to the 64-bit subtraction once, by a SAT proof on a copy of the expressions, which is not kept in ``make formal``. In the repository it is checked by the lease tests in simulation only (``lease_end_full_rate``, ``top_isolation_lease_end``)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "``make pnr`` ran end to end on commit ``a1c743f`` and passed: all 60 blocks meet every target at both corners, all 60 routed netlists are proved equal to the RTL of that commit, and ``make gls`` passed on the full netlist of ``make synth`` of that commit (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design, so the paths between blocks are timed only by the estimate of ``make synth``. Four blocks needed the repair on extracted wires after detailed routing."
+   ``make pnr``, "The layout step of ``make pnr`` ran on commit ``ace9c8f`` and all 60 blocks meet every target at both corners. The release commit changes only ``mcx_stats``, which lies in no block, so the blocks were not laid out again from it. ``make eqcheck`` proved all 60 routed netlists equal to the RTL of the release commit, and ``make gls`` passed on the full netlist of ``make synth`` of the release commit (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design, so the paths between blocks are timed only by the estimate of ``make synth``. Four blocks needed the repair on extracted wires after detailed routing."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (101,421 cells) and ``mcx_dispatch`` (99,246 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "In 20 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
-   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of commit ``a1c743f`` (``make gls``), and every control output was known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."
+   Equivalence, "In 19 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
+   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of the release commit ``aa7b604`` (``make gls``), and every control output was known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -163,24 +163,25 @@ run once more, in Verilator, for line coverage. The mutants start after the
 tests because the passing runs of ``make test`` stand for their fault-free
 baseline, so no test runs again for it.
 
-A whole ``make ci`` of the release RTL (commit ``a1c743f``), run by
-``.ci/run`` in a fresh clone on the eight-core machine, took 32:39 (32:55 with
-the installs of ``.ci/run``). The stages below ran side by side, so each wall
-time includes the wait for cores. For its first 28 minutes ``make pnr`` ran
-beside it, with a load of about 60 runnable processes, so these times are
-longer than those of a run alone. The run before it, with only ``make
-fairness-long`` beside it, took 29:35.
+A whole ``make ci`` of the release (commit ``aa7b604``, RTL of commit
+``3a7b0f5``), run by ``.ci/run`` in a fresh clone on the eight-core machine,
+took 34:25 (34:40 with the installs of ``.ci/run``). The stages below ran side
+by side, so each wall time includes the wait for cores. The layout step of
+``make pnr`` ran beside it the whole time, four blocks at a time, and ``make
+synth`` for its last four minutes, with a load of 35 to 75 runnable
+processes, so these times are longer than those of a run alone. An earlier
+run with only ``make fairness-long`` beside it took 29:35.
 
 =========================  ===========  ===========  ====================================================
 Stage                      Start (m:s)  Wall (m:s)   Result
 =========================  ===========  ===========  ====================================================
-test                       0:00         30:59        450 passed, 0 failed, 3 known failures, 152:51 of CPU
-coverage-lines             0:00         20:37        lines 99.4 %, branches 98.5 %
-formal                     0:00         31:20        6 of 6 proofs and covers pass
-lint                       0:00         22:02        28 builds, no finding
-elab                       0:00         4:13         28 builds, no finding
-mutants                    30:59        1:40         36 killed, baseline taken from the test runs
-coverage-report            30:59        0:00         148 of 149 planned bins, one excused
+test                       0:00         31:04        455 passed, 0 failed, 3 known failures, 151:38 of CPU
+coverage-lines             0:00         21:24        lines 99.4 %, branches 98.5 %
+formal                     0:00         34:15        6 of 6 proofs and covers pass
+lint                       0:00         20:30        28 builds, no finding
+elab                       0:00         3:34         28 builds, no finding
+mutants                    31:04        3:21         45 killed, M047 survives as waived, baseline from the test runs
+coverage-report            31:04        0:01         148 of 149 planned bins, one excused
 =========================  ===========  ===========  ====================================================
 
 Every run starts the state of ``dut`` from random two-state values drawn from
@@ -719,7 +720,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
    ``top_esn_wrap``, "1, 2", passing,
-   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged and DRR never acts. The largest deviation is 20,525 bytes (tenant 7, bound 17,408), the ESP growth of its short frames."
+   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged and DRR never acts. The largest deviation is 19,828 bytes (tenant 7, bound 17,408), the ESP growth of its short frames."
    ``top_fairness_weights_paced``, 1, passing,
    ``top_isolation_thrash``, 1, passing,
    ``top_seq_overflow``, "1, 2", passing,
@@ -734,8 +735,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_overflow_held``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,278 cycles, largest 5,625."
    ``top_isolation_lease_stall``, 1, passing,
    ``top_isolation_lease_end``, 1, passing,
-   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 75,396 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
-   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 127,296 bytes and tenant 7 by 77,090 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 69,638 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
+   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 56,720 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
+   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 131,834 bytes and tenant 7 by 75,882 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 65,052 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
    ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 8,119 bytes outbound (tenant 7) and 5,963 inbound (tenant 4), bound 17,408."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
@@ -868,19 +869,20 @@ and the fewest frames admitted and not yet sent.
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
    :widths: 28, 14, 20, 20, 18
 
-   ``top_fairness_weights``, "153.99, 154.87", "20,525 (tenant 7)", "19,143 (tenant 7)", "17,408"
+   ``top_fairness_weights``, "153.97, 154.88", "19,146 (tenant 7)", "19,828 (tenant 7)", "17,408"
    ``top_fairness_weights_paced``, "97.97, 97.97", "8,105 (tenant 7)", "3,832 (tenant 4)", "17,408"
-   ``top_fairness_two_way`` (outbound), 97.84, "75,396 (tenant 6)", not measured, "17,408"
-   ``top_fairness_two_way`` (inbound), 103.01, "40,266 (tenant 4)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (outbound), 98.07, "127,296 (tenant 8)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (inbound), 102.66, "99,494 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way`` (outbound), 97.78, "76,203 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way`` (inbound), 103.00, "52,884 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (outbound), 98.09, "131,834 (tenant 8)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (inbound), 102.72, "85,408 (tenant 7)", not measured, "17,408"
    ``top_fairness_two_way_sized`` (outbound), 97.98, "8,119 (tenant 7)", not measured, "17,408"
    ``top_fairness_two_way_sized`` (inbound), 102.87, "5,963 (tenant 4)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
 ``top_fairness_two_way_sized``, with its tenants' minimums split between the
 directions, at the minimums of the table of the interface specification. On
-the release RTL (commit ``a1c743f``) it passed in 799 s of wall time (670 s of
+the RTL of commit ``a1c743f``, which differs from the release only in the key
+schedule and the drop summaries, it passed in 799 s of wall time (670 s of
 CPU time) in the simulator, with every core busy with other simulations.
 
 .. csv-table:: Four windows of ``top_fairness_two_way_sized_long`` (seed 1, quantum 1,024 bytes)

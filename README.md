@@ -1,6 +1,6 @@
 # Maceio-IPsec
 
-Release 1.0, RTL commit `a1c743f`. The `ID` register reads `0x4D435801`. Every feature listed below is
+Release 1.0, RTL commit `3a7b0f5`. The `ID` register reads `0x4D435801`. Every feature listed below is
 exercised by the tests of CI, which pass but for three known-fail fairness tests; the full design meets the
 425 MHz clock in the estimate of synthesis; each of the 60 layout blocks meets it after routing at both
 corners and is proved equal to its RTL; and the open points of `doc/known_issues.rst` hold no known data
@@ -71,8 +71,8 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
-Every figure below was measured on the RTL of release 1.0, commit `a1c743f` (later commits change
-documents only), unless its row names an earlier run.
+Every figure below was measured on release 1.0, in the CI run of commit `aa7b604` (RTL of commit
+`3a7b0f5`, later commits change documents only), unless its row names another run.
 
 Figures from the simulator at the top level, seed 1, with every SA cached and AES-256-GCM tunnel mode.
 Throughput counts each frame with 24 bytes of wire overhead, over the steady window, while both directions
@@ -113,20 +113,21 @@ two-way overload a tenant keeps its weighted share only while its buffer minimum
 for a tenant that sends both ways, split between its directions (`buf_min_split` of TENANT_SET).
 `top_fairness_two_way` and `top_fairness_two_way_held` over-commit the buffer and miss their shares,
 as listed in `doc/known_issues.rst`. Over four consecutive two-way windows (`make fairness-long`,
-outside CI) the largest deviation is 11,980 bytes outbound and 6,530 bytes inbound, within every
+outside CI, on the RTL of commit `a1c743f`, which differs from the release only in the key schedule and
+the drop summaries) the largest deviation is 11,980 bytes outbound and 6,530 bytes inbound, within every
 tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 450 of 453 runs of 224 tests pass in a whole CI run of the release RTL (`make ci`, 32:39 on eight cores with the stages side by side and `make pnr` beside them for 28 minutes: lint 22:02, elab 4:13, test 30:59, formal 31:20, coverage-lines 20:37, then mutants 1:40 and the coverage report 0:00); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
+| Tests | 455 of 458 runs of 226 tests pass in a whole CI run of the release (`make ci`, 34:25 on eight cores with the stages side by side and the layout step of `make pnr` beside them: lint 20:30, elab 3:34, test 31:04, formal 34:15, coverage-lines 21:24, then mutants 3:21 and the coverage report 0:01); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
 | Coverage | 99.4 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
-| Mutants | 36 deliberate one-line faults, every one caught by its test | `make mutants-ci` |
+| Mutants | 46 deliberate one-line faults, 45 caught by their tests; M047 survives and is waived as equivalent, with its reason in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles; the exact count of pages above the minimums is checked in simulation only | `make formal` |
-| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit, `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design (4,308,505 cells, 688,623 registers, 1.14 mm² with macros) meets 2,353 ps in the estimate of the layout with 5.3 ps to spare (worst path from the `rst_n` port to a lane's reset register, `doc/synthesis.rst`) | `make synth` |
-| Layout | all 60 blocks of `pnr/blocks`, laid out from the release commit in one run, meet every target at both corners: all nets routed, no DRC violation, least setup slack 59.2 ps and least hold slack 5.2 ps; 984,473 synthesized cells became 1,381,651 routed cells (`doc/layout.rst`) | `make pnr` |
-| Equivalence | all 60 routed block netlists of that run, the largest 133,889 cells, proved equal to the RTL of the release commit, and a changed gate is found | `make eqcheck`, in `make pnr` |
-| Gate-level | `top_smoke_outbound` (in `make pnr`) and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,308,505 cells, 5.2 GB, 77 s and 56 s), and started from unknown values every control output was known and low in reset | `make gls` |
+| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`), `doc/models.rst` says what the cut-down context model leaves out | `make model` |
+| Synthesis | the full design (4,311,197 cells, 688,623 registers, 1.14 mm² with macros) meets 2,353 ps in the estimate of the layout with 4.7 ps to spare (worst path from a FIFO read pointer of a lane's finish stage to its buffer write port, `doc/synthesis.rst`) | `make synth` |
+| Layout | all 60 blocks of `pnr/blocks`, laid out in one run from commit `ace9c8f`, whose blocks have the same RTL as the release (the release changes only `mcx_stats`, which is in no block), meet every target at both corners: all nets routed, no DRC violation, least setup slack 59.2 ps and least hold slack 5.2 ps; 984,389 synthesized cells became 1,381,643 routed cells (`doc/layout.rst`) | the layout step of `make pnr` |
+| Equivalence | all 60 routed block netlists of that run, the largest 133,889 cells, proved equal to the RTL of the release commit, and a changed gate is found | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,311,197 cells, 5.2 GB, 102 s and 65 s), and started from unknown values every control output was known and low in reset | `make gls` |
 
 ## Building and testing
 
@@ -172,9 +173,12 @@ clock tree on, every port is timed from a register clock pin of the block's own 
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
 
-Release 1.0 was laid out in one run of `make pnr` on its RTL commit (`a1c743f`): 60 blocks, from a
-single RAM wrapper tile to the parser, 984,473 cells after synthesis and 1,381,651 after routing, each
-at its own core size at 40 % utilization. Every block meets
+Release 1.0 was laid out in one run of the layout step of `make pnr` on commit `ace9c8f`, whose
+blocks have the same RTL as the release commit (`3a7b0f5` changes only `mcx_stats`, which lies in no
+block): 60 blocks, from a single RAM wrapper tile to the dispatch stage, 984,389 cells after synthesis
+and 1,381,643 after routing, each at its own core size at 40 % utilization. `make eqcheck` then proved
+every routed block equal to the RTL of the release commit, and `make gls` ran on the netlist of `make
+synth` of the release commit. Every block meets
 setup and hold at the slow and the fast corner with wires extracted from the routed layout, has no
 DRC violation, and is proved equal to its RTL. The table of every block, with its cells and slacks, is in
 `doc/layout.rst`. The engine has not been placed and routed as one design.
