@@ -699,7 +699,7 @@ The opcode is byte 0. Fields that an opcode does not use are reserved.
    0, 1, ``opcode``, "0 NOP, 1 SA_ADD, 2 SA_UPDATE, 3 SA_DELETE, 4 TENANT_SET, 5 STATS_READ, 6 FLUSH"
    1, 1, ``flags``, "Bit 0 inbound, bit 1 UDP encapsulation, bit 2 ESN, bit 3 STATS_READ by tenant"
    2, 1, ``tenant``, "Tenant issuing the command, 0 to 63"
-   3, 1, ``suite_mode``, "Bits 1:0 suite (0 GCM-128, 1 GCM-256, 2 GMAC-128, 3 GMAC-256), bits 3:2 mode (0 tunnel over IPv4, 1 tunnel over IPv6, 2 transport)"
+   3, 1, ``suite_mode``, "Bits 1:0 suite (0 GCM-128, 1 GCM-256, 2 GMAC-128, 3 GMAC-256), bits 3:2 mode (0 tunnel over IPv4, 1 tunnel over IPv6, 2 transport), bit 4 ChaCha20-Poly1305 (bits 1:0 then zero), bits 7:5 zero"
    4, 4, ``cookie``, Returned in the completion
    8, 2, ``sa``, "SA index, 0 to 16,383"
    10, 2, ``window``, "Replay window in packets, 32 to 1,024 (inbound)"

@@ -4,6 +4,9 @@ rtl/if/mcx_axis_if.sv
 rtl/if/mcx_cache_cmd_if.sv
 rtl/if/mcx_cell_rd_if.sv
 rtl/if/mcx_cell_wr_if.sv
+rtl/if/mcx_core_job_if.sv
+rtl/if/mcx_core_tag_if.sv
+rtl/if/mcx_core_text_if.sv
 rtl/if/mcx_ctx_rd_if.sv
 rtl/if/mcx_desc_if.sv
 rtl/if/mcx_enq_if.sv

@@ -560,7 +560,7 @@ module mcx_cmd_exec
       ctx.cfg.valid <= 1'b1;
       ctx.cfg.tenant <= tenant;
       ctx.cfg.dir <= cmd_dir;
-      ctx.cfg.suite <= suite_e'(suite_mode[SUITE_MODE_SUITE_LSB+:2]);
+      ctx.cfg.suite <= suite_mode_suite(suite_mode);
       ctx.cfg.mode <= mode_e'(suite_mode[SUITE_MODE_MODE_LSB+:2]);
       ctx.cfg.natt <= flags[CMD_FLAG_NATT];
       ctx.cfg.esn <= flags[CMD_FLAG_ESN];

@@ -35,6 +35,7 @@ module mcx_esp_hdr
     dir_e                    dir;
     mode_e                   mode;
     logic                    gmac;
+    logic                    chacha;
     logic                    natt;
     logic                    esn;
     l3_e                     inner_l3;
@@ -108,6 +109,7 @@ module mcx_esp_hdr
     first.dir = in_ctx.cfg.dir;
     first.mode = in_ctx.cfg.mode;
     first.gmac = in_ctx.cfg.suite inside {SUITE_GMAC128, SUITE_GMAC256};
+    first.chacha = in_ctx.cfg.suite == SUITE_CHACHA;
     first.natt = in_ctx.cfg.natt;
     first.esn = in_ctx.cfg.esn;
     first.inner_l3 = in_desc.l3;
@@ -219,6 +221,7 @@ module mcx_esp_hdr
     job.dir = s.dir;
     job.mode = s.mode;
     job.gmac = s.gmac;
+    job.chacha = s.chacha;
     job.natt = s.natt;
     job.esn = s.esn;
     job.inner_l3 = s.inner_l3;

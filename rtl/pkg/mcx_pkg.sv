@@ -125,11 +125,13 @@ package mcx_pkg;
     DIR_IN  = 1'b1
   } dir_e;
 
-  typedef enum logic [1:0] {
-    SUITE_GCM128  = 2'd0,
-    SUITE_GCM256  = 2'd1,
-    SUITE_GMAC128 = 2'd2,
-    SUITE_GMAC256 = 2'd3
+  // Suite: bit 2 is bit 4 of the suite and mode byte
+  typedef enum logic [2:0] {
+    SUITE_GCM128  = 3'd0,
+    SUITE_GCM256  = 3'd1,
+    SUITE_GMAC128 = 3'd2,
+    SUITE_GMAC256 = 3'd3,
+    SUITE_CHACHA  = 3'd4
   } suite_e;
 
   typedef enum logic [1:0] {
@@ -399,6 +401,7 @@ package mcx_pkg;
     dir_e                            dir;
     mode_e                           mode;
     logic                            gmac;
+    logic                            chacha;
     logic                            natt;
     logic                            esn;
     l3_e                             inner_l3;
@@ -701,6 +704,20 @@ package mcx_pkg;
   // Suite and mode byte of commands and records
   localparam int unsigned SUITE_MODE_SUITE_LSB = 0;
   localparam int unsigned SUITE_MODE_MODE_LSB = 2;
+  localparam int unsigned SUITE_MODE_CHACHA_BIT = 4;
+
+  function automatic suite_e suite_mode_suite(input logic [7:0] suite_mode);
+    return suite_e'({suite_mode[SUITE_MODE_CHACHA_BIT], suite_mode[SUITE_MODE_SUITE_LSB+:2]});
+  endfunction
+
+  function automatic logic [7:0] suite_mode_byte(input suite_e suite, input mode_e mode);
+    logic [7:0] value;
+    value = '0;
+    value[SUITE_MODE_SUITE_LSB+:2] = suite[1:0];
+    value[SUITE_MODE_MODE_LSB+:2] = mode;
+    value[SUITE_MODE_CHACHA_BIT] = suite[2];
+    return value;
+  endfunction
 
   // Status register bits
   localparam int unsigned STATUS_BIT_IDLE = 0;
