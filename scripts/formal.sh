@@ -8,7 +8,7 @@ mkdir -p "$out"
 # Yosys's abc hangs with a long TMPDIR
 export TMPDIR=/tmp
 
-jobs="buf:prove buf:cover drr:prove drr:cover commit:bmc commit:cover"
+jobs="buf:prove buf:cover drr:prove drr:cover commit:bmc commit:cover lease_near:prove lease_near:cover"
 failed=0
 count=0
 

@@ -130,6 +130,8 @@ module tb_drr_debt;
       .flush_charge_valid (1'b0),
       .flush_charge_dir   (DIR_OUT),
       .flush_charge_length('0),
+      .park_refund_valid  (1'b0),
+      .park_refund_length ('0),
       .growth_valid       (1'b0),
       .growth_queue       ('0),
       .growth_bytes       ('0)

@@ -73,6 +73,8 @@ module tb_drr_growth;
       .flush_charge_valid (1'b0),
       .flush_charge_dir   (DIR_OUT),
       .flush_charge_length('0),
+      .park_refund_valid  (1'b0),
+      .park_refund_length ('0),
       .growth_valid       (growth_valid),
       .growth_queue       (growth_queue),
       .growth_bytes       (growth_bytes)

@@ -143,6 +143,7 @@ module tb;
   logic lease_model = 1'b0;
   int unsigned lease_length = 64;
   int unsigned lease_latency = 2000;
+  int unsigned lease_latency_slot[SLOTS];
   logic lease_open[SLOTS];
   logic lease_hold[SLOTS];
   seq_t lease_asked[SLOTS];
@@ -253,9 +254,13 @@ module tb;
       check_pipe_replay[0] <= precheck_replay(seq.req_slot, seq.req_seq_low);
     end
     lease_done_pulse <= 1'b0;
-    if (lease_queue_due.size() != 0 && lease_queue_due[0] <= cycle) begin
-      lease_answered(lease_queue_slot.pop_front());
-      void'(lease_queue_due.pop_front());
+    for (int k = 0; k < lease_queue_due.size(); k++) begin
+      if (lease_queue_due[k] <= cycle) begin
+        lease_answered(lease_queue_slot[k]);
+        lease_queue_slot.delete(k);
+        lease_queue_due.delete(k);
+        break;
+      end
     end
     if (seq.req_valid && seq.req_dir == DIR_OUT) begin
       if (lease_model && !lease_open[seq.req_slot] &&
@@ -282,16 +287,17 @@ module tb;
   end
 
   function automatic void open_lease(slot_t slot, seq_t asked);
-    lease_open[slot] = 1'b1;
+    lease_open[slot]  = 1'b1;
     lease_asked[slot] = asked;
     lease_queue_slot.push_back(slot);
-    lease_queue_due.push_back(cycle + longint'(lease_latency));
+    lease_queue_due.push_back(
+        cycle + longint'(lease_latency_slot[slot] != 0 ? lease_latency_slot[slot] : lease_latency));
   endfunction
 
   // The answered end applies from now, and a held fill joins its tenant queue
   function automatic void lease_answered(slot_t slot);
     server_lease[slot] = lease_asked[slot];
-    lease_open[slot] = 1'b0;
+    lease_open[slot]   = 1'b0;
     lease_done_pulse <= 1'b1;
     lease_done_pulse_slot <= slot;
     if (lease_hold[slot]) begin
@@ -306,8 +312,8 @@ module tb;
   task automatic fill_lease(slot_t slot, tenant_t tenant);
     @(negedge clk);
     server_lease[slot] = server_seq[slot];
-    lease_hold[slot] = 1'b1;
-    hold_tenant[slot] = tenant;
+    lease_hold[slot]   = 1'b1;
+    hold_tenant[slot]  = tenant;
     open_lease(slot, server_seq[slot] + seq_t'(lease_length));
     lease_fill_pulse = 1'b1;
     lease_fill_pulse_slot = slot;
@@ -416,6 +422,16 @@ module tb;
   int gap_tenant = -1;
   longint gap_last = 0;
   longint gap_max = 0;
+
+  // Gaps between dispatches of one slot, and per-slot order where SAs of one queue may pass
+  // each other at a lease end
+  int gap_slot = -1;
+  longint gap_slot_last = 0;
+  longint gap_slot_max = 0;
+  longint wait_slot_max = 0;
+  longint enqueue_cycle[int unsigned];
+  logic slot_order_only = 1'b0;
+  int unsigned slot_order[SLOTS][$];
 
   function automatic void fail(string message);
     errors++;
@@ -589,14 +605,30 @@ module tb;
     if (cap_model) sa_order_check(p);
     if (p.action == ACTION_APPLY && p.dir == DIR_OUT && tag.to_lane &&
         tag.seq >= server_lease[p.slot]) begin
-      fail($sformatf("packet %0d slot %0d: sequence %0d at or past the acknowledged lease end %0d",
-                     p.id, p.slot, tag.seq, server_lease[p.slot]));
+      fail($sformatf(
+           "packet %0d slot %0d: sequence %0d at or past the acknowledged lease end %0d",
+           p.id,
+           p.slot,
+           tag.seq,
+           server_lease[p.slot]
+           ));
     end
     from_pending = 1'b0;
     if (tag.drop_reason == DROP_FLUSHED && pending_order[p.tenant].size() != 0 &&
         pending_order[p.tenant][0] == p.id) begin
       from_pending = 1'b1;
       void'(pending_order[p.tenant].pop_front());
+    end else if (slot_order_only) begin
+      if (slot_order[p.slot].size() == 0 || slot_order[p.slot][0] != p.id) begin
+        fail($sformatf(
+             "packet %0d of slot %0d dispatched out of SA order (expected %0d)",
+             p.id,
+             p.slot,
+             slot_order[p.slot].size() ? slot_order[p.slot][0] : -1
+             ));
+      end else begin
+        void'(slot_order[p.slot].pop_front());
+      end
     end else if (queue_order[queue].size() == 0 || queue_order[queue][0] != p.id) begin
       fail($sformatf(
            "packet %0d of queue %0d dispatched out of order (expected %0d)",
@@ -658,6 +690,13 @@ module tb;
     dir_bytes[p.dir] += p.length;
     last_served[queue] = cycle;
     handed_slot[p.slot]++;
+    if (p.slot == gap_slot) begin
+      if (cycle - enqueue_cycle[p.id] > wait_slot_max) wait_slot_max = cycle - enqueue_cycle[p.id];
+      if (gap_slot_last != 0 && cycle - gap_slot_last > gap_slot_max) begin
+        gap_slot_max = cycle - gap_slot_last;
+      end
+      gap_slot_last = cycle;
+    end
     if (p.tenant == gap_tenant) begin
       if (gap_last != 0 && cycle - gap_last > gap_max) gap_max = cycle - gap_last;
       gap_last = cycle;
@@ -846,6 +885,7 @@ module tb;
 
   task automatic enqueue(packet_t p, list_kind_e kind, int mshr);
     packets[p.page] = p;
+    enqueue_cycle[p.id] = cycle;
     if (p.action == ACTION_APPLY) slot_tenant[p.slot] = p.tenant;
     page_busy[p.page] = 1'b1;
     enq.valid = 1'b1;
@@ -864,6 +904,7 @@ module tb;
         end else begin
           queue_order[{p.tenant, p.dir}].push_back(p.id);
         end
+        slot_order[p.slot].push_back(p.id);
       end
     endcase
     enqueued++;
@@ -1568,6 +1609,7 @@ module tb;
 
   // Dispatch waits at the end of a lease and keeps the sequence gapless
   task automatic test_lease_wait();
+    parks_allowed = 1'b1;
     set_tenant(3, 1, 0, 0);
     sa_table[6].tenant = 3;
     sa_table[6].dir = DIR_OUT;
@@ -1586,9 +1628,9 @@ module tb;
   // A fill whose lease write is answered after 2,000 cycles holds only its own packets, while
   // another SA of its tenant and another tenant go on
   task automatic test_lease_fill_hold();
-    longint answered;
+    longint  answered;
     packet_t p;
-    lease_model = 1'b1;
+    lease_model   = 1'b1;
     lease_latency = 2000;
     set_tenant(3, 1, 0, 0);
     set_tenant(5, 1, 0, 0);
@@ -1625,8 +1667,8 @@ module tb;
     while (cycle < answered - 50) @(negedge clk);
     $display("[%0d] before the answer: slot 6 %0d, slot 10 %0d, slot 200 %0d packets dispatched",
              cycle, handed_slot[6], handed_slot[10], handed_slot[200]);
-    if (handed_slot[6] != 0) fail($sformatf("%0d packets of slot 6 left before its lease",
-                                            handed_slot[6]));
+    if (handed_slot[6] != 0)
+      fail($sformatf("%0d packets of slot 6 left before its lease", handed_slot[6]));
     if (handed_slot[10] != 150 || handed_slot[200] != 15) begin
       fail("packets of other SAs waited for the lease of slot 6");
     end
@@ -1641,7 +1683,7 @@ module tb;
   // token bucket never lets a packet out.
   task automatic test_lease_hold_empty_splice();
     packet_t p;
-    lease_model = 1'b1;
+    lease_model   = 1'b1;
     lease_latency = 400;
     set_tenant(3, 1, 0, 0);
     set_tenant(4, 1, 0, 0);
@@ -1669,9 +1711,10 @@ module tb;
   // SA waits for each renewal while another tenant keeps its pace
   task automatic test_lease_end_full_rate();
     packet_t p;
-    longint start;
-    lease_model = 1'b1;
-    lease_length = 64;
+    longint  start;
+    parks_allowed = 1'b1;
+    lease_model   = 1'b1;
+    lease_length  = 64;
     lease_latency = 2000;
     set_tenant(3, 1, 0, 0);
     set_tenant(5, 1, 0, 0);
@@ -1696,6 +1739,108 @@ module tb;
     if (handed_slot[6] != 400 || handed_slot[10] != 300) fail("not every packet was dispatched");
     if (lease_renewals < 6) fail($sformatf("only %0d renewals", lease_renewals));
     if (gap_max > 100) fail("dispatch stopped for tenant 5 at a lease end of slot 6");
+  endtask
+
+  // Two SAs of one tenant meet their lease ends, slot 6 with a renewal answered after 3,000 cycles
+  // and slot 200 with one answered after 100. Slot 6 parks and waits, slot 200 keeps its pace.
+  // Both SAs share the tenant's queue, so the gap bound allows one pass of slot 6's backlog.
+  task automatic test_lease_end_two_sas();
+    packet_t p;
+    longint  answered;
+    parks_allowed = 1'b1;
+    slot_order_only = 1'b1;
+    lease_model = 1'b1;
+    lease_length = 64;
+    lease_latency_slot[6] = 3000;
+    lease_latency_slot[200] = 100;
+    set_tenant(3, 1, 0, 0);
+    sa_table[200].tenant = 3;
+    sa_table[200].dir = DIR_OUT;
+    server_lease[6] = server_seq[6] + 20;
+    server_lease[200] = server_seq[200] + 20;
+
+    // Slot 6 backlogged at once, slot 200 one packet every 20 cycles
+    for (int k = 0; k < 100; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 128, ACTION_APPLY, 6));
+      enqueue(p, LIST_QUEUE, 0);
+    end
+    answered = cycle + 3000;
+    gap_slot = 200;
+    for (int k = 0; k < 300; k++) begin
+      void'(new_packet(p, 3, DIR_OUT, 128, ACTION_APPLY, 200));
+      enqueue(p, LIST_QUEUE, 0);
+      repeat (19) @(negedge clk);
+      if (cycle > answered - 200 && cycle < answered - 150 && handed_slot[6] != 20) begin
+        fail($sformatf("%0d packets of slot 6 left on a lease of 20 numbers", handed_slot[6]));
+      end
+    end
+    wait_drained(20000);
+    $display("slot 6: %0d packets over %0d renewals, slot 200: %0d packets", handed_slot[6],
+             lease_renewals, handed_slot[200]);
+    $display("slot 200: longest wait from enqueue to dispatch %0d cycles, longest gap %0d cycles",
+             wait_slot_max, gap_slot_max);
+    if (handed_slot[6] != 100 || handed_slot[200] != 300) fail("not every packet was dispatched");
+    // Slot 200 may wait once behind the queued packets of slot 6 as they pass the decision stage
+    // to be parked, one a cycle, but never for the renewal of slot 6
+    if (wait_slot_max > 250 || gap_slot_max > 250) fail("slot 200 waited for the lease of slot 6");
+  endtask
+
+  // Many SAs of three tenants on a lease of 16 numbers, with renewals answered after 40 to 2,500
+  // cycles. With +sas=64 +slow more SAs than there are lease-end holds reach their lease ends at
+  // once, and the decision stage waits for a hold. Every SA
+  // keeps its order and its numbers, and no number at or past an acknowledged end is issued.
+  task automatic test_lease_end_random();
+    packet_t p;
+    int unsigned latencies[4] = '{40, 800, 2500, 2500};
+    longint waits = 0;
+    int sa_count = 32;
+    void'($value$plusargs("sas=%d", sa_count));
+    if ($test$plusargs("slow")) latencies = '{2500, 2500, 2500, 2500};
+    parks_allowed = 1'b1;
+    slot_order_only = 1'b1;
+    lease_model = 1'b1;
+    lease_length = 16;
+    for (int t = 2; t < 5; t++) set_tenant(t, 1, 0, 0);
+    for (int k = 0; k < sa_count; k++) begin
+      slot_t slot;
+      slot = slot_t'(300 + k);
+      sa_table[slot].tenant = tenant_t'(2 + k % 3);
+      sa_table[slot].dir = DIR_OUT;
+      lease_latency_slot[slot] = latencies[k%4];
+      server_lease[slot] = server_seq[slot] + seq_t'(4 + k % 13);
+    end
+    fork
+      begin
+        for (int n = 0; n < 3000; n++) begin
+          slot_t slot;
+          slot = slot_t'(300 + $urandom % sa_count);
+
+          // Keep pages spare, so a page freed at its tag is not reused before its lane job leaves
+          while (free_pages.size() < 64) @(negedge clk);
+          while (!new_packet(
+              p, 2 + (slot - 300) % 3, DIR_OUT, 64 + $urandom % 540, ACTION_APPLY, slot
+          )) begin
+            @(negedge clk);
+          end
+          enqueue(p, LIST_QUEUE, 0);
+          repeat ($urandom % 4) @(negedge clk);
+          if (n % 500 == 0) $display("[%0d] %0d packets enqueued", cycle, n);
+        end
+      end
+      begin
+        while (handed < 3000) begin
+          @(negedge clk);
+          if (dut.u_dispatch.u_decide.lease_wait) waits++;
+        end
+      end
+    join
+    wait_drained(80000);
+    $display(
+        "%0d renewals, %0d descriptor reads for %0d packets, %0d cycles at a lease end with every hold taken",
+        lease_renewals, desc_reads, enqueued, waits);
+    for (int k = 0; k < sa_count; k++) begin
+      if (slot_order[300+k].size() != 0) fail($sformatf("slot %0d kept packets", 300 + k));
+    end
   endtask
 
   // Output lengths of outbound jobs over every mode, UDP encapsulation, VLAN tags and padding
@@ -1876,6 +2021,8 @@ module tb;
 
   // Every pop reads one descriptor
   int unsigned desc_reads = 0;
+  // A packet parked at its lease end is read again when it is picked again
+  logic parks_allowed = 1'b0;
   always @(posedge clk) if (rst_n && desc_read) desc_reads++;
 
   task automatic test_reset_mid_traffic();
@@ -1935,6 +2082,8 @@ module tb;
       "lease_wait": test_lease_wait();
       "lease_fill_hold": test_lease_fill_hold();
       "lease_end_full_rate": test_lease_end_full_rate();
+      "lease_end_two_sas": test_lease_end_two_sas();
+      "lease_end_random": test_lease_end_random();
       "lease_hold_empty_splice": test_lease_hold_empty_splice();
       "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
@@ -1943,9 +2092,10 @@ module tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) @(negedge clk);
-    $display("%0d packets enqueued, %0d dispatched, %0d retried", enqueued, handed, retried);
+    $display("%0d packets enqueued, %0d dispatched, %0d retried, %0d descriptor reads", enqueued,
+             handed, retried, desc_reads);
     if (test_name != "reset_mid_traffic" && handed + retried == enqueued &&
-        desc_reads != enqueued) begin
+        (parks_allowed ? desc_reads < enqueued : desc_reads != enqueued)) begin
       fail($sformatf("%0d descriptor reads for %0d packets", desc_reads, handed + retried));
     end
     if (errors == 0) $display("TEST PASSED");

@@ -75,9 +75,25 @@ module tb;
   int lease_writes = 0;
   int hold_responses = 0;
   int mem_latency_max = 40;
+  int mem_latency_min = 2;
   int mem_ready_pct = 70;
   logic have_addr = 1'b0;
   logic [AXI_ADDR_W-1:0] write_addr;
+
+  // A renewal of outs[0] that the model says is due waits only for room, never behind a later fill.
+  // Fills taken while it is due are late, and none of their lease writes may reach memory first.
+  logic renewal_check = 1'b0;
+  logic victim_pending = 1'b0;
+  logic victim_due = 1'b0;
+  bit late_fill[int];
+  int renewals_due = 0;
+  int renewals_due_full = 0;
+  int renewals_written = 0;
+  longint victim_due_cycle = 0;
+  longint renewal_wait_max = 0;
+
+  // Fills may take all but the places kept for renewals, and one for the push in flight
+  localparam int FillPlaces = mcx_seq_pkg::LEASE_DEPTH - mcx_seq_pkg::RENEWAL_RESERVE - 2;
 
   // Error responses: on the first lease write of an SA after its fill, or on later ones
   int error_first_pct = 0;
@@ -127,6 +143,7 @@ module tb;
       mem.data_ready <= $urandom_range(99) < mem_ready_pct;
       mem.done_valid <= 1'b0;
       if (fil.seq_valid && fil.seq_ready) begin
+        if (renewal_check && victim_due && fil.dir == DIR_OUT) late_fill[int'(fil.sa)] = 1;
         writes_since_fill.delete(int'(fil.sa));
         failed_sa.delete(int'(fil.sa));
 
@@ -152,7 +169,19 @@ module tb;
         begin
           automatic int sa = int'((write_addr - CtxBase) >> 10);
           if (failed_sa.exists(sa)) fail($sformatf("lease write for SA %0d after its error", sa));
-          lease_open.push_back('{sa, mem.data[511:448], cycle + $urandom_range(mem_latency_max, 2),
+          if (renewal_check && victim_due) begin
+            if (sa == outs[0].sa) begin
+              victim_due = 1'b0;
+              renewals_written++;
+              if (cycle - victim_due_cycle > renewal_wait_max)
+                renewal_wait_max = cycle - victim_due_cycle;
+            end else if (late_fill.exists(sa)) begin
+              fail($sformatf(
+                   "fill lease of SA %0d written ahead of the renewal of SA %0d", sa, outs[0].sa));
+            end
+          end
+          lease_open.push_back('{sa, mem.data[511:448],
+                               cycle + $urandom_range(mem_latency_max, mem_latency_min),
                                draw_error(sa)});
           writes_since_fill[sa] = writes_since_fill.exists(sa) ? writes_since_fill[sa] + 1 : 1;
         end
@@ -171,6 +200,7 @@ module tb;
         end else begin
           lease_confirmed[lease_open[0].sa] = lease_open[0].value;
         end
+        if (renewal_check && lease_open[0].sa == outs[0].sa) victim_pending = 1'b0;
         void'(lease_open.pop_front());
       end
     end
@@ -417,6 +447,19 @@ module tb;
         now = disp.resp_seq;
         if (take_prev.valid && take_prev.slot == outs[o].slot) now = take_prev.next;
         if (take_last.valid && take_last.slot == outs[o].slot) now = take_last.next;
+
+        // A read that finds half of the confirmed lease or less left makes a renewal due
+        if (renewal_check && o == 0 && !victim_pending && lease_confirmed.exists(
+                outs[0].sa
+            ) && lease_confirmed[outs[0].sa] != 0 &&
+                lease_confirmed[outs[0].sa] - outs[0].next <= seq_t'(lease_length / 2)) begin
+          victim_pending = 1'b1;
+          victim_due = 1'b1;
+          victim_due_cycle = cycle;
+          late_fill.delete();
+          renewals_due++;
+          if (lease_open.size() >= FillPlaces) renewals_due_full++;
+        end
         if (outs[o].esn ? now == 0 : now[63:32] != 0) begin
           overflows++;
           if (!(outs[o].esn ? outs[o].next == 0 : outs[o].next[63:32] != 0))
@@ -1050,15 +1093,16 @@ module tb;
     fill_all(64'd1, 1'b0, 64'd100, 1'b0, 64);
     while (lease_writes < 2 * OUT_SLOTS) @(negedge clk);
     lease_dones_seen = 0;
-    hold_responses = 0;
+    hold_responses   = 0;
     while (lease_open.size() > OUT_SLOTS) @(negedge clk);
     hold_responses = 1;
     run_traffic(500);
     progress("first leases answered");
     foreach (outs[o]) begin
       if (outs[o].issued != 0) begin
-        fail($sformatf("slot %0d issued %0d numbers with its second lease open", outs[o].slot,
-                       outs[o].issued));
+        fail($sformatf(
+             "slot %0d issued %0d numbers with its second lease open", outs[o].slot, outs[o].issued
+             ));
       end
     end
     if (lease_dones_seen != 0) fail("a slot with a lease write open was reported answered");
@@ -1068,8 +1112,57 @@ module tb;
     foreach (outs[o])
       if (outs[o].issued == 0) fail($sformatf("slot %0d issued nothing", outs[o].slot));
     if (lease_fills_seen != 2 * OUT_SLOTS || lease_dones_seen != OUT_SLOTS || lease_writes != 2 * OUT_SLOTS)
-      fail($sformatf("%0d lease writes, %0d fill leases and %0d answers reported to dispatch",
-                     lease_writes, lease_fills_seen, lease_dones_seen));
+      fail($sformatf(
+           "%0d lease writes, %0d fill leases and %0d answers reported to dispatch",
+           lease_writes,
+           lease_fills_seen,
+           lease_dones_seen
+           ));
+  endtask
+
+  // A thrasher fills outbound slots back to back, so with lease writes answered after 2,000
+  // cycles its fill leases hold every place open to fills at every read of outs[0]. The renewal
+  // must still be written before any fill taken after it became due, and at once, because a
+  // place is kept for it.
+  logic thrash = 1'b0;
+
+  task automatic thrash_fills();
+    replay_window_t empty;
+    empty = '0;
+    for (int k = 0; thrash; k++) begin
+      fill_slot(slot_t'(600 + k % 400), 1000 + k, DIR_OUT, 64'd1, empty);
+    end
+  endtask
+
+  task automatic test_lease_renewal_first();
+    int issued_before;
+    in_rate = 0;
+    commit_rate = 0;
+    out_rate = 4;
+    same_slot = 1'b1;
+    lease_length = 32'd64;
+    mem_latency_min = 2000;
+    mem_latency_max = 2000;
+    watchdog = 60000;
+    fill_all(64'd1, 1'b0, 64'd100, 1'b0, 64);
+    while (!lease_confirmed.exists(outs[0].sa)) @(negedge clk);
+    renewal_check = 1'b1;
+    thrash = 1'b1;
+    fork
+      thrash_fills();
+    join_none
+    issued_before = outs[0].issued;
+    run_traffic(24000);
+    thrash = 1'b0;
+    progress("renewals beside a full lease write queue");
+    $display(
+        "%0d renewals due (%0d with the fill places taken), %0d written, at most %0d cycles after they were due, %0d numbers issued",
+        renewals_due, renewals_due_full, renewals_written, renewal_wait_max,
+        outs[0].issued - issued_before);
+    if (renewals_due_full < 4) fail("the fills seldom held their places when a renewal was due");
+    if (renewal_wait_max > 64) fail("a renewal waited for a place in the lease write queue");
+    if (renewals_written < renewals_due - 1) fail("renewals were not written");
+    if (outs[0].issued - issued_before < 5 * 64) fail("too few numbers issued on the renewed SA");
   endtask
 
   // Every error leaves exactly one expiry and one event, and the slot answers a write-back
@@ -1237,6 +1330,7 @@ module tb;
       "seq_lease_error_fill": test_lease_error_fill();
       "seq_lease_error_renew": test_lease_error_renew();
       "seq_lease_expired_fill": test_lease_expired_fill();
+      "seq_lease_renewal_first": test_lease_renewal_first();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");

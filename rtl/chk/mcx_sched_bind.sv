@@ -128,9 +128,8 @@ bind mcx_sched mcx_sched_hold_chk u_hold_chk (
     .hold_pick       (u_hold.hold_pick),
     .hold_open       (u_hold.hold_open),
     .hold_slot       (u_hold.hold_slot),
-    .wait_new        (u_hold.wait_new),
-    .wait_pick       (u_hold.wait_pick),
     .release_valid   (release_valid),
+    .parked_valid    (parked_valid),
     .splice_take     (u_lists.splice_take),
     .append_valid    (append_valid),
     .r_valid         (u_dispatch.u_decide.r_valid),
@@ -138,4 +137,33 @@ bind mcx_sched mcx_sched_hold_chk u_hold_chk (
     .r_outbound      (u_dispatch.r_check.desc.pkt.dir == mcx_pkg::DIR_OUT),
     .r_slot          (u_dispatch.r_check.desc.slot),
     .lease_wait      (u_dispatch.u_decide.lease_wait)
+);
+
+bind mcx_dispatch_decide mcx_sched_lease_near_chk u_lease_near_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (r_valid && r_check.apply && outbound),
+    .lease_end(seq.resp_lease_end),
+    .seq_now  (seq_now),
+    .near     (lease_near)
+);
+
+bind mcx_sched mcx_sched_park_chk u_park_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hold_valid   (u_park.hold_valid),
+    .hold_slot    (u_park.hold_slot),
+    .decided_valid(decided_valid),
+    .decided_park (decided_park),
+    .park_held    (park_held),
+    .park_parking (park_parking),
+    .park_room    (park_room),
+    .out_apply    (u_dispatch.u_decide.out_apply),
+    .lease_wait   (u_dispatch.u_decide.lease_wait),
+    .issue_valid  (decided_valid && u_dispatch.r_hand.to_lane && u_dispatch.u_decide.outbound),
+    .issue_seq    (u_dispatch.u_decide.seq_now),
+    .lease_end    (seq.resp_lease_end),
+    .parked_valid (parked_valid),
+    .append_valid (append_valid),
+    .append_list  (append_list)
 );

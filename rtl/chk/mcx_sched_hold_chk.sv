@@ -9,9 +9,8 @@ module mcx_sched_hold_chk
     input logic  [LEASE_HOLDS-1:0] hold_pick,
     input logic  [LEASE_HOLDS-1:0] hold_open,
     input slot_t                   hold_slot       [LEASE_HOLDS],
-    input logic                    wait_new,
-    input logic  [LEASE_HOLDS-1:0] wait_pick,
     input logic                    release_valid,
+    input logic                    parked_valid,
     input logic                    splice_take,
     input logic                    append_valid,
     input logic                    r_valid,
@@ -39,13 +38,9 @@ module mcx_sched_hold_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lease_fill_valid |-> hold_pick != '0)
   else $error("fill lease found no free hold");
 
-  a_wait_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_new |-> wait_pick != '0)
-  else $error("lease-end wait found no free entry");
-
   a_release_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      release_valid |-> splice_take && !append_valid)
+      release_valid && !parked_valid |-> splice_take && !append_valid)
   else $error("answered hold list not spliced at once");
 
   a_held_not_dispatched :

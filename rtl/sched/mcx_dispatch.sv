@@ -23,10 +23,21 @@ module mcx_dispatch
     output queue_t                growth_queue,
     output logic   [GROWTH_W-1:0] growth_bytes,
 
-    // Lease end in reach of the packets behind the decided one
-    output logic    arm_valid,
-    output slot_t   arm_slot,
-    output tenant_t arm_tenant,
+    // Lease-end hold of the packet in the decision stage, and the packet leaving it
+    input  logic     park_room,
+    input  logic     park_held,
+    input  logic     park_parking,
+    output logic     decided_valid,
+    output logic     decided_open,
+    output logic     decided_park,
+    output logic     decided_pending,
+    output page_t    decided_page,
+    output pkt_len_t decided_length,
+    output slot_t    decided_slot,
+    output tenant_t  decided_tenant,
+
+    // Packets picked and not yet past the check queue
+    output logic pipeline_busy,
 
     mcx_ctx_rd_if.client       ctx,
     mcx_seq_dispatch_if.client seq,
@@ -56,8 +67,15 @@ module mcx_dispatch
   // address, which leaves the queue as zero
   localparam int unsigned CheckW = $bits(check_t);
   localparam int unsigned AddrW = $bits(ip_addr_t);
-  localparam int unsigned AddrLsb = CheckW - $bits(pkt_desc_t) + $bits(s4_check.desc.dscp) +
-      $bits(s4_check.desc.ecn) + $bits(s4_check.desc.ttl);
+  localparam int unsigned AddrLsb = CheckW - $bits(
+      pkt_desc_t
+  ) + $bits(
+      s4_check.desc.dscp
+  ) + $bits(
+      s4_check.desc.ecn
+  ) + $bits(
+      s4_check.desc.ttl
+  );
   localparam int unsigned QueuedW = CheckW - AddrW;
   logic [QueuedW-1:0] check_in_bits;
   logic [QueuedW-1:0] check_out_bits;
@@ -136,6 +154,7 @@ module mcx_dispatch
 
   // Credits cover every packet from the pick to the check queue output
   assign pick_ready = credits_used < CREDIT_W'(CHECK_DEPTH);
+  assign pipeline_busy = credits_used != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -203,29 +222,38 @@ module mcx_dispatch
   // Sequence and lifetime reads, then every drop check before any state changes
 
   mcx_dispatch_decide u_decide (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .check_valid   (check_valid),
-      .check_ready   (check_ready),
-      .check_head    (check_head),
-      .precheck_valid(precheck_valid),
-      .precheck_issue(precheck_issue),
-      .precheck_head (precheck_head),
-      .h_valid       (h_valid),
-      .h_fire        (h_fire),
-      .key_pop       (key_pop),
-      .r_fire        (r_fire),
-      .r_check       (r_check),
-      .r_hand        (r_hand),
-      .growth_valid  (growth_valid),
-      .growth_queue  (growth_queue),
-      .growth_bytes  (growth_bytes),
-      .arm_valid     (arm_valid),
-      .arm_slot      (arm_slot),
-      .arm_tenant    (arm_tenant),
-      .seq           (seq),
-      .life          (life)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_valid    (check_valid),
+      .check_ready    (check_ready),
+      .check_head     (check_head),
+      .precheck_valid (precheck_valid),
+      .precheck_issue (precheck_issue),
+      .precheck_head  (precheck_head),
+      .h_valid        (h_valid),
+      .h_fire         (h_fire),
+      .key_pop        (key_pop),
+      .r_fire         (r_fire),
+      .r_check        (r_check),
+      .r_hand         (r_hand),
+      .growth_valid   (growth_valid),
+      .growth_queue   (growth_queue),
+      .growth_bytes   (growth_bytes),
+      .park_room      (park_room),
+      .park_held      (park_held),
+      .park_parking   (park_parking),
+      .decided_open   (decided_open),
+      .decided_park   (decided_park),
+      .decided_pending(decided_pending),
+      .decided_page   (decided_page),
+      .decided_length (decided_length),
+      .decided_slot   (decided_slot),
+      .decided_tenant (decided_tenant),
+      .seq            (seq),
+      .life           (life)
   );
+
+  assign decided_valid = r_fire;
 
   // -----------------------------------------------------------------------------------------
   // Header template, three cycles after the decision

@@ -29,10 +29,19 @@ module mcx_dispatch_decide
     output queue_t                growth_queue,
     output logic   [GROWTH_W-1:0] growth_bytes,
 
-    // Lease end in reach, registered
-    output logic    arm_valid,
-    output slot_t   arm_slot,
-    output tenant_t arm_tenant,
+    // Lease-end hold of the packet in the decision stage
+    input logic park_room,
+    input logic park_held,
+    input logic park_parking,
+
+    // Packet leaving the decision stage, with the hold it opens or the parking it takes
+    output logic    decided_open,
+    output logic    decided_park,
+    output logic    decided_pending,
+    output page_t   decided_page,
+    output pkt_len_t decided_length,
+    output slot_t   decided_slot,
+    output tenant_t decided_tenant,
 
     mcx_seq_dispatch_if.client seq,
     mcx_life_if.client         life
@@ -77,17 +86,10 @@ module mcx_dispatch_decide
   logic hard_hit;
   logic soft_hit;
   logic lease_wait;
-  // Lease end test, split so that no borrow crosses the wide part (see below)
-  localparam int unsigned NearK = LEASE_MARGIN + 1;
-  localparam int unsigned NearW = $clog2(NearK + 1);
-  localparam int unsigned NearHighW = SEQ_W - NearW;
-  logic [NearW:0] near_low;
-  logic [NearHighW-1:0] near_end_high;
-  logic [NearHighW-1:0] near_seq_high;
-  logic [NearHighW-1:0] near_diff;
-  logic near_high_equal;
-  logic near_high_next;
   logic lease_near;
+  logic lease_end_hit;
+  logic out_apply;
+  logic park;
   logic lease_arm;
   drop_reason_e reason;
   pkt_len_t r_length;
@@ -215,49 +217,35 @@ module mcx_dispatch_decide
     end
   end
 
-  // A packet holds the stage at its lease end only when its lease was too short or its renewal
-  // could not be queued in time. The arm below keeps every other case out of the stage.
-  assign lease_wait = r_check.apply && outbound && reason == DROP_NONE &&
-      seq_now == seq.resp_lease_end;
+  // A packet at its lease end parks beside its queue, and every later packet of its SA follows it
+  // until the hold gives them back. It waits in the stage only when every hold is taken.
+  assign out_apply = r_check.apply && outbound && !r_check.flushed;
+  assign lease_end_hit = out_apply && reason == DROP_NONE && seq_now == seq.resp_lease_end;
+  assign park = out_apply && (park_parking || (lease_end_hit && (park_held || park_room)));
+  assign lease_wait = lease_end_hit && !park_held && !park_room;
 
-  // Arm a lease-end wait while a renewal is open and the packets behind could use up the lease
-  // The lease is near its end when lease_end - seq_now <= NearK. The difference is split at bit
-  // NearW (NearK < 2^NearW): its low part comes from a narrow subtraction with its borrow, and its
-  // high part is zero when the high parts are equal (no borrow) or when the lease end's is the
-  // sequence number's plus one (borrow). The second holds when the bits that differ are a run
-  // from bit 0 and the sequence number holds ones below the top of the run and a zero at its
-  // top, or when the high part of the sequence number is all ones and that of the lease end
-  // zero. Each test is an equality or a reduction, so no carry runs along the 64 bits in the
-  // cycle of the sequence read response.
-  assign near_low = {1'b0, seq.resp_lease_end[NearW-1:0]} - {1'b0, seq_now[NearW-1:0]};
-  assign near_end_high = seq.resp_lease_end[SEQ_W-1:NearW];
-  assign near_seq_high = seq_now[SEQ_W-1:NearW];
-  assign near_diff = near_end_high ^ near_seq_high;
-  assign near_high_equal = near_diff == '0;
-  assign near_high_next = (near_diff[0] && ((near_diff >> 1) & ~near_diff) == '0 &&
-      (near_diff & (near_seq_high ^ (near_diff >> 1))) == '0) ||
-      (&near_seq_high && near_end_high == '0);
-  assign lease_near = (near_low[NearW] ? near_high_next : near_high_equal) &&
-      near_low[NearW-1:0] <= NearW'(NearK);
+  // Open a hold early while a renewal is open and the packets behind could use up the lease, so
+  // later arrivals of the SA wait in the hold rather than pass through the stage
+  mcx_dispatch_lease_near u_lease_near (
+      .lease_end(seq.resp_lease_end),
+      .seq_now  (seq_now),
+      .near     (lease_near)
+  );
 
-  assign lease_arm = r_check.apply && outbound && reason == DROP_NONE &&
-      seq.resp_lease_pending && seq.resp_lease_end != '0 && lease_near;
+  assign lease_arm = out_apply && reason == DROP_NONE && seq.resp_lease_pending &&
+      seq.resp_lease_end != '0 && lease_near;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      arm_valid <= 1'b0;
-    end else begin
-      arm_valid <= r_fire && lease_arm;
-    end
-  end
+  assign decided_open = r_fire && !park_held && (park || lease_arm);
+  assign decided_park = r_fire && park;
+  assign decided_pending = seq.resp_lease_pending;
+  assign decided_page = r_check.desc.pkt.head;
+  assign decided_length = r_length;
+  assign decided_slot = r_check.desc.slot;
+  assign decided_tenant = r_check.desc.pkt.tenant;
 
-  always_ff @(posedge clk) begin
-    arm_slot   <= r_check.desc.slot;
-    arm_tenant <= r_check.desc.pkt.tenant;
-  end
   // A pre-checked packet waits for its answer, and a packet with keys for room in the backlog
   assign r_ready = (!r_check.precheck || result_valid) && (!r_check.apply || job_room);
-  assign r_fire  = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);
+  assign r_fire = r_valid && r_ready && !lease_wait && (!h_valid || h_fire);
 
   // Outbound state written by this decision
   always_comb begin
@@ -267,7 +255,7 @@ module mcx_dispatch_decide
     r_record.sa = r_check.desc.pkt.sa;
     r_record.next_seq = seq_now + 1'b1;
     r_record.count = count_now;
-    if (r_check.apply && outbound) begin
+    if (r_check.apply && outbound && !park) begin
       if (reason == DROP_NONE) begin
         r_record.seq_valid = 1'b1;
         r_record.life_valid = 1'b1;
@@ -355,8 +343,9 @@ module mcx_dispatch_decide
     r_hand.sa_valid = r_check.desc.pkt.sa_valid;
     r_hand.version = r_check.desc.version;
     r_hand.host_status = r_check.desc.host_status;
-    r_hand.drop_reason = reason;
-    r_hand.to_lane = r_check.apply && reason == DROP_NONE;
+    r_hand.drop_reason = park ? DROP_NONE : reason;
+    r_hand.to_lane = r_check.apply && reason == DROP_NONE && !park;
+    r_hand.parked = park;
     r_hand.keys_held = r_check.apply;
     r_hand.head = r_check.desc.pkt.head;
     r_hand.tail = r_check.desc.pkt.tail;
@@ -368,11 +357,11 @@ module mcx_dispatch_decide
 
     // Inbound lanes report their own output length at done
     r_hand.out_length = r_length;
-    if (r_check.apply && outbound && reason == DROP_NONE) begin
+    if (r_check.apply && outbound && reason == DROP_NONE && !park) begin
       r_hand.out_length = esp_length;
     end
 
-    if (reason != DROP_NONE) begin
+    if (reason != DROP_NONE || park) begin
       r_hand.dest = DEST_NONE;
     end else if (r_check.desc.action == ACTION_EXCEPTION || !outbound) begin
       r_hand.dest = DEST_HOST;

@@ -102,7 +102,8 @@ module mcx_dispatch_handoff
     end
   end
 
-  assign h_fire = h_valid && h_go && tag.ready;
+  // A parked packet takes no tag, and it frees its keys as a dropped packet does
+  assign h_fire = h_valid && h_go && (tag.ready || h_hand.parked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,7 +134,7 @@ module mcx_dispatch_handoff
     end
   end
 
-  assign tag.valid = h_valid && h_go;
+  assign tag.valid = h_valid && h_go && !h_hand.parked;
   assign tag.chain_is_sa = h_hand.chain_is_sa;
   assign tag.chain_slot = h_hand.slot;
   assign tag.tenant = h_hand.tenant;

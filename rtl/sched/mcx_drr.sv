@@ -30,6 +30,10 @@ module mcx_drr
     input dir_e     flush_charge_dir,
     input pkt_len_t flush_charge_length,
 
+    // Outbound packets parked at their lease end, picked again later
+    input logic     park_refund_valid,
+    input pkt_len_t park_refund_length,
+
     // ESP growth from dispatch, owed by its queue until the queue's next grant
     input logic                  growth_valid,
     input queue_t                growth_queue,
@@ -118,7 +122,8 @@ module mcx_drr
             (grant[d] ? INFLIGHT_W'(pick_length) : '0) +
             (flush_charge_valid && flush_charge_dir == dir_e'(d) ?
                 INFLIGHT_W'(flush_charge_length) : '0) -
-            (return_valid && return_dir == dir_e'(d) ? INFLIGHT_W'(return_length) : '0);
+            (return_valid && return_dir == dir_e'(d) ? INFLIGHT_W'(return_length) : '0) -
+            (park_refund_valid && d == DIR_OUT ? INFLIGHT_W'(park_refund_length) : '0);
       end
     end
   end

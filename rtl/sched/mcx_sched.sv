@@ -89,35 +89,95 @@ module mcx_sched
   logic release_valid;
   hold_t release_hold;
   tenant_t release_tenant;
-  logic arm_valid;
-  slot_t arm_slot;
-  tenant_t arm_tenant;
-  logic [QUEUES-1:0] lease_mask;
+  logic fill_release;
+  logic [TENANTS-1:0] fill_held;
   logic [TENANTS-1:0] tenant_held;
 
-  // Enqueue from the cache, and list moves when no enqueue is offered. An answered hold list
-  // goes first, so that no packet of its SA can pass it.
-  assign enq.ready = !release_valid;
-  assign append_valid = enq.valid && enq.ready;
+  // Lease-end holds
+  page_t pop_page;
+  page_t last_pick;
+  logic pipeline_busy;
+  logic park_room;
+  logic park_held;
+  logic park_parking;
+  logic decided_valid;
+  logic decided_open;
+  logic decided_park;
+  logic decided_pending;
+  page_t decided_page;
+  pkt_len_t decided_length;
+  slot_t decided_slot;
+  tenant_t decided_tenant;
+  logic [QUEUES-1:0] queue_nonempty;
+  list_t mark_list;
+  page_t mark_tail;
+  logic mark_append;
+  logic mark_valid;
+  page_t mark_page;
+  logic append_parked;
+  list_t append_park_list;
+  logic append_to_park;
+  logic parked_valid;
+  page_t parked_page;
+  pkt_len_t parked_length;
+  slot_t parked_slot;
+  tenant_t parked_tenant;
+  list_t parked_list;
+  logic park_release;
+  logic park_release_go;
+  list_t park_release_source;
+  list_t park_release_target;
+  logic [TENANTS-1:0] park_held_tenants;
+
+  // A packet parked at its lease end takes the append port first, in the cycle after its
+  // decision. Enqueues from the cache come next, and list moves only when no enqueue is offered.
+  // An answered hold list goes ahead of enqueues, so that no packet of its SA can pass it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked_valid <= 1'b0;
+    end else begin
+      parked_valid <= decided_valid && decided_park;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    parked_page   <= decided_page;
+    parked_length <= decided_length;
+    parked_slot   <= decided_slot;
+    parked_tenant <= decided_tenant;
+  end
+
+  assign fill_release = release_valid && !parked_valid;
+  assign park_release_go = park_release && !parked_valid && !release_valid;
+  assign enq.ready = !release_valid && !park_release && !parked_valid;
+  assign append_valid = (enq.valid && enq.ready) || parked_valid;
   assign append_to_hold = enq.list == LIST_QUEUE && enq.desc.pkt.dir == DIR_OUT &&
       enq.desc.action == ACTION_APPLY && append_held;
+  assign append_to_park = enq.list == LIST_QUEUE && enq.desc.pkt.dir == DIR_OUT &&
+      enq.desc.action == ACTION_APPLY && append_parked && !append_held;
   always_comb begin
-    case (enq.list)
-      LIST_MSHR: append_list = list_t'(MSHR_BASE) + list_t'(enq.mshr);
-      LIST_PENDING: append_list = list_t'(PENDING_BASE) + list_t'(enq.desc.pkt.tenant);
-      default: begin
-        if (append_to_hold) begin
-          append_list = list_t'(HOLD_BASE) + list_t'(append_hold);
-        end else begin
-          append_list = queue_list(enq.desc.pkt.tenant, enq.desc.pkt.dir);
+    if (parked_valid) begin
+      append_list = parked_list;
+    end else begin
+      case (enq.list)
+        LIST_MSHR: append_list = list_t'(MSHR_BASE) + list_t'(enq.mshr);
+        LIST_PENDING: append_list = list_t'(PENDING_BASE) + list_t'(enq.desc.pkt.tenant);
+        default: begin
+          if (append_to_hold) begin
+            append_list = list_t'(HOLD_BASE) + list_t'(append_hold);
+          end else if (append_to_park) begin
+            append_list = append_park_list;
+          end else begin
+            append_list = queue_list(enq.desc.pkt.tenant, enq.desc.pkt.dir);
+          end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
   // Slot of each MSHR list, from the packets that park on it
   always_ff @(posedge clk) begin
-    if (append_valid && enq.list == LIST_MSHR) begin
+    if (enq.valid && enq.ready && enq.list == LIST_MSHR) begin
       mshr_slot[enq.mshr] <= enq.desc.slot;
     end
   end
@@ -125,11 +185,11 @@ module mcx_sched
   // An outbound fill whose lease write is open goes onto its hold list. The slot of an empty
   // MSHR list is stale, so such a splice, which moves nothing, never names a hold.
   assign mshr_splice = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid &&
-      !release_valid;
+      !release_valid && !park_release && !parked_valid;
   assign splice_slot = mshr_slot[list_op.mshr];
   assign splice_to_hold = list_op.dir == DIR_OUT && splice_held &&
       nonempty[list_t'(MSHR_BASE)+list_t'(list_op.mshr)];
-  assign splice_valid = mshr_splice || release_valid;
+  assign splice_valid = mshr_splice || fill_release || park_release_go;
   assign retry_start = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
   assign splice_mark.drop = list_op.drop;
   assign splice_mark.reason = list_op.drop_reason;
@@ -137,6 +197,9 @@ module mcx_sched
     if (release_valid) begin
       splice_source = list_t'(HOLD_BASE) + list_t'(release_hold);
       splice_target = queue_list(release_tenant, DIR_OUT);
+    end else if (park_release) begin
+      splice_source = park_release_source;
+      splice_target = park_release_target;
     end else if (splice_to_hold) begin
       splice_source = list_t'(MSHR_BASE) + list_t'(list_op.mshr);
       splice_target = list_t'(HOLD_BASE) + list_t'(splice_hold);
@@ -148,38 +211,96 @@ module mcx_sched
 
   always_comb begin
     if (list_op.op == LIST_OP_SPLICE_MSHR) begin
-      list_op.ready = !enq.valid && !release_valid;
+      list_op.ready = !enq.valid && !release_valid && !park_release && !parked_valid;
     end else begin
       list_op.ready = retry_ready_start;
     end
   end
 
   mcx_sched_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lease_fill_valid(seq.lease_fill_valid),
+      .lease_fill_slot(seq.lease_fill_slot),
+      .lease_done_valid(seq.lease_done_valid),
+      .lease_done_slot(seq.lease_done_slot),
+      .append_slot(enq.desc.slot),
+      .append_held(append_held),
+      .append_hold(append_hold),
+      .splice_slot(splice_slot),
+      .splice_held(splice_held),
+      .splice_hold(splice_hold),
+      .attach_valid((enq.valid && enq.ready && append_to_hold) || (mshr_splice && splice_to_hold)),
+      .attach_hold(enq.valid && enq.ready && append_to_hold ? append_hold : splice_hold),
+      .attach_tenant   (enq.valid && enq.ready && append_to_hold ? enq.desc.pkt.tenant : list_op.tenant),
+      .held(nonempty[HOLD_BASE+:LEASE_HOLDS]),
+      .release_valid(release_valid),
+      .release_hold(release_hold),
+      .release_tenant(release_tenant),
+      .tenant_held(fill_held)
+  );
+
+  // Mark a new lease-end hold with the packet appended to the tenant's outbound queue in this
+  // cycle, else with the queue's tail, else with the last packet picked while any is still before
+  // the decision stage
+  assign queue_nonempty = nonempty[QUEUES-1:0];
+  assign mark_list = queue_list(decided_tenant, DIR_OUT);
+  assign mark_append = enq.valid && enq.ready && append_list == mark_list;
+  assign mark_valid = mark_append || queue_nonempty[queue_t'(mark_list)] || dispatch_pick ||
+      pipeline_busy;
+  always_comb begin
+    if (mark_append) begin
+      mark_page = enq.desc.pkt.head;
+    end else if (queue_nonempty[queue_t'(mark_list)]) begin
+      mark_page = mark_tail;
+    end else if (dispatch_pick) begin
+      mark_page = pop_page;
+    end else begin
+      mark_page = last_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_pick <= '0;
+    end else if (dispatch_pick) begin
+      last_pick <= pop_page;
+    end
+  end
+
+  mcx_sched_park u_park (
       .clk             (clk),
       .rst_n           (rst_n),
-      .lease_fill_valid(seq.lease_fill_valid),
-      .lease_fill_slot (seq.lease_fill_slot),
+      .decided_valid   (decided_valid),
+      .decided_page    (decided_page),
+      .decided_slot    (decided_slot),
+      .decided_tenant  (decided_tenant),
+      .decided_open    (decided_open),
+      .decided_park    (decided_park),
+      .decided_pending (decided_pending),
+      .mark_valid      (mark_valid),
+      .mark_page       (mark_page),
       .lease_done_valid(seq.lease_done_valid),
       .lease_done_slot (seq.lease_done_slot),
-      .arm_valid       (arm_valid),
-      .arm_slot        (arm_slot),
-      .arm_tenant      (arm_tenant),
+      .decide_slot     (decided_slot),
+      .decide_held     (park_held),
+      .decide_parking  (park_parking),
+      .room            (park_room),
       .append_slot     (enq.desc.slot),
-      .append_held     (append_held),
-      .append_hold     (append_hold),
-      .splice_slot     (splice_slot),
-      .splice_held     (splice_held),
-      .splice_hold     (splice_hold),
-      .attach_valid    ((append_valid && append_to_hold) || (mshr_splice && splice_to_hold)),
-      .attach_hold     (append_valid && append_to_hold ? append_hold : splice_hold),
-      .attach_tenant   (append_valid && append_to_hold ? enq.desc.pkt.tenant : list_op.tenant),
-      .held            (nonempty[HOLD_BASE+:LEASE_HOLDS]),
-      .release_valid   (release_valid),
-      .release_hold    (release_hold),
-      .release_tenant  (release_tenant),
-      .queue_mask      (lease_mask),
-      .tenant_held     (tenant_held)
+      .append_held     (append_parked),
+      .append_list     (append_park_list),
+      .parked_valid    (parked_valid),
+      .parked_slot     (parked_slot),
+      .parked_list     (parked_list),
+      .held            (nonempty[PARK_BASE+:2*PARK_HOLDS]),
+      .release_valid   (park_release),
+      .release_source  (park_release_source),
+      .release_target  (park_release_target),
+      .release_taken   (park_release_go),
+      .tenant_held     (park_held_tenants)
   );
+
+  assign tenant_held = fill_held | park_held_tenants;
 
   mcx_sched_lists u_lists (
       .clk             (clk),
@@ -187,17 +308,23 @@ module mcx_sched
       .append_valid    (append_valid),
       .append_list     (append_list),
       .append_desc     (enq.desc),
+      .append_link_only(parked_valid),
+      .append_page     (parked_page),
+      .append_length   (parked_length),
       .splice_valid    (splice_valid),
       .splice_source   (splice_source),
-      .splice_keep_mark(release_valid),
+      .splice_keep_mark(release_valid || park_release),
       .splice_mark     (splice_mark),
       .splice_target   (splice_target),
       .candidate_list  (candidate_list),
       .pop_valid       (pop_valid),
       .pop_select      (pop_select),
       .pop_length      (pop_length),
+      .pop_page        (pop_page),
       .read_desc       (read_desc),
-      .nonempty        (nonempty)
+      .nonempty        (nonempty),
+      .peek_list       (mark_list),
+      .peek_tail       (mark_tail)
   );
 
   // Retry and dispatch share the read ports, taking turns when both want them. A flush goes
@@ -234,7 +361,7 @@ module mcx_sched
       .inflight_limit_out (inflight_out),
       .inflight_limit_in  (inflight_in),
       .tenant_cfg         (tenant_cfg),
-      .queue_nonempty     (nonempty[QUEUES-1:0] & ~flush_mask & ~lease_mask),
+      .queue_nonempty     (nonempty[QUEUES-1:0] & ~flush_mask),
       .allow              (drr_allow),
       .pick_valid         (pick_valid),
       .pick_dir           (pick_dir),
@@ -247,6 +374,8 @@ module mcx_sched
       .flush_charge_valid (flushed_valid),
       .flush_charge_dir   (flushed_dir),
       .flush_charge_length(flushed_length),
+      .park_refund_valid  (parked_valid),
+      .park_refund_length (parked_length),
       .growth_valid       (growth_valid),
       .growth_queue       (growth_queue),
       .growth_bytes       (growth_bytes)
@@ -273,12 +402,14 @@ module mcx_sched
       .flush_tenant (flush_tenant),
       .flush_drained(flush_drained),
       .nonempty     (nonempty),
-      .park_valid   (append_valid && enq.list == LIST_MSHR),
+      .park_valid   (enq.valid && enq.ready && enq.list == LIST_MSHR),
       .park_mshr    (enq.mshr),
       .park_tenant  (enq.desc.pkt.tenant),
       .tenant_held  (tenant_held),
       .take_valid   (dispatch_pick),
       .take_tenant  (flush_grant ? flush_tenant : tenant_t'(pick_queue >> 1)),
+      .untake_valid (parked_valid),
+      .untake_tenant(parked_tenant),
       .commit_valid (commit_valid),
       .commit_tenant(commit_tenant),
       .want         (flush_want),
@@ -306,9 +437,18 @@ module mcx_sched
       .growth_valid   (growth_valid),
       .growth_queue   (growth_queue),
       .growth_bytes   (growth_bytes),
-      .arm_valid      (arm_valid),
-      .arm_slot       (arm_slot),
-      .arm_tenant     (arm_tenant),
+      .park_room      (park_room),
+      .park_held      (park_held),
+      .park_parking   (park_parking),
+      .decided_valid  (decided_valid),
+      .decided_open   (decided_open),
+      .decided_park   (decided_park),
+      .decided_pending(decided_pending),
+      .decided_page   (decided_page),
+      .decided_length (decided_length),
+      .decided_slot   (decided_slot),
+      .decided_tenant (decided_tenant),
+      .pipeline_busy  (pipeline_busy),
       .ctx            (ctx),
       .seq            (seq),
       .life           (life),

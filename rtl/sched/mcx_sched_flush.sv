@@ -21,6 +21,9 @@ module mcx_sched_flush
     // Pops for dispatch, and commits
     input logic    take_valid,
     input tenant_t take_tenant,
+    // Parked packets, taken again when they are picked again
+    input logic    untake_valid,
+    input tenant_t untake_tenant,
     input logic    commit_valid,
     input tenant_t commit_tenant,
 
@@ -77,7 +80,8 @@ module mcx_sched_flush
       for (int t = 0; t < TENANTS; t++) begin
         outstanding[t] <= outstanding[t] +
             count_t'(take_valid && take_tenant == tenant_t'(t)) -
-            count_t'(commit_valid && commit_tenant == tenant_t'(t));
+            count_t'(commit_valid && commit_tenant == tenant_t'(t)) -
+            count_t'(untake_valid && untake_tenant == tenant_t'(t));
       end
     end
   end

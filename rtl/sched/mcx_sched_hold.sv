@@ -12,11 +12,6 @@ module mcx_sched_hold
     input logic  lease_done_valid,
     input slot_t lease_done_slot,
 
-    // Lease end in reach at dispatch, registered there
-    input logic    arm_valid,
-    input slot_t   arm_slot,
-    input tenant_t arm_tenant,
-
     // Hold of an appended packet and of a spliced MSHR list, by slot
     input  slot_t append_slot,
     output logic  append_held,
@@ -38,7 +33,6 @@ module mcx_sched_hold
     output hold_t   release_hold,
     output tenant_t release_tenant,
 
-    output logic [ QUEUES-1:0] queue_mask,
     output logic [TENANTS-1:0] tenant_held
 );
 
@@ -53,14 +47,6 @@ module mcx_sched_hold
   logic [LEASE_HOLDS-1:0] release_ready;
   logic [LEASE_HOLDS-1:0] release_pick;
   logic fill_open;
-
-  // Lease-end waits
-  logic [LEASE_HOLDS-1:0] wait_valid;
-  slot_t wait_slot[LEASE_HOLDS];
-  tenant_t wait_tenant[LEASE_HOLDS];
-  logic [LEASE_HOLDS-1:0] wait_match;
-  logic [LEASE_HOLDS-1:0] wait_pick;
-  logic wait_new;
 
   // Pick the lowest free entries and the lowest answered hold list
   assign hold_free = ~hold_valid & ~held;
@@ -78,13 +64,6 @@ module mcx_sched_hold
   ) u_release_pick (
       .req  (release_ready),
       .grant(release_pick)
-  );
-
-  mcx_arb_prio #(
-      .N(LEASE_HOLDS)
-  ) u_wait_pick (
-      .req  (~wait_valid),
-      .grant(wait_pick)
   );
 
   // Look up the open holds by slot. A second fill lease of a slot joins its open hold.
@@ -150,49 +129,9 @@ module mcx_sched_hold
     end
   end
 
-  // An arm and the response it waited for can meet in one cycle, and then the response wins
+  // Tell the flush whose packets are held
   always_comb begin
-    for (int w = 0; w < LEASE_HOLDS; w++) begin
-      wait_match[w] = wait_valid[w] && wait_slot[w] == arm_slot;
-    end
-  end
-
-  assign wait_new = arm_valid && wait_match == '0 &&
-      !(lease_done_valid && lease_done_slot == arm_slot);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wait_valid <= '0;
-    end else begin
-      for (int w = 0; w < LEASE_HOLDS; w++) begin
-        if (wait_valid[w] && lease_done_valid && wait_slot[w] == lease_done_slot) begin
-          wait_valid[w] <= 1'b0;
-        end
-        if (wait_new && wait_pick[w]) begin
-          wait_valid[w] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < LEASE_HOLDS; w++) begin
-      if (wait_new && wait_pick[w]) begin
-        wait_slot[w]   <= arm_slot;
-        wait_tenant[w] <= arm_tenant;
-      end
-    end
-  end
-
-  // Take a waiting tenant's outbound queue out of DRR, and tell the flush whose packets are held
-  always_comb begin
-    queue_mask  = '0;
     tenant_held = '0;
-    for (int w = 0; w < LEASE_HOLDS; w++) begin
-      if (wait_valid[w]) begin
-        queue_mask[queue_t'(queue_list(wait_tenant[w], DIR_OUT))] = 1'b1;
-      end
-    end
     for (int h = 0; h < LEASE_HOLDS; h++) begin
       if (hold_valid[h] && held[h]) begin
         tenant_held[hold_tenant[h]] = 1'b1;

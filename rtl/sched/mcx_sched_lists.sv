@@ -3,11 +3,12 @@ module mcx_sched_lists
   import mcx_pkg::*;
   import mcx_sched_pkg::*;
 #(
-    parameter  int unsigned TENANT_COUNT = TENANTS,
+    parameter int unsigned TENANT_COUNT = TENANTS,
     // Queues, MSHR lists and pending lists, numbered as in the package
-    localparam int unsigned MshrFirst    = TENANT_COUNT * DIRS,
+    localparam int unsigned MshrFirst = TENANT_COUNT * DIRS,
     localparam int unsigned PendingFirst = MshrFirst + MSHRS,
-    localparam int unsigned ListCount    = PendingFirst + TENANT_COUNT + LEASE_HOLDS
+    localparam int unsigned ParkFirst = PendingFirst + TENANT_COUNT + LEASE_HOLDS,
+    localparam int unsigned ListCount = ParkFirst + 2 * PARK_HOLDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,10 @@ module mcx_sched_lists
     input logic      append_valid,
     input list_t     append_list,
     input pkt_desc_t append_desc,
+    // A parked packet goes back onto a list with the descriptor it already has
+    input logic      append_link_only,
+    input page_t     append_page,
+    input pkt_len_t  append_length,
 
     input logic  splice_valid,
     input list_t splice_source,
@@ -27,8 +32,13 @@ module mcx_sched_lists
     input  logic                      pop_valid,
     input  logic      [   CAND_W-1:0] pop_select,
     output pkt_len_t                  pop_length,
+    output page_t                     pop_page,
     output pkt_desc_t                 read_desc,
-    output logic      [ListCount-1:0] nonempty
+    output logic      [ListCount-1:0] nonempty,
+
+    // Tail of one list, for the mark of a lease-end hold
+    input  list_t peek_list,
+    output page_t peek_tail
 );
 
   page_t head[ListCount];
@@ -37,9 +47,13 @@ module mcx_sched_lists
   page_t [CANDIDATES-1:0] candidate_head;
   pkt_len_t [CANDIDATES-1:0] candidate_length;
   mark_t [CANDIDATES-1:0] candidate_mark;
-  page_t pop_page;
   mark_t splice_head_mark;
-  pkt_len_t head_length[ListCount];
+
+  // Head lengths of the queue and fill lists and of the park lists sit in two arrays, so neither
+  // passes the size of an array that synthesis builds from registers
+  localparam int unsigned QueueIndexW = $clog2(ParkFirst);
+  pkt_len_t queue_length[ParkFirst];
+  pkt_len_t park_length[ListCount-ParkFirst];
 
   // Head taken from the link read of the previous pop
   logic fix_valid;
@@ -50,6 +64,8 @@ module mcx_sched_lists
   logic link_write;
   page_t link_write_addr;
   link_t link_write_data;
+  page_t append_head;
+  pkt_len_t append_len;
 
   list_t pop_list;
   logic pop_last;
@@ -57,6 +73,22 @@ module mcx_sched_lists
   mark_t read_mark;
   pkt_desc_t stored_desc;
   logic splice_take;
+
+  // Only the low bits index a queue or fill list, so the top bit of the list is unused here
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [QueueIndexW-1:0] queue_index(input list_t list);
+    return QueueIndexW'(list);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [PARK_W:0] park_index(input list_t list);
+    return (PARK_W + 1)'(list - list_t'(ParkFirst));
+  endfunction
+
+  function automatic pkt_len_t head_length(input list_t list);
+    return list >= list_t'(ParkFirst) ? park_length[park_index(list)] :
+        queue_length[queue_index(list)];
+  endfunction
 
   // Mark of the entry after the one popped last
   assign fix_mark = link_read.carry ? read_mark : link_read.mark;
@@ -66,7 +98,7 @@ module mcx_sched_lists
     logic fixing;
     assign fixing = fix_valid && fix_list == candidate_list[c];
     assign candidate_head[c] = fixing ? link_read.next : head[candidate_list[c]];
-    assign candidate_length[c] = fixing ? link_read.length : head_length[candidate_list[c]];
+    assign candidate_length[c] = fixing ? link_read.length : head_length(candidate_list[c]);
     assign candidate_mark[c] = fixing ? fix_mark : head_mark[candidate_list[c]];
   end
 
@@ -81,13 +113,17 @@ module mcx_sched_lists
   assign splice_take = splice_valid && nonempty[splice_source];
   assign splice_head_mark = splice_keep_mark ? head_mark[splice_source] : splice_mark;
 
+  assign append_head = append_link_only ? append_page : append_desc.pkt.head;
+  assign append_len = append_link_only ? append_length : append_desc.pkt.length;
+  assign peek_tail = tail[peek_list];
+
   // Link writes: an append or a splice onto a non-empty list
   always_comb begin
     link_write = 1'b0;
     link_write_addr = tail[append_list];
     link_write_data = '{
-        next: append_desc.pkt.head,
-        length: append_desc.pkt.length,
+        next: append_head,
+        length: append_len,
         carry: append_list >= list_t'(MshrFirst) && append_list < list_t'(PendingFirst),
         mark: '0
     };
@@ -98,7 +134,7 @@ module mcx_sched_lists
       link_write_addr = tail[splice_target];
       link_write_data = '{
           next: head[splice_source],
-          length: head_length[splice_source],
+          length: head_length(splice_source),
           carry: 1'b0,
           mark: splice_head_mark
       };
@@ -118,7 +154,11 @@ module mcx_sched_lists
       // Settle the head read by the previous pop
       if (fix_valid) begin
         head[fix_list] <= link_read.next;
-        head_length[fix_list] <= link_read.length;
+        if (fix_list >= list_t'(ParkFirst)) begin
+          park_length[park_index(fix_list)] <= link_read.length;
+        end else begin
+          queue_length[queue_index(fix_list)] <= link_read.length;
+        end
         head_mark[fix_list] <= fix_mark;
       end
 
@@ -129,11 +169,15 @@ module mcx_sched_lists
 
       // Append one descriptor
       if (append_valid) begin
-        tail[append_list] <= append_desc.pkt.head;
+        tail[append_list] <= append_head;
         nonempty[append_list] <= 1'b1;
         if (!nonempty[append_list] || (pop_valid && pop_last && pop_list == append_list)) begin
-          head[append_list] <= append_desc.pkt.head;
-          head_length[append_list] <= append_desc.pkt.length;
+          head[append_list] <= append_head;
+          if (append_list >= list_t'(ParkFirst)) begin
+            park_length[park_index(append_list)] <= append_len;
+          end else begin
+            queue_length[queue_index(append_list)] <= append_len;
+          end
           head_mark[append_list] <= '0;
         end
       end else if (splice_take) begin
@@ -142,7 +186,11 @@ module mcx_sched_lists
         nonempty[splice_source] <= 1'b0;
         if (!nonempty[splice_target] || (pop_valid && pop_last && pop_list == splice_target)) begin
           head[splice_target] <= head[splice_source];
-          head_length[splice_target] <= head_length[splice_source];
+          if (splice_target >= list_t'(ParkFirst)) begin
+            park_length[park_index(splice_target)] <= head_length(splice_source);
+          end else begin
+            queue_length[queue_index(splice_target)] <= head_length(splice_source);
+          end
           head_mark[splice_target] <= splice_head_mark;
         end
       end
@@ -158,7 +206,7 @@ module mcx_sched_lists
       .ren  (pop_valid),
       .raddr(pop_page),
       .rdata(stored_desc),
-      .wen  (append_valid),
+      .wen  (append_valid && !append_link_only),
       .waddr(append_desc.pkt.head),
       .wdata(append_desc)
   );

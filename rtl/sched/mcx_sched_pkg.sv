@@ -3,15 +3,22 @@ package mcx_sched_pkg;
 
   import mcx_pkg::*;
 
-  // Fill holds and lease-end waits, one for each lease write the sequencing unit keeps in flight
+  // Fill holds, one for each lease write the sequencing unit keeps in flight
   localparam int unsigned LEASE_HOLDS = 16;
   localparam int unsigned HOLD_W = $clog2(LEASE_HOLDS);
 
-  // Lists: 128 queues, then 32 MSHR lists, one pending list per tenant and the hold lists
+  // Lease-end holds, each with a list of packets parked at dispatch and a list of later arrivals.
+  // There is one for every renewal the sequencing unit can keep in flight or waiting.
+  localparam int unsigned PARK_HOLDS = 32;
+  localparam int unsigned PARK_W = $clog2(PARK_HOLDS);
+
+  // Lists: 128 queues, then 32 MSHR lists, one pending list per tenant, the fill hold lists and
+  // the two lists of each lease-end hold
   localparam int unsigned MSHR_BASE = QUEUES;
   localparam int unsigned PENDING_BASE = QUEUES + MSHRS;
   localparam int unsigned HOLD_BASE = PENDING_BASE + TENANTS;
-  localparam int unsigned LISTS = HOLD_BASE + LEASE_HOLDS;
+  localparam int unsigned PARK_BASE = HOLD_BASE + LEASE_HOLDS;
+  localparam int unsigned LISTS = PARK_BASE + 2 * PARK_HOLDS;
   localparam int unsigned LIST_W = $clog2(LISTS);
 
   // Pop candidates: the current queue of each direction, the pending list in retry and the list
@@ -44,9 +51,9 @@ package mcx_sched_pkg;
   localparam int unsigned CHECK_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(CHECK_DEPTH + 1);
 
-  // A packet that leaves at most this many numbers of its acknowledged lease arms a lease-end
-  // wait. Up to CHECK_DEPTH packets are under credits, and one more is picked before the
-  // registered arm masks its queue.
+  // A packet that leaves at most this many numbers of its acknowledged lease, while the renewal is
+  // open, opens a lease-end hold for its SA. Up to CHECK_DEPTH packets are under credits, and one
+  // more is picked in the cycle of the decision.
   localparam int unsigned LEASE_MARGIN = CHECK_DEPTH + 1;
 
   // Pre-checks waiting to issue or waiting in the decision stage, at most one per credit and the
@@ -62,6 +69,7 @@ package mcx_sched_pkg;
 
   typedef logic [LIST_W-1:0] list_t;
   typedef logic [HOLD_W-1:0] hold_t;
+  typedef logic [PARK_W-1:0] park_t;
 
   // Drop applied to descriptors as they are read, set by the splice of an unusable fill
   typedef struct packed {
@@ -136,6 +144,7 @@ package mcx_sched_pkg;
     host_status_e             host_status;
     drop_reason_e             drop_reason;
     logic                     to_lane;
+    logic                     parked;
     logic                     keys_held;
     logic                     cut_through_ok;
     logic                     flushed;
@@ -172,6 +181,15 @@ package mcx_sched_pkg;
 
   function automatic list_t queue_list(input tenant_t tenant, input dir_e dir);
     return list_t'({tenant, dir});
+  endfunction
+
+  // Parked list and arrival list of a lease-end hold
+  function automatic list_t park_list(input park_t hold);
+    return list_t'(PARK_BASE) + list_t'({hold, 1'b0});
+  endfunction
+
+  function automatic list_t arrival_list(input park_t hold);
+    return list_t'(PARK_BASE) + list_t'({hold, 1'b1});
   endfunction
 
 endpackage

@@ -10,6 +10,7 @@ module mcx_seq_lease
     input  logic                                  push_valid,
     input  lease_write_t                          push_write,
     output logic                                  room,
+    output logic                                  fill_room,
     // Slots of the writes without a response, oldest at open_first
     output logic                [LEASE_DEPTH-1:0] open_valid,
     output slot_t                                 open_slot   [LEASE_DEPTH],
@@ -95,6 +96,8 @@ module mcx_seq_lease
   // Leave one place for the push decided in the cycle before. A write in flight also keeps a
   // place for its error report, so a report is never lost.
   assign room = int'(in_flight) + int'(error_valid) + int'(report_count) + 2 <= LEASE_DEPTH;
+  assign fill_room = int'(in_flight) + int'(error_valid) + int'(report_count) + 2 +
+      RENEWAL_RESERVE <= LEASE_DEPTH;
   assign done = mem.done_valid && sent_valid;
 
   // Register the response so the slot state and the expiry leave from flops

@@ -73,8 +73,22 @@ module mcx_seq_out
   logic write_2;
   slot_t write_2_slot;
   lease_word_t write_2_word;
-  logic push_1;
+  logic push_1_renew;
   logic push_1_fill;
+  logic renew_want;
+
+  // Renewals waiting for room, oldest at renewal_first
+  logic [RENEWAL_DEPTH-1:0] renewal_valid;
+  lease_write_t renewal_write[RENEWAL_DEPTH];
+  logic [RENEWAL_W-1:0] renewal_first;
+  logic [RENEWAL_W-1:0] renewal_next;
+  logic [RENEWAL_COUNT_W-1:0] renewal_count;
+  logic renewal_room;
+  logic renewal_pop;
+  logic read_waiting;
+  logic wb_waiting;
+  logic lease_push;
+  lease_write_t lease_push_write;
 
   logic [LEASE_DEPTH-1:0] open_valid;
   slot_t open_slot[LEASE_DEPTH];
@@ -94,6 +108,7 @@ module mcx_seq_out
   lease_owner_t error_owner;
   /* verilator lint_on UNUSEDSIGNAL */
   logic lease_room;
+  logic lease_fill_room;
   logic fill_take;
 
   // Lease length and renewal mark, registered off the register file
@@ -169,10 +184,12 @@ module mcx_seq_out
 
   assign failed_padded = (2 ** SLOT_W)'(failed);
 
-  // Look up the open lease writes of the read slot and of the write-back slot
+  // Look up the open lease writes and waiting renewals of the read slot and the write-back slot
   always_comb begin
-    read_open  = 1'b0;
+    read_open = 1'b0;
     wb_pending = 1'b0;
+    read_waiting = 1'b0;
+    wb_waiting = 1'b0;
     for (int e = 0; e < LEASE_DEPTH; e++) begin
       if (open_valid[e] && open_slot[e] == read_slot_q) begin
         read_open = 1'b1;
@@ -181,20 +198,31 @@ module mcx_seq_out
         wb_pending = 1'b1;
       end
     end
+    for (int e = 0; e < RENEWAL_DEPTH; e++) begin
+      if (renewal_valid[e] && renewal_write[e].owner.slot == read_slot_q) begin
+        read_waiting = 1'b1;
+      end
+      if (renewal_valid[e] && renewal_write[e].owner.slot == wb_slot) begin
+        wb_waiting = 1'b1;
+      end
+    end
   end
 
-  // A renewal decided last cycle counts as in flight before its push lands
-  assign pending_now = read_open || (push_1 && write_1_slot == read_slot_q);
+  // A lease decided last cycle counts as in flight before it lands, and so does a waiting renewal
+  assign pending_now = read_open || read_waiting ||
+      ((push_1_renew || push_1_fill) && write_1_slot == read_slot_q);
   assign read_seq = next_rdata;
 
   // After an error the end that memory last acknowledged stays in force
   assign read_lease_end = pending_now || failed_now ? lease_now.end_old : lease_now.end_new;
 
   // Renew at half the lease. The read may miss up to two takes, so the mark is a little late.
-  // An end of 0 already runs to 2^64 and is never renewed.
+  // An end of 0 already runs to 2^64 and is never renewed. A renewal that finds the waiting list
+  // full is tried again at the next read of its slot.
   assign room_left = lease_now.end_new - next_rdata;
-  assign renew = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
-      room_left <= SEQ_W'(half_q) && lease_room;
+  assign renew_want = read_q && !pending_now && !failed_now && lease_now.end_new != '0 &&
+      room_left <= SEQ_W'(half_q);
+  assign renew = renew_want && renewal_room;
   assign read_lease_pending = pending_now || renew;
 
   // Tell dispatch which fills wait for their lease, and when a slot's last open write is answered
@@ -203,19 +231,23 @@ module mcx_seq_out
   assign lease_done_valid = answer_last;
   assign lease_done_slot = error_owner.slot;
 
-  // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised
-  assign fill_ready = rst_n && !read_q && !take_valid && lease_room && !restore_valid;
+  // Fills go in a cycle with no renewal decision, no take and no expiry waiting to be raised. A
+  // fill that writes a lease also waits while a renewal waits or would find only the places kept
+  // for renewals, so misses can never keep a renewal waiting.
+  assign fill_ready = rst_n && !read_q && !take_valid && !restore_valid &&
+      (!fill_outbound || fill_expired ||
+       (lease_fill_room && renewal_count == '0 && !push_1_renew));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_1 <= 1'b0;
       write_2 <= 1'b0;
-      push_1 <= 1'b0;
+      push_1_renew <= 1'b0;
       push_1_fill <= 1'b0;
     end else begin
       write_1 <= renew || fill_take;
       write_2 <= write_1;
-      push_1 <= renew || (fill_take && fill_outbound && !fill_expired);
+      push_1_renew <= renew;
       push_1_fill <= fill_take && fill_outbound && !fill_expired;
     end
   end
@@ -238,18 +270,60 @@ module mcx_seq_out
     write_2_word <= write_1_word;
   end
 
+  // Queue each renewal behind the ones already waiting
+  assign renewal_room = int'(renewal_count) + int'(push_1_renew) < RENEWAL_DEPTH;
+  assign renewal_pop  = renewal_count != '0 && lease_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      renewal_valid <= '0;
+      renewal_first <= '0;
+      renewal_next  <= '0;
+      renewal_count <= '0;
+    end else begin
+      if (renewal_pop) begin
+        renewal_valid[renewal_first] <= 1'b0;
+        renewal_first <= renewal_first + 1'b1;
+      end
+      if (push_1_renew) begin
+        renewal_valid[renewal_next] <= 1'b1;
+        renewal_next <= renewal_next + 1'b1;
+      end
+      renewal_count <= renewal_count + RENEWAL_COUNT_W'(push_1_renew) -
+          RENEWAL_COUNT_W'(renewal_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_1_renew) begin
+      renewal_write[renewal_next] <= '{
+          owner: '{slot: write_1_slot, sa: write_1_word.sa, tenant: write_1_word.tenant},
+          value: write_1_word.end_new
+      };
+    end
+  end
+
+  // A waiting renewal takes any free place, and a fill pushes only when none waits
+  assign lease_push = renewal_pop || push_1_fill;
+  always_comb begin
+    if (renewal_pop) begin
+      lease_push_write = renewal_write[renewal_first];
+    end else begin
+      lease_push_write = '{
+          owner: '{slot: write_1_slot, sa: write_1_word.sa, tenant: write_1_word.tenant},
+          value: write_1_word.end_new
+      };
+    end
+  end
+
   mcx_seq_lease u_lease (
       .clk(clk),
       .rst_n(rst_n),
       .ctx_base(ctx_base),
-      .push_valid(push_1),
-      .push_write(
-      '{
-          owner: '{slot: write_1_slot, sa: write_1_word.sa, tenant: write_1_word.tenant},
-          value: write_1_word.end_new
-      }
-      ),
+      .push_valid(lease_push),
+      .push_write(lease_push_write),
       .room(lease_room),
+      .fill_room(lease_fill_room),
       .open_valid(open_valid),
       .open_slot(open_slot),
       .answer_last(answer_last),
@@ -302,7 +376,8 @@ module mcx_seq_out
   assign expire_slot = error_valid ? error_owner.slot : restore_slot;
 
   // A write-back waits for the slot's lease response and its last take
-  assign wb_ready = rst_n && !read_valid && !wb_pending && !(take_valid && take_slot == wb_slot);
+  assign wb_ready = rst_n && !read_valid && !wb_pending && !wb_waiting &&
+      !(push_1_renew && write_1_slot == wb_slot) && !(take_valid && take_slot == wb_slot);
   assign wb_seq = next_rdata;
 
   // The expiry flag is answered beside the number, in the cycle after the read

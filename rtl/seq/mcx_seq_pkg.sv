@@ -12,6 +12,14 @@ package mcx_seq_pkg;
   localparam int unsigned LEASE_COUNT_W = $clog2(LEASE_DEPTH + 1);
   localparam int unsigned LEASE_W = $clog2(LEASE_DEPTH);
 
+  // Renewals waiting for room in the lease write queue, at most one per slot
+  localparam int unsigned RENEWAL_DEPTH = 16;
+
+  // Places of the lease write queue that a fill lease never takes, kept for renewals
+  localparam int unsigned RENEWAL_RESERVE = 7;
+  localparam int unsigned RENEWAL_W = $clog2(RENEWAL_DEPTH);
+  localparam int unsigned RENEWAL_COUNT_W = $clog2(RENEWAL_DEPTH + 1);
+
   // Lease state of one outbound slot. While a renewal is in flight the older end applies.
   typedef struct packed {
     sa_t     sa;
