@@ -17,3 +17,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcx_ctx_rd_if.sv" -match "*'resp_vali
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcx_mem_wr_if.sv" -match "*'done_error'*"
 // The ingress writer takes the sideband from the beat stream, so the copy beside the result is unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mcx_parse_if.sv" -match "*'user'*"
+// The suite cores name their tag port after the signal it carries
+lint_off -rule VARHIDDEN -file "*rtl/if/mcx_core_tag_if.sv" -match "*'tag'*"

@@ -17,6 +17,7 @@ rtl/chk/mcx_commit_chk.sv
 rtl/chk/mcx_egress_chk.sv
 rtl/chk/mcx_gcm_core_chk.sv
 rtl/chk/mcx_chacha_gen_chk.sv
+rtl/chk/mcx_chacha_core_chk.sv
 rtl/chk/mcx_poly1305_chk.sv
 rtl/chk/mcx_esp_chk.sv
 rtl/chk/mcx_parser_chk.sv

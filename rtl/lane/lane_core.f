@@ -14,3 +14,7 @@ rtl/lane/mcx_poly_mul.sv
 rtl/lane/mcx_poly_pow.sv
 rtl/lane/mcx_poly_final.sv
 rtl/lane/mcx_poly1305.sv
+rtl/lane/mcx_chacha_slots.sv
+rtl/lane/mcx_chacha_stream.sv
+rtl/lane/mcx_poly_feed.sv
+rtl/lane/mcx_chacha_core.sv
