@@ -16,6 +16,7 @@ rtl/chk/mcx_cmd_chk.sv
 rtl/chk/mcx_commit_chk.sv
 rtl/chk/mcx_egress_chk.sv
 rtl/chk/mcx_gcm_core_chk.sv
+rtl/chk/mcx_lane_core_chk.sv
 rtl/chk/mcx_chacha_gen_chk.sv
 rtl/chk/mcx_chacha_core_chk.sv
 rtl/chk/mcx_poly1305_chk.sv

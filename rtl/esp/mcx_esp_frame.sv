@@ -21,6 +21,7 @@ module mcx_esp_frame
     output logic     [ KEY_SLOT_W-1:0] core_job_slot,
     output logic                       core_job_encrypt,
     output logic                       core_job_gmac,
+    output logic                       core_job_chacha,
     output logic     [           95:0] core_job_nonce,
     output logic     [AES_BLOCK_W-1:0] core_job_aad,
     output logic     [ CountWidth-1:0] core_job_aad_bytes,
@@ -96,7 +97,6 @@ module mcx_esp_frame
   entry_t align_entry;
   entry_t feed_entry;
   entry_t run_entry;
-  entry_t write_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic walk_take;
   logic align_done;
@@ -104,6 +104,8 @@ module mcx_esp_frame
   logic run_done;
   logic write_done;
   logic [15:0] queued;
+  logic [15:0] queued_add;
+  logic [15:0] queued_sub;
 
   // Reader to aligner
   logic block_valid;
@@ -231,9 +233,15 @@ module mcx_esp_frame
       if (feed_done) feed_pointer <= feed_pointer + 1'b1;
       if (run_done) run_pointer <= run_pointer + 1'b1;
       if (write_done) write_pointer <= write_pointer + 1'b1;
-      queued <= queued + (job_fire ? 16'(job.length + pkt_len_t'(15)) >> 4 : '0) -
-          (write_done ? 16'(write_entry.job.length + pkt_len_t'(15)) >> 4 : '0);
+      queued <= queued + queued_add - queued_sub;
     end
+  end
+
+  // Count a job's blocks from acceptance until the reader has handed them on, because the lane
+  // can take the next job while the text of this one is still in the core
+  always_comb begin
+    queued_add = job_fire ? 16'(job.length + pkt_len_t'(15)) >> 4 : '0;
+    queued_sub = 16'(block_valid && block_ready);
   end
 
   assign queued_blocks = queued > 16'd255 ? 8'd255 : queued[7:0];
@@ -241,13 +249,13 @@ module mcx_esp_frame
   assign align_entry = table_entry[align_pointer[JOB_W-1:0]];
   assign feed_entry = table_entry[feed_pointer[JOB_W-1:0]];
   assign run_entry = table_entry[run_pointer[JOB_W-1:0]];
-  assign write_entry = table_entry[write_pointer[JOB_W-1:0]];
 
   // Start the keystream at acceptance
   assign core_job_valid = job_valid && rst_n && !table_full;
   assign core_job_slot = job.key_slot;
   assign core_job_encrypt = job.dir == DIR_OUT;
   assign core_job_gmac = job.gmac;
+  assign core_job_chacha = job.chacha;
   assign core_job_nonce = job.nonce;
   assign core_job_aad = job.esn ? {job.spi, job.seq, 32'h0} : {job.spi, job.seq[31:0], 64'h0};
   assign core_job_aad_bytes = CountWidth'(job.esn ? 12 : 8);

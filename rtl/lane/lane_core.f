@@ -18,3 +18,4 @@ rtl/lane/mcx_chacha_slots.sv
 rtl/lane/mcx_chacha_stream.sv
 rtl/lane/mcx_poly_feed.sv
 rtl/lane/mcx_chacha_core.sv
+rtl/lane/mcx_lane_core.sv

@@ -1,7 +1,8 @@
-// AES-GCM lane
+// Crypto lane
 
 module mcx_gcm_lane
   import mcx_pkg::*;
+  import mcx_chacha_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,7 @@ module mcx_gcm_lane
   logic held_issue;
   logic [KEY_SLOTS-1:0] slot_busy;
   logic key_conflict;
+  logic aes_key_load;
   logic frame_job_valid;
   logic frame_job_ready;
 
@@ -29,6 +31,8 @@ module mcx_gcm_lane
   logic [KEY_SLOT_W-1:0] core_job_slot;
   logic core_job_encrypt;
   logic core_job_gmac;
+  logic core_job_chacha;
+  logic [CHACHA_KEY_W-1:0] core_job_key;
   logic [95:0] core_job_nonce;
   logic [AES_BLOCK_W-1:0] core_job_aad;
   logic [COUNT_W-1:0] core_job_aad_bytes;
@@ -80,8 +84,11 @@ module mcx_gcm_lane
     end
   end
 
-  // Hold a job that would reload a key slot still in use
-  assign key_conflict = held_job.key_load && slot_busy[held_job.key_slot];
+  // Hold an AES job that would reload a key slot still in use. A ChaCha20 job leaves the AES
+  // slots alone and takes its key from round keys 0 and 1 of the context.
+  assign aes_key_load = held_job.key_load && !held_job.chacha;
+  assign key_conflict = aes_key_load && slot_busy[held_job.key_slot];
+  assign core_job_key = {held_keys.round_keys[0], held_keys.round_keys[1]};
   assign frame_job_valid = held_valid && !key_conflict;
   assign held_issue = frame_job_valid && frame_job_ready;
 
@@ -97,6 +104,7 @@ module mcx_gcm_lane
       .core_job_slot      (core_job_slot),
       .core_job_encrypt   (core_job_encrypt),
       .core_job_gmac      (core_job_gmac),
+      .core_job_chacha    (core_job_chacha),
       .core_job_nonce     (core_job_nonce),
       .core_job_aad       (core_job_aad),
       .core_job_aad_bytes (core_job_aad_bytes),
@@ -120,16 +128,12 @@ module mcx_gcm_lane
       .lane_done          (lane_done)
   );
 
-  // The key slot loads in the cycle the job enters the core, ahead of its first keystream block
-  mcx_gcm_core #(
-      .KEY_SLOTS   (KEY_SLOTS),
-      .ROUND_KEYS  (AES_ROUND_KEYS),
-      .H_POWERS    (H_POWERS),
-      .TEXT_BYTES_W(PKT_LEN_W)
-  ) u_core (
+  // The AES key slot loads in the cycle the job enters the core, ahead of its first keystream
+  // block
+  mcx_lane_core u_core (
       .clk                (clk),
       .rst_n              (lane_rst_n),
-      .key_load_valid     (held_issue && held_job.key_load),
+      .key_load_valid     (held_issue && aes_key_load),
       .key_load_slot      (held_job.key_slot),
       .key_load_aes256    (held_keys.aes256),
       .key_load_round_keys(held_keys.round_keys),
@@ -137,10 +141,12 @@ module mcx_gcm_lane
       .slot_busy          (slot_busy),
       .job_valid          (core_job_valid),
       .job_ready          (core_job_ready),
+      .job_chacha         (core_job_chacha),
       .job_slot           (core_job_slot),
       .job_encrypt        (core_job_encrypt),
       .job_gmac           (core_job_gmac),
       .job_nonce          (core_job_nonce),
+      .job_key            (core_job_key),
       .job_aad            (core_job_aad),
       .job_aad_bytes      (core_job_aad_bytes),
       .job_text_bytes     (core_job_text_bytes),
