@@ -206,7 +206,8 @@ enum mcx_suite {
   MCX_SUITE_GCM128 = 0,
   MCX_SUITE_GCM256 = 1,
   MCX_SUITE_GMAC128 = 2,
-  MCX_SUITE_GMAC256 = 3
+  MCX_SUITE_GMAC256 = 3,
+  MCX_SUITE_CHACHA20_POLY1305 = 4
 };
 
 enum mcx_mode {
@@ -221,8 +222,10 @@ enum mcx_default {
   MCX_DEFAULT_EXCEPTION = 2
 };
 
-#define MCX_SUITE_MODE(suite, mode) ((uint8_t)(((mode) << 2) | (suite)))
-#define MCX_SUITE_OF(suite_mode)    ((suite_mode) & 0x3u)
+/* Suite code bit 2 is bit 4 of the suite_mode byte */
+#define MCX_SUITE_MODE(suite, mode) \
+  ((uint8_t)((((suite) & 0x4u) << 2) | ((mode) << 2) | ((suite) & 0x3u)))
+#define MCX_SUITE_OF(suite_mode)    ((((suite_mode) >> 2) & 0x4u) | ((suite_mode) & 0x3u))
 #define MCX_MODE_OF(suite_mode)     (((suite_mode) >> 2) & 0x3u)
 
 #define MCX_CMD_FLAG_DIR_IN       (1u << 0)

@@ -214,8 +214,8 @@ package mcx_cache_pkg;
                                             input logic valid, input logic deleted);
     record_t record;
     logic [7:0] flags;
-    logic aes256;
-    aes256 = ctx.cfg.suite == SUITE_GCM256 || ctx.cfg.suite == SUITE_GMAC256;
+    logic long_key;
+    long_key = ctx.cfg.suite inside {SUITE_GCM256, SUITE_GMAC256, SUITE_CHACHA};
     flags = '0;
     flags[CTX_FLAG_DIR_IN] = ctx.cfg.dir == DIR_IN;
     flags[CTX_FLAG_NATT] = ctx.cfg.natt;
@@ -240,9 +240,9 @@ package mcx_cache_pkg;
     record = put16(record, CTX_OFF_TUNNEL_SRC, ctx.cfg.tunnel_src);
     record = put16(record, CTX_OFF_TUNNEL_DST, ctx.cfg.tunnel_dst);
 
-    // The cipher key is the first round key, or the first two for AES-256
+    // The cipher key is the first round key, or the first two for a 256-bit key
     record = put16(record, CTX_OFF_KEY, ctx.round_keys[0]);
-    record = put16(record, CTX_OFF_KEY + 16, aes256 ? ctx.round_keys[1] : '0);
+    record = put16(record, CTX_OFF_KEY + 16, long_key ? ctx.round_keys[1] : '0);
 
     for (int k = 0; k < AES_ROUND_KEYS; k++) begin
       record = put16(record, CTX_OFF_ROUND_KEYS + 16 * k, ctx.round_keys[k]);

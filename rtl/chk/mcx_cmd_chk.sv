@@ -9,6 +9,7 @@ module mcx_cmd_chk
     input logic               cache_req_ready,
     input cache_op_e          cache_req_op,
     input sa_t                cache_req_sa,
+    input crypto_ctx_t        cache_req_ctx,
     input logic               cache_resp_valid,
     input cmd_status_e        cache_resp_status,
     input logic               spi_req_valid,
@@ -181,6 +182,13 @@ module mcx_cmd_chk
       rst_n && lock_failed |-> !spi_req_valid && !stats_req_valid && !flush_valid)
   else $error("SPI, counter or flush request after a LOCK failed on a memory error");
 
+  a_chacha_raw_key :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rst_n && cache_req_valid && cache_req_op inside {CACHE_OP_INSTALL, CACHE_OP_UPDATE} &&
+      cache_req_ctx.cfg.suite == SUITE_CHACHA |->
+      cache_req_ctx.round_keys[AES_ROUND_KEYS-1:2] == '0 && cache_req_ctx.h_powers == '0)
+  else $error("ChaCha20 context written with round keys or H powers of a key schedule");
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rst_n && exec_idle |-> !cache_req_valid && !spi_req_valid && !stats_req_valid && !flush_valid)
@@ -195,6 +203,7 @@ bind mcx_cmd_mgr mcx_cmd_chk u_cmd_chk (
     .cache_req_ready(cache.req_ready),
     .cache_req_op(cache.req_op),
     .cache_req_sa(cache.req_sa),
+    .cache_req_ctx(cache.req_ctx),
     .cache_resp_valid(cache.resp_valid),
     .cache_resp_status(cache.resp_status),
     .spi_req_valid(spi.req_valid),

@@ -75,6 +75,7 @@ module mcx_cmd_exec
     EXEC_CACHE_WAIT,
     EXEC_KEYS,
     EXEC_HPOW,
+    EXEC_CHACHA_KEY,
     EXEC_SPI_REQ,
     EXEC_SPI_WAIT,
     EXEC_STATS_REQ,
@@ -106,6 +107,9 @@ module mcx_cmd_exec
   logic tenant_bad;
   logic sa_bad;
   logic fields_bad;
+  logic suite_bad;
+  logic add_chacha;
+  logic ctx_chacha;
   logic is_sa_command;
   logic in_range;
 
@@ -142,6 +146,8 @@ module mcx_cmd_exec
 
   // Key material
   logic keys_ready;
+  logic keys_taken;
+  logic [AES_ROUND_KEYS-1:0][127:0] chacha_round_keys;
 
   function automatic logic [7:0] field8(input logic [RecordWidth-1:0] record, input int offset);
     return record[8*offset+:8];
@@ -193,10 +199,22 @@ module mcx_cmd_exec
   assign is_sa_command = opcode == OP_SA_ADD || opcode == OP_SA_UPDATE || opcode == OP_SA_DELETE ||
       (opcode == OP_STATS_READ && !flags[CMD_FLAG_BY_TENANT]);
   assign in_range = sa >= table_base && {1'b0, sa} < {1'b0, table_base} + table_count;
-  assign fields_bad = spi_field < 32'(SpiMin) ||
+  assign suite_bad = suite_mode[7:SUITE_MODE_CHACHA_BIT+1] != '0 ||
+      (suite_mode[SUITE_MODE_CHACHA_BIT] && suite_mode[SUITE_MODE_SUITE_LSB+:2] != '0);
+  assign fields_bad = spi_field < 32'(SpiMin) || suite_bad ||
       suite_mode[SUITE_MODE_MODE_LSB+:2] > 2'(MODE_TRANSPORT) ||
       (cmd_dir == DIR_IN &&
        (window_field < 16'(WINDOW_MIN) || window_field > 16'(WINDOW_MAX)));
+
+  // A ChaCha20 key is stored as it is, in the first two round keys
+  assign add_chacha = suite_mode[SUITE_MODE_CHACHA_BIT];
+  assign ctx_chacha = ctx.cfg.suite == SUITE_CHACHA;
+
+  always_comb begin
+    chacha_round_keys = '0;
+    chacha_round_keys[0] = key[255:128];
+    chacha_round_keys[1] = key[127:0];
+  end
 
   // TENANT_SET fields
   assign weight = field8(cmd, TCMD_OFF_WEIGHT);
@@ -273,6 +291,10 @@ module mcx_cmd_exec
           unlooked[flush_unlooked_tenant][flush_unlooked_dir] + 1'b1;
     end
   end
+
+  // A ChaCha20 command never starts the schedule and never takes its keys, so a schedule left
+  // running by an AES command that failed at its lock cannot reach a ChaCha20 context
+  assign keys_taken = (state == EXEC_HPOW && hpow_done) || state == EXEC_CHACHA_KEY;
 
   // A start of the key schedule clears keys_ready one cycle late, so it blocks the hash start too
   assign hpow_start = state == EXEC_KEYS && keys_ready && !expand_start && !expand_busy &&
@@ -362,7 +384,7 @@ module mcx_cmd_exec
           end else if (opcode == OP_STATS_READ) begin
             state <= EXEC_CACHE_REQ;
           end else if (opcode == OP_SA_ADD) begin
-            expand_start <= 1'b1;
+            expand_start <= !add_chacha;
             expand_aes256 <= suite_mode[SUITE_MODE_SUITE_LSB];
             state <= EXEC_CACHE_REQ;
           end else begin
@@ -414,12 +436,15 @@ module mcx_cmd_exec
                   end else if (cache.resp_status == STATUS_OK) begin
                     status <= STATUS_BAD_CONFIG;
                   end else begin
-                    state <= EXEC_KEYS;
+                    state <= ctx_chacha ? EXEC_CHACHA_KEY : EXEC_KEYS;
                   end
                 end else if (cache.resp_status != STATUS_OK) begin
                   status <= cache.resp_status;
                 end else if (opcode == OP_STATS_READ) begin
                   state <= EXEC_STATS_REQ;
+                end else if (opcode == OP_SA_UPDATE &&
+                             cache.resp_ctx.cfg.suite == SUITE_CHACHA) begin
+                  state <= EXEC_CHACHA_KEY;
                 end else if (opcode == OP_SA_UPDATE) begin
                   expand_start <= 1'b1;
                   expand_aes256 <= cache.resp_ctx.cfg.suite[0];
@@ -473,8 +498,8 @@ module mcx_cmd_exec
           end
         end
 
-        EXEC_HPOW: begin
-          if (hpow_done) begin
+        EXEC_HPOW, EXEC_CHACHA_KEY: begin
+          if (keys_taken) begin
             cache_op <= opcode == OP_SA_ADD ? CACHE_OP_INSTALL : CACHE_OP_UPDATE;
             state <= opcode == OP_SA_ADD && cmd_dir == DIR_IN ? EXEC_SPI_REQ : EXEC_CACHE_REQ;
           end
@@ -573,7 +598,7 @@ module mcx_cmd_exec
     end
 
     // New keys and the fields that an update replaces
-    if (state == EXEC_HPOW && hpow_done) begin
+    if (keys_taken) begin
       ctx.cfg.epoch <= opcode == OP_SA_ADD ? ctx_epoch : ctx.cfg.epoch;
       ctx.cfg.salt <= string32(cmd, CMD_OFF_SALT);
       ctx.cfg.udp_src_port <= field16(cmd, CMD_OFF_UDP_SRC);
@@ -582,8 +607,8 @@ module mcx_cmd_exec
       ctx.cfg.dscp <= field8(cmd, CMD_OFF_DSCP) [5:0];
       ctx.cfg.tunnel_src <= string128(cmd, CMD_OFF_TUNNEL_SRC);
       ctx.cfg.tunnel_dst <= string128(cmd, CMD_OFF_TUNNEL_DST);
-      ctx.round_keys <= round_keys;
-      ctx.h_powers <= h_powers;
+      ctx.round_keys <= ctx_chacha ? chacha_round_keys : round_keys;
+      ctx.h_powers <= ctx_chacha ? '0 : h_powers;
       ctx.limits.bytes_soft <= field64(cmd, CMD_OFF_LIFE_BYTES_SOFT);
       ctx.limits.bytes_hard <= field64(cmd, CMD_OFF_LIFE_BYTES_HARD);
       ctx.limits.packets_soft <= field64(cmd, CMD_OFF_LIFE_PKTS_SOFT);
