@@ -193,13 +193,14 @@ module tb_cache_env
   // Record of an installed context, laid out as the specification's record table
   function automatic record_t record_of_context(input crypto_ctx_t ctx, input logic [63:0] seq);
     record_t r;
-    logic aes256;
-    aes256 = ctx.cfg.suite inside {SUITE_GCM256, SUITE_GMAC256};
+    logic long_key;
+    long_key = ctx.cfg.suite inside {SUITE_GCM256, SUITE_GMAC256, SUITE_CHACHA};
     r = '0;
     r[8*0+:8] = 8'd1;
     r[8*1+:8] = 8'(ctx.cfg.tenant);
     r[8*2+:8] = {5'd0, ctx.cfg.esn, ctx.cfg.natt, ctx.cfg.dir == DIR_IN};
-    r[8*3+:8] = {4'd0, 2'(ctx.cfg.mode), 2'(ctx.cfg.suite)};
+    r[8*3+:8] = ctx.cfg.suite == SUITE_CHACHA ? {3'd0, 1'b1, 2'(ctx.cfg.mode), 2'd0} :
+        {4'd0, 2'(ctx.cfg.mode), 2'(ctx.cfg.suite)};
     r[8*4+:32] = ctx.cfg.epoch;
     r[8*8+:32] = ctx.cfg.spi;
     for (int i = 0; i < 4; i++) r[8*(12+i)+:8] = ctx.cfg.salt[31-8*i-:8];
@@ -212,7 +213,7 @@ module tb_cache_env
       r[8*(32+i)+:8] = ctx.cfg.tunnel_src[127-8*i-:8];
       r[8*(48+i)+:8] = ctx.cfg.tunnel_dst[127-8*i-:8];
       r[8*(64+i)+:8] = ctx.round_keys[0][127-8*i-:8];
-      r[8*(80+i)+:8] = aes256 ? ctx.round_keys[1][127-8*i-:8] : 8'd0;
+      r[8*(80+i)+:8] = long_key ? ctx.round_keys[1][127-8*i-:8] : 8'd0;
       for (int k = 0; k < 15; k++) r[8*(128+16*k+i)+:8] = ctx.round_keys[k][127-8*i-:8];
       for (int k = 0; k < 4; k++) r[8*(384+16*k+i)+:8] = ctx.h_powers[k][127-8*i-:8];
     end
@@ -1418,6 +1419,12 @@ module tb_cache_env
       crypto_ctx_t ctx;
       ctx = new_context(5 + 128 * k, k % 4, 2);
       ctx.cfg.epoch = Epoch + 1;
+
+      // Make every other SA ChaCha20-Poly1305, whose key fills only round keys 0 and 1
+      if (k % 2 == 1) begin
+        ctx.cfg.suite = SUITE_CHACHA;
+        for (int r = 2; r < AES_ROUND_KEYS; r++) ctx.round_keys[r] = '0;
+      end
       command(CACHE_OP_LOCK, k % 4, 5 + 128 * k, '0, status, slot);
       if (status != STATUS_NO_SA) fail("lock after reset found a valid SA");
       command(CACHE_OP_INSTALL, k % 4, 5 + 128 * k, ctx, status, slot);

@@ -38,6 +38,7 @@ module tb_cmd_mgr;
     cmd_status_e            status;
     logic [COUNTERS*64-1:0] counters;
     logic                   fetch_failed;
+    logic                   no_schedule;
   } command_t;
 
   typedef struct {
@@ -275,6 +276,18 @@ module tb_cmd_mgr;
   int unsigned cpl_writes;
   int unsigned mem_error_pulses;
 
+  // Share of SA_ADDs that are ChaCha20-Poly1305, and of SA_ADDs and SA_UPDATEs whose suite byte
+  // is refused or ignored
+  int chacha_percent;
+  int odd_suite_percent;
+
+  // Memory faults are injected
+  logic mem_errors;
+
+  // Cycles the driver may wait between doorbells, and the cache model before it answers
+  int unsigned doorbell_gap;
+  int unsigned cache_delay_max;
+
   // Observations
   cache_call_t seen_cache[$];
   spi_call_t seen_spi[$];
@@ -331,6 +344,25 @@ module tb_cmd_mgr;
     $fclose(fd);
   endfunction
 
+  // Suite byte rules of the specification, written apart from the RTL decode
+  function automatic logic suite_refused(logic [7:0] suite_mode);
+    return suite_mode[7:5] != 3'd0 || (suite_mode[4] && suite_mode[1:0] != 2'd0);
+  endfunction
+
+  function automatic suite_e suite_of(logic [7:0] suite_mode);
+    return suite_mode[4] ? SUITE_CHACHA : suite_e'(suite_mode[1:0]);
+  endfunction
+
+  // Suite byte with reserved bits set or with the ChaCha20 bit beside an AES code
+  function automatic logic [7:0] odd_suite_byte(logic [7:0] suite_mode);
+    if ($urandom_range(1)) return suite_mode | 8'(1 << $urandom_range(7, 5));
+    return suite_mode | 8'h10 | 8'($urandom_range(3, 1));
+  endfunction
+
+  function automatic logic draw_chacha();
+    return chacha_percent > 0 && $urandom_range(99) < chacha_percent;
+  endfunction
+
   function automatic int draw_key(logic aes256);
     int k;
     do k = $urandom_range(KEYS - 1); while (key_aes256[k] != aes256);
@@ -370,7 +402,8 @@ module tb_cmd_mgr;
     return bytes;
   endfunction
 
-  // Crypto context that the command must install, from the record and the key vector
+  // Crypto context that the command must install, from the record and the key vector. A
+  // ChaCha20-Poly1305 key sits in round keys 0 and 1, with no other round key and no H power.
   function automatic crypto_ctx_t keyed_ctx(crypto_ctx_t base, ref record_t bytes, input int k);
     crypto_ctx_t ctx = base;
     ctx.cfg.salt = get_string(bytes, CMD_OFF_SALT) [127:96];
@@ -380,17 +413,32 @@ module tb_cmd_mgr;
     ctx.cfg.dscp = bytes[CMD_OFF_DSCP][5:0];
     ctx.cfg.tunnel_src = get_string(bytes, CMD_OFF_TUNNEL_SRC);
     ctx.cfg.tunnel_dst = get_string(bytes, CMD_OFF_TUNNEL_DST);
-    ctx.round_keys = key_rounds[k];
-    ctx.h_powers = key_powers[k];
-    ctx.limits.bytes_soft = get_int(bytes, CMD_OFF_LIFE_BYTES_SOFT, 8);
-    ctx.limits.bytes_hard = get_int(bytes, CMD_OFF_LIFE_BYTES_HARD, 8);
+    if (base.cfg.suite == SUITE_CHACHA) begin
+      ctx.round_keys = '0;
+      ctx.round_keys[0] = get_string(bytes, CMD_OFF_KEY);
+      ctx.round_keys[1] = get_string(bytes, CMD_OFF_KEY + 16);
+      ctx.h_powers = '0;
+    end else begin
+      ctx.round_keys = key_rounds[k];
+      ctx.h_powers   = key_powers[k];
+    end
+
+    ctx.limits.bytes_soft   = get_int(bytes, CMD_OFF_LIFE_BYTES_SOFT, 8);
+    ctx.limits.bytes_hard   = get_int(bytes, CMD_OFF_LIFE_BYTES_HARD, 8);
     ctx.limits.packets_soft = get_int(bytes, CMD_OFF_LIFE_PKTS_SOFT, 8);
     ctx.limits.packets_hard = get_int(bytes, CMD_OFF_LIFE_PKTS_HARD, 8);
     return ctx;
   endfunction
 
+  // A negative key index draws a random ChaCha20 key
   function automatic void fill_keyed_fields(ref record_t bytes, input int k);
-    put_string(bytes, CMD_OFF_KEY, 32, key_value[k]);
+    logic [255:0] chacha_key;
+    if (k < 0) begin
+      for (int w = 0; w < 8; w++) chacha_key[32*w+:32] = $urandom();
+      put_string(bytes, CMD_OFF_KEY, 32, chacha_key);
+    end else begin
+      put_string(bytes, CMD_OFF_KEY, 32, key_value[k]);
+    end
     put_int(bytes, CMD_OFF_SALT, 4, $urandom());
     put_int(bytes, CMD_OFF_UDP_SRC, 2, $urandom());
     put_int(bytes, CMD_OFF_UDP_DST, 2, 4500);
@@ -430,8 +478,9 @@ module tb_cmd_mgr;
   endfunction
 
   function automatic void add_command(record_t bytes, cmd_status_e status,
-                                      logic [COUNTERS*64-1:0] counters = '0);
-    commands.push_back('{bytes, status, counters, 1'b0});
+                                      logic [COUNTERS*64-1:0] counters = '0,
+                                      logic no_schedule = 1'b0);
+    commands.push_back('{bytes, status, counters, 1'b0, no_schedule});
   endfunction
 
   // A command in the failing ring slot is read with an error response and completes with
@@ -440,7 +489,7 @@ module tb_cmd_mgr;
     if (fetch_error_slot < 0 || commands.size() % (1 << cfg.cmd_size_log2) != fetch_error_slot) begin
       return 1'b0;
     end
-    commands.push_back('{bytes, STATUS_MEM_ERROR, '0, 1'b1});
+    commands.push_back('{bytes, STATUS_MEM_ERROR, '0, 1'b1, 1'b0});
     return 1'b1;
   endfunction
 
@@ -561,23 +610,35 @@ module tb_cmd_mgr;
     add_command(bytes, status);
   endfunction
 
-  // SA_ADD and its predicted outcome
+  // SA_ADD and its predicted outcome. A suite of -1 draws one, 0 and 1 give a 128-bit or 256-bit
+  // AES key with a random GMAC bit, and SUITE_CHACHA gives ChaCha20-Poly1305. Extra bits are set
+  // in the suite byte.
   function automatic void sa_add(int tenant, int sa, logic inbound, spi_t spi_value,
-                                 int window = 64, int mode = 0, int suite = -1);
+                                 int window = 64, int mode = 0, int suite = -1,
+                                 logic [7:0] extra_bits = 8'h00);
+    logic chacha = suite == int'(SUITE_CHACHA) || (suite < 0 && draw_chacha());
     logic aes256 = suite < 0 ? 1'($urandom_range(1)) : 1'(suite);
-    int k = draw_key(aes256);
+    int k = chacha ? -1 : draw_key(aes256);
+    logic no_schedule;
     record_t bytes = header(OP_SA_ADD, tenant, sa);
     cmd_status_e status = STATUS_OK;
     crypto_ctx_t ctx = '0;
     logic fields_bad;
     logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), spi_value};
     bytes[CMD_OFF_FLAGS] = {5'd0, 1'($urandom_range(1)), 1'($urandom_range(1)), inbound};
-    bytes[CMD_OFF_SUITE_MODE] = {4'd0, 2'(mode), 1'($urandom_range(1)), aes256};
+    if (chacha) bytes[CMD_OFF_SUITE_MODE] = {3'd0, 1'b1, 2'(mode), 2'd0};
+    else bytes[CMD_OFF_SUITE_MODE] = {4'd0, 2'(mode), 1'($urandom_range(1)), aes256};
+    if (odd_suite_percent > 0 && $urandom_range(99) < odd_suite_percent) begin
+      bytes[CMD_OFF_SUITE_MODE] = odd_suite_byte(bytes[CMD_OFF_SUITE_MODE]);
+    end
+    bytes[CMD_OFF_SUITE_MODE] |= extra_bits;
     put_int(bytes, CMD_OFF_WINDOW, 2, window);
     put_int(bytes, CMD_OFF_SPI, 4, spi_value);
     fill_keyed_fields(bytes, k);
     if (fetch_lost(bytes)) return;
-    fields_bad = spi_value < 256 || mode > 2 || (inbound && (window < 32 || window > 1024));
+    fields_bad = spi_value < 256 || mode > 2 || (inbound && (window < 32 || window > 1024)) ||
+        suite_refused(bytes[CMD_OFF_SUITE_MODE]);
+    no_schedule = bytes[CMD_OFF_SUITE_MODE][4] && !suite_refused(bytes[CMD_OFF_SUITE_MODE]);
     if (tenant >= TENANTS || sa >= SA_COUNT) begin
       status = STATUS_BAD_FIELD;
     end else if (!in_range(tenant, sa)) begin
@@ -604,7 +665,7 @@ module tb_cmd_mgr;
           ctx.cfg.epoch = cfg.ctx_epoch;
           ctx.cfg.tenant = tenant_t'(tenant);
           ctx.cfg.dir = dir_e'(inbound);
-          ctx.cfg.suite = suite_e'(bytes[CMD_OFF_SUITE_MODE][1:0]);
+          ctx.cfg.suite = suite_of(bytes[CMD_OFF_SUITE_MODE]);
           ctx.cfg.mode = mode_e'(mode);
           ctx.cfg.natt = bytes[CMD_OFF_FLAGS][CMD_FLAG_NATT];
           ctx.cfg.esn = bytes[CMD_OFF_FLAGS][CMD_FLAG_ESN];
@@ -618,17 +679,23 @@ module tb_cmd_mgr;
       end
       expect_cache(CACHE_OP_UNLOCK, tenant, sa);
     end
-    add_command(bytes, status);
+    add_command(bytes, status, '0, no_schedule);
   endfunction
 
-  // SA_UPDATE or SA_DELETE and the predicted outcome
+  // SA_UPDATE or SA_DELETE and the predicted outcome. An update reads its key for the suite the SA
+  // already has and ignores its own suite byte.
   function automatic void sa_change(opcode_e opcode, int tenant, int sa);
     record_t bytes = header(opcode, tenant, sa);
     cmd_status_e status = STATUS_OK;
     int k = 0;
+    logic valid_sa = sa_valid.exists(sa) && sa_valid[sa];
+    logic chacha_sa = valid_sa && sa_ctx[sa].cfg.suite == SUITE_CHACHA;
     if (opcode == OP_SA_UPDATE) begin
-      k = draw_key(sa_valid.exists(sa) && sa_valid[sa] ? sa_ctx[sa].cfg.suite[0] : 1'b0);
+      k = chacha_sa ? -1 : draw_key(valid_sa ? sa_ctx[sa].cfg.suite[0] : 1'b0);
       fill_keyed_fields(bytes, k);
+      if (odd_suite_percent > 0 && $urandom_range(99) < odd_suite_percent) begin
+        bytes[CMD_OFF_SUITE_MODE] = $urandom_range(1) ? 8'h10 : 8'($urandom());
+      end
     end
     if (fetch_lost(bytes)) return;
     if (tenant >= TENANTS || sa >= SA_COUNT) begin
@@ -666,7 +733,7 @@ module tb_cmd_mgr;
         end
       end
     end
-    add_command(bytes, status);
+    add_command(bytes, status, '0, opcode == OP_SA_UPDATE && chacha_sa);
   endfunction
 
   function automatic void other_command(int kind, int tenant, int sa);
@@ -768,6 +835,86 @@ module tb_cmd_mgr;
     end
   endfunction
 
+  // ChaCha20-Poly1305 SAs beside AES ones: adds of both, refused suite bytes, updates that keep the
+  // suite whatever their own suite byte says, and indices deleted and added with the other suite
+  function automatic void chacha_commands();
+    for (int t = 0; t < 4; t++) begin
+      sa_add(t, t * 64 + 10, 1'b0, 32'h5000 + 32'(t), 64, t % 3, SUITE_CHACHA);
+      sa_add(t, t * 64 + 11, 1'b1, 32'h5100 + 32'(t), 128, t % 3, SUITE_CHACHA);
+      sa_add(t, t * 64 + 12, 1'(t % 2), 32'h5200 + 32'(t), 64, 0, t % 2);
+    end
+
+    // Refuse the ChaCha20 bit beside an AES code, and reserved bits with either suite
+    for (int b = 1; b < 4; b++) begin
+      sa_add(b, b * 64 + 20, 1'b1, 32'h5300 + 32'(b), 64, 0, SUITE_CHACHA, 8'(b));
+    end
+    for (int b = 5; b < 8; b++) begin
+      sa_add(b % 4, (b % 4) * 64 + 21, 1'b1, 32'h5310 + 32'(b), 64, 0, SUITE_CHACHA, 8'(1 << b));
+      sa_add(b % 4, (b % 4) * 64 + 22, 1'b1, 32'h5320 + 32'(b), 64, 0, b % 2, 8'(1 << b));
+    end
+    sa_add(0, 10, 1'b0, 32'h5400, 64, 0, SUITE_CHACHA, 8'h02);
+    sa_add(1, 64 + 11, 1'b1, 32'h5401, 64, 0, 1, 8'h80);
+
+    // Add the refused indices and SPIs properly, which finds nothing left behind
+    for (int b = 1; b < 4; b++) begin
+      sa_add(b, b * 64 + 20, 1'b1, 32'h5300 + 32'(b), 64, 0, SUITE_CHACHA);
+    end
+    sa_add(1, 64 + 21, 1'b1, 32'h5315, 64, 0, 0);
+
+    // Update both suites with odd suite bytes, which the updates ignore
+    odd_suite_percent = 100;
+    for (int t = 0; t < 4; t++) begin
+      sa_change(OP_SA_UPDATE, t, t * 64 + 10);
+      sa_change(OP_SA_UPDATE, t, t * 64 + 12);
+      sa_change(OP_SA_UPDATE, t, t * 64 + 11);
+    end
+    odd_suite_percent = 10;
+
+    // Delete, then add the index again with the other suite
+    for (int t = 0; t < 4; t++) begin
+      sa_change(OP_SA_DELETE, t, t * 64 + 10);
+      sa_add(t, t * 64 + 10, 1'b1, 32'h5500 + 32'(t), 64, 1, t % 2);
+      sa_change(OP_SA_DELETE, t, t * 64 + 12);
+      sa_add(t, t * 64 + 12, 1'b0, 32'h5600 + 32'(t), 64, 2, SUITE_CHACHA);
+      sa_change(OP_SA_UPDATE, t, t * 64 + 10);
+      sa_change(OP_SA_UPDATE, t, t * 64 + 12);
+    end
+    random_commands(100);
+  endfunction
+
+  // Each suite straight after an SA_ADD of the other suite that fails at its lock, so that an AES
+  // schedule still runs while a ChaCha20 command goes through, then both suites back to back
+  function automatic void chacha_after_failed_add();
+    for (int t = 0; t < 8; t++) begin
+      sa_add(t, t * 64, 1'b0, 32'h2000 + 32'(t), 64, 0, t % 2 ? int'(SUITE_CHACHA) : 1);
+    end
+    for (int n = 0; n < 48; n++) begin
+      int   failing = $urandom_range(7);
+      int   other = (failing + 1 + $urandom_range(6)) % 8;
+      int   chacha_tenant = 2 * $urandom_range(3) + 1;
+      int   sa = other * 64 + 1 + n;
+      logic chacha_fails = n % 4 == 3;
+      int   failing_suite = chacha_fails ? int'(SUITE_CHACHA) : 1;
+      int   follow_suite = chacha_fails ? $urandom_range(1) : int'(SUITE_CHACHA);
+
+      // Fail at the lock on a held index or on mode 3
+      if ($urandom_range(1)) begin
+        sa_add(failing, failing * 64, 1'b0, 32'h3000 + 32'(n), 64, 0, failing_suite);
+      end else begin
+        sa_add(failing, failing * 64 + 1 + n, 1'b0, 32'h3000 + 32'(n), 64, 3, failing_suite);
+      end
+
+      // Follow with the other suite, then add one of the first suite again
+      if (!chacha_fails && $urandom_range(1)) begin
+        sa_change(OP_SA_UPDATE, chacha_tenant, chacha_tenant * 64);
+      end else begin
+        sa_add(other, sa, 1'($urandom_range(1)), 32'h4000 + 32'(n), 64, 0, follow_suite);
+      end
+      sa_add(failing, failing * 64 + 1 + n, 1'($urandom_range(1)), 32'h4100 + 32'(n), 64, 0,
+             chacha_fails ? int'(SUITE_CHACHA) : $urandom_range(1));
+    end
+  endfunction
+
   // Counter reads and flushes among SA commands, with traffic moving the lookup counts
   function automatic void stats_flush_commands();
     for (int t = 0; t < 4; t++) begin
@@ -813,7 +960,7 @@ module tb_cmd_mgr;
         commands_written++;
         ahead++;
       end
-      repeat ($urandom_range(60)) @(posedge clk);
+      repeat ($urandom_range(doorbell_gap)) @(posedge clk);
       if (!rst_n) return;
     end
   endtask
@@ -983,7 +1130,7 @@ module tb_cmd_mgr;
           ctx = '0;
           injected[call.op]++;
         end
-        repeat ($urandom_range(12)) @(posedge clk);
+        repeat ($urandom_range(cache_delay_max)) @(posedge clk);
         cache.resp_valid <= rst_n;
         cache.resp_status <= status;
         cache.resp_ctx <= ctx;
@@ -1081,6 +1228,25 @@ module tb_cmd_mgr;
       deliver_admitted <= admitted_count[dut.cmd_record[8*CMD_OFF_TENANT+:TENANT_W]];
       deliver_waits <= dut.cmd_record[7:0] == OP_SA_UPDATE || dut.cmd_record[7:0] == OP_SA_DELETE ||
           dut.cmd_record[7:0] == OP_FLUSH;
+    end
+  end
+
+  // A ChaCha20 command starts neither the key schedule nor the hash powers. A schedule that ends
+  // while one runs was left by an earlier AES command, and is counted.
+  int unsigned commands_taken;
+  int unsigned stale_schedule_ends;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commands_taken <= 0;
+    end else begin
+      if (dut.cmd_valid && dut.cmd_ready) commands_taken <= commands_taken + 1;
+      if (dut.exec_busy && commands_taken > 0 && commands_taken <= commands.size() &&
+          commands[commands_taken-1].no_schedule) begin
+        if (dut.expand_start || dut.hpow_start) begin
+          fail($sformatf("command %0d starts a key schedule for ChaCha20", commands_taken - 1));
+        end
+        if (dut.expand_done) stale_schedule_ends++;
+      end
     end
   end
 
@@ -1280,6 +1446,7 @@ module tb_cmd_mgr;
     int seed;
     if (!$value$plusargs("test=%s", test)) test = "cmd_basic";
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
+    mem_errors = test inside {"cmd_mem_errors", "cmd_chacha_mem_errors"};
     seed = $urandom_range(999999);
     load_keys(seed);
     fetch_error_slot = -1;
@@ -1287,7 +1454,26 @@ module tb_cmd_mgr;
     lock_error_percent = 0;
     drain_error_percent = 0;
     flush_error_percent = 0;
-    if (test == "cmd_mem_errors") begin
+    chacha_percent = 0;
+    odd_suite_percent = 0;
+    doorbell_gap = 60;
+    cache_delay_max = 12;
+    if (test.substr(0, 9) == "cmd_chacha") begin
+      chacha_percent = 40;
+      odd_suite_percent = 10;
+    end
+
+    // Run commands back to back on a fast memory, so that the schedule of a failing AES command
+    // outlives it
+    if (test == "cmd_chacha_after_fail") begin
+      doorbell_gap = 2;
+      cache_delay_max = 1;
+      mem.read_latency_min = 20;
+      mem.read_latency_max = 40;
+      mem.write_latency_min = 5;
+      mem.write_latency_max = 10;
+    end
+    if (mem_errors) begin
       injected[CACHE_OP_LOCK] = 0;
       injected[CACHE_OP_DRAIN] = 0;
       injected[CACHE_OP_FLUSH] = 0;
@@ -1315,9 +1501,10 @@ module tb_cmd_mgr;
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     engine_ready <= 1'b1;
-    traffic_on   <= test == "cmd_hitless" || test == "cmd_stats_flush" || test == "cmd_mem_errors";
+    traffic_on <= mem_errors ||
+        test inside {"cmd_hitless", "cmd_stats_flush", "cmd_chacha", "cmd_chacha_mix"};
 
-    if (test == "cmd_reset") begin
+    if (test == "cmd_reset" || test == "cmd_chacha_reset") begin
       tenant_commands();
       random_commands(120);
       reset_in_traffic();
@@ -1326,9 +1513,11 @@ module tb_cmd_mgr;
     tenant_commands();
     if (test == "cmd_ownership") ownership_commands();
     else if (test == "cmd_add_after_fail") add_after_failed_add();
+    else if (test == "cmd_chacha") chacha_commands();
+    else if (test == "cmd_chacha_after_fail") chacha_after_failed_add();
     else if (test == "cmd_stats_flush") stats_flush_commands();
     else random_commands(test == "cmd_hitless" ? 60 : 150);
-    if (test == "cmd_mem_errors") begin
+    if (mem_errors) begin
       stats_flush_commands();
       add_delete_commands();
     end
@@ -1342,7 +1531,23 @@ module tb_cmd_mgr;
       if (seen_stats.size() < 10 || flushes_seen < 5 || dropped == 0)
         fail("too few reads or flushes");
     end
-    if (test == "cmd_mem_errors") begin
+    if (test.substr(0, 9) == "cmd_chacha") begin
+      int unsigned chacha_installs;
+      chacha_installs = 0;
+      foreach (seen_cache[i]) begin
+        if (seen_cache[i].op inside {CACHE_OP_INSTALL, CACHE_OP_UPDATE} &&
+            seen_cache[i].ctx.cfg.suite == SUITE_CHACHA) begin
+          chacha_installs++;
+        end
+      end
+      $display("%0d ChaCha20 contexts written, %0d AES schedules ended inside ChaCha20 commands",
+               chacha_installs, stale_schedule_ends);
+      if (chacha_installs < 10) fail("too few ChaCha20 contexts written");
+      if (test == "cmd_chacha_after_fail" && stale_schedule_ends == 0) begin
+        fail("no AES schedule was still running during a ChaCha20 command");
+      end
+    end
+    if (mem_errors) begin
       $display("%0d failed fetches, %0d failed completion writes", fetch_failures, cpl_failures);
       $display("%0d LOCK, %0d DRAIN and %0d FLUSH errors, %0d error pulses",
                injected[CACHE_OP_LOCK], injected[CACHE_OP_DRAIN], injected[CACHE_OP_FLUSH],
