@@ -7,7 +7,7 @@ import socket
 import sys
 
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
-from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM, ChaCha20Poly1305
 from scapy.all import IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, PadN, Raw, conf
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
@@ -15,7 +15,8 @@ conf.verb = 0
 
 PORT_HOST_IN, PORT_NET_IN = 0, 1
 DIR_OUT, DIR_IN = 0, 1
-GCM128, GCM256, GMAC128, GMAC256 = 0, 1, 2, 3
+GCM128, GCM256, GMAC128, GMAC256, CHACHA = 0, 1, 2, 3, 4
+SUITE_OPTIONS = ("aes", "chacha", "mixed")
 TUNNEL4, TUNNEL6, TRANSPORT = 0, 1, 2
 APPLY, BYPASS, DISCARD = 0, 1, 2
 DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION = 0, 1, 2
@@ -74,7 +75,13 @@ class Sa:
         return update
 
     def algorithm(self):
+        if self.suite == CHACHA:
+            return "CHACHA20-POLY1305"
         return "AES-NULL-GMAC" if self.suite in (GMAC128, GMAC256) else "AES-GCM"
+
+    def aad(self, seq):
+        high = (seq >> 32).to_bytes(4, "big") if self.esn else b""
+        return self.spi.to_bytes(4, "big") + high + (seq & 0xFFFFFFFF).to_bytes(4, "big")
 
     def scapy_sa(self, inner_ecn=0):
         tunnel = None
@@ -107,6 +114,42 @@ def fix_udp6_checksum(packet):
         packet[UDP].chksum = None
         return packet.__class__(bytes(packet))
     return packet
+
+
+def esp_trailer(sa, inner):
+    """Payload, padding, pad length and next header of the ESP packet that carries inner."""
+    inner_bytes = bytes(inner)
+    if sa.mode == TRANSPORT:
+        header = (inner_bytes[0] & 0xF) * 4 if isinstance(inner, IP) else 40
+        payload = inner_bytes[header:]
+        next_header = inner.proto if isinstance(inner, IP) else inner.nh
+    else:
+        payload = inner_bytes
+        next_header = 4 if isinstance(inner, IP) else 41
+    pad_len = -(len(payload) + 2) % 4
+    return payload + bytes(range(1, pad_len + 1)) + bytes([pad_len, next_header])
+
+
+def check_sealed(sa, protected, inner, seq):
+    """Seal inner again with the cryptography package and stop unless scapy's ESP packet matches."""
+    esp = bytes(protected[ESP])
+    iv = esp[8:16]
+    sealed = ChaCha20Poly1305(sa.key).encrypt(sa.salt + iv, esp_trailer(sa, inner), sa.aad(seq))
+    header = sa.spi.to_bytes(4, "big") + (seq & 0xFFFFFFFF).to_bytes(4, "big")
+    if esp[:8] != header or esp[16:] != sealed:
+        sys.exit("gen_traffic: scapy and ChaCha20Poly1305 disagree on SA %d sequence number %d" % (
+            sa.index, seq))
+
+
+def check_opened(sa, plain, inner, seq):
+    """Stop unless scapy's decapsulated packet is the inner packet that the peer sealed. Transport
+    mode rewrites the IPv4 checksum, which the sealed packet may carry stale."""
+    opened, sealed = bytearray(bytes(plain)), bytearray(bytes(inner))
+    if sa.mode == TRANSPORT and isinstance(inner, IP):
+        opened[10:12] = sealed[10:12] = bytes(2)
+    if opened != sealed:
+        sys.exit("gen_traffic: scapy decapsulates SA %d sequence number %d into other bytes" % (
+            sa.index, seq))
 
 
 def l2_header(vlans):
@@ -234,6 +277,7 @@ class Scenario:
         self.rates = {}
         self.flushed = []
         self.side_files = {}
+        self.suite = "aes"
 
     def tenant(self, number, default, sa_base, sa_count, weight=1, phase=0):
         self.tenants[(phase, number)] = (weight, default, sa_base, sa_count)
@@ -246,8 +290,11 @@ class Scenario:
         self.limits[(phase, number)] = (mshr_cap, occupancy_cap, buf_min, buf_quota, loose,
                                         buf_min_split)
 
-    def add_sa(self, *args, **kwargs):
-        sa = Sa(*args, rng=self.rng, **kwargs)
+    def add_sa(self, index, tenant, direction, suite, *args, **kwargs):
+        # Replace the scenario's suites by ChaCha20-Poly1305, or every other SA's with mixed
+        if self.suite == "chacha" or (self.suite == "mixed" and len(self.sas) % 2 == 0):
+            suite = CHACHA
+        sa = Sa(index, tenant, direction, suite, *args, rng=self.rng, **kwargs)
         self.sas.append(sa)
         return sa
 
@@ -273,6 +320,8 @@ class Scenario:
         protected = sa.scapy_sa(ecn).encrypt(inner, seq_num=frame.gen_seq & 0xFFFFFFFF,
                                              iv=frame.gen_seq.to_bytes(8, "big"),
                                              esn=frame.gen_seq >> 32)
+        if sa.suite == CHACHA:
+            check_sealed(sa, protected, inner, frame.gen_seq)
         protected = fix_udp6_checksum(protected)
         frame.expected = bytes(l2_header(vlans) / protected)
 
@@ -281,6 +330,8 @@ class Scenario:
             protected = update.scapy_sa(ecn).encrypt(inner, seq_num=frame.gen_seq & 0xFFFFFFFF,
                                                      iv=frame.gen_seq.to_bytes(8, "big"),
                                                      esn=frame.gen_seq >> 32)
+            if update.suite == CHACHA:
+                check_sealed(update, protected, inner, frame.gen_seq)
             protected = fix_udp6_checksum(protected)
             frame.expected_alt = bytes(l2_header(vlans) / protected)
         return frame
@@ -316,6 +367,8 @@ class Scenario:
     def peer_packet(self, sa, seq, inner, ecn, bad_pad=False):
         iv = self.rng.randbytes(8)
         good = sa.scapy_sa(ecn).encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv, esn=seq >> 32)
+        if sa.suite == CHACHA:
+            check_sealed(sa, good, inner, seq)
         good = fix_udp6_checksum(good)
         if not bad_pad:
             return good
@@ -344,7 +397,7 @@ class Scenario:
         aad = sa.spi.to_bytes(4, "big") + \
             ((seq >> 32).to_bytes(4, "big") if sa.esn else b"") + \
             (seq & 0xFFFFFFFF).to_bytes(4, "big")
-        cipher = AESGCM(sa.key)
+        cipher = ChaCha20Poly1305(sa.key) if sa.suite == CHACHA else AESGCM(sa.key)
         nonce = sa.salt + iv
         if sa.suite in (GMAC128, GMAC256):
             sealed = trailer + cipher.encrypt(nonce, b"", aad + iv + trailer)
@@ -405,6 +458,8 @@ class Scenario:
         frame.gen_seq = seq
         if not icv_bad and not bad_pad:
             plain = sa.scapy_sa(ecn).decrypt(protected, esn=seq >> 32)
+            if sa.suite == CHACHA and not wrong_dst:
+                check_opened(sa, plain, inner, seq)
             frame.expected = bytes(header / plain)
         self.frames.append(frame)
         return frame
@@ -663,6 +718,43 @@ def latency_1500(scenario):
     scenario.outbound(sa, length=1500 - 14, v6=False).hold = HOLD_DRAIN
 
 
+def cut_through_9216(scenario):
+    """Jumbo frames on one tunnel SA, three alone on an idle engine and then four back to back."""
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    sa = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.outbound(sa, length=200, v6=False)
+    for _ in range(3):
+        scenario.outbound(sa, length=MAX_FRAME - 14, v6=False).hold = HOLD_DRAIN
+    scenario.outbound(sa, length=MAX_FRAME - 14, v6=False).hold = HOLD_DRAIN
+    for _ in range(3):
+        scenario.outbound(sa, length=MAX_FRAME - 14, v6=False)
+
+
+def every_mode(scenario):
+    """One SA each way for every mode, outer IP version and UDP encapsulation, with frames of both
+    directions interleaved."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_DROP, 0, 64)
+    pairs = []
+    for mode, outer_v6 in ((TUNNEL4, False), (TUNNEL6, True), (TRANSPORT, False), (TRANSPORT, True)):
+        for natt in (0, 1):
+            index = 2 * len(pairs)
+            pair = []
+
+            # Draw a transport SA again until its outer IP version is the one wanted
+            for direction in (DIR_OUT, DIR_IN):
+                sa = scenario.add_sa(index + direction, 1, direction, GCM256, mode, natt, 0)
+                while sa.outer_v6 != outer_v6:
+                    scenario.sas.remove(sa)
+                    sa = scenario.add_sa(index + direction, 1, direction, GCM256, mode, natt, 0)
+                pair.append(sa)
+            pairs.append(pair)
+    for _ in range(8):
+        for outbound, inbound in pairs:
+            scenario.outbound(outbound, vlans=rng.choice([(), (7,), (7, 9)]))
+            scenario.inbound(inbound, vlans=rng.choice([(), (5,)]))
+
+
 def esp_frame_inner(frame):
     """Longest inner packet whose tunnel-mode IPv4 ESP frame fits in frame bytes."""
     fixed = 14 + 20 + 8 + 8 + 16
@@ -767,16 +859,16 @@ def rekey_three_lanes(scenario):
     inbound_new = inbound.rekeyed(rng)
     scenario.sas += [outbound_new, inbound_new]
 
-    # Fill the lanes and the queue with long packets of both SAs
-    # The inbound packets come last, because the commands wait for them and the network port
-    # would otherwise finish them while the host port still offers the outbound ones.
-    for index in range(10):
-        scenario.outbound(outbound, length=rng.randrange(3000, 6000), v6=False, update=outbound_new)
+    # Fill the lanes and the queue with long packets of both SAs. Each command waits only for the
+    # frames up to its own SA's last one, and the network port finishes the inbound packets long
+    # before the host port has offered the outbound ones, so the inbound SA's frames come first
+    # and its command follows them.
     for index in range(5):
         scenario.inbound(inbound, length=rng.randrange(2000, 4000))
-    last_old = len(scenario.frames) - 1
-    scenario.commands.append(("SA_UPDATE", 0, 1, outbound.index, last_old))
-    scenario.commands.append(("SA_UPDATE", 0, 1, inbound.index, last_old))
+    scenario.commands.append(("SA_UPDATE", 0, 1, inbound.index, len(scenario.frames) - 1))
+    for index in range(10):
+        scenario.outbound(outbound, length=rng.randrange(3000, 6000), v6=False, update=outbound_new)
+    scenario.commands.append(("SA_UPDATE", 0, 1, outbound.index, len(scenario.frames) - 1))
 
     # Outbound packets admitted while the update runs may take either key
     for _ in range(6):
@@ -796,14 +888,13 @@ def delete_inflight(scenario):
     inbound = scenario.add_sa(2, 1, DIR_IN, GCM256, TUNNEL4, 0, 0)
     survivor = scenario.add_sa(3, 1, DIR_OUT, GCM128, TUNNEL4, 0, 0)
 
-    # Fill the lanes and the queue with long packets of the SAs to delete, inbound last as above
-    for index in range(10):
-        scenario.outbound(outbound, length=rng.randrange(3000, 6000))
+    # Fill the lanes and the queue with long packets of the SAs to delete, inbound first as above
     for index in range(5):
         scenario.inbound(inbound, length=rng.randrange(2000, 4000))
-    last_old = len(scenario.frames) - 1
-    scenario.commands.append(("SA_DELETE", 0, 1, outbound.index, last_old))
-    scenario.commands.append(("SA_DELETE", 0, 1, inbound.index, last_old))
+    scenario.commands.append(("SA_DELETE", 0, 1, inbound.index, len(scenario.frames) - 1))
+    for index in range(10):
+        scenario.outbound(outbound, length=rng.randrange(3000, 6000))
+    scenario.commands.append(("SA_DELETE", 0, 1, outbound.index, len(scenario.frames) - 1))
 
     # Another SA of the tenant runs on through the deletes
     for _ in range(6):
@@ -1114,6 +1205,26 @@ def isolation_overflow_held(scenario):
     isolation_overflow(scenario, rate=314)
 
 
+def isolation_lease_queue(scenario):
+    """Seven tenants with one cached GCM-256 tunnel SA each way, alone and then beside an eighth
+    tenant that sends a 64-byte outbound frame beside every frame pair of the others, each on an
+    SA of its own, with caps of four ways and 24 MSHRs. Every one of its packets misses, and with
+    slow lease writes its fills keep the lease write queue full while the others renew theirs."""
+    good = cached_pairs(scenario, 7)
+    thrasher = 8
+    scenario.tenant(thrasher, DEFAULT_DROP, 1024, 16384 - 1024)
+    scenario.tenant_limits(thrasher, mshr_cap=24, occupancy_cap=4, buf_min=8, buf_quota=64, loose=1)
+    count = int(os.environ.get("TOP_FRAMES", 240)) * len(good)
+    misses = [scenario.add_sa(1024 + k, thrasher, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+              for k in range(count)]
+    sent = [0]
+
+    def beside(index, number, size):
+        scenario.outbound(misses[sent[0] % len(misses)], length=64 - 14, v6=False)
+        sent[0] += 1
+    isolation_phases(scenario, good, beside)
+
+
 def fairness_two_way(scenario, buf_min=None, limit=None, buf_min_split=0):
     """fairness_weights in both directions at once: each tenant also has an inbound GCM-256 tunnel
     SA, and network ingress offers the peer's frames in proportion to the weights."""
@@ -1392,6 +1503,8 @@ SCENARIOS = {
     "icv_fail_after_later": icv_fail_after_later,
     "reset_mid_traffic": reset_mid_traffic,
     "latency_1500": latency_1500,
+    "cut_through_9216": cut_through_9216,
+    "modes": every_mode,
     "throughput_64_out": throughput_64_out,
     "throughput_128": throughput_128,
     "throughput_1500": throughput_1500,
@@ -1414,6 +1527,7 @@ SCENARIOS = {
     "isolation_lease_end": isolation_lease_end,
     "isolation_overflow": isolation_overflow,
     "isolation_overflow_held": isolation_overflow_held,
+    "isolation_lease_queue": isolation_lease_queue,
     "fairness_two_way": fairness_two_way,
     "fairness_two_way_held": fairness_two_way_held,
     "inbound_commands_lanes": inbound_commands_lanes,
@@ -1754,6 +1868,13 @@ def fairness_two_way_sized(scenario):
     scenario.side_files[".keystream"] = keystream_lines(scenario)
 
 
+def chacha_fingerprint(sa, seq):
+    """ChaCha20 keystream of bytes 48 to 63 of the ESP payload, the end of block counter 1."""
+    nonce = (1).to_bytes(4, "little") + sa.salt + seq.to_bytes(8, "big")
+    encryptor = Cipher(algorithms.ChaCha20(sa.key, nonce), mode=None).encryptor()
+    return encryptor.update(bytes(64))[48:64]
+
+
 def keystream_lines(scenario):
     """For every outbound SA and sequence number it will use, the AES-GCM keystream block that
     encrypts bytes 48 to 63 of the ESP payload (counter 5). With it the testbench finds which input
@@ -1765,6 +1886,9 @@ def keystream_lines(scenario):
         used = sum(1 for frame in scenario.frames if frame.port == PORT_HOST_IN and frame.sa == sa.index)
         encryptor = Cipher(algorithms.AES(sa.key), modes.ECB()).encryptor()
         for seq in range(1, used + 1):
+            if sa.suite == CHACHA:
+                lines.append("keystream %d %d %s" % (sa.index, seq, chacha_fingerprint(sa, seq).hex()))
+                continue
             block = sa.salt + seq.to_bytes(8, "big") + FINGERPRINT_COUNTER.to_bytes(4, "big")
             lines.append("keystream %d %d %s" % (sa.index, seq, encryptor.update(block).hex()))
     return lines
@@ -1784,11 +1908,14 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--windows", type=int, default=1, help="fairness windows to outlast")
+    parser.add_argument("--suite", choices=SUITE_OPTIONS, default="aes",
+                        help="AES suites as written, or ChaCha20-Poly1305 on every SA or every other SA")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     scenario = Scenario(rng)
     scenario.windows = args.windows
+    scenario.suite = args.suite
     SCENARIOS[args.scenario](scenario)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     # Write beside the target and rename, so that runs sharing a file never read it half written

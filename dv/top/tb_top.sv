@@ -255,6 +255,111 @@ module tb_top;
     end
   end
 
+  // MAC client FIFO on network egress
+  // It starts a frame on the wire once it holds MAC_START_BYTES of it or its tlast, then sends at
+  // the line rate. A byte that the wire needs before it has arrived is an underrun.
+  localparam real LINE_BYTES_PER_CYCLE = 100.0e9 / 8.0 / 425.0e6;
+  localparam int MAC_START_BYTES = 5000;
+
+  typedef struct {
+    int     received;
+    bit     complete;
+    bit     started;
+    bit     cut_through;
+    real    sent;
+    real    least_margin;
+    int     underrun_cycles;
+    longint first_cycle;
+    longint start_cycle;
+    longint last_cycle;
+  } mac_frame_t;
+
+  bit mac_fifo_test;
+  int mac_start_bytes = MAC_START_BYTES;
+  mac_frame_t mac_fifo[$];
+  real mac_gap;
+  int mac_frames;
+  int mac_cut_frames;
+  int mac_underruns;
+  real mac_least_margin = 1.0e9;
+
+  always @(posedge clk) begin
+    if (!rst_n || !mac_fifo_test) begin
+      mac_fifo.delete();
+      mac_gap = 0.0;
+    end else begin
+      real budget;
+
+      // Take the beat into the FIFO
+      if (net_out.tvalid && net_out.tready) begin
+        if (net_out.tuser[6])
+          mac_fifo.push_back('{received: 0, complete: 0, started: 0, cut_through: 0, sent: 0.0,
+                               least_margin: 1.0e9, underrun_cycles: 0,
+                               first_cycle: tb_top_pkg::cycle, start_cycle: 0, last_cycle: 0});
+        if (mac_fifo.size() > 0) begin
+          mac_fifo[$].received += $countones(net_out.tkeep);
+          if (net_out.tlast) begin
+            mac_fifo[$].complete = 1;
+            mac_fifo[$].last_cycle = tb_top_pkg::cycle;
+          end
+        end
+      end
+
+      // Send one cycle of the line rate, the gap between frames first
+      budget = LINE_BYTES_PER_CYCLE;
+      while (budget > 0.0 && mac_fifo.size() > 0) begin
+        real step;
+        if (mac_gap > 0.0) begin
+          step = mac_gap < budget ? mac_gap : budget;
+          mac_gap -= step;
+          budget -= step;
+          continue;
+        end
+        if (!mac_fifo[0].started) begin
+          if (!mac_fifo[0].complete && mac_fifo[0].received < mac_start_bytes) break;
+          mac_fifo[0].started = 1;
+          mac_fifo[0].cut_through = !mac_fifo[0].complete;
+          mac_fifo[0].start_cycle = tb_top_pkg::cycle;
+        end
+        if (mac_fifo[0].complete) begin
+          step = real'(mac_fifo[0].received) - mac_fifo[0].sent;
+          if (step > budget) step = budget;
+          mac_fifo[0].sent += step;
+          budget -= step;
+          if (mac_fifo[0].sent >= real'(mac_fifo[0].received)) begin
+            mac_frames++;
+            if (mac_fifo[0].cut_through) begin
+              mac_cut_frames++;
+              $display("[%0d] MAC FIFO: %0d-byte frame cut through, started %0d and ended %0d cycles after its first beat, least margin %0.1f bytes, %0d cycles of underrun",
+                       tb_top_pkg::cycle, mac_fifo[0].received,
+                       mac_fifo[0].start_cycle - mac_fifo[0].first_cycle,
+                       mac_fifo[0].last_cycle - mac_fifo[0].first_cycle, mac_fifo[0].least_margin,
+                       mac_fifo[0].underrun_cycles);
+              if (mac_fifo[0].least_margin < mac_least_margin)
+                mac_least_margin = mac_fifo[0].least_margin;
+            end
+            void'(mac_fifo.pop_front());
+            mac_gap = WIRE_OVERHEAD;
+          end
+          continue;
+        end
+        if (real'(mac_fifo[0].received) - mac_fifo[0].sent - budget < mac_fifo[0].least_margin)
+          mac_fifo[0].least_margin = real'(mac_fifo[0].received) - mac_fifo[0].sent - budget;
+        if (mac_fifo[0].sent + budget > real'(mac_fifo[0].received)) begin
+          mac_underruns++;
+          mac_fifo[0].underrun_cycles++;
+          if (mac_underruns <= 8)
+            fail($sformatf("MAC FIFO underrun: byte %0d of a frame is due on the wire with %0d received",
+                           int'(mac_fifo[0].sent + budget), mac_fifo[0].received));
+          mac_fifo[0].sent = real'(mac_fifo[0].received);
+        end else begin
+          mac_fifo[0].sent += budget;
+        end
+        budget = 0.0;
+      end
+    end
+  end
+
   // Cycle watchdog
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
@@ -369,6 +474,7 @@ module tb_top;
       for (int dir = 0; dir < 2; dir++) sent_before[dir] = model.tenant_sent(command.tenant, dir);
       $display("[%0d] %s on SA %0d with %0d outbound and %0d inbound packets sent or pending",
                tb_top_pkg::cycle, command.kind, command.sa, sent_before[0], sent_before[1]);
+      wait_lanes(command);
       count_inside(command);
       if (command.kind == "SA_UPDATE") begin
         sa_c update;
@@ -396,6 +502,25 @@ module tb_top;
   // The outbound SA must hold three lanes. The inbound SA sends five packets beside the ten
   // outbound ones on six lanes, so its command need only meet one of its jobs in a lane.
   localparam int COMMAND_LANES = 3;
+
+  // Hold a rekey or delete back, for a bounded time, until its SA's jobs are in enough lanes.
+  // Lanes that run the outbound SA's long packets can keep the inbound SA queued when its last
+  // frame is in, and count_inside then fails the run.
+  localparam int COMMAND_LANE_WAIT = 4000;
+
+  task automatic wait_lanes(command_c command);
+    sa_c sa;
+    string name;
+    int needed;
+    if (!(test_name inside {"rekey_three_lanes", "delete_inflight"})) return;
+    sa = model.sas[command.sa];
+    name = lane_sa_name(sa.dir, sa.spi);
+    needed = sa.dir == DIR_OUT ? COMMAND_LANES : 1;
+    for (int wait_cycles = 0; wait_cycles < COMMAND_LANE_WAIT; wait_cycles++) begin
+      if (lanes_holding.exists(name) && lanes_holding[name] >= needed) return;
+      cycles(1);
+    end
+  endtask
 
   function automatic void count_inside(command_c command);
     sa_c sa;
@@ -1016,6 +1141,14 @@ module tb_top;
     record[CMD_OFF_SUITE_MODE] |= 8'hc;
     issue_command("SA_ADD with mode 3", record);
     driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    record[CMD_OFF_SUITE_MODE] |= 8'h20;
+    issue_command("SA_ADD with suite and mode bit 5", record);
+    driver.sa_record(inbound, own.number, record);
+    driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
+    record[CMD_OFF_SUITE_MODE] = 8'h10 | record[CMD_OFF_SUITE_MODE] | 8'h1;
+    issue_command("SA_ADD of ChaCha20-Poly1305 with suite bit 0", record);
+    driver.sa_record(inbound, own.number, record);
     issue_command("SA_ADD on a valid SA", record);
     driver.sa_record(inbound, own.number, record);
     driver.put_bytes(record, CMD_OFF_SA, free_index, 2);
@@ -1075,6 +1208,18 @@ module tb_top;
     $display("latency 1500 B outbound: %0d cycles from the first input beat offered (%0d from accepted)",
              latency, mac_tx.first_beat_cycles[1] - frame.first_accept);
     if (latency > 96) fail($sformatf("first-beat latency %0d cycles exceeds 96", latency));
+  endtask
+
+  // A frame of the start size or longer must have left cut-through, or the FIFO check proved nothing
+  task automatic report_mac_fifo();
+    longint start;
+    start = tb_top_pkg::cycle;
+    while (mac_fifo.size() > 0 && tb_top_pkg::cycle - start < 20000) cycles(16);
+    $display("MAC FIFO: %0d frames sent, %0d cut-through from %0d bytes, least margin %0.1f bytes, %0d cycles of underrun",
+             mac_frames, mac_cut_frames, mac_start_bytes, mac_cut_frames > 0 ? mac_least_margin : 0.0,
+             mac_underruns);
+    if (mac_cut_frames == 0) fail("no frame left network egress cut-through, so the FIFO check did not run");
+    if (mac_fifo.size() > 0) fail($sformatf("%0d frames left in the MAC FIFO", mac_fifo.size()));
   endtask
 
   // Rate of each direction over its measured frames
@@ -1211,6 +1356,8 @@ module tb_top;
   endtask
 
   // Drive baseline, then thrashing phase
+  int isolation_phase_now = -1;
+
   task automatic drive_isolation();
     int phase;
     real rate;
@@ -1225,6 +1372,7 @@ module tb_top;
         wait_drained(400000);
         if (phase >= 0) report_isolation_phase(phase);
         phase++;
+        isolation_phase_now = phase;
         phase_fills[phase] = thrasher_fills();
         phase_writebacks[phase] = writebacks;
         host_dma.bytes_per_cycle = rate * port_load(i, PORT_HOST_IN);
@@ -1237,9 +1385,11 @@ module tb_top;
       push(frame);
     end
     wait_drained(400000);
+    isolation_phase_now = -1;
     report_isolation_phase(phase);
     phase_fills[phase + 1] = thrasher_fills();
     phase_writebacks[phase + 1] = writebacks;
+    if (test_name == "isolation_lease_queue") report_lease_queue();
   endtask
 
   // Context fill reads of the thrashing tenants' records
@@ -1432,6 +1582,87 @@ module tb_top;
     if (frames == 0) fail("no frame of the leased SA left the engine");
     if (lease_near_end == 0)
       fail("the leased SA never came near its lease end while a renewal was unanswered");
+  endfunction
+
+  // Lease write queue kept full by a thrasher
+  localparam int LEASE_QUEUE_DEPTH = 16;
+  localparam int LEASE_BEAT_OFFSET = CTX_OFF_SEQ_LEASE - CTX_OFF_SEQ_LEASE % 64;
+  localparam logic [63:0] LEASE_STROBES = 64'hff << (CTX_OFF_SEQ_LEASE % 64);
+  int write_ids[$];
+  int write_sas[$];
+  bit write_first_beat = 1;
+  int write_lease_sa;
+  int response_sas[64][$];
+  int lease_writes_open;
+  int lease_writes_peak;
+  int renewals_written;
+  longint lease_phase_cycles;
+  longint lease_open_cycles[int];
+
+  // Count lease writes at the memory port from their data to their response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ids.delete();
+      write_sas.delete();
+      foreach (response_sas[id]) response_sas[id].delete();
+      write_first_beat = 1;
+      lease_writes_open = 0;
+    end else begin
+      // Note each one-beat write to the lease beat of a record
+      if (axi.awvalid && axi.awready) begin
+        write_ids.push_back(axi.awid);
+        if (driver != null && axi.awlen == 0 && memory.record_of(axi.awaddr) >= 0 &&
+            axi.awaddr % CTX_RECORD_BYTES == LEASE_BEAT_OFFSET)
+          write_sas.push_back(memory.record_of(axi.awaddr));
+        else write_sas.push_back(-1);
+      end
+
+      // Keep it as a lease write when its strobes cover the lease alone
+      if (axi.wvalid && axi.wready && write_ids.size() > 0) begin
+        if (!write_first_beat || axi.wstrb != LEASE_STROBES) write_lease_sa = -1;
+        else write_lease_sa = write_sas[0];
+        write_first_beat = axi.wlast;
+        if (axi.wlast) begin
+          response_sas[write_ids[0]].push_back(write_lease_sa);
+          if (write_lease_sa >= 0) lease_writes_open++;
+          if (write_lease_sa >= 0 && isolation_phase_now == 1 && model.sas.exists(write_lease_sa) &&
+              measured_tenant(model.sas[write_lease_sa].tenant))
+            renewals_written++;
+          void'(write_ids.pop_front());
+          void'(write_sas.pop_front());
+        end
+      end
+
+      // Close it at its response
+      if (axi.bvalid && axi.bready && response_sas[axi.bid].size() > 0)
+        if (response_sas[axi.bid].pop_front() >= 0) lease_writes_open--;
+
+      // Measure the thrashing phase while its frames are offered
+      if (isolation_phase_now == 1 && host_dma.queue.size() > 0) begin
+        lease_phase_cycles++;
+        lease_open_cycles[lease_writes_open] = lease_open_cycles.exists(lease_writes_open) ?
+            lease_open_cycles[lease_writes_open] + 1 : 1;
+        if (lease_writes_open > lease_writes_peak) lease_writes_peak = lease_writes_open;
+      end
+    end
+  end
+
+  // The thrasher must have held the lease write queue full
+  function automatic void report_lease_queue();
+    string counts;
+    counts = "";
+    foreach (lease_open_cycles[open])
+      counts = {counts, $sformatf(" %0d:%0d", open, lease_open_cycles[open])};
+    $display("lease queue: %0d cycles of the thrashing phase offered, cycles by lease writes unanswered%s",
+             lease_phase_cycles, counts);
+    $display("lease queue: at most %0d lease writes unanswered, %0d renewals of the measured tenants written in the phase",
+             lease_writes_peak, renewals_written);
+
+    // Accept one write short of the depth. The port sees a write only from its last data beat,
+    // so a queued entry that is not yet written is not counted.
+    if (lease_writes_peak < LEASE_QUEUE_DEPTH - 1)
+      fail($sformatf("at most %0d lease writes unanswered while the thrashing phase was offered, so the lease write queue of %0d was never full",
+                     lease_writes_peak, LEASE_QUEUE_DEPTH));
   endfunction
 
   // Every frame of a tenant that misses into overflow lines leaves within the bound
@@ -2618,11 +2849,15 @@ module tb_top;
     if (status[2]) fail("STATUS.MEM_ERROR is set after every error was cleared");
   endtask
 
-  // Pass the fairness window count on to the generator
+  // Pass the fairness window count and the suite on to the generator
   function automatic string generator_windows();
     int windows;
-    if ($value$plusargs("windows=%d", windows)) return $sformatf(" --windows %0d", windows);
-    return "";
+    string suite;
+    string options;
+    options = "";
+    if ($value$plusargs("windows=%d", windows)) options = $sformatf(" --windows %0d", windows);
+    if ($value$plusargs("suite=%s", suite)) options = {options, " --suite ", suite};
+    return options;
   endfunction
 
   // Group the frames by SA in input order and read the outbound keystream blocks
@@ -2889,6 +3124,8 @@ module tb_top;
     coalescing_set |= $value$plusargs("coal_timer=%d", coal_timer);
     void'($value$plusargs("evt_log2=%d", driver.evt_log2));
     event_order = $test$plusargs("event_order");
+    mac_fifo_test = test_name == "cut_through_9216";
+    void'($value$plusargs("mac_start_bytes=%d", mac_start_bytes));
     throughput_test = test_name.substr(0, 9) == "throughput";
     two_way = test_name inside {"fairness_two_way", "fairness_two_way_held", "fairness_two_way_sized"};
     watch_refusals = test_name == "fairness_two_way_sized";
@@ -2896,7 +3133,7 @@ module tb_top;
     isolation_test = test_name inside {"isolation_thrash", "isolation_thrash_in", "isolation_miss_storm",
                                        "isolation_miss_storm_deep", "isolation_lease_stall",
                                        "isolation_lease_end", "isolation_overflow",
-                                       "isolation_overflow_held"};
+                                       "isolation_overflow_held", "isolation_lease_queue"};
     if (!$value$plusargs("offered_gbps=%f", offered_gbps)) offered_gbps = 100.0;
     if (!$value$plusargs("target_gbps=%f", target_gbps)) target_gbps = 100.0;
     if (fairness_test) begin
@@ -3002,6 +3239,7 @@ module tb_top;
     if (board.expected_total > 0 && board.matched == 0) fail("no expected frame left the engine");
     model.summary();
     if (test_name == "latency_1500") report_latency();
+    if (mac_fifo_test) report_mac_fifo();
     if (throughput_test) report_throughput();
     if (isolation_test) report_isolation();
     if (test_name == "isolation_lease_end") report_lease_end();

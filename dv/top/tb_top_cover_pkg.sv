@@ -18,6 +18,7 @@ package tb_top_cover_pkg;
       bins gcm256 = {SUITE_GCM256};
       bins gmac128 = {SUITE_GMAC128};
       bins gmac256 = {SUITE_GMAC256};
+      bins chacha = {SUITE_CHACHA};
     }
     mode: coverpoint mode_code {
       bins tunnel4 = {MODE_TUNNEL4};
@@ -65,6 +66,15 @@ package tb_top_cover_pkg;
     }
   endgroup
 
+  covergroup lane_suite_cg with function sample (bit previous_chacha, bit chacha);
+    order: coverpoint {previous_chacha, chacha} {
+      bins aes_after_aes = {2'b00};
+      bins chacha_after_aes = {2'b01};
+      bins aes_after_chacha = {2'b10};
+      bins chacha_after_chacha = {2'b11};
+    }
+  endgroup
+
   covergroup command_cg with function sample (int opcode_code, int status_code);
     opcode: coverpoint opcode_code {
       bins nop = {OP_NOP};
@@ -104,6 +114,7 @@ package tb_top_cover_pkg;
     host_status_cg host_status;
     reset_open_cg reset_open;
     net_out_frame_cg net_out_frame;
+    lane_suite_cg lane_suite;
     command_cg command;
     mem_error_cg mem_error;
 
@@ -121,6 +132,7 @@ package tb_top_cover_pkg;
       host_status = new();
       reset_open = new();
       net_out_frame = new();
+      lane_suite = new();
       command = new();
       mem_error = new();
       plan_bins();
@@ -148,7 +160,7 @@ package tb_top_cover_pkg;
                             "replay", "icv", "padding", "flushed"};
       foreach (suffix[dir]) begin
         string group = {"delivered_", suffix[dir]};
-        plan(group, "suite", '{"gcm128", "gcm256", "gmac128", "gmac256"});
+        plan(group, "suite", '{"gcm128", "gcm256", "gmac128", "gmac256", "chacha"});
         plan(group, "mode", '{"tunnel4", "tunnel6", "transport"});
         plan(group, "outer", '{"ipv4", "ipv6"});
         plan(group, "udp", '{"off", "on"});
@@ -167,6 +179,8 @@ package tb_top_cover_pkg;
       plan("reset_open", "port", '{"host_in", "net_in", "net_out", "host_out"});
       plan("net_out_frame", "kind", '{"stored_free", "stored_held", "cut_through_free",
                                       "cut_through_held"});
+      plan("lane_suite", "order", '{"aes_after_aes", "chacha_after_aes", "aes_after_chacha",
+                                    "chacha_after_chacha"});
 
       // List statuses per opcode
       pairs = '{"nop_ok", "nop_mem_error", "sa_add_ok", "sa_add_ownership", "sa_add_table_full",
@@ -248,6 +262,12 @@ package tb_top_cover_pkg;
     function void sample_net_out_frame(bit cut_through, bit held);
       net_out_frame.sample(cut_through, held);
       hit("net_out_frame", "kind", {cut_through ? "cut_through" : "stored", held ? "_held" : "_free"});
+    endfunction
+
+    // Suite of a lane's job against the job the lane took before it
+    function void sample_lane_suite(bit previous_chacha, bit chacha);
+      lane_suite.sample(previous_chacha, chacha);
+      hit("lane_suite", "order", {chacha ? "chacha" : "aes", "_after_", previous_chacha ? "chacha" : "aes"});
     endfunction
 
     function void sample_command(int opcode, int status);

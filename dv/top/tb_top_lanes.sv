@@ -8,9 +8,11 @@ module tb_top_lanes
 );
 
   typedef struct {
-    int   lane;
-    dir_e dir;
-    spi_t spi;
+    int     lane;
+    dir_e   dir;
+    spi_t   spi;
+    bit     chacha;
+    longint start_cycle;
   } job_t;
 
   job_t held[int];
@@ -19,6 +21,11 @@ module tb_top_lanes
   longint lane_cycles[string];
   longint job_cycles[string];
   int most_lanes[string];
+  longint suite_jobs[2][LANES];
+  longint suite_held_cycles[2];
+  longint suite_done[2];
+  bit [LANES-1:0] seen_job;
+  bit [LANES-1:0] last_chacha;
 
   logic [LANES-1:0] start;
   logic [LANES-1:0] finish;
@@ -41,6 +48,7 @@ module tb_top_lanes
     if (!rst_n) begin
       held.delete();
       tb_top_pkg::lanes_holding.delete();
+      seen_job <= '0;
     end else begin
       bit [LANES-1:0] lanes_of[string];
 
@@ -64,6 +72,12 @@ module tb_top_lanes
 
       // Drop finished jobs, then add the jobs the lanes take
       for (int l = 0; l < LANES; l++) begin
+        if (finish[l] && held.exists(int'(finished_tag[l]))) begin
+          job_t done_job;
+          done_job = held[int'(finished_tag[l])];
+          suite_held_cycles[done_job.chacha] += tb_top_pkg::cycle - done_job.start_cycle;
+          suite_done[done_job.chacha]++;
+        end
         if (finish[l]) held.delete(int'(finished_tag[l]));
       end
       for (int l = 0; l < LANES; l++) begin
@@ -73,17 +87,42 @@ module tb_top_lanes
           held[int'(started_job[l].tag)] = '{
               lane: l,
               dir: started_job[l].dir,
-              spi: started_job[l].spi
+              spi: started_job[l].spi,
+              chacha: started_job[l].chacha,
+              start_cycle: tb_top_pkg::cycle
           };
           if (!jobs.exists(name)) for (int k = 0; k < LANES; k++) jobs[name][k] = 0;
           jobs[name][l]++;
+
+          // Note each change of suite in the lane
+          if (seen_job[l])
+            tb_top_cover_pkg::coverage.sample_lane_suite(last_chacha[l], started_job[l].chacha);
+          seen_job[l] <= 1'b1;
+          last_chacha[l] <= started_job[l].chacha;
+          suite_jobs[started_job[l].chacha][l]++;
         end
       end
     end
   end
 
-  // Report the lane use of each SA at the end
+  // Report the lane use of each SA and suite at the end
   final begin
+    for (int chacha = 0; chacha < 2; chacha++) begin
+      string per_lane;
+      longint total;
+      real held_average;
+      per_lane = "";
+      total = 0;
+      for (int l = 0; l < LANES; l++) begin
+        per_lane = {per_lane, $sformatf(" %0d", suite_jobs[chacha][l])};
+        total += suite_jobs[chacha][l];
+      end
+      held_average = suite_done[chacha] > 0 ?
+          real'(suite_held_cycles[chacha]) / real'(suite_done[chacha]) : 0.0;
+      if (total > 0)
+        $display("lane use %s: %0d jobs, %0.1f cycles from job to result, jobs per lane%s",
+                 chacha ? "ChaCha20-Poly1305" : "AES", total, held_average, per_lane);
+    end
     foreach (busy_cycles[name]) begin
       string per_lane;
       per_lane = "";

@@ -1034,7 +1034,8 @@ package tb_top_pkg;
         window = {record[CMD_OFF_WINDOW+1], record[CMD_OFF_WINDOW]};
         spi = {record[CMD_OFF_SPI+3], record[CMD_OFF_SPI+2], record[CMD_OFF_SPI+1],
                record[CMD_OFF_SPI]};
-        if (record[CMD_OFF_SUITE_MODE][3:2] > MODE_TRANSPORT || spi < 256 ||
+        if (record[CMD_OFF_SUITE_MODE][3:2] > MODE_TRANSPORT || record[CMD_OFF_SUITE_MODE][7:5] != 0 ||
+            (record[CMD_OFF_SUITE_MODE][4] && record[CMD_OFF_SUITE_MODE][1:0] != 0) || spi < 256 ||
             (inbound && (window < WINDOW_MIN || window > WINDOW_MAX)))
           return STATUS_BAD_FIELD;
         if (installed || (is_blocked(sa) && is_live(sa))) return STATUS_BAD_CONFIG;
@@ -2732,13 +2733,18 @@ package tb_top_pkg;
       put_bytes(record, TCMD_OFF_BURST, tenant.burst, 4);
     endfunction
 
+    // ChaCha20-Poly1305 takes bit 4 of the byte and leaves the AES suite bits zero
+    function byte unsigned suite_mode(int suite, int mode);
+      return byte'((suite == SUITE_CHACHA ? 8'h10 : suite) | (mode << 2));
+    endfunction
+
     function void sa_record(sa_c sa, int tenant, ref byte unsigned record[128]);
       record = '{default: 0};
       record[CMD_OFF_OPCODE] = OP_SA_ADD;
       record[CMD_OFF_FLAGS] = (sa.dir << CMD_FLAG_DIR_IN) | (sa.natt << CMD_FLAG_NATT) |
           (sa.esn << CMD_FLAG_ESN);
       record[CMD_OFF_TENANT] = tenant;
-      record[CMD_OFF_SUITE_MODE] = sa.suite | (sa.mode << 2);
+      record[CMD_OFF_SUITE_MODE] = suite_mode(sa.suite, sa.mode);
       put_bytes(record, CMD_OFF_SA, sa.index, 2);
       put_bytes(record, CMD_OFF_WINDOW, sa.window, 2);
 
