@@ -2,7 +2,8 @@
 """Write ESP lane packets with the frames expected back from the packet buffer.
 
 Expected frames come from scapy's SecurityAssociation. Every ICV is also
-recomputed with the cryptography package's AESGCM and must agree.
+recomputed with the cryptography package's AESGCM or ChaCha20Poly1305 and
+must agree.
 """
 
 import argparse
@@ -11,7 +12,7 @@ import os
 import random
 import sys
 
-from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM, ChaCha20Poly1305
 from scapy.layers.inet import IP, UDP, IPOption_NOP
 from scapy.layers.inet6 import IPv6, IPv6ExtHdrHopByHop
 from scapy.layers.ipsec import ESP, SecurityAssociation
@@ -27,6 +28,9 @@ IV = 8
 UDP_HEADER = 8
 MODES = {"tunnel4": 0, "tunnel6": 1, "transport": 2}
 SUITES = {(128, False): 0, (256, False): 1, (128, True): 2, (256, True): 3}
+SUITE_CHACHA = 4
+ROUND_KEYS = 15
+H_POWERS = 4
 L3 = {4: 1, 6: 2}
 NATT_PORT = 4500
 
@@ -37,7 +41,7 @@ def words(data):
     return [data[i:i + WORD][::-1].hex() for i in range(0, len(data), WORD)]
 
 
-def make_sa(rng, features):
+def make_sa(rng, features, chacha=None):
     mode = rng.choice(features["modes"])
     sa = {
         "mode": mode,
@@ -56,6 +60,13 @@ def make_sa(rng, features):
         "src6": "2001:db8::%x" % rng.randrange(1, 65535),
         "dst6": "2001:db8:1::%x" % rng.randrange(1, 65535),
     }
+    # Draw the suite only where a scenario asks for ChaCha20, so AES scenarios keep their packets
+    if chacha is None:
+        chacha = features.get("chacha", 0) > 0 and rng.random() < features["chacha"]
+    sa["chacha"] = chacha
+    if sa["chacha"]:
+        sa["bits"] = 256
+        sa["gmac"] = False
     sa["key"] = rng.randbytes(sa["bits"] // 8)
     high = rng.randrange(0, 1 << 32) if sa["esn"] else 0
     sa["seq"] = (high << 32) | rng.randrange(1, 1 << 32)
@@ -90,6 +101,8 @@ def association(sa, outer, ecn):
                       fl=0)
     natt = UDP(sport=sa["sport"], dport=sa["dport"]) if sa["natt"] else None
     algorithm = "AES-NULL-GMAC" if sa["gmac"] else "AES-GCM"
+    if sa["chacha"]:
+        algorithm = "CHACHA20-POLY1305"
     return SecurityAssociation(ESP, spi=sa["spi"], crypt_algo=algorithm,
                                crypt_key=sa["key"] + sa["salt"], tunnel_header=tunnel,
                                nat_t_header=natt, esn_en=sa["esn"], esn=sa["seq"] >> 32)
@@ -124,7 +137,10 @@ def esp_aad(sa, esp):
 
 
 def protect(sa, iv, aad, text):
-    """Ciphertext (or the text itself under GMAC) followed by the ICV, from AESGCM."""
+    """Ciphertext (or the text itself under GMAC) followed by the ICV, from AESGCM or
+    ChaCha20Poly1305."""
+    if sa["chacha"]:
+        return ChaCha20Poly1305(sa["key"]).encrypt(sa["salt"] + iv, text, aad)
     if sa["gmac"]:
         return text + AESGCM(sa["key"]).encrypt(sa["salt"] + iv, b"", aad + iv + text)
     return AESGCM(sa["key"]).encrypt(sa["salt"] + iv, text, aad)
@@ -146,7 +162,8 @@ def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header,
     else:
         tunnel_src = ipaddress.IPv6Address(sa["src6"]).packed.hex()
         tunnel_dst = ipaddress.IPv6Address(sa["dst6"]).packed.hex()
-    fields = ["P", str(direction), str(MODES[sa["mode"]]), str(SUITES[(sa["bits"], sa["gmac"])]),
+    suite = SUITE_CHACHA if sa["chacha"] else SUITES[(sa["bits"], sa["gmac"])]
+    fields = ["P", str(direction), str(MODES[sa["mode"]]), str(suite),
               str(int(sa["esn"])), str(int(sa["natt"])), "%08x" % sa["spi"], sa["salt"].hex(),
               "%016x" % sa["seq"], str(sa["ttl"]), str(sa["dscp"]), str(sa["sport"]),
               str(sa["dport"]), tunnel_src, tunnel_dst, str(L3[l3]), str(l3_offset), str(insert),
@@ -155,13 +172,17 @@ def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header,
 
 
 def key_fields(sa):
+    # A ChaCha20 key sits where the first two round keys go, byte 0 first
+    if sa["chacha"]:
+        rounds = [sa["key"][:16].hex(), sa["key"][16:].hex()] + ["0" * 32] * (ROUND_KEYS - 2)
+        return "K 0 %s" % " ".join(rounds + ["0" * 32] * H_POWERS)
     rounds = [rk.hex() for rk in key_schedule(sa["key"])]
     powers = ["%032x" % p for p in h_powers(sa["key"])]
     return "K %d %s" % (int(sa["bits"] == 256), " ".join(rounds + powers))
 
 
-def make_case(rng, features, size, inbound, fault):
-    sa = make_sa(rng, features)
+def make_case(rng, features, size, inbound, fault, chacha=None):
+    sa = make_sa(rng, features, chacha)
     inner = rng.choice((4, 6))
     outer = {"tunnel4": 4, "tunnel6": 6, "transport": inner}[sa["mode"]]
     ether = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
@@ -194,7 +215,8 @@ def make_case(rng, features, size, inbound, fault):
     pad = -(len(clear_payload) + 2) % 4
     trailer = bytes(range(1, pad + 1)) + bytes([pad, protocol])
     if not check_icv(sa, esp, clear_payload, trailer):
-        sys.exit("gen_packets: scapy and AESGCM disagree on a case of %d bytes" % size)
+        sys.exit("gen_packets: scapy and the cryptography package disagree on a case of %d bytes" %
+                 size)
 
     icv_ok = pad_ok = compare = 1
     if inbound and fault == "icv":
@@ -264,6 +286,23 @@ SCENARIOS = {
     "out_small": (False, "small", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_small": (True, "small", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_errors": (True, "mix", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
+    # ChaCha20-Poly1305 mixed with AES-GCM and GMAC
+    "out_chacha": (False, "mix", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4, "esn": 0.4,
+                                  "chacha": 0.5}),
+    "in_chacha": (True, "mix", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4, "esn": 0.4,
+                                "chacha": 0.5}),
+    "out_chacha_lengths": (False, "lengths", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4,
+                                              "esn": 0.4, "chacha": 0.6}),
+    "in_chacha_lengths": (True, "lengths", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4,
+                                            "esn": 0.4, "chacha": 0.6}),
+    "out_chacha_jumbo": (False, "jumbo", {"modes": list(MODES), "gmac": 0, "natt": 0.4, "esn": 0.4,
+                                          "chacha": 0.5}),
+    "in_chacha_jumbo": (True, "jumbo", {"modes": list(MODES), "gmac": 0, "natt": 0.4, "esn": 0.4,
+                                        "chacha": 0.5}),
+    "out_chacha_small": (False, "small", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4,
+                                          "esn": 0.4, "chacha": 0.5}),
+    "in_chacha_errors": (True, "mix", {"modes": list(MODES), "gmac": 0.2, "natt": 0.4, "esn": 0.4,
+                                       "chacha": 0.6}),
 }
 
 
@@ -289,11 +328,13 @@ def main():
     rng = random.Random(args.seed)
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     lines = []
-    for size in sizes(rng, shape):
+    for index, size in enumerate(sizes(rng, shape)):
         fault = None
-        if args.scenario == "in_errors":
+        if args.scenario in ("in_errors", "in_chacha_errors"):
             fault = rng.choice(("icv", "pad", "next", None))
-        lines += make_case(rng, features, size, inbound, fault)
+        # Alternate the suites of the few jumbo frames, so that both always meet
+        chacha = index % 2 == 0 if shape == "jumbo" and "chacha" in features else None
+        lines += make_case(rng, features, size, inbound, fault, chacha)
     lines.append("E")
     # Write beside the target and rename, so that runs sharing a file never read it half written
     part = "%s.%d.part" % (args.out, os.getpid())

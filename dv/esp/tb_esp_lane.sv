@@ -123,8 +123,12 @@ module tb_esp_lane;
         expected_bank = rd_if.req_valid[s] ?
             BANKS'(1) << cell_bank(rd_if.req_page[s], rd_if.req_cell[s]) : '0;
         if (rd_if.req_bank[s] !== expected_bank) begin
-          fail($sformatf("slot %0d asks bank one-hot %b, its page gives %b", s, rd_if.req_bank[s],
-                         expected_bank));
+          fail($sformatf(
+               "slot %0d asks bank one-hot %b, its page gives %b",
+               s,
+               rd_if.req_bank[s],
+               expected_bank
+               ));
         end
       end
 
@@ -189,6 +193,10 @@ module tb_esp_lane;
   int total_blocks;
   int outstanding_blocks;
 
+  // Packets checked by suite, AES then ChaCha20-Poly1305, and those among them with a forged ICV
+  int suite_checked[2];
+  int forged_checked[2];
+
   function automatic int job_blocks(int index);
     return (int'(jobs[index].length) + 15) / 16;
   endfunction
@@ -200,8 +208,11 @@ module tb_esp_lane;
     end else begin
       // The lane reports the blocks of accepted jobs it has not finished, saturated at 255
       if (int'(job_if.queued_blocks) > (outstanding_blocks > 255 ? 255 : outstanding_blocks))
-        fail($sformatf("lane reports %0d queued blocks, at most %0d are outstanding",
-                       job_if.queued_blocks, outstanding_blocks));
+        fail($sformatf(
+             "lane reports %0d queued blocks, at most %0d are outstanding",
+             job_if.queued_blocks,
+             outstanding_blocks
+             ));
       if (done_if.done_valid && done_if.done_ready) begin
         last_done = cycle;
         outstanding_blocks -= job_blocks(done_count);
@@ -255,6 +266,8 @@ module tb_esp_lane;
       end
     end
     foreach (chain[p]) free_pages.push_back(chain[p]);
+    suite_checked[packets[index].ctx.cfg.suite==SUITE_CHACHA]++;
+    if (!packets[index].icv_ok) forged_checked[packets[index].ctx.cfg.suite==SUITE_CHACHA]++;
     checked++;
     if (checked % 10 == 0) $display("tb: %0d packets checked at cycle %0d", checked, cycle);
   endtask
@@ -271,6 +284,24 @@ module tb_esp_lane;
         ) == "jumbo" && rate < 0.95) begin
       fail($sformatf("lane rate %0.3f blocks per cycle is below 0.95", rate));
     end
+  endtask
+
+  function automatic bit contains(string text, string word);
+    for (int i = 0; i + word.len() <= text.len(); i++) begin
+      if (text.substr(i, i + word.len() - 1) == word) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A mixed scenario must have checked packets of both suites, and forged ChaCha20 ICVs where
+  // it forges any
+  task automatic check_suites();
+    $display("tb: %0d AES and %0d ChaCha20-Poly1305 packets checked, %0d and %0d with a forged ICV",
+             suite_checked[0], suite_checked[1], forged_checked[0], forged_checked[1]);
+    if (!contains(scenario, "chacha")) return;
+    if (suite_checked[0] == 0 || suite_checked[1] == 0) fail("the scenario did not mix the suites");
+    if (contains(scenario, "errors") && forged_checked[1] == 0)
+      fail("no ChaCha20-Poly1305 packet with a forged ICV was checked");
   endtask
 
   // Read the generated packets
@@ -513,6 +544,8 @@ module tb_esp_lane;
     first_accept = -1;
     last_done = 0;
     total_blocks = 0;
+    suite_checked = '{0, 0};
+    forged_checked = '{0, 0};
     cycle = 0;
     rst_n = 1'b0;
     hdr_valid = 1'b0;
@@ -539,6 +572,7 @@ module tb_esp_lane;
     if (job_if.queued_blocks != '0)
       fail($sformatf("lane reports %0d queued blocks after the last result", job_if.queued_blocks));
     check_rate();
+    check_suites();
     $display("tb: %0d of %0d packets checked, %0d errors", checked, packets.size(), errors);
     if (errors == 0 && checked == packets.size() && packets.size() != 0) $display("TEST PASSED");
     else $display("TEST FAILED");
