@@ -2,12 +2,13 @@
 
 module tb_gcm_core;
 
+  import tb_lane_pkg::*;
+
   localparam int unsigned KEY_SLOTS = 4;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned ROUND_KEYS = 15;
   localparam int unsigned H_POWERS = 4;
   localparam int unsigned TEXT_BYTES_W = 14;
-  localparam int unsigned BLOCK_BYTES = 16;
   localparam int unsigned WATCHDOG_CYCLES = 300000;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned JUMBO_BYTES = 1024;
@@ -26,12 +27,6 @@ module tb_gcm_core;
     int first_accept;
     int last_accept;
   } job_t;
-
-  typedef struct {
-    logic [127:0] block;
-    logic [4:0] bytes;
-    logic last;
-  } out_t;
 
   logic clk;
 
@@ -79,7 +74,7 @@ module tb_gcm_core;
   job_t jobs[$];
   logic [127:0] block_in[$];
   logic [127:0] block_out[$];
-  out_t expected_out[$];
+  text_t expected_out[$];
 
   // Run state
   string scenario;
@@ -143,22 +138,6 @@ module tb_gcm_core;
     output job_text_bytes, in_valid, in_block, in_bytes, in_last, out_ready, tag_ready, rst_n;
   endclocking
 
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
-
-  function automatic logic [127:0] random_block();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
-  endfunction
-
-  function automatic int block_count(int bytes);
-    return (bytes + BLOCK_BYTES - 1) / BLOCK_BYTES;
-  endfunction
-
-  function automatic logic [127:0] tail_mask(int bytes);
-    return ~({128{1'b1}} << (8 * (BLOCK_BYTES - bytes)));
-  endfunction
-
   task automatic fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -185,7 +164,7 @@ module tb_gcm_core;
     int code;
     int index;
     int flag;
-    fd = tb_lane_pkg::open_vectors(scenario, seed, reason);
+    fd = open_vectors("gen_vectors.py", "", scenario, seed, reason);
     if (fd == 0) begin
       fail(reason);
       finish_test();
@@ -240,16 +219,8 @@ module tb_gcm_core;
     $fclose(fd);
 
     // Expected text out, in job order
-    foreach (jobs[j]) begin
-      int blocks = block_count(jobs[j].text_bytes);
-      for (int b = 0; b < blocks; b++) begin
-        out_t entry;
-        entry.last  = b == blocks - 1;
-        entry.bytes = entry.last ? 5'(jobs[j].text_bytes - BLOCK_BYTES * b) : 5'(BLOCK_BYTES);
-        entry.block = block_out[jobs[j].first_block+b];
-        expected_out.push_back(entry);
-      end
-    end
+    foreach (jobs[j])
+      expect_text(expected_out, block_out, j, jobs[j].first_block, jobs[j].text_bytes);
     $display("tb: %s: %0d keys, %0d jobs, %0d blocks", scenario, key_aes256.size(), jobs.size(),
              expected_out.size());
   endtask
@@ -352,24 +323,13 @@ module tb_gcm_core;
       end
       if (job_valid && cb.job_ready) slot_jobs[job_slot]++;
       if (cb.out_valid && out_ready) begin
-        out_t want;
+        string error;
         if (out_checked >= expected_out.size()) begin
           fail("text block beyond the last job");
         end else begin
-          want = expected_out[out_checked];
-          if (cb.out_block !== want.block || cb.out_bytes !== want.bytes ||
-              cb.out_last !== want.last) begin
-            fail($sformatf(
-                 "text block %0d: got %h/%0d/%0b, want %h/%0d/%0b",
-                 out_checked,
-                 cb.out_block,
-                 cb.out_bytes,
-                 cb.out_last,
-                 want.block,
-                 want.bytes,
-                 want.last
-                 ));
-          end
+          error = text_error(out_checked, "", expected_out[out_checked], cb.out_block, cb.out_bytes,
+                             cb.out_last);
+          if (error != "") fail(error);
         end
         out_checked++;
       end

@@ -88,7 +88,7 @@ module tb_key_hpow;
     int fd;
     int code;
     int flag;
-    fd = tb_lane_pkg::open_vectors("keys", seed, reason);
+    fd = tb_lane_pkg::open_vectors("gen_vectors.py", "", "keys", seed, reason);
     if (fd == 0) begin
       fail(reason);
       finish_test();
