@@ -88,7 +88,7 @@ Units
      - Command and key manager
      - ``mcx_cmd_mgr``, ``mcx_key_expand``, ``mcx_hpow``
      - Command ring fetch, ownership check, AES key expansion, H and its
-       powers, drain tracking, completions.
+       powers, ChaCha20 key install, drain tracking, completions.
    * - 5
      - Packet buffer and admission
      - ``mcx_pkt_buf``, ``mcx_admission``, ``mcx_ingress_wr``
@@ -414,6 +414,16 @@ lookups and is granted at least one cycle in four. It searches breadth-first
 over at most 64 buckets in 16 groups of four, which reaches every path of two
 moves and some of three, well inside the specification's limit of 8 moves.
 
+A ChaCha20-Poly1305 SA runs neither the key schedule nor the hash. Its 256-bit
+key is written as it is into round keys 0 and 1, where an AES-256 key sits, and
+every other round key and H power is zero. The crypto array and the old-context
+table therefore keep their width, and the lane reads the key from the same
+place for every suite. The key expander restarts on every start and can
+outlive an AES command that fails at its lock. A ChaCha20 command never starts
+it and never takes its output, so a schedule left running cannot reach a
+ChaCha20 context. SA_UPDATE reads the suite from the locked context, never from
+the command.
+
 SA_UPDATE and SA_DELETE are hitless. Per tenant and direction the engine
 counts packets admitted and packets that have passed lookup. The command takes
 a snapshot of the admitted count and waits until the looked-up count reaches
@@ -456,8 +466,8 @@ Scheduling and dispatch
 
 There are 128 queues, tenant by direction, kept as linked lists in a queue link
 RAM beside the descriptor RAM, together with the 32 MSHR lists, the 64
-per-tenant pending lists and 16 hold lists, so a list moves between them in
-one step. A link
+per-tenant pending lists, 16 fill hold lists and the two lists of each of the
+32 lease-end holds, so a list moves between them in one step. A link
 word holds the next packet's head page and its length, so DRR knows the length
 of a new head packet without reading the descriptor RAM. Each direction has
 its own DRR pointer and current-queue state, frozen while the direction is
@@ -481,14 +491,41 @@ for the fill. The MSHR itself is freed at the fill as before, so held packets
 count against no MSHR cap.
 
 A renewal is written at half the lease, so it is normally answered long before
-the lease runs out. When it is not, the decision stage arms a lease-end wait as
-it numbers a packet that leaves 10 or fewer numbers of the acknowledged lease
-while the renewal is open. The wait takes the tenant's outbound queue out of
-DRR, as an empty token bucket does, until the slot's lease response. The margin
-covers the eight packets under dispatch credits and the one picked before the
-registered arm reaches DRR, so every packet already picked is still covered.
-The decision stage keeps its old wait at the lease end only for a lease that
-is too short or a renewal the lease write queue had no room for.
+the lease runs out. When it is not, ``mcx_sched_park`` keeps the SA's packets
+beside the queue in one of 32 lease-end holds, one for every renewal the
+sequencing unit can keep in flight or waiting. Each hold has two lists: a
+parked list, which takes the SA's packets that reach the decision stage, and an
+arrival list, which takes the SA's later packets from the cache as the fill
+holds do. A hold opens when a packet meets the lease end, or earlier, when the
+decision stage numbers a packet that leaves 10 or fewer numbers while the
+renewal is open. From the first parked packet on, every packet of the SA that
+reaches the decision stage is parked as well.
+
+Packets of the SA that were queued before the hold opened are still in the
+tenant's queue or between the pick and the decision stage, and they must pass
+the decision stage before the hold can give anything back. So the hold records
+a mark as it opens: the packet appended to the tenant's outbound queue in that
+cycle, else the queue's tail, else the last packet picked while any packet is
+still before the decision stage. The hold is sealed when the mark leaves the
+decision stage. Once it is answered and sealed, the arrival list is spliced
+behind the parked list and the whole list onto the tail of the tenant's
+outbound queue, and the hold closes. A hold that holds nothing closes as soon
+as it is answered.
+
+A parked packet goes back onto its list through the append port in the cycle
+after its decision, ahead of enqueues and list moves, with the descriptor it
+already has in the descriptor RAM. It passes the tag stage to free its keys in
+order, takes no tag, and is returned to the in-flight count and to the flush's
+count of dispatched packets. The decision stage waits at the lease end only
+when all 32 holds are taken.
+
+The sequencing unit decides a renewal only in the cycle of a read of the slot,
+and a fill that waits for room takes a freed place in the next cycle. So a fill
+lease takes a place only while seven more are free for renewals, and renewals
+that still find no room wait in a list of 16 in front of the lease write
+queue, each with its lease word already written, and take every freed place
+before any fill. A slot with a waiting renewal counts as pending for dispatch
+and for write-back.
 
 A retry of a pending list sends only the packet at its head back to the cache.
 The cache asks for a retry only while the tenant has room under its MSHR cap,
@@ -538,11 +575,51 @@ job's first counter block, so jobs of any length follow each other with no idle
 cycle. Each lane registers its job input, so the key-slot check starts from a
 lane flop.
 
+A lane holds two suite cores side by side in ``mcx_lane_core``: the AES-GCM
+core above and the ChaCha20-Poly1305 core (``mcx_chacha_core``). The framer
+hands every job to ``mcx_lane_core`` with the ``chacha`` bit of its lane job,
+and the lane core sends it to the core of its suite. Jobs of both suites can
+follow each other in any order. Each core keeps its own jobs in order, so the
+lane core only has to remember the suite of every job at four points: the job,
+the text in, the text out and the tag. It keeps three FIFOs of one bit a job,
+32 deep, filled when a job is taken. The tag FIFO holds every job, and the two
+text FIFOs hold only the jobs that have text (ceil(*T*/16) blocks for *T* text
+bytes). Text in goes to the core of the oldest job still taking text, and text
+out and tags are taken only from the core of the oldest job still owing them.
+A core whose output belongs to a later job waits, while the core of the earlier
+job goes on, so neither core can hold up the other.
+
+The lane core takes a job only when both cores and all three FIFOs have room,
+so its ready follows lane state and never the suite of the job offered. The AES
+path passes the lane core through multiplexers only, with no register, so AES
+jobs keep the cycles of the AES-GCM lane alone.
+
+An AES job loads its key slot and waits for a slot still in use as before. A
+ChaCha20 job never loads or waits for an AES slot. Its 256-bit key comes from
+round keys 0 and 1 of the job's key material (key byte 0 in bit 127 of round
+key 0), and the ChaCha20 core keeps it in key slots of its own. ESP framing is
+the same for both suites: an 8-byte IV, a 16-byte ICV, padding to 4 bytes and
+the same AAD, so the framer only passes the suite bit on.
+
 The framer works as a splice: the input prefix with byte patches, the header
 template from dispatch, the transformed payload, then the trailer and ICV. For
 IPv6 with UDP encapsulation it sums the UDP payload as it passes, holds the
 first output page and patches the checksum into it last. Inbound transport
 fields that are known only after the trailer are patched the same way.
+
+The framer reports to dispatch, as the lane's queued work, the 16-byte blocks
+of its jobs that the reader has not yet handed on. A packet stops counting
+once it has been read, so the lane takes its next job while the text and tag
+of the last one are still in the core. This keeps the deeper ChaCha20-Poly1305
+core, which holds a job 40 to 60 cycles longer than the AES-GCM core, from
+delaying the packets behind it.
+
+Poly1305 takes each job's AAD block, its ciphertext and its lengths block at
+one block per cycle and gives the tag 10 cycles after the last text block
+enters the core, against 9 for AES-GCM. The framer's writer finishes one packet
+while it fills the next, and a late tag holds the lane on short packets. The
+final reduction therefore adds each limb for every carry it can receive and
+passes the carries through all five limbs in one stage of selects.
 
 Ordering and commit
 -------------------

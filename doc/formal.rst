@@ -3,7 +3,8 @@ Formal proofs
 
 Three properties that simulation reaches least easily are proved with
 SymbiYosys at small sizes: per-SA order in commit, DRR progress within a bound,
-and conservation of buffer pages and quota. Each job reads the unit's own RTL
+and conservation of buffer pages and quota. A fourth job proves the split
+lease-end test of the dispatch decision equal to a full subtraction. Each job reads the unit's own RTL
 through Yosys's slang front end and drives every input of the unit from free
 variables, so a proof covers every input sequence the stated assumptions allow.
 Every job starts in reset and may assert reset again at any cycle.
@@ -45,6 +46,11 @@ Results
      - abc bmc3
      - bounded, depth 14
      - 3.5 min, 0.3 min of processor time on a shared machine
+   * - ``formal/mcx_lease_near.sby``
+     - full width, 64-bit numbers
+     - smtbmc bitwuzla, k-induction of length 1
+     - unbounded
+     - under 1 s, under 1 s
 
 Each run uses one core. The lower times were measured with the machine
 otherwise idle and the upper ones with five runs in parallel.
@@ -161,6 +167,23 @@ the other direction is not granted. The simulator runs the same count as
 ``a_progress_offered`` in ``mcx_drr_chk``, against the full-size bound of
 ``PROGRESS_BOUND``, which ``a_progress`` already checks over every allowed
 cycle.
+
+Lease-end test
+--------------
+
+The decision stage opens a lease-end hold when *E* - *n* <= 10, where *E* is
+the end of the acknowledged lease and *n* the number being issued, both 64 bits
+wide. ``mcx_dispatch_lease_near`` splits the test at bit 4 so that no borrow runs
+along the 64 bits in the cycle of the sequence read. The harness
+``mcx_lease_near_formal`` drives both inputs from free variables and compares
+the module's answer with ``(E - n) mod 2^64 <= 10`` (``a_near_is_subtraction``).
+The module has no state, so a proof of one step covers every input pair. The
+covers reach a near end whose low part borrows (``c_near_borrow``), one where
+the high part of *n* is all ones and that of *E* wraps to zero
+(``c_near_wrap``), and a far end one high step above *n* (``c_far_one_high``).
+
+In simulation, the same property is in ``mcx_sched_lease_near_chk``, bound to
+``mcx_dispatch_decide`` for every outbound packet in the decision stage.
 
 Commit order
 ------------

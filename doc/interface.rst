@@ -335,14 +335,29 @@ ESP processing
 --------------
 
 The engine implements AES-GCM with a 16-byte ICV (RFC 4106) and AES-GMAC
-(RFC 4543), with 128-bit and 256-bit keys.
+(RFC 4543), with 128-bit and 256-bit keys, and ChaCha20-Poly1305 (RFC 7634)
+with a 256-bit key. An SA has one suite for its whole life. Its code is made of
+bit 4 and bits 1:0 of the ``suite_mode`` byte of the command and the record.
+
+.. csv-table::
+   :header: Code, ``suite_mode`` bit 4, ``suite_mode`` bits 1:0, Suite, Key
+   :widths: 8 16 18 36 22
+
+   0, 0, 0, AES-GCM-128, 16 bytes
+   1, 0, 1, AES-GCM-256, 32 bytes
+   2, 0, 2, AES-GMAC-128, 16 bytes
+   3, 0, 3, AES-GMAC-256, 32 bytes
+   4, 1, 0, ChaCha20-Poly1305, 32 bytes
+
+Bit 4 with bits 1:0 not zero is no suite, and SA_ADD refuses it with
+``BAD_FIELD``. ChaCha20-Poly1305 has no authentication-only variant.
 
 .. csv-table::
    :header: Item, Rule
    :widths: 22 78
 
    IV, "8 bytes. Outbound it is the 64-bit sequence number, big-endian. Inbound it is the IV carried in the packet, whatever its value."
-   Nonce, Salt (4 bytes) followed by the IV (8 bytes)
+   Nonce, "Salt (4 bytes) followed by the IV (8 bytes), for every suite"
    AAD, "SPI and the 32-bit sequence number (8 bytes), or with ESN the SPI, the high 32 bits and the low 32 bits (12 bytes)"
    GMAC, "The AAD is followed by the IV, the payload, the padding, the pad length and the next header, all authenticated as AAD. Nothing is encrypted."
    Padding, "Outbound, the fewest bytes (0 to 3) that make payload, padding, pad length and next header a multiple of 4 bytes, with values 1, 2, 3. Inbound, any pad length is accepted whose pad bytes are 1, 2, 3 and so on and which fits in the payload."
@@ -378,6 +393,23 @@ next header is not 4 or 41 fails the trailer check.
 The largest egress frame is 9,216 bytes plus the outbound overhead, which is at
 most 85 bytes (IPv6, UDP, ESP header, IV, 3 pad bytes, trailer and ICV).
 
+ChaCha20-Poly1305
+~~~~~~~~~~~~~~~~~
+
+A ChaCha20-Poly1305 SA uses the AEAD construction of RFC 8439 section 2.8 with
+the 32-byte key of the SA and the 12-byte nonce above. The ChaCha20 state takes
+the key, the block counter and the nonce as little-endian words, as RFC 8439
+section 2.3 describes. Block 0 of the keystream gives the one-time Poly1305
+key, *r* from its bytes 0 to 15 and *s* from bytes 16 to 31. The payload, the
+padding, the pad length and the next header are encrypted from block 1 on.
+
+Poly1305 covers, in this order, the AAD, zeros up to a multiple of 16 bytes,
+the ciphertext, zeros up to a multiple of 16 bytes, then the AAD length and the
+ciphertext length in bytes as 64-bit little-endian numbers. The ICV is the
+16-byte tag. Outbound it is computed over the ciphertext that the engine
+writes, inbound over the ciphertext as received. The IV, AAD, padding, next
+header and ICV rules of the table above apply unchanged.
+
 Cut-through egress
 ~~~~~~~~~~~~~~~~~~
 
@@ -391,10 +423,12 @@ and then follows the lane, which works on one packet at a time.
 
 A lane produces 16 bytes per cycle, so a cut-through frame leaves at about one
 beat every four cycles, with ``tvalid`` low between beats. Bank contention can
-lengthen a gap. A MAC-side FIFO that must not underrun at 100 Gb/s (29.4 bytes
-per cycle) has to hold about 46 % of a frame before starting it. For the
-largest frame that is 4,300 bytes, and a frame shorter than that is started at
-its ``tlast``.
+lengthen a gap. The last beat carries the ICV, which exists only once the last
+block has been authenticated, so it can follow the beat before it by up to 48
+cycles in either suite. A MAC-side FIFO that must not underrun at 100 Gb/s
+(29.4 bytes per cycle) has to hold about 46 % of a frame plus 770 bytes for
+that tail before starting it. For the largest frame that is 5,000 bytes, and a
+frame shorter than that is started at its ``tlast``.
 
 Sequence numbers, replay and lifetimes
 --------------------------------------
@@ -426,25 +460,44 @@ next lease. A lease end past 2^64 - 1 is stored as 0 and is never renewed. A
 write-back on eviction stores the next number to issue, so an eviction leaves
 no gap. Only a reset (whose records the epoch rule invalidates) can leave one.
 
-A lease write holds up only its own tenant, because no packet waits at
+A lease write holds up only the SA that needs it, because no packet waits at
 dispatch for one:
 
 * The packets of an SA whose fill or SA_ADD lease write has no response yet
   wait in the scheduler, beside the tenant's outbound queue, with every later
   packet of the same SA. When the response arrives they join the end of the
   queue in arrival order. The tenant's other SAs and every other queue go on.
-* When an outbound packet is given number *n* with *E* - *n* <= 10, where *E*
-  is the end of the acknowledged lease, while the renewal has no response yet,
-  its tenant's outbound queue is not served until the response arrives. The
-  packets already picked by then take the remaining numbers. Other tenants and
-  the tenant's inbound queue go on.
+* An outbound packet that meets *E*, the end of the acknowledged lease, is
+  parked beside its tenant's outbound queue and takes no number. Every later
+  packet of its SA is parked behind it, whether it reaches dispatch or
+  arrives from the cache afterwards. Once the renewal has its response and
+  every packet of the SA that was already queued when the first one parked
+  has passed dispatch, the parked packets join the end of the queue in arrival
+  order and take the new numbers. The tenant's other SAs, its inbound queue
+  and every other queue go on.
+* When an outbound packet is given number *n* with *E* - *n* <= 10 while the
+  renewal has no response yet, the later arrivals of its SA are parked in the
+  same way from then on, so fewer of them reach dispatch only to be parked.
+  The packets already queued take the remaining numbers.
 
 An error response ends the wait as well, and the SA's packets are then dropped
-as `Memory errors`_ describes. A packet still waits at dispatch, which holds
-every queue, only when it meets its lease end with no renewal in flight. That
-happens when ``SEQ_LEASE`` is below 32, or when the lease write queue had no
-room for the renewal at every read of the SA from half the lease to its last
-ten numbers.
+as `Memory errors`_ describes. A parked packet is read, charged to its queue's
+deficit and token bucket and checked again when DRR picks it again, so parking
+costs its tenant that packet's bytes a second time. Its in-flight bytes are
+returned when it is parked.
+
+Renewals go ahead of fill leases. The lease write queue holds 16 writes, and
+a fill or SA_ADD lease is queued only while at least nine places are free, so
+fill leases never take the seven places kept for renewals (the other two cover
+writes being pushed). A fill that writes no lease never waits for a place. A renewal that finds no place waits in a list of 16
+renewals in front of the queue, and no fill lease is queued while any renewal
+waits, so misses of any tenant can never keep a renewal out. A renewal that
+finds that list full is tried again at the next read of its SA. The scheduler keeps 32 lease-end holds, each for one SA. A
+packet waits at dispatch, which holds every queue, only when it meets its
+lease end while all 32 hold other SAs. A packet that meets its lease end with
+no renewal in flight, because the list of waiting renewals was full, is parked
+all the same but given back without waiting for a response, and reads the
+lease again when it is picked again.
 
 A lease write is one beat at ``CTX_BASE`` + 1,024 x SA index + 448 with the
 strobes of bytes 56 to 63 set, which is ``seq_lease`` at record offset 504.
@@ -699,13 +752,13 @@ The opcode is byte 0. Fields that an opcode does not use are reserved.
    0, 1, ``opcode``, "0 NOP, 1 SA_ADD, 2 SA_UPDATE, 3 SA_DELETE, 4 TENANT_SET, 5 STATS_READ, 6 FLUSH"
    1, 1, ``flags``, "Bit 0 inbound, bit 1 UDP encapsulation, bit 2 ESN, bit 3 STATS_READ by tenant"
    2, 1, ``tenant``, "Tenant issuing the command, 0 to 63"
-   3, 1, ``suite_mode``, "Bits 1:0 suite (0 GCM-128, 1 GCM-256, 2 GMAC-128, 3 GMAC-256), bits 3:2 mode (0 tunnel over IPv4, 1 tunnel over IPv6, 2 transport), bit 4 ChaCha20-Poly1305 (bits 1:0 then zero), bits 7:5 zero"
+   3, 1, ``suite_mode``, "Bits 1:0 and bit 4 the suite, see `ESP processing`_. Bits 3:2 the mode (0 tunnel over IPv4, 1 tunnel over IPv6, 2 transport). Bits 7:5 zero."
    4, 4, ``cookie``, Returned in the completion
    8, 2, ``sa``, "SA index, 0 to 16,383"
    10, 2, ``window``, "Replay window in packets, 32 to 1,024 (inbound)"
    12, 4, ``spi``, "SPI, 256 or above"
-   16, 32, ``key``, AES key. A 128-bit key uses bytes 16 to 31.
-   48, 4, ``salt``, Nonce salt
+   16, 32, ``key``, "AES or ChaCha20 key, byte 0 first. A 128-bit AES key uses bytes 16 to 31."
+   48, 4, ``salt``, "Nonce salt, byte 0 first"
    52, 2, ``udp_src``, UDP source port for encapsulation
    54, 2, ``udp_dst``, UDP destination port for encapsulation
    56, 8, ``life_bytes_soft``, Zero disables
@@ -789,6 +842,12 @@ in this order:
 #. any other field (``BAD_FIELD``),
 #. for SA_ADD, an index that already holds a valid SA (``BAD_CONFIG``).
 
+The other fields that SA_ADD checks are the SPI, the window of an inbound SA,
+the mode and the suite. The ``suite_mode`` byte is refused when bits 7:5 are
+not zero or when bit 4 is set with bits 1:0 not zero. SA_UPDATE keeps the
+suite, mode, flags, window and SPI of the SA and ignores those bytes of the
+command, so it checks none of them.
+
 Command semantics
 ~~~~~~~~~~~~~~~~~
 
@@ -797,12 +856,17 @@ Command semantics
    :widths: 16 84
 
    SA_ADD, "Installs the SA with sequence number 1, window top 0, empty bitmap, zero counters and the current epoch. An inbound SA is inserted in the SPI table. Later packets see the SA."
-   SA_UPDATE, "Replaces the key, salt, lifetime limits, tunnel addresses, UDP ports, TTL and DSCP. The SPI, tenant, direction, suite, mode and flags stay. Lifetime counts and the soft and hard flags are cleared, and the sequence number and window carry on. Hitless, see below."
+   SA_UPDATE, "Replaces the key, salt, lifetime limits, tunnel addresses, UDP ports, TTL and DSCP. The new key is read for the suite that the SA already has. The SPI, tenant, direction, suite, mode and flags stay. Lifetime counts and the soft and hard flags are cleared, and the sequence number and window carry on. Hitless, see below."
    SA_DELETE, "Removes the SPI, marks the SA deleted, writes the record back with the valid byte clear and frees the line. Completes after the write response of that record. Hitless, see below."
    TENANT_SET, "Replaces every tenant setting. Decisions taken afterwards use the new values, and packets already queued are not revisited."
    STATS_READ, Returns counters in the completion. Reads nothing but counters.
    FLUSH, "Stops admission for the tenant, drops its queued and parked packets and frames arriving meanwhile under ``FLUSHED``, waits for its dispatched packets to commit and its fills in flight to finish, writes back and invalidates its cache lines and resumes admission. Completes after the write responses. The records stay valid."
    NOP, Completes with ``OK``
+
+For an AES suite, SA_ADD and SA_UPDATE expand the key into round keys and
+compute H to H^4 before they write the context. A ChaCha20-Poly1305 key is
+written as it is, in round keys 0 and 1 (see `SA context record`_), and no key
+schedule runs for it.
 
 SA_UPDATE and SA_DELETE are hitless. The engine counts, per tenant and
 direction, the packets admitted and the packets that have passed lookup, both
@@ -892,9 +956,9 @@ and never writes it afterwards.
    23, 1, ``dscp``,
    32, 16, ``tunnel_src``,
    48, 16, ``tunnel_dst``,
-   64, 32, ``key``, "As in the command. Written back from round key 0 and, for AES-256, round key 1. AES-128 writes bytes 80 to 95 as zero."
-   128, 240, ``round_keys``, "Fifteen 16-byte AES round keys, round 0 first. AES-128 uses the first eleven."
-   384, 64, ``h_powers``, "H, H^2, H^3 and H^4, 16 bytes each, H = E_K(0^128)"
+   64, 32, ``key``, "As in the command. Written back from round key 0 and, for AES-256 and ChaCha20-Poly1305, round key 1. AES-128 writes bytes 80 to 95 as zero."
+   128, 240, ``round_keys``, "Fifteen 16-byte AES round keys, round 0 first. AES-128 uses the first eleven. ChaCha20-Poly1305 holds key bytes 0 to 15 in round key 0, key bytes 16 to 31 in round key 1 and zeros in the other thirteen."
+   384, 64, ``h_powers``, "H, H^2, H^3 and H^4, 16 bytes each, H = E_K(0^128). Zero for ChaCha20-Poly1305."
    448, 32, ``life_limits``, "Bytes soft, bytes hard, packets soft, packets hard, 8 bytes each"
    480, 16, ``life_count``, "Bytes, then packets, 8 bytes each"
    504, 8, ``seq_lease``, Outbound: next sequence number that a fill may issue
@@ -1175,14 +1239,15 @@ reference model must accept both.
    ``sof`` inside an open ingress frame, "The open frame is counted under ``MALFORMED``, the new frame starts."
    "Reset with fills, write-backs or lease writes outstanding", "All are lost. After reset the epoch rule invalidates every record, so nothing stale is used."
    A filled line before its lease write has a response, "No sequence number is issued from the line until the response. The SA's packets wait beside their queue and join it at the response, in order. Other SAs of the tenant and other queues go on."
-   An outbound SA near its lease end with its renewal unanswered, "Its tenant's outbound queue waits for the response once a packet leaves 10 or fewer acknowledged numbers. Other queues go on."
+   An outbound SA near its lease end with its renewal unanswered, "Its later arrivals wait beside the tenant's outbound queue once a packet leaves 10 or fewer acknowledged numbers, and each queued packet that meets the lease end waits there too. All join the queue in order after the response. The tenant's other SAs and every other queue go on."
+   A renewal due while the lease write queue is full, "The renewal takes the next free place, ahead of every fill lease. Fill leases wait meanwhile."
    "A fill's lease write answered before its packets reach the scheduler", "They join the queue at once, as after a hit."
    "FLUSH while a fill's packets wait for its lease write", "The flush waits for the response, then drops them under ``FLUSHED`` with the rest of the queue."
 
 Unsupported
 -----------
 
-The engine does not reassemble fragments, does not support AH, ChaCha20-Poly1305,
+The engine does not reassemble fragments, does not support AH,
 AES-CBC with HMAC or traffic-flow confidentiality framing, and does not
 generate dummy packets. Inbound dummy packets (next header 59) are delivered as
 they decrypt.

@@ -19,6 +19,16 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 19,828 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 56,720 bytes and of its inbound share by 52,884 (bound 13,312) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 76,203 bytes (bound 17,408). Admission refuses 1,000 outbound and 737 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 131,834 bytes and tenant 7 (594-byte frames) by 75,882 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 65,052 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 85,408). Admission refuses 1,312 outbound and 1,006 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
+   ``top_latency_1500_chacha``, "The first output beat leaves 120 cycles after the first input beat, against the target of 96 (``top_latency_1500`` takes 94). The latency probe shows the difference in the core, which takes the first payload block 45 cycles after it takes the job, against 18 cycles for AES, because the nonce exists only from dispatch and the ChaCha20 generator is deeper than the AES pipeline. Every stage before and after the core takes the same cycles in both tests."
+
+Unit tests that do not pass
+---------------------------
+
+.. csv-table::
+   :header: Test, Reason
+   :widths: 35, 65
+
+   ``lane_suites_burst``, "Runs of ChaCha20-Poly1305 jobs of 1 to 200 bytes, with no cycle between the text of one job and the next, stream at about 0.84 blocks per cycle (413 blocks in 494 cycles) against one. The Poly1305 feed of the ChaCha20 core sends the AAD block and the lengths block of each job beside its text, so a job takes its blocks plus 2 cycles of the accumulator, and the 32-entry text FIFO of the feed fills. The AES-GCM runs of the same test stream at one block per cycle, and so do ChaCha20-Poly1305 jobs of 9,216 bytes (``lane_suites_jumbo``). At the top level the framer offers text less densely, because a packet's text is shorter than the packet by its headers (and inbound by its ICV), and the lane budget allows 4 cycles a packet beside its blocks. The feed's text FIFO never filled in ``top_throughput_chacha_128``, ``top_throughput_chacha_1500`` and ``top_throughput_chacha_imix``, which carry more than 104 Gb/s each way."
 
 Weaknesses found in the design
 ------------------------------
@@ -27,8 +37,9 @@ Weaknesses found in the design
    :header: Unit, Weakness, Reason
    :widths: 15, 45, 40
 
-   Scheduler, "A packet that meets its lease end with no renewal in flight still holds the dispatch decision stage, and with it every queue, until a renewal is written and answered. This happens with ``SEQ_LEASE`` below 32, or when the lease write queue (16 writes, shared by every tenant) had no room for the renewal at every read of the SA from half the lease to its last ten numbers.", "The lease-end wait is armed only while a renewal is open, because only its response can end it. Fill leases and renewals never stall dispatch otherwise (``lease_fill_hold``, ``lease_end_full_rate``)."
-   Scheduler, "While a renewal that one outbound SA needs is unanswered, every outbound SA of its tenant waits, not only that SA.", "The wait masks the tenant's outbound queue in DRR, because a queue holds the packets of all the tenant's SAs in one list. It needs a renewal slower than half a lease of the SA's traffic."
+   Sequencing, "Fill and SA_ADD leases take at most eight of the 16 places of the lease write queue. With lease writes answered after 2,000 cycles the engine completes at most one outbound fill about every 250 cycles, against about 130 when fills could take every place.", "Seven places are kept for renewals, one for each of the seven tenants beside the thrasher in ``top_isolation_lease_queue_16``, so that misses never delay a renewal of another SA (``seq_lease_renewal_first``: at most 9 cycles from due to written, against 3,265 when fills could take every place)."
+   Scheduler, "A packet waits in the dispatch decision stage at its lease end, and holds every queue, when all 32 lease-end holds are taken by other SAs.", "There is one hold for each renewal the sequencing unit can keep in flight or waiting, and each needs two lists and its own slot compares. ``lease_end_holds_full`` (64 SAs with renewals answered after 2,500 cycles) waits 2,802 to 7,175 cycles in all for a hold, ``lease_end_random`` (32 SAs) never."
+   Scheduler, "Packets of an SA that were already queued when its lease ran out reach the decision stage, are parked there and are picked again after the renewal. Each such packet takes a second dispatch slot and descriptor read and is charged to its queue's deficit and token bucket a second time. In ``lease_end_full_rate`` (400 packets of one SA queued at once, a lease of 64 numbers, renewals answered after 2,000 cycles) 700 packets took 1,461 descriptor reads.", "A queue holds the packets of all the tenant's SAs in one list, so the queued packets of one SA can leave it only through the decision stage. Arrivals after the hold opens go to the hold directly, and other tenants keep their pace (longest gap of tenant 5, 29 cycles)."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants. A fill can wait 25 cycles for each fill of a thrasher ahead of it, so a tenant that misses as well can see its fill latency rise by up to 25 cycles times the thrasher's MSHR cap, more than 256 cycles for a cap above 10.", "The record path is shared by fills and commands. A faster path needs a second port on the crypto array. A per-tenant arbiter would have to choose among the complete records in the fill buffer. The isolation tests keep the other tenants' SAs cached, so their packets never use the path."
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
@@ -53,7 +64,7 @@ Weaknesses found in the design
    Crossbar, "The crossbar matches reads on the one-hot bank that each reader registers beside its page, and trusts it. A reader whose bank disagrees with its page is caught only by the crossbar checker in simulation.", "The bank register takes the decode off the crossbar's match path."
    ESP reader, "The reader offers the crossbar the oldest slot from a register copied from the consume slot. That the crossbar then picks the same cells as before rests on reasoning and on the top-level tests, and a side-by-side run of the old and the new crossbar over one million random cycles.", "Slots between the consume slot and the oldest request never match. The side-by-side testbench is not kept, because it needs the old module."
    RAM wrapper, "The 1R1W wrapper tiles its arrays from ``fakeregfile_64x64`` and ``fakeregfile_32x46`` only, so the engine has 917 such macros in place of 574 (about 187,600 in place of 124,600 square micrometres of macro outline), and arrays that were one macro deep now have a row select after the read.", "The supply stripes of ``fakeregfile_128x64`` start 24 nm from its signal pins, and the router could not reach them without DRC violations in any of seven blocks."
-   "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 240 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
+   "Scheduler lists, FIFO", "Reads that synthesis cannot prove in range: a list index of ``mcx_sched_lists`` against its 304 lists, and the slot read of ``mcx_fifo`` at depths that are not a power of two.", "Both indexes are in range by construction (the FIFO pointers wrap at the last slot). Simulation would give unknown values past the end. The reads of the RAM wrappers, egress, buffer, sequencing output, context array, H-power unit, commit and dispatch were made provably in range."
 
 Weaknesses of the testbench
 ---------------------------
@@ -94,7 +105,6 @@ Checks not run or not complete
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 4.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``aa7b604``, RTL of ``3a7b0f5``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
-   Lease-end test of the dispatch decision, "The split test of ``lease_end - seq_now`` in ``mcx_dispatch_decide`` was proved equal to the 64-bit subtraction once, by a SAT proof on a copy of the expressions, which is not kept in ``make formal``. In the repository it is checked by the lease tests in simulation only (``lease_end_full_rate``, ``top_isolation_lease_end``)."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "The layout step of ``make pnr`` ran on commit ``ace9c8f`` and all 60 blocks meet every target at both corners. The release commit changes only ``mcx_stats``, which lies in no block, so the blocks were not laid out again from it. ``make eqcheck`` proved all 60 routed netlists equal to the RTL of the release commit, and ``make gls`` passed on the full netlist of ``make synth`` of the release commit (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design, so the paths between blocks are timed only by the estimate of ``make synth``. Four blocks needed the repair on extracted wires after detailed routing."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."

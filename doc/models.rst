@@ -269,5 +269,5 @@ testbench named in the first column, and the expected outcome is what the testbe
        queued packet of an SA whose fill lease is open).
    * - Scheduler
      - An SA at full rate runs through a lease of 64 numbers while its renewal waits 2,000 cycles.
-     - Its tenant's queue waits, another tenant keeps its pace and no number passes the acknowledged lease
+     - Its packets wait beside the queue, another tenant keeps its pace and no number passes the acknowledged lease
        (``lease_end_full_rate``; break: number past the acknowledged lease).

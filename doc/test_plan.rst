@@ -18,7 +18,7 @@ with behavioral models written as plain SystemVerilog classes:
 
    Host DMA, host ingress, "Bursts at one beat per cycle, optional idle beats (``+ingress_gaps``), or paced to a set rate (``+offered_gbps``)"
    MAC client, network ingress, "Frames at 100 Gb/s line rate or at ``+offered_gbps``, counting 24 bytes of preamble, FCS and gap per frame"
-   MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low)"
+   MAC client, network egress, "Random backpressure (``+egress_stall``, percent of cycles with ``tready`` low). In the cut-through tests it is a FIFO that is always ready and starts each frame on a 100 Gb/s wire once it holds 5,000 bytes of it (``+mac_start_bytes``), the start threshold of the interface specification, or its tlast. A byte that the wire needs before it has arrived fails the test."
    Host DMA, host egress, "Random backpressure (``+host_stall``)"
    Host memory, AXI4 master, "Read latency of 200 to 2,000 cycles (``+mem_latency_min``, ``+mem_latency_max``), write responses after 2 to 30 cycles or, during the traffic of a test that sets them, after ``+mem_write_latency_min`` to ``+mem_write_latency_max`` cycles, responses out of order across IDs, random ready, every outstanding transaction dropped on reset, SLVERR or DECERR on chosen accesses (see `Memory error tests`_)"
    Command driver, AXI4-Lite and memory, "Rings, doorbells, completions, event ring and MSI"
@@ -28,10 +28,18 @@ For each test and seed, ``dv/top/gen_traffic.py`` writes the tenants, SAs,
 input frames and crypto results into ``dv/tests/cases/top/``. It seals
 outbound results and inbound frames with scapy's ESP ``SecurityAssociation``.
 Frames with a bad trailer are real ESP sealed with the ``cryptography``
-package's ``AESGCM``, so their ICV is good and only their pad bytes are wrong.
+package's ``AESGCM`` or ``ChaCha20Poly1305``, so their ICV is good and only their pad bytes are wrong.
 A frame with a bad ICV has one ICV bit flipped, and an IPv6 UDP checksum is
 computed again after the flip, so only the ICV is wrong. Every frame also carries the header facts that scapy reads back
 from it (addresses, protocol, ports, SPI, sequence number, fragment bits).
+
+``+suite=chacha`` makes every SA of a scenario ChaCha20-Poly1305, and
+``+suite=mixed`` every other SA in the order of their SA_ADD commands. For
+these SAs the generator seals each packet again with the ``cryptography``
+package's ``ChaCha20Poly1305`` over the nonce, AAD, padding and trailer of the
+specification, and it exits with an error unless scapy's ESP packet is the
+same. It also checks that scapy opens each good inbound packet into the inner
+packet that the peer sealed.
 
 The reference model (``ref_model_c``) decides, from the specification, what
 happens to each frame once its last beat is accepted: the ingress reason, the
@@ -246,6 +254,19 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_parser_edges``, "Inbound ESP with two VLAN tags (802.1Q and 802.1ad in both orders), IKE over IPv4 and IPv6 and a NAT keepalive under the exception default, headers that end just inside and just past the parse window in each direction (an IPv6 destination options header), and inbound UDP checksums that are wrong or zero over IPv6, wrong or right and nonzero over IPv4, and wrong on a plain UDP packet", "Frames, counters and statuses match the model, with ``WINDOW`` and ``UDP_CSUM`` at ingress and ``EXC_IKE`` on host egress"
    ``top_buf_full_in``, "Network ingress at one beat per cycle with host egress stalled in 90 % of cycles. A tenant with a quota of eight pages sends 40 inbound frames of 1,500 bytes, and a tenant with the default quota sends beside it.", "Some frames of the small-quota tenant are ``BUF_FULL``, every accepted frame is delivered byte for byte, and the other tenant loses nothing"
    ``top_reset_open_frames``, "A reset while a 9,000-byte frame is half received on network ingress, with the rest of that frame offered without ``sof`` from the first cycle after the reset. Then a reset while a decrypted 9,000-byte frame is half sent on host egress, stalled in 95 % of cycles. A register read in the first cycle after each reset.", "Outputs are quiet in reset, egress ``tvalid`` is low and ingress is closed in the first cycle after it, the read returns the reset value, the tail beats are discarded and not counted, and no frame from before a reset leaves after it"
+   ``top_cut_through_9216``, "A warm-up packet, then 9,216-byte outbound frames on one AES-256-GCM tunnel SA over IPv4, three alone on the idle engine and then four back to back, into the MAC FIFO model", "Every frame matches, no underrun, and at least one frame left cut-through"
+   ``top_cut_through_9216_chacha``, "As ``top_cut_through_9216`` on a ChaCha20-Poly1305 SA", As above
+   "``top_smoke_chacha_outbound``, ``top_smoke_chacha_inbound``", "As ``top_smoke_outbound`` and ``top_smoke_inbound`` on a ChaCha20-Poly1305 SA", As ``top_smoke_outbound``
+   ``top_modes_chacha``, "One ChaCha20-Poly1305 SA each way for tunnel over IPv4, tunnel over IPv6 and transport over IPv4 and IPv6, each with and without UDP encapsulation, eight packets each way on each, with VLAN tags and backpressure on both egress ports", As ``top_smoke_outbound``
+   ``top_mixed_chacha``, "As ``top_mixed`` with every SA ChaCha20-Poly1305, so the forged tags, bad padding and replays meet the new suite", As ``top_mixed``
+   ``top_mixed_suites``, "As ``top_mixed`` with every other SA ChaCha20-Poly1305 and the rest as in ``top_mixed``, so jobs of both suites follow one another in the lanes", As ``top_mixed``
+   ``top_lengths_chacha``, "As ``top_lengths`` on ChaCha20-Poly1305 SAs, so every payload ends 0 to 15 bytes past a 16-byte block, and a 9,216-byte frame each way", As above
+   "``top_icv_fail_after_later_chacha``, ``top_rekey_three_lanes_chacha``, ``top_delete_inflight_chacha``, ``top_esn_wrap_chacha``, ``top_seq_overflow_chacha``, ``top_lifetimes_chacha``, ``top_inbound_commands_lanes_chacha``, ``top_flush_two_way_chacha``", "The test without the suffix, with every SA ChaCha20-Poly1305. In ``top_flush_two_way_chacha`` the packets after FLUSH fill their SAs from the records written back.", The checks of the test without the suffix
+   ``top_reset_mid_traffic_suites``, "As ``top_reset_mid_traffic`` with every other SA ChaCha20-Poly1305, so the reset meets jobs of both suites in the lanes", As ``top_reset_mid_traffic``
+   ``top_latency_1500_chacha``, "As ``top_latency_1500`` on a ChaCha20-Poly1305 SA", "First output beat within 96 cycles of the first input beat being offered"
+   "``top_throughput_chacha_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The throughput test of the same size with every SA ChaCha20-Poly1305", "The target of the AES-256-GCM test, 100 Gb/s each way (90 Gb/s for 64-byte outbound frames)"
+   "``top_throughput_chacha_one_sa_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The one-SA throughput test of the same size on a ChaCha20-Poly1305 SA each way", As above
+   ``top_throughput_mixed_suites``, "As ``top_throughput_imix`` with the SAs of tenants 1 and 3 ChaCha20-Poly1305 and those of tenants 2 and 4 AES-256-GCM, so both suites share every lane at line rate", "100 Gb/s each way"
 
 Throughput tests
 ----------------
@@ -287,8 +308,17 @@ Every top-level run ends with one line per SA on its use of the lanes, taken
 from the lane job and result handshakes. A job is held from the cycle its lane
 takes it to the cycle its result is taken. While the SA has a job in a lane,
 the line gives the average number of its jobs held and of lanes holding them,
-the most lanes at once and the jobs each lane took. The line is for
-information only, and the verdict comes from the ports.
+the most lanes at once and the jobs each lane took. One more line per suite
+gives the jobs each lane took of it. The lines are for information only, and
+the verdict comes from the ports. Each job also samples the cover point
+``lane_suite.order``, the suite of the job against that of the lane's job
+before it.
+
+The ChaCha20-Poly1305 throughput tests take the same frames and targets with
+every SA of the new suite, because a lane spends the same cycles on a packet of
+either suite. ``top_throughput_mixed_suites`` gives the SAs of tenants 1 and 3
+ChaCha20-Poly1305, so the round robin over the tenants puts jobs of both suites
+in every lane in turn.
 
 ``commit_one_sa_back_to_back`` holds the first of seven packets of one
 outbound SA in its lane until the other six are written, 40 times over, and
@@ -560,7 +590,13 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Blocked SAs after a failed write-back", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``", none
    "Memory errors on lease writes", "``top_mem_error_lease``, ``top_mem_error_lease_evict``", "``seq_lease_error_fill``, ``seq_lease_error_renew``"
    "No packet waits at dispatch for a lease write", "``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``lease_fill_hold``, ``lease_end_full_rate``, ``lease_hold_empty_splice``, ``seq_lease_two_fills``"
-   "First-beat latency of 96 cycles", ``top_latency_1500``, none
+   "First-beat latency of 96 cycles", "``top_latency_1500``, ``top_latency_1500_chacha`` (known-fail)", none
+   "ChaCha20-Poly1305 in every mode, both directions, random IVs and forged tags", "``top_smoke_chacha_outbound``, ``top_smoke_chacha_inbound``, ``top_modes_chacha``, ``top_mixed_chacha``, ``top_lengths_chacha``", "``lane_chacha_gen_rfc``, ``lane_chacha_gen_random``, ``lane_poly1305_rfc``, ``lane_poly1305_random``, ``lane_chacha_core_lengths``, ``lane_chacha_core_jumbo``, ``esp_chacha_out``, ``esp_chacha_in``, ``cmd_chacha``"
+   "Both suites in one lane in any order", "``top_mixed_suites``, ``top_throughput_mixed_suites``, ``top_reset_mid_traffic_suites``", "``lane_suites_orders``, ``lane_suites_lengths``, ``lane_suites_random``, ``lane_suites_reset_aes``, ``lane_suites_reset_chacha``"
+   "The mission's corner cases on a ChaCha20-Poly1305 SA", "``top_rekey_three_lanes_chacha``, ``top_delete_inflight_chacha``, ``top_esn_wrap_chacha``, ``top_seq_overflow_chacha``, ``top_icv_fail_after_later_chacha``, ``top_inbound_commands_lanes_chacha``", "``cmd_chacha_mix``, ``cmd_chacha_reset``"
+   "100 Gb/s each way and 90 % at 64 bytes with ChaCha20-Poly1305", "``top_throughput_chacha_128``, ``top_throughput_chacha_1500``, ``top_throughput_chacha_9216``, ``top_throughput_chacha_imix``, ``top_throughput_chacha_64_out`` and the ``top_throughput_chacha_one_sa_`` tests", "``lane_chacha_core_burst``, ``lane_poly1305_stream``"
+   "Cut-through egress never underruns a MAC FIFO started at the specified threshold", "``top_cut_through_9216``, ``top_cut_through_9216_chacha``", none
+   "A renewal is never kept out of the lease write queue, and an SA at its lease end waits alone", "``top_isolation_lease_queue``, ``top_isolation_lease_queue_16``", "``seq_lease_renewal_first``, ``lease_end_two_sas``, ``lease_end_random``, ``lease_end_holds_full``"
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
 DR-02 (``top_latency_1500``), DR-03 (``top_mixed`` seals IPv6 UDP-encapsulated
@@ -595,7 +631,7 @@ planned bin to ``PATH`` at the end of the test, hit or not, for example::
    :header: Group, Point, Bins, Sampled on, Expected from
    :widths: 14, 12, 30, 24, 20
 
-   "``delivered_out``, ``delivered_in``", ``suite``, "``gcm128``, ``gcm256``, ``gmac128``, ``gmac256``", "Every protected frame matched on network egress (out) or with status ``DECRYPTED`` on host egress (in)", "``top_mixed``, ``top_lengths``"
+   "``delivered_out``, ``delivered_in``", ``suite``, "``gcm128``, ``gcm256``, ``gmac128``, ``gmac256``, ``chacha``", "Every protected frame matched on network egress (out) or with status ``DECRYPTED`` on host egress (in)", "``top_mixed``, ``top_lengths``, ``top_mixed_chacha`` (``chacha``)"
    , ``mode``, "``tunnel4``, ``tunnel6``, ``transport``", As above, As above
    , ``outer``, "``ipv4``, ``ipv6``", As above, As above
    , ``udp``, "``off``, ``on``", As above, As above
@@ -608,6 +644,7 @@ planned bin to ``PATH`` at the end of the test, hit or not, for example::
    ``host_status``, ``status``, "``decrypted``, ``bypass``, ``exc_null_sa``, ``exc_non_esp``, ``exc_ike``, ``exc_outbound``", Every frame on host egress, "``top_mixed``, ``top_events``, ``top_parser_edges`` (``exc_ike``)"
    ``reset_open``, ``port``, "``host_in``, ``net_in``, ``net_out``, ``host_out``", A port with a frame open when ``rst_n`` falls, "``top_reset_mid_traffic``, ``top_reset_open_frames``"
    ``net_out_frame``, ``kind``, "``stored_free``, ``stored_held``, ``cut_through_free``, ``cut_through_held``", "Every frame on network egress. It is cut-through when ``tvalid`` drops inside it, and held when ``tready`` is low on a valid beat.", "``top_mixed``, ``top_lengths``"
+   ``lane_suite``, ``order``, "``aes_after_aes``, ``chacha_after_aes``, ``aes_after_chacha``, ``chacha_after_chacha``", "Every job a lane takes after its first, against the suite of the lane's job before it", "``top_mixed_suites``, ``top_throughput_mixed_suites``"
    ``command``, ``opcode_status``, "``<opcode>_<status>`` for each status the opcode can return (listed below), and ``other_bad_opcode``", Every completion, "``top_command_status``, and every test for ``sa_add_ok``, ``tenant_set_ok`` and ``stats_read_ok``"
    ``mem_error``, ``access``, "``fill_out``, ``lease_out``, ``write_back_out``, ``fill_in``, ``write_back_in``", "Every error response on a context record, by the SA's direction", "``top_mem_error_fill``, ``top_mem_error_lease``, ``top_mem_error_writes``, ``top_mem_error_writeback``"
    ``blocked``, ``request``, "``packet_out``, ``packet_in``, ``sa_update``, ``stats_read``, ``sa_delete``, ``sa_add_bad_config``, ``sa_add_ok``", "Every request on a blocked SA index that the model decides", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``"

@@ -1,14 +1,16 @@
 # Maceio-IPsec
 
-Release 1.0, RTL commit `3a7b0f5`. The `ID` register reads `0x4D435801`. Every feature listed below is
-exercised by the tests of CI, which pass but for three known-fail fairness tests; the full design meets the
-425 MHz clock in the estimate of synthesis; each of the 60 layout blocks meets it after routing at both
-corners and is proved equal to its RTL; and the open points of `doc/known_issues.rst` hold no known data
+Release 1.0 was RTL commit `3a7b0f5`. Main adds ChaCha20-Poly1305 on all six lanes and lease-end holds
+per SA. The `ID` register reads `0x4D435801`. Every feature listed below is exercised by the tests of CI,
+which pass but for the known-fail tests of `doc/known_issues.rst`. Of the release sign-off, the synthesis
+of the full design, the layout of the two new blocks and their equivalence proofs have been run again on
+the new RTL, and the layout of the changed release blocks and the netlist test have not (see
+[Physical layout](#physical-layout)). The open points of `doc/known_issues.rst` hold no known data
 corruption or hang.
 
 Maceio-IPsec is a full-duplex inline IPsec ESP engine for a multi-tenant SmartNIC. It sits between a
 100GbE MAC client and the host packet DMA. It encrypts what the host sends and decrypts and verifies
-what arrives from the wire, with AES-GCM-128/256 and GMAC, in tunnel and transport mode over IPv4
+what arrives from the wire, with AES-GCM-128/256, GMAC and ChaCha20-Poly1305, in tunnel and transport mode over IPv4
 and IPv6, with and without UDP encapsulation. It serves 64 tenants and 16,384 SAs on six shared
 crypto lanes, all on one 425 MHz clock.
 
@@ -23,7 +25,7 @@ crypto lanes, all on one 425 MHz clock.
                        SPI lookup             iSLIP crossbar  |
                             |                        ||      |
                             v                        vv      |
-                    SA context cache --> scheduler --> dispatch --> six AES-GCM lanes
+                    SA context cache --> scheduler --> dispatch --> six crypto lanes
                      32 MSHRs             DRR, token    sequence,    with ESP framers
                             ^             buckets       replay           |
                             |                           pre-check        v
@@ -53,11 +55,16 @@ the units:
 - A 256 KiB shared packet buffer with a per-tenant minimum, shared by both directions or split into
   one half for each, a per-tenant quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
-- Six AES-GCM lanes with ESP encapsulation and decapsulation, written in place. The packets of one
+- Six crypto lanes with ESP encapsulation and decapsulation, written in place. The packets of one
   SA spread over several lanes, so one SA carries line rate.
+- AES-GCM-128/256 and GMAC on an AES pipeline and GHASH over H^4, and ChaCha20-Poly1305 (RFC 7634) on a
+  ChaCha20 generator of one 64-byte block every two cycles and Poly1305 with four accumulators over
+  r^4, beside them in every lane. Jobs of both suites follow one another in a lane in any order, and a
+  lane streams 16 bytes per cycle in either suite.
 - Outbound sequence numbers with leases, inbound ESN inference and anti-replay over a window of up
   to 1,024 packets, updated only at commit. The packets of an SA whose lease write is unanswered
-  wait beside their queue, so host memory latency holds up only their own tenant.
+  wait beside their queue, and an SA at its lease end parks its packets on a hold of its own, so host
+  memory latency holds up only that SA. Renewals go ahead of fill leases in the lease write queue.
 - Per-SA order restored at commit, every packet sent or counted under exactly one drop reason.
 - The command ring (SA_ADD, SA_UPDATE, SA_DELETE, TENANT_SET, STATS_READ, FLUSH) with completions,
   lifetimes, counters, a coalescing event ring and MSI.
@@ -193,7 +200,7 @@ each unit, and every further block lengthens the layout run.
 | Packet buffer | `mcx_buf`, `mcx_pkt_buf` (wiring around their blocks) |
 | Context cache | `mcx_sa_cache`, `mcx_cache_read`, `mcx_cache_wb`, `mcx_cache_cmd`, `mcx_cache_tenants`, `mcx_cache_blocked`, `mcx_cache_event`, `mcx_cache_skid` |
 | Command manager | `mcx_cmd_mgr`, `mcx_cmd_cpl` |
-| Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush`, `mcx_sched_hold` |
+| Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush`, `mcx_sched_hold`, `mcx_sched_park` |
 | Lanes | `mcx_gcm_lane`, `mcx_gcm_core`, `mcx_aes_pipe`, `mcx_ghash`, `mcx_key_slots` |
 | ESP framer | `mcx_esp_frame`, `mcx_esp_writer`, `mcx_esp_align`, `mcx_esp_packer` |
 | Commit | `mcx_commit`, `mcx_commit_lanes`, `mcx_commit_pick` |
