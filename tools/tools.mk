@@ -111,3 +111,4 @@ pnr:
 	$(MAKE) --no-print-directory pnr-layout
 	$(MAKE) --no-print-directory eqcheck EQCHECK_BLOCKS="$(PNR_BLOCKS)"
 	$(MAKE) --no-print-directory gls
+	$(MAKE) --no-print-directory gls GLS_TEST=top_smoke_chacha_outbound
