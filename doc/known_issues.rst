@@ -40,6 +40,8 @@ Weaknesses found in the design
    Sequencing, "Fill and SA_ADD leases take at most eight of the 16 places of the lease write queue. With lease writes answered after 2,000 cycles the engine completes at most one outbound fill about every 250 cycles, against about 130 when fills could take every place.", "Seven places are kept for renewals, one for each of the seven tenants beside the thrasher in ``top_isolation_lease_queue_16``, so that misses never delay a renewal of another SA (``seq_lease_renewal_first``: at most 9 cycles from due to written, against 3,265 when fills could take every place)."
    Scheduler, "A packet waits in the dispatch decision stage at its lease end, and holds every queue, when all 32 lease-end holds are taken by other SAs.", "There is one hold for each renewal the sequencing unit can keep in flight or waiting, and each needs two lists and its own slot compares. ``lease_end_holds_full`` (64 SAs with renewals answered after 2,500 cycles) waits 2,802 to 7,175 cycles in all for a hold, ``lease_end_random`` (32 SAs) never."
    Scheduler, "Packets of an SA that were already queued when its lease ran out reach the decision stage, are parked there and are picked again after the renewal. Each such packet takes a second dispatch slot and descriptor read and is charged to its queue's deficit and token bucket a second time. In ``lease_end_full_rate`` (400 packets of one SA queued at once, a lease of 64 numbers, renewals answered after 2,000 cycles) 700 packets took 1,461 descriptor reads.", "A queue holds the packets of all the tenant's SAs in one list, so the queued packets of one SA can leave it only through the decision stage. Arrivals after the hold opens go to the hold directly, and other tenants keep their pace (longest gap of tenant 5, 29 cycles)."
+   Lanes, "The framer's job table keeps eight jobs, and a 128-byte ChaCha20-Poly1305 job holds its entry for about 107 cycles, so a lane takes at most one such job every 13.4 cycles against a budget of 12. The 128-byte ChaCha20-Poly1305 throughput tests still reach 104.5 Gb/s, because the tenants' frames spread over all six lanes.", "A table of 16 entries gave the same throughput (104.62 Gb/s in ``top_throughput_chacha_imix``) for about 57,000 more flops in six lanes."
+   Lanes, "Each lane with both suites synthesizes to about 837,000 cells, of which Poly1305 (two full-size multipliers modulo 2^130 - 5) takes about 135,000 and the ChaCha20 generator about 79,000, so the engine grows by more than the plan's estimate of 0.9 to 1.0 million cells. The keystream buffer (12,288 bits), the Poly1305 feed buffer and the key slots are flops.", "A Booth-coded multiplier saved 6 % of the multiplier's area and cut its slack from 247 to 86 ps. Moving the keystream buffer into register-file macros behind the RAM wrapper was not tried."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
    Cache, "Fills and write-backs overlap their memory latency, but each record is finished alone, about 25 cycles a fill and 30 a write-back, first in first out across tenants. A fill can wait 25 cycles for each fill of a thrasher ahead of it, so a tenant that misses as well can see its fill latency rise by up to 25 cycles times the thrasher's MSHR cap, more than 256 cycles for a cap above 10.", "The record path is shared by fills and commands. A faster path needs a second port on the crypto array. A per-tenant arbiter would have to choose among the complete records in the fill buffer. The isolation tests keep the other tenants' SAs cached, so their packets never use the path."
    Cache, "A new miss parks on its tenant's pending list when any way it may evict is dirty and fewer than five of the 64 write-back entries are free, even if the way it would have chosen is clean.", "Testing the chosen way would put the oldest-way search on the path to the pending counters. Valid lines are almost always dirty, because every hit marks its line."
@@ -103,11 +105,11 @@ Checks not run or not complete
    ``make ci`` run time, "The whole run of the release (commit ``aa7b604``) took 34:25 on eight cores with the layout step of ``make pnr`` beside it throughout (lint 20:30, elab 3:34, test 31:04, formal 34:15 and coverage-lines 21:24 side by side, then mutants 3:21 and the coverage report 0:01). An earlier run with only ``make fairness-long`` beside it took 29:35. Both are at or past the half-hour aim, and the test and formal stages bound it. A machine with fewer cores takes longer. Under that load top-level tests took up to 765 s (``top_fairness_weights``, limit 2,400 s), and ``top_isolation_miss_storm`` took 589 s of its 900 s limit."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 4.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``aa7b604``, RTL of ``3a7b0f5``, the lanes built once, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece (``make pnr`` lays out blocks)."
+   ``make synth``, "The full design with the ChaCha20-Poly1305 lanes misses 2,353 ps in the synthesis estimate by 206 ps (``make synth SYNTH_THREADS=4`` on commit ``14d7f54``, ``doc/synthesis.rst``), on one path of the packet buffer, from the request FIFO of the network ingress writer through the grant to the count of pages above the minimums in admission. Neither module has changed since release 1.0, which met the clock with 4.7 ps to spare. This is the first attempt at the clock on this RTL, and the path has not been cut yet. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "The layout step of ``make pnr`` ran on commit ``ace9c8f`` and all 60 blocks meet every target at both corners. The release commit changes only ``mcx_stats``, which lies in no block, so the blocks were not laid out again from it. ``make eqcheck`` proved all 60 routed netlists equal to the RTL of the release commit, and ``make gls`` passed on the full netlist of ``make synth`` of the release commit (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design, so the paths between blocks are timed only by the estimate of ``make synth``. Four blocks needed the repair on extracted wires after detailed routing."
+   ``make pnr``, "The layout step of ``make pnr`` ran for the whole of release 1.0 on commit ``ace9c8f``, where all 60 blocks met every target at both corners and were proved equal to the RTL of the release commit (``doc/layout.rst``). Since then the two new blocks ``mcx_chacha_stage`` and ``mcx_poly_mul`` were laid out (``make pnr-layout PNR_BLOCKS=\"mcx_chacha_stage mcx_poly_mul\"`` on the RTL of commit ``14d7f54``): every net routed, no DRC violation, least setup slack 155.4 and 411.8 ps and least hold slack 31.0 and 18.7 ps over the two corners, and ``make eqcheck`` proved both routed netlists equal to their RTL. The release blocks whose RTL has changed since (every block that uses the suite or the lane job of ``mcx_pkg``, the scheduler, sequencing, framer, command and cache record modules) were not laid out again, so ``make pnr`` as a whole has not passed on the current RTL. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (101,421 cells) and ``mcx_dispatch`` (99,246 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Equivalence, "In 19 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
-   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of the release commit ``aa7b604`` (``make gls``), and every control output was known and low in reset from unknown values. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."
+   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of the release commit ``aa7b604`` (``make gls``), and every control output was known and low in reset from unknown values. ``make gls`` has not been run on a netlist with the ChaCha20-Poly1305 lanes, and it has no ChaCha20-Poly1305 smoke test yet. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -191,6 +191,26 @@ the same at both sizes, and a lookup over the entries is one level shallower.
    ``mcx_sched_lists``, ``TENANT_COUNT=32``, 64 tenants, "about 55,000"
    ``mcx_cache_tags``, ``SETS=32``, 128 sets, "over 40,000"
 
+The ChaCha20-Poly1305 lanes add two blocks for their deepest logic: one stage
+of the ChaCha20 generator (``mcx_chacha_stage``, two add-xor-rotate steps of
+four quarter rounds, 3,884 cells), of which every lane repeats 20, and the
+Poly1305 multiplier modulo 2^130 - 5 (``mcx_poly_mul``, 55,369 cells, laid out
+whole past the 40,000-cell guide because it has no size to reduce), of which
+every lane has two. Their layout on the RTL of commit ``14d7f54`` gave the
+figures below (``make pnr-layout PNR_BLOCKS="mcx_chacha_stage mcx_poly_mul"``),
+and ``make eqcheck`` proved both routed netlists equal to their RTL. The
+release blocks whose RTL has changed since release 1.0 have not been laid out
+again (``known_issues.rst``).
+
+.. csv-table::
+   :header: Block, Corner, "Setup slack (ps)", "Hold slack (ps)", DRC, Unrouted, Cells, "Routed cells"
+   :widths: 22, 8, 12, 12, 8, 10, 12, 12
+
+   ``mcx_chacha_stage``, WC, 155.4, 49.8, 0, 0, "3,884", "5,819"
+   ``mcx_chacha_stage``, BC, "1,013.1", 31.0, 0, 0, "3,884", "5,819"
+   ``mcx_poly_mul``, WC, 411.8, 18.7, 0, 0, "55,369", "59,147"
+   ``mcx_poly_mul``, BC, "1,405.4", 24.2, 0, 0, "55,369", "59,147"
+
 The three queues of the dispatch stage are ``mcx_fifo_ram`` blocks at their
 engine widths (``mcx_dispatch_templates``, ``mcx_dispatch_checks`` and
 ``mcx_dispatch_keys``). ``mcx_parser`` has grown to 101,421 cells since its stream

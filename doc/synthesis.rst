@@ -123,7 +123,33 @@ and the estimate is the figure to compare.
 Full design
 -----------
 
-The latest run of the full design built only the lanes once (the default of
+The latest run of the full design, on the RTL with the ChaCha20-Poly1305 lanes
+and the lease-end holds (commit ``14d7f54``), misses the clock by 206 ps in the
+estimate. Every failing path runs in the packet buffer, from the read pointer
+of the network ingress writer's request FIFO to the count of pages above the
+minimums in admission (``above_min``), through the grant and the 64-way select
+of the granted tenant's page counts. Neither module has changed since release
+1.0, where the same path was not among the worst. The engine is about a quarter
+larger, so the estimate gives that path longer wires. The lane, built once,
+meets the clock with 0.6 ps to spare.
+
+.. csv-table::
+   :header: Figure, Value
+   :widths: 40, 60
+
+   Commit, ``14d7f54``
+   Make target, ``make synth SYNTH_THREADS=4``
+   Cells, "6,097,457"
+   Registers, "1,021,467"
+   Area (µm²) with macros, "1,406,830"
+   Worst slack of the estimate, -206.4 ps
+   Worst path, "``u_buf.g_writer[1].u_writer.u_requests.read_pointer`` to ``u_buf.u_admission.above_min`` in ``mcx_top``"
+   Paths of the estimate with negative slack, "4 listed, all to ``above_min``"
+   Worst slack in ``mcx_gcm_lane``, "0.6 ps, ``u_frame.u_writer.u_finish.finish_job`` to the ``lane_done.done`` port"
+   Run time, "666 s (965 s of CPU time)"
+   Peak memory, 16.4 GB
+
+The run of release 1.0 built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the
 constraints of ``syn/mcx.sdc``. It ran with six threads on commit
 ``aa7b604``, whose RTL is that of commit ``3a7b0f5``, release 1.0. The engine
