@@ -73,6 +73,9 @@ module mcx_sched_lists
   mark_t read_mark;
   pkt_desc_t stored_desc;
   logic splice_take;
+  pkt_len_t splice_length;
+  logic [PARK_W:0] splice_park_slot;
+  logic [QueueIndexW-1:0] splice_queue_slot;
 
   // Only the low bits index a queue or fill list, so the top bit of the list is unused here
   // verilator lint_off UNUSEDSIGNAL
@@ -85,20 +88,22 @@ module mcx_sched_lists
     return (PARK_W + 1)'(list - list_t'(ParkFirst));
   endfunction
 
-  function automatic pkt_len_t head_length(input list_t list);
-    return list >= list_t'(ParkFirst) ? park_length[park_index(list)] :
-        queue_length[queue_index(list)];
-  endfunction
-
   // Mark of the entry after the one popped last
   assign fix_mark = link_read.carry ? read_mark : link_read.mark;
 
   // Effective heads of the candidates
   for (genvar c = 0; c < CANDIDATES; c++) begin : g_candidate
     logic fixing;
+    logic [PARK_W:0] park_slot;
+    logic [QueueIndexW-1:0] queue_slot;
+    pkt_len_t stored_length;
     assign fixing = fix_valid && fix_list == candidate_list[c];
+    assign park_slot = park_index(candidate_list[c]);
+    assign queue_slot = queue_index(candidate_list[c]);
+    assign stored_length = candidate_list[c] >= list_t'(ParkFirst) ? park_length[park_slot] :
+        queue_length[queue_slot];
     assign candidate_head[c] = fixing ? link_read.next : head[candidate_list[c]];
-    assign candidate_length[c] = fixing ? link_read.length : head_length(candidate_list[c]);
+    assign candidate_length[c] = fixing ? link_read.length : stored_length;
     assign candidate_mark[c] = fixing ? fix_mark : head_mark[candidate_list[c]];
   end
 
@@ -111,6 +116,10 @@ module mcx_sched_lists
 
   // Splice takes the whole source list. A hold list keeps the marks it was given.
   assign splice_take = splice_valid && nonempty[splice_source];
+  assign splice_park_slot = park_index(splice_source);
+  assign splice_queue_slot = queue_index(splice_source);
+  assign splice_length = splice_source >= list_t'(ParkFirst) ? park_length[splice_park_slot] :
+      queue_length[splice_queue_slot];
   assign splice_head_mark = splice_keep_mark ? head_mark[splice_source] : splice_mark;
 
   assign append_head = append_link_only ? append_page : append_desc.pkt.head;
@@ -134,7 +143,7 @@ module mcx_sched_lists
       link_write_addr = tail[splice_target];
       link_write_data = '{
           next: head[splice_source],
-          length: head_length(splice_source),
+          length: splice_length,
           carry: 1'b0,
           mark: splice_head_mark
       };
@@ -187,9 +196,9 @@ module mcx_sched_lists
         if (!nonempty[splice_target] || (pop_valid && pop_last && pop_list == splice_target)) begin
           head[splice_target] <= head[splice_source];
           if (splice_target >= list_t'(ParkFirst)) begin
-            park_length[park_index(splice_target)] <= head_length(splice_source);
+            park_length[park_index(splice_target)] <= splice_length;
           end else begin
-            queue_length[queue_index(splice_target)] <= head_length(splice_source);
+            queue_length[queue_index(splice_target)] <= splice_length;
           end
           head_mark[splice_target] <= splice_head_mark;
         end
