@@ -9,6 +9,15 @@ logs=$build/ci
 stages=(lint elab test mutants formal coverage-lines coverage-report)
 half=$(((cores + 1) / 2))
 
+# Size the stages that run beside each other by memory as well as by cores. A top-level simulation
+# holds up to about 2 GB and a Verilator build up to about 3 GB, and a machine that runs short of
+# memory slows every stage far more than fewer jobs do.
+memory_gb=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
+test_jobs=$(((memory_gb - 3) / 4))
+[ "$test_jobs" -gt "$cores" ] && test_jobs=$cores
+[ "$test_jobs" -lt 1 ] && test_jobs=1
+side_jobs=$((half < 2 ? half : 2))
+
 mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.status
 started=$(date +%s)
@@ -40,10 +49,10 @@ stage_make=("$make_command" --no-print-directory)
 
 # Start the simulator tests on every core, and beside them the Verilator coverage builds and runs,
 # lint, elaboration and the proofs, which need no test result
-start_stage test "${stage_make[@]}" test JOBS="$cores"
-start_stage coverage-lines "${stage_make[@]}" coverage-lines JOBS="$half"
+start_stage test "${stage_make[@]}" test JOBS="$test_jobs"
+start_stage coverage-lines "${stage_make[@]}" coverage-lines JOBS="$side_jobs"
 start_stage formal "${stage_make[@]}" formal
-start_stage lint "${stage_make[@]}" lint JOBS="$half"
+start_stage lint "${stage_make[@]}" lint JOBS="$side_jobs"
 start_stage elab "${stage_make[@]}" elab
 
 # Run the mutants once the tests are done, because their baseline is the runs of make test
