@@ -155,7 +155,7 @@ cryptography, in a venv under `build/`).
 | `make synth`, `make synth-units` | synthesis and timing of the full design or of each unit (outside CI) |
 | `make pnr` | layout of every block of `pnr/blocks` by the router, then `make eqcheck` and `make gls` (outside CI) |
 | `make eqcheck` | the equivalence checker on every routed block netlist against its RTL |
-| `make gls`, `make gls-rtl` | `top_smoke_outbound` and a reset check of the control outputs on the synthesized netlist, or on the RTL with chosen units in gates |
+| `make gls`, `make gls-rtl` | `top_smoke_outbound` (or `GLS_TEST`) and a reset check of the control outputs on the synthesized netlist, or on the RTL with chosen units in gates; `make pnr` runs it with `top_smoke_outbound` and `top_smoke_chacha_outbound` |
 | `make ci` | lint, elab, test, mutants, formal and coverage, as CI runs them, with the wall time of each stage |
 
 The RTL file lists are `rtl/mcx_top.f` for the whole engine and `rtl/<unit>/<unit>.f` for each unit
@@ -174,7 +174,7 @@ of dispatch, are blocks of their own. Three sub-units are laid out at a reduced 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own. The parser (101,421 cells) and the dispatch stage (99,246 cells, with its 99
+blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (101,421 cells) and the dispatch stage (99,246 cells, with its 99
 register-file macros) are laid out whole, past the 40,000-cell guide. From the
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
@@ -190,6 +190,13 @@ setup and hold at the slow and the fast corner with wires extracted from the rou
 DRC violation, and is proved equal to its RTL. The table of every block, with its cells and slacks, is in
 `doc/layout.rst`. The engine has not been placed and routed as one design.
 
+Since the release, the two new blocks `mcx_chacha_stage` and `mcx_poly_mul` have been laid out on the RTL
+of commit `14d7f54` (least setup slack 155.4 and 411.8 ps, least hold slack 31.0 and 18.7 ps, no DRC
+violation, every net routed) and proved equal to it. The release blocks whose RTL has changed since (the
+suite and lane job of `mcx_pkg` reach most of them) have not been laid out again, and `make gls` has
+not run on a netlist with the ChaCha20-Poly1305 lanes, so `make pnr` as a whole has not passed on the
+current RTL.
+
 The modules below lie in no block. Their logic is timed only in the synthesis of the full design
 (`make synth`), because the blocks were chosen for the deepest logic and the largest shares of cells of
 each unit, and every further block lengthens the layout run.
@@ -201,7 +208,7 @@ each unit, and every further block lengthens the layout run.
 | Context cache | `mcx_sa_cache`, `mcx_cache_read`, `mcx_cache_wb`, `mcx_cache_cmd`, `mcx_cache_tenants`, `mcx_cache_blocked`, `mcx_cache_event`, `mcx_cache_skid` |
 | Command manager | `mcx_cmd_mgr`, `mcx_cmd_cpl` |
 | Scheduler | `mcx_sched`, `mcx_drr`, `mcx_sched_retry`, `mcx_sched_flush`, `mcx_sched_hold`, `mcx_sched_park` |
-| Lanes | `mcx_gcm_lane`, `mcx_gcm_core`, `mcx_aes_pipe`, `mcx_ghash`, `mcx_key_slots` |
+| Lanes | `mcx_gcm_lane`, `mcx_lane_core`, `mcx_gcm_core`, `mcx_aes_pipe`, `mcx_ghash`, `mcx_key_slots`, `mcx_chacha_core`, `mcx_chacha_gen`, `mcx_chacha_slots`, `mcx_chacha_stream`, `mcx_poly_feed`, `mcx_poly1305`, `mcx_poly_pow`, `mcx_poly_final`, `mcx_poly_add`, `mcx_poly_csa`, `mcx_poly_times5` |
 | ESP framer | `mcx_esp_frame`, `mcx_esp_writer`, `mcx_esp_align`, `mcx_esp_packer` |
 | Commit | `mcx_commit`, `mcx_commit_lanes`, `mcx_commit_pick` |
 | Sequencing, statistics | `mcx_seq_replay`, `mcx_stats`, `mcx_stats_life_in` |
