@@ -1459,7 +1459,7 @@ module tb_cmd_mgr;
     doorbell_gap = 60;
     cache_delay_max = 12;
     if (test.substr(0, 9) == "cmd_chacha") begin
-      chacha_percent = 40;
+      chacha_percent = 60;
       odd_suite_percent = 10;
     end
 
