@@ -4,7 +4,8 @@ Release 1.0 was RTL commit `3a7b0f5`. Main adds ChaCha20-Poly1305 on all six lan
 per SA. The `ID` register reads `0x4D435801`. Every feature listed below is exercised by the tests of CI,
 which pass but for the known-fail tests of `doc/known_issues.rst`. Of the release sign-off, the synthesis
 of the full design, the layout of the two new blocks and their equivalence proofs have been run again on
-the new RTL, and the layout of the changed release blocks and the netlist test have not (see
+the new RTL, where the synthesis misses the clock by 206 ps, and the layout of the changed release
+blocks and the netlist test have not (see
 [Physical layout](#physical-layout)). The open points of `doc/known_issues.rst` hold no known data
 corruption or hang.
 
@@ -78,41 +79,46 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
-Every figure below was measured on release 1.0, in the CI run of commit `aa7b604` (RTL of commit
-`3a7b0f5`, later commits change documents only), unless its row names another run.
+Every figure below was measured in the CI run (`.ci/run`) of commit `2788a6f`, whose RTL is that of the
+current main, unless its row names another run.
 
-Figures from the simulator at the top level, seed 1, with every SA cached and AES-256-GCM tunnel mode.
-Throughput counts each frame with 24 bytes of wire overhead, over the steady window, while both directions
-are offered 105 Gb/s at once.
+Figures from the simulator at the top level, seed 1, with every SA cached and tunnel mode, AES-256-GCM
+or ChaCha20-Poly1305. Throughput counts each frame with 24 bytes of wire overhead, over the steady window,
+while both directions are offered 105 Gb/s at once.
 
-| Result | Outbound | Inbound | Target | Measured by |
-|---|---|---|---|---|
-| 128-byte frames | 104.88 Gb/s | 104.77 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` |
-| 1,500-byte frames | 104.98 Gb/s | 104.96 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` |
-| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.78 Gb/s | 104.72 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` |
-| 64-byte frames, outbound only | 99.85 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_64_out` |
-| One SA each way, 128-byte frames | 105.05 Gb/s | 104.86 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` |
-| One SA each way, 1,500-byte frames | 104.99 Gb/s | 105.02 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` |
-| One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` |
-| One SA each way, IMIX | 104.88 Gb/s | 104.63 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` |
-| One SA, 64-byte frames, outbound only | 100.00 Gb/s | | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` |
-| First output beat of a 1,500-byte outbound packet, idle engine | 93 cycles | | 96 cycles | `make test TESTS=top_latency_1500` |
+| Result | AES-256-GCM out | AES-256-GCM in | ChaCha20-Poly1305 out | ChaCha20-Poly1305 in | Target | Measured by |
+|---|---|---|---|---|---|---|
+| 128-byte frames | 104.96 Gb/s | 104.84 Gb/s | 104.53 Gb/s | 104.22 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` and `top_throughput_chacha_128` |
+| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 104.96 Gb/s | 104.99 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` and `top_throughput_chacha_1500` |
+| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` and `top_throughput_chacha_9216` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.64 Gb/s | 104.61 Gb/s | 104.63 Gb/s | 104.62 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` and `top_throughput_chacha_imix` |
+| 64-byte frames, outbound only | 99.85 Gb/s |  | 99.83 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_64_out` and `top_throughput_chacha_64_out` |
+| One SA each way, 128-byte frames | 105.05 Gb/s | 104.93 Gb/s | 104.73 Gb/s | 104.54 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` and `top_throughput_chacha_one_sa_128` |
+| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.00 Gb/s | 104.99 Gb/s | 105.03 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` and `top_throughput_chacha_one_sa_1500` |
+| One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.80 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` and `top_throughput_chacha_one_sa_9216` |
+| One SA each way, IMIX | 104.63 Gb/s | 104.55 Gb/s | 104.52 Gb/s | 104.54 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
+| One SA, 64-byte frames, outbound only | 99.98 Gb/s |  | 99.93 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
+| IMIX with SAs of both suites in the same lanes | 104.34 Gb/s | 104.86 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
+| First output beat of a 1,500-byte outbound packet, idle engine | 94 cycles | | 120 cycles (known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
 
-A single SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction, 2.6
-with 1,500-byte frames and 5.5 with 128-byte frames, and commit restores its order. The testbench
-prints the lane use of every SA.
+A single AES-256-GCM SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction,
+2.6 with 1,500-byte frames and 5.3 with 128-byte frames, and a ChaCha20-Poly1305 SA 2.3, 3.1 and 5.9,
+because its jobs stay longer in a lane. Commit restores the order. The testbench prints the lane use of
+every SA.
 
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
-| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 8,105 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
-| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 8,119 and 5,963 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
-| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 26 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
-| The same with an inbound thrasher | 0.00 %, 6 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
-| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 53 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 9,403 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 3,826 and 5,965 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
+| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 31 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
+| The same with an inbound thrasher | 0.00 %, 3 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
+| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 47 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
 | A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 15 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
-| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 82 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
-| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.47 %, 44 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
+| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 100 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
+| A tenant whose 64-byte outbound packets all miss and keep the lease write queue full, lease writes answered after 2,000 cycles, beside tenants at full rate on cached SAs with a lease of 64 numbers | 0.05 %, 11 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue` |
+| The same with a lease of 16 numbers | 0.05 %, 39 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue_16` |
+| A 9,270-byte outbound frame cut through into a MAC FIFO that starts at the specified 5,000 bytes: least bytes to spare, AES-256-GCM and ChaCha20-Poly1305 | 1,157.2 and 852.7 bytes, no underrun | no underrun | `make test TESTS=top_cut_through_9216` and `top_cut_through_9216_chacha` |
+| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.03 %, 29 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
 queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). Under
@@ -126,15 +132,15 @@ tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 455 of 458 runs of 226 tests pass in a whole CI run of the release (`make ci`, 34:25 on eight cores with the stages side by side and the layout step of `make pnr` beside them: lint 20:30, elab 3:34, test 31:04, formal 34:15, coverage-lines 21:24, then mutants 3:21 and the coverage report 0:01); the three known-fail tests of `doc/known_issues.rst` fail as listed | `make ci` |
-| Coverage | 99.4 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 148 of 149 planned cover bins hit, `sa_add_table_full` excused | `make coverage` |
-| Mutants | 46 deliberate one-line faults, 45 caught by their tests; M047 survives and is waived as equivalent, with its reason in `dv/mutants.tsv` | `make mutants-ci` |
-| Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles; the exact count of pages above the minimums is checked in simulation only | `make formal` |
-| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`), `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design (4,311,197 cells, 688,623 registers, 1.14 mm² with macros) meets 2,353 ps in the estimate of the layout with 4.7 ps to spare (worst path from a FIFO read pointer of a lane's finish stage to its buffer write port, `doc/synthesis.rst`) | `make synth` |
-| Layout | all 60 blocks of `pnr/blocks`, laid out in one run from commit `ace9c8f`, whose blocks have the same RTL as the release (the release changes only `mcx_stats`, which is in no block), meet every target at both corners: all nets routed, no DRC violation, least setup slack 59.2 ps and least hold slack 5.2 ps; 984,389 synthesized cells became 1,381,643 routed cells (`doc/layout.rst`) | the layout step of `make pnr` |
-| Equivalence | all 60 routed block netlists of that run, the largest 133,889 cells, proved equal to the RTL of the release commit, and a changed gate is found | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,311,197 cells, 5.2 GB, 102 s and 65 s), and started from unknown values every control output was known and low in reset | `make gls` |
+| Tests | 581 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 296 tests in all, in a whole CI run (`make ci`, 32:42 on eight cores: lint 7:47, elab 0:51, test 29:45, formal 8:26 and coverage-lines 24:50 side by side, then mutants 2:57 and the coverage report 0:01) | `make ci` |
+| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused. In that run two command-manager runs in Verilator drew too few ChaCha20-Poly1305 commands for their own check, which failed the stage; their draw was raised since and both pass in Verilator and the simulator | `make coverage` |
+| Mutants | 57 deliberate one-line faults, 55 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
+| Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
+| Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
+| Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,097,457 cells, 1,021,467 registers, 1.41 mm² with macros) misses 2,353 ps in the estimate of the layout by 206 ps, on a packet buffer path from the network ingress writer's request FIFO to admission's count of pages above the minimums, unchanged since release 1.0 (commit `14d7f54`, `doc/synthesis.rst`); the lane, built once, meets with 0.6 ps to spare. Release 1.0 met with 4.7 ps | `make synth` |
+| Layout | release 1.0: all 60 blocks of `pnr/blocks`, laid out in one run from commit `ace9c8f`, met every target at both corners (all nets routed, no DRC violation, least setup slack 59.2 ps, least hold slack 5.2 ps); since then only the two new blocks `mcx_chacha_stage` and `mcx_poly_mul` were laid out (least setup slack 155.4 and 411.8 ps, least hold slack 31.0 and 18.7 ps, no DRC violation), and the changed release blocks were not laid out again (`doc/layout.rst`) | the layout step of `make pnr` |
+| Equivalence | all 60 routed block netlists of release 1.0, the largest 133,889 cells, proved equal to the RTL of the release commit, and the two new blocks equal to the RTL of commit `14d7f54`; a changed gate is found | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,311,197 cells, 5.2 GB, 102 s and 65 s), and started from unknown values every control output was known and low in reset; not run on a netlist with the ChaCha20-Poly1305 lanes | `make gls` |
 
 ## Building and testing
 
