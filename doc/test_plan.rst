@@ -734,7 +734,9 @@ State
 -----
 
 The table gives the latest run of every line of
-``dv/top/tests.list``. The seed is the test seed. The testbench draws the
+``dv/top/tests.list``, the CI run of commit ``2788a6f`` for the tests added
+with ChaCha20-Poly1305 and the lease-end holds and release 1.0 for the rest,
+whose states that run confirms. The seed is the test seed. The testbench draws the
 generator seed from it, and that seed names the case file (seed 1 gives case
 777313, seed 2 gives 365454, seed 3 gives 709537).
 
@@ -785,6 +787,46 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_one_sa_9216``, 1, passing,
    ``top_throughput_one_sa_imix``, 1, passing,
    ``top_throughput_one_sa_64_out``, 1, passing,
+   ``top_reset_four_state``, 1, passing,
+   ``top_mem_error_fill``, "1, 2", passing,
+   ``top_mem_error_command``, "1, 2", passing,
+   ``top_mem_error_writes``, "1, 2", passing,
+   ``top_mem_error_lease``, "1, 2", passing,
+   ``top_mem_error_writeback``, "1, 2", passing,
+   ``top_mem_error_delete_wb``, "1, 2", passing,
+   ``top_mem_error_lease_evict``, "1, 2", passing,
+   ``top_mem_error_events``, "1, 2", passing,
+   ``top_isolation_lease_queue``, 1, passing,
+   ``top_isolation_lease_queue_16``, 1, passing,
+   ``top_cut_through_9216``, 1, passing,
+   ``top_cut_through_9216_chacha``, 1, passing,
+   ``top_smoke_chacha_outbound``, "1, 2", passing,
+   ``top_smoke_chacha_inbound``, "1, 2", passing,
+   ``top_modes_chacha``, "1, 2", passing,
+   ``top_mixed_chacha``, "1, 2", passing,
+   ``top_mixed_suites``, "1, 2", passing,
+   ``top_lengths_chacha``, 1, passing,
+   ``top_icv_fail_after_later_chacha``, "1, 2", passing,
+   ``top_rekey_three_lanes_chacha``, "1, 2", passing,
+   ``top_delete_inflight_chacha``, "1, 2", passing,
+   ``top_esn_wrap_chacha``, "1, 2", passing,
+   ``top_seq_overflow_chacha``, "1, 2", passing,
+   ``top_lifetimes_chacha``, "1, 2", passing,
+   ``top_inbound_commands_lanes_chacha``, "1, 2", passing,
+   ``top_flush_two_way_chacha``, "1, 2", passing,
+   ``top_reset_mid_traffic_suites``, "1, 2", passing,
+   ``top_latency_1500_chacha``, 1, known-fail, "The first output beat leaves 120 cycles after the first input beat, against 96."
+   ``top_throughput_chacha_128``, 1, passing,
+   ``top_throughput_chacha_1500``, 1, passing,
+   ``top_throughput_chacha_9216``, 1, passing,
+   ``top_throughput_chacha_imix``, 1, passing,
+   ``top_throughput_chacha_64_out``, 1, passing,
+   ``top_throughput_chacha_one_sa_128``, 1, passing,
+   ``top_throughput_chacha_one_sa_1500``, 1, passing,
+   ``top_throughput_chacha_one_sa_9216``, 1, passing,
+   ``top_throughput_chacha_one_sa_imix``, 1, passing,
+   ``top_throughput_chacha_one_sa_64_out``, 1, passing,
+   ``top_throughput_mixed_suites``, 1, passing,
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
