@@ -776,14 +776,14 @@ input beat as cycle 0.
    * - First output cell framed and written
      - 8
      - 66
-     - 5
-     - 81
+     - 6
+     - 82
      - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
      - 12
-     - 93
+     - 94
      - First output beat
 
 The testbench probe of ``top_latency_1500`` prints the first cycle of every
@@ -809,17 +809,17 @@ The pass or fail check stays at the ports.
    56, Lane job accepted
    57, Job taken by the framer and by the core
    61, First cell request of the lane
-   63, First cell request acknowledged by the crossbar
-   65, First cell response
-   67, First block from the reader
-   69, First block offered to the core
+   64, First cell request acknowledged by the crossbar
+   66, First cell response
+   68, First block from the reader
+   70, First block offered to the core
    75, First block taken by the core
    76, First block out of the core
-   81, First cell written by the lane
-   85, Network release accepted
-   87, First egress cell request
-   91, First egress cell response
-   93, First output beat
+   82, First cell written by the lane
+   86, Network release accepted
+   88, First egress cell request
+   92, First egress cell response
+   94, First output beat
 
 Most of the cycles beyond the plan are spent in the parser, which gives its
 result 11 cycles after the last beat because the frame tail passes the
@@ -832,6 +832,18 @@ cycles to a lane's buffer read and one to an egress read. On this packet they
 cost none at the output: the lane's first block still waits 6 cycles for its
 keystream at the core, and the egress read still takes 4 cycles from request
 to response, because the registered request meets the read phase of its bank.
+
+Release 1.0 took 93 cycles. The crossbar now acknowledges the first cell
+request one cycle later (cycle 64 against 63), because the packet reaches the
+lane in the other bank phase, and every later step moves with it.
+
+The same packet on a ChaCha20-Poly1305 SA (``make test
+TESTS=top_latency_1500_chacha``) follows the AES-GCM cycles up to the core,
+which takes its first block at cycle 102 instead of 75. The nonce exists only
+from dispatch, and the first payload keystream leaves the 42-cycle generator
+45 cycles after the core takes the job, against 18 for the AES pipeline. The
+first output beat leaves at cycle 120, 24 cycles past the target of 96. No
+cycles have yet been taken back ahead of dispatch or at release for it.
 
 The target is 96 cycles. At the slow corner an AES round, a 128-bit
 find-first-set and half a GF(2^128) multiply must each fit in one stage of
