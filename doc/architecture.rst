@@ -834,8 +834,8 @@ keystream at the core, and the egress read still takes 4 cycles from request
 to response, because the registered request meets the read phase of its bank.
 
 Release 1.0 took 93 cycles. The crossbar now acknowledges the first cell
-request one cycle later (cycle 64 against 63), because the packet reaches the
-lane in the other bank phase, and every later step moves with it.
+request one cycle later (cycle 64 against 63), and every later step moves with
+it. Where that cycle comes from has not been traced.
 
 The same packet on a ChaCha20-Poly1305 SA (``make test
 TESTS=top_latency_1500_chacha``) follows the AES-GCM cycles up to the core,
