@@ -41,6 +41,7 @@ Weaknesses found in the design
    Scheduler, "A packet waits in the dispatch decision stage at its lease end, and holds every queue, when all 32 lease-end holds are taken by other SAs.", "There is one hold for each renewal the sequencing unit can keep in flight or waiting, and each needs two lists and its own slot compares. ``lease_end_holds_full`` (64 SAs with renewals answered after 2,500 cycles) waits 2,802 to 7,175 cycles in all for a hold, ``lease_end_random`` (32 SAs) never."
    Scheduler, "Packets of an SA that were already queued when its lease ran out reach the decision stage, are parked there and are picked again after the renewal. Each such packet takes a second dispatch slot and descriptor read and is charged to its queue's deficit and token bucket a second time. In ``lease_end_full_rate`` (400 packets of one SA queued at once, a lease of 64 numbers, renewals answered after 2,000 cycles) 700 packets took 1,461 descriptor reads.", "A queue holds the packets of all the tenant's SAs in one list, so the queued packets of one SA can leave it only through the decision stage. Arrivals after the hold opens go to the hold directly, and other tenants keep their pace (longest gap of tenant 5, 29 cycles)."
    Latency, "The first output beat of a 1,500-byte outbound AES-256-GCM packet on an idle engine leaves 94 cycles after the first input beat, against 93 in release 1.0 and the target of 96 (``top_latency_1500``). The crossbar acknowledges the lane's first cell request one cycle later than before.", "The cause was not traced. The lane and the crossbar took the same cycles with the release lane files, so the cycle comes from a change ahead of the lane."
+   Egress, "The interface specification bounds the gap before the last beat of a cut-through frame, which carries the ICV, at 48 cycles and sets the MAC FIFO start threshold from it. The bound is the measured gap (17 cycles for AES-256-GCM, about 30 for ChaCha20-Poly1305, in ``top_cut_through_9216`` and ``top_cut_through_9216_chacha``) with margin for bank contention, not a worst case derived from the RTL.", "Release 1.0 specified 4,300 bytes, which ignored the gap, and underran at the end of every such frame. The two tests check the new threshold with 1,157.2 and 852.7 bytes to spare."
    Lanes, "The framer's job table keeps eight jobs, and a 128-byte ChaCha20-Poly1305 job holds its entry for about 107 cycles, so a lane takes at most one such job every 13.4 cycles against a budget of 12. The 128-byte ChaCha20-Poly1305 throughput tests still reach 104.5 Gb/s, because the tenants' frames spread over all six lanes.", "A table of 16 entries gave the same throughput (104.62 Gb/s in ``top_throughput_chacha_imix``) for about 57,000 more flops in six lanes."
    Lanes, "Each lane with both suites synthesizes to about 837,000 cells, of which Poly1305 (two full-size multipliers modulo 2^130 - 5) takes about 135,000 and the ChaCha20 generator about 79,000, so the engine grows by more than the plan's estimate of 0.9 to 1.0 million cells. The keystream buffer (12,288 bits), the Poly1305 feed buffer and the key slots are flops.", "A Booth-coded multiplier saved 6 % of the multiplier's area and cut its slack from 247 to 86 ps. Moving the keystream buffer into register-file macros behind the RAM wrapper was not tried."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
