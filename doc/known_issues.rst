@@ -104,7 +104,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "A whole run on commit ``2788a6f`` took 32:42 on eight cores (lint 7:47, elab 0:51, test 29:45, formal 8:26 and coverage-lines 24:50 side by side, then mutants 2:57 and the coverage report 0:01), past the half-hour aim. The test stage bounds it, with 153 minutes of CPU time in its runs. With the larger lanes, eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory in an earlier run and stalled every stage, so ``scripts/ci.sh`` now runs one test job for every 4 GB (five here) and lint and the coverage builds two at a time. A machine with fewer cores or less memory takes longer."
+   ``make ci`` run time, "A whole run on commit ``07fbee8`` took 30:05 on eight cores (lint 8:41, elab 0:55, test 27:24, formal 10:56 and coverage-lines 22:26 side by side, then mutants 2:41 and the coverage report 0:01), at the half-hour aim. The test stage bounds it, with about 150 minutes of CPU time in its runs. With the larger lanes, eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory in an earlier run and stalled every stage, so ``scripts/ci.sh`` now runs one test job for every 4 GB (five here) and lint and the coverage builds two at a time. A machine with fewer cores or less memory takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design with the ChaCha20-Poly1305 lanes misses 2,353 ps in the synthesis estimate by 206 ps (``make synth SYNTH_THREADS=4`` on commit ``14d7f54``, ``doc/synthesis.rst``), on one path of the packet buffer, from the request FIFO of the network ingress writer through the grant to the count of pages above the minimums in admission. Neither module has changed since release 1.0, which met the clock with 4.7 ps to spare. This is the first attempt at the clock on this RTL, and the path has not been cut yet. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece."

@@ -132,8 +132,8 @@ tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 581 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 296 tests in all, in a whole CI run (`make ci`, 32:42 on eight cores: lint 7:47, elab 0:51, test 29:45, formal 8:26 and coverage-lines 24:50 side by side, then mutants 2:57 and the coverage report 0:01) | `make ci` |
-| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused. In that run two command-manager runs in Verilator drew too few ChaCha20-Poly1305 commands for their own check, which failed the stage; their draw was raised since and both pass in Verilator and the simulator | `make coverage` |
+| Tests | 581 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 296 tests in all, in a whole CI run of commit `07fbee8` (`make ci`, 30:05 on eight cores: lint 8:41, elab 0:55, test 27:24, formal 10:56 and coverage-lines 22:26 side by side, then mutants 2:41 and the coverage report 0:01; later commits change documents only) | `make ci` |
+| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (CI run of `07fbee8`) | `make coverage` |
 | Mutants | 57 deliberate one-line faults, 55 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
