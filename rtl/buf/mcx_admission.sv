@@ -43,6 +43,7 @@ module mcx_admission
   logic [PAGE_COUNT_W-1:0] quota_pages[TENANT_COUNT];
   logic [WIDE_W-1:0] min_sum;
   logic [PAGE_COUNT_W-1:0] above_min;
+  logic [WIDE_W-1:0] above_now;
   logic [PAGE_COUNT_W-1:0] reserve_used[DIRS];
 
   logic [REQUESTERS-1:0] requests;
@@ -65,13 +66,16 @@ module mcx_admission
   logic deny;
   source_e source;
   logic [WIDE_W-1:0] pool_size;
-  logic [WIDE_W-1:0] pool_used;
-  logic release_same;
+  logic [WIDE_W-1:0] pool_limit;
   logic cfg_on_grant;
   logic cfg_on_release;
-  logic [WIDE_W-1:0] grant_term;
   logic [WIDE_W-1:0] release_term;
   logic [WIDE_W-1:0] cfg_term;
+  logic [WIDE_W-1:0] others_change;
+  logic grant_above;
+  logic [WIDE_W-1:0] others_change_q;
+  logic granted_q;
+  logic grant_above_q;
   logic [PAGE_COUNT_W-1:0] release_level;
   logic [PAGE_COUNT_W-1:0] release_floor;
   logic [WIDE_W-1:0] release_return;
@@ -120,7 +124,7 @@ module mcx_admission
     claimed   = min_sum + WIDE_W'(reserve_out) + WIDE_W'(reserve_in);
     pool_size = claimed >= AllPages ? '0 : AllPages - claimed;
     reserved  = WIDE_W'(reserve_used[DIR_OUT]) + WIDE_W'(reserve_used[DIR_IN]);
-    pool_used = WIDE_W'(above_min) > reserved ? WIDE_W'(above_min) - reserved : '0;
+    pool_limit = pool_size + reserved;
   end
 
   // Half of a split minimum for each direction, the odd page outbound
@@ -148,7 +152,8 @@ module mcx_admission
   assign within_quota = grant_used < quota_pages[grant_tenant];
   assign within_min = grant_level < grant_floor;
   assign within_claim = !grant_split || grant_claim < WIDE_W'(quota_pages[grant_tenant]);
-  assign pool_room = pool_used < pool_size;
+  // Pages above the minimums, less those lent by the reserves, are below the pool size
+  assign pool_room = pool_size != '0 && above_now < pool_limit;
   assign reserve_room = reserve_used[grant_dir] < reserve_limit;
 
   // A split tenant takes pages above a half only from the quota left after its other half, so a
@@ -213,7 +218,7 @@ module mcx_admission
     return above(used[DIR_OUT] + used[DIR_IN], minimum);
   endfunction
 
-  // Change of each tenant touched this cycle, exact for a grant, a release and a TENANT_SET
+  // Change of the tenants released or configured this cycle, before any grant
   always_comb begin
     logic [PAGE_COUNT_W-1:0] cfg_min;
     logic cfg_split;
@@ -224,46 +229,58 @@ module mcx_admission
 
     cfg_min = tenant_cfg.cfg.buf_min_pages;
     cfg_split = tenant_cfg.cfg.buf_min_split;
-    release_same = grant && release_accept && release_tenant == grant_tenant;
-    cfg_on_grant = tenant_cfg.valid && tenant_cfg.tenant == grant_tenant;
     cfg_on_release = tenant_cfg.valid && tenant_cfg.tenant == release_tenant;
 
-    // Grant tenant, with its release and configuration
-    for (int d = 0; d < DIRS; d++) begin
-      held[d] = WIDE_W'(used_dir[grant_tenant][d]);
-      held_after[d] = held[d] + WIDE_W'(grant_dir == dir_e'(d))
-          - (release_same && release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
-    end
-    min_after   = cfg_on_grant ? cfg_min : min_pages[grant_tenant];
-    split_after = cfg_on_grant ? cfg_split : grant_split;
-    grant_term  = '0;
-    if (grant) begin
-      grant_term = tenant_above(held_after, min_after, split_after) -
-          tenant_above(held, min_pages[grant_tenant], grant_split);
-    end
-
-    // Release tenant when it is not the grant tenant
+    // Release tenant, with its configuration
     for (int d = 0; d < DIRS; d++) begin
       held[d] = WIDE_W'(used_dir[release_tenant][d]);
       held_after[d] = held[d] - (release_dir == dir_e'(d) ? WIDE_W'(release_pages) : '0);
     end
     min_after = cfg_on_release ? cfg_min : min_pages[release_tenant];
     split_after = cfg_on_release ? cfg_split : min_split[release_tenant];
-    release_term = '0;
-    if (release_accept && !release_same) begin
-      release_term = tenant_above(held_after, min_after, split_after) -
-          tenant_above(held, min_pages[release_tenant], min_split[release_tenant]);
-    end
+    release_term = tenant_above(held_after, min_after, split_after) -
+        tenant_above(held, min_pages[release_tenant], min_split[release_tenant]);
 
-    // Configured tenant when neither of the above
+    // Configured tenant without a release
     for (int d = 0; d < DIRS; d++) begin
       held[d] = WIDE_W'(used_dir[tenant_cfg.tenant][d]);
     end
-    cfg_term = '0;
-    if (tenant_cfg.valid && !(grant && cfg_on_grant) && !(release_accept && cfg_on_release)) begin
-      cfg_term = tenant_above(held, cfg_min, cfg_split) -
-          tenant_above(held, min_pages[tenant_cfg.tenant], min_split[tenant_cfg.tenant]);
+    cfg_term = tenant_above(held, cfg_min, cfg_split) -
+        tenant_above(held, min_pages[tenant_cfg.tenant], min_split[tenant_cfg.tenant]);
+
+    others_change = '0;
+    if (release_accept) begin
+      others_change = release_term;
     end
+    if (tenant_cfg.valid && !(release_accept && cfg_on_release)) begin
+      others_change = others_change + cfg_term;
+    end
+  end
+
+  // A granted page adds one page above the minimum when the tenant's level after its release
+  // reaches its floor after its TENANT_SET. Taking the grant last keeps the 64-way select of the
+  // grant tenant off the sum of the terms.
+  always_comb begin
+    logic [PAGE_COUNT_W-1:0] cfg_min;
+    logic split_after;
+    logic [PAGE_COUNT_W-1:0] returned;
+    logic [PAGE_COUNT_W-1:0] level_after;
+    logic [PAGE_COUNT_W-1:0] floor_after;
+
+    cfg_min = tenant_cfg.cfg.buf_min_pages;
+    cfg_on_grant = tenant_cfg.valid && tenant_cfg.tenant == grant_tenant;
+    split_after = cfg_on_grant ? tenant_cfg.cfg.buf_min_split : grant_split;
+    returned = '0;
+    if (release_accept && release_tenant == grant_tenant
+        && (!split_after || release_dir == grant_dir)) begin
+      returned = release_pages;
+    end
+    level_after = (split_after ? used_dir[grant_tenant][grant_dir] : grant_used) - returned;
+    floor_after = grant_floor;
+    if (cfg_on_grant) begin
+      floor_after = split_after ? part_of(cfg_min, grant_dir) : cfg_min;
+    end
+    grant_above = level_after >= floor_after;
   end
 
   // Released pages above the minimum or the half, under the rule before any TENANT_SET
@@ -277,6 +294,22 @@ module mcx_admission
       WIDE_W'(release_level) - WIDE_W'(release_pages), release_floor
   );
 
+  // Count the pages above the minimums one cycle late and add the last change where it is read,
+  // because the grant term comes too late in the cycle for the sum
+  assign above_now = WIDE_W'(above_min) + others_change_q + WIDE_W'(granted_q && grant_above_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted_q <= 1'b0;
+      grant_above_q <= 1'b0;
+      others_change_q <= '0;
+    end else begin
+      granted_q <= grant;
+      grant_above_q <= grant_above;
+      others_change_q <= others_change;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       above_min <= '0;
@@ -284,7 +317,7 @@ module mcx_admission
         reserve_used[d] <= '0;
       end
     end else begin
-      above_min <= PAGE_COUNT_W'(WIDE_W'(above_min) + grant_term + release_term + cfg_term);
+      above_min <= PAGE_COUNT_W'(above_now);
 
       // Released pages above the minimum or half repay the reserve first
       for (int d = 0; d < DIRS; d++) begin

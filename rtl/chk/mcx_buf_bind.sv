@@ -20,7 +20,7 @@ bind mcx_admission mcx_buf_admission_chk u_admission_chk (
     .min_part(min_part),
     .min_split(min_split),
     .quota_pages(quota_pages),
-    .above_min(above_min),
+    .above_min(PAGE_COUNT_W'(above_now)),
     .cfg_valid(tenant_cfg.valid),
     .cfg_tenant(tenant_cfg.tenant)
 );
