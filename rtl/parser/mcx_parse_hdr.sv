@@ -49,14 +49,13 @@ module mcx_parse_hdr
       .in_valid(launch_valid),
       .in_dir(launch_dir),
       .in_window(launch_window),
+      .ip_end_valid(l3_valid),
+      .ip_end(l3_ip_end),
       .out_valid(walk_valid[0]),
       .out_state(walk_state[0]),
       .out_window(walk_window[0]),
       .ipv4_words(ipv4_words)
   );
-
-  assign l3_valid  = walk_valid[0];
-  assign l3_ip_end = walk_state[0].ip_end;
 
   // IPv4 header checksum
   mcx_parse_sum #(
@@ -171,8 +170,7 @@ module mcx_parse_hdr
   always_comb begin
     result = l4_aligned;
     result.ipv4_bad = ipv4_bad_aligned && l4_aligned.fields.l3 == L3_IPV4;
-    result.window_sum = window_aligned;
-    result.pseudo_sum = pseudo_aligned;
+    result.header_sum = HEADER_SUM_W'(window_aligned) + HEADER_SUM_W'(pseudo_aligned);
   end
 
 endmodule

@@ -9,6 +9,8 @@ module mcx_parse_l3
     input  logic                                  in_valid,
     input  dir_e                                  in_dir,
     input  window_t                               in_window,
+    output logic                                  ip_end_valid,
+    output ip_end_t                               ip_end,
     output logic                                  out_valid,
     output hdr_state_t                            out_state,
     output window_t                               out_window,
@@ -187,6 +189,10 @@ module mcx_parse_l3
     state.insert_off = state.chain_off;
     state.insert_nh_off = state.chain_nh_off;
   end
+
+  // Give the IP end a cycle ahead of the state, for the tail beats that follow the window
+  assign ip_end_valid = net_valid;
+  assign ip_end = state.ip_end;
 
 
   // IPv4 header words under IHL

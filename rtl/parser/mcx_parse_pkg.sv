@@ -31,6 +31,7 @@ package mcx_parse_pkg;
   localparam int unsigned WINDOW_SUM_W = 16 + $clog2(WINDOW_WORDS);
   localparam int unsigned PSEUDO_SUM_W = 16 + $clog2(PSEUDO_WORDS);
   localparam int unsigned BEAT_SUM_W = 16 + $clog2(BEAT_WORDS);
+  localparam int unsigned HEADER_SUM_W = WINDOW_SUM_W + 1;
   localparam int unsigned TAIL_SUM_W = 32;
 
   // Protocol numbers and ports
@@ -86,8 +87,7 @@ package mcx_parse_pkg;
     logic                    ipv4_bad;
     logic                    udp_check;
     logic                    udp_zero;
-    logic [WINDOW_SUM_W-1:0] window_sum;
-    logic [PSEUDO_SUM_W-1:0] pseudo_sum;
+    logic [HEADER_SUM_W-1:0] header_sum;
   } hdr_result_t;
 
   // Frame end record
@@ -119,6 +119,11 @@ package mcx_parse_pkg;
     int unsigned levels;
     levels = $clog2(words);
     return (levels + SUM_LEVELS_PER_STAGE - 1) / SUM_LEVELS_PER_STAGE;
+  endfunction
+
+  // Adder tree stages when the levels past the last full stage are left to the reader
+  function automatic int unsigned sum_latency_open(int unsigned words);
+    return $clog2(words) / SUM_LEVELS_PER_STAGE;
   endfunction
 
   // Fold a wide ones-complement sum and test for all ones

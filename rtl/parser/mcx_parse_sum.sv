@@ -3,6 +3,7 @@
 module mcx_parse_sum #(
     parameter int unsigned WORDS = 32,
     parameter int unsigned LEVELS_PER_STAGE = 2,
+    parameter bit REGISTER_LAST = 1'b1,
     localparam int unsigned Levels = $clog2(WORDS),
     localparam int unsigned SumWidth = 16 + Levels
 ) (
@@ -24,10 +25,11 @@ module mcx_parse_sum #(
     end
   end
 
-  // Add pairs, registering after every LEVELS_PER_STAGE levels and after the last
+  // Add pairs, registering after every LEVELS_PER_STAGE levels and after the last if asked
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     localparam int unsigned Nodes = Leaves >> level;
-    localparam bit Registered = (level % LEVELS_PER_STAGE) == 0 || level == Levels;
+    localparam bit Registered = (level % LEVELS_PER_STAGE) == 0 ||
+        (REGISTER_LAST && level == Levels);
 
     logic [SumWidth-1:0] node[Nodes];
 

@@ -17,7 +17,7 @@ module mcx_parser
 );
 
   localparam int unsigned OwedWidth = $clog2(RESULT_DEPTH + 1);
-  localparam int unsigned BeatSumLatency = sum_latency(BEAT_WORDS);
+  localparam int unsigned BeatSumLatency = sum_latency_open(BEAT_WORDS);
   localparam logic [BEAT_INDEX_W-1:0] LastIndex = '1;
 
   typedef struct packed {
@@ -219,20 +219,17 @@ module mcx_parser
   beat_tag_t                     tag;
   logic        [FRAME_LEN_W-1:0] tag_frame_len;
   logic        [     DATA_W-1:0] tag_data;
-  logic                          mask_valid;
-  beat_tag_t                     mask_tag;
-  logic        [FRAME_LEN_W-1:0] mask_frame_len;
-  logic        [     DATA_W-1:0] mask_data;
   ip_end_t                       frame_ip_end;
   ip_end_t                       ip_end_now;
-  logic        [           18:0] remaining;
+  logic                          end_beyond;
+  logic                          end_within;
   logic                          sum_valid;
   beat_tag_t                     sum_tag;
   logic        [FRAME_LEN_W-1:0] sum_frame_len;
   beat_words_t                   sum_words;
   logic                          acc_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // The beat index is spent by the mask stage
+  // The beat index is spent before the sum
   beat_tag_t                     acc_tag;
   // verilator lint_on UNUSEDSIGNAL
   logic        [FRAME_LEN_W-1:0] acc_frame_len;
@@ -243,12 +240,10 @@ module mcx_parser
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid  <= 1'b0;
-      mask_valid <= 1'b0;
       sum_valid  <= 1'b0;
     end else begin
       tag_valid  <= accept || abort;
-      mask_valid <= tag_valid;
-      sum_valid  <= mask_valid;
+      sum_valid  <= tag_valid;
     end
   end
 
@@ -266,12 +261,10 @@ module mcx_parser
     };
     tag_frame_len <= frame_len;
     tag_data <= head.data;
-    mask_tag <= tag;
-    mask_frame_len <= tag_frame_len;
-    mask_data <= tag_data;
   end
 
-  // The frame's IP end comes from its own header, which is decoded before its fifth beat gets here
+  // The frame's IP end comes from its own header, which is decoded by the time its fifth beat
+  // gets here
   always_ff @(posedge clk) begin
     if (l3_valid) begin
       frame_ip_end <= l3_ip_end;
@@ -279,22 +272,29 @@ module mcx_parser
   end
 
   assign ip_end_now = l3_valid ? l3_ip_end : frame_ip_end;
-  assign remaining  = 19'(ip_end_now) - 19'({mask_tag.index, 6'b000000});
+
+  // Keep the bytes before the IP end, comparing the beat index once and the byte offset per byte
+  assign end_beyond = ip_end_now[IP_END_W-1:6] > (IP_END_W - 6)'(tag.index);
+  assign end_within = ip_end_now[IP_END_W-1:6] == (IP_END_W - 6)'(tag.index);
 
   always_ff @(posedge clk) begin
     for (int word = 0; word < BEAT_WORDS; word++) begin
       sum_words[word] <= {
-        !remaining[18] && remaining > 19'(2 * word) ? mask_data[16*word+:8] : 8'h00,
-        !remaining[18] && remaining > 19'(2 * word + 1) ? mask_data[16*word+8+:8] : 8'h00
+        end_beyond || (end_within && ip_end_now[5:0] > 6'(2 * word)) ?
+            tag_data[16*word+:8] : 8'h00,
+        end_beyond || (end_within && ip_end_now[5:0] > 6'(2 * word + 1)) ?
+            tag_data[16*word+8+:8] : 8'h00
       };
     end
-    sum_tag <= mask_tag;
-    sum_frame_len <= mask_frame_len;
+    sum_tag <= tag;
+    sum_frame_len <= tag_frame_len;
   end
 
+  // The last level of the beat sum is added in the accumulator stage
   mcx_parse_sum #(
       .WORDS(BEAT_WORDS),
-      .LEVELS_PER_STAGE(SUM_LEVELS_PER_STAGE)
+      .LEVELS_PER_STAGE(SUM_LEVELS_PER_STAGE),
+      .REGISTER_LAST(1'b0)
   ) u_beat_sum (
       .clk  (clk),
       .words(sum_words),
@@ -322,7 +322,14 @@ module mcx_parser
       .out_data({acc_tag, acc_frame_len})
   );
 
-  assign tail_next = (acc_tag.first ? '0 : tail_sum) + (acc_tag.tail ? TAIL_SUM_W'(beat_sum) : '0);
+  logic [TAIL_SUM_W-1:0] tail_base;
+  logic [TAIL_SUM_W-1:0] tail_beat;
+  logic [TAIL_SUM_W-1:0] stored_udp_total;
+  logic [TAIL_SUM_W-1:0] bypass_udp_total;
+
+  assign tail_base = acc_tag.first ? '0 : tail_sum;
+  assign tail_beat = acc_tag.tail ? TAIL_SUM_W'(beat_sum) : '0;
+  assign tail_next = tail_base + tail_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -335,11 +342,17 @@ module mcx_parser
   // Frame ends and header results wait for each other
   logic                                  end_push;
   frame_end_t                            end_record;
+  logic                                  end_stored;
+  frame_end_t                            end_stored_head;
   logic                                  end_valid;
   frame_end_t                            end_head;
   logic                                  hdr_head_valid;
   hdr_result_t                           hdr_head;
   logic                                  pair_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // The queue's own valid repeats end_stored
+  logic                                  end_queued;
+  // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker, which proves the queues never overflow
   logic                                  end_ready;
@@ -361,18 +374,37 @@ module mcx_parser
           user: acc_tag.user
       };
 
+  // A frame end meets its header result in the cycle it is made while the queue is empty
+  logic end_store;
+  logic end_take;
+
+  assign end_valid = end_stored || end_push;
+  assign end_head  = end_stored ? end_stored_head : end_record;
+  assign end_store = end_push && (end_stored || !pair_ready);
+  assign end_take  = end_stored && pair_ready;
+
+  // Keep the queue's occupancy in a flop of its own, because the bypass select feeds the
+  // checksum total
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_stored <= 1'b0;
+    end else begin
+      end_stored <= end_store || (end_stored && !(end_take && end_count == $bits(end_count)'(1)));
+    end
+  end
+
   mcx_fifo #(
       .WIDTH($bits(frame_end_t)),
       .DEPTH(END_DEPTH)
   ) u_end_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(end_push),
+      .in_valid(end_store),
       .in_ready(end_ready),
       .in_data(end_record),
-      .out_valid(end_valid),
-      .out_ready(pair_ready),
-      .out_data(end_head),
+      .out_valid(end_queued),
+      .out_ready(end_take),
+      .out_data(end_stored_head),
       .count(end_count)
   );
 
@@ -394,12 +426,11 @@ module mcx_parser
   assign pair_ready = end_valid && (!end_head.launched || hdr_head_valid);
 
   // Length checks and checksum total
-  logic                 check_valid;
   // verilator lint_off UNUSEDSIGNAL
-  // The launch flag is spent when the pair is taken
+  // The launch flag is spent when the pair is taken, and both sums are added before the select
   frame_end_t           check_end;
-  // verilator lint_on UNUSEDSIGNAL
   hdr_result_t          check_hdr;
+  // verilator lint_on UNUSEDSIGNAL
   logic                 length_bad;
   parse_result_t        check_fields;
   logic                 final_valid;
@@ -416,18 +447,19 @@ module mcx_parser
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      check_valid <= 1'b0;
       final_valid <= 1'b0;
     end else begin
-      check_valid <= pair_ready;
-      final_valid <= check_valid;
+      final_valid <= pair_ready;
     end
   end
 
-  always_ff @(posedge clk) begin
-    check_end <= end_head;
-    check_hdr <= end_head.launched ? hdr_head : '0;
-  end
+  assign check_end = end_head;
+  assign check_hdr = end_head.launched ? hdr_head : '0;
+
+  // Add both totals and select late, because the queue state reaches the total last. The header
+  // sum is not gated by the launch flag, because the total is read only with a checksum to check.
+  assign stored_udp_total = 32'(hdr_head.header_sum) + end_stored_head.tail_sum;
+  assign bypass_udp_total = 32'(hdr_head.header_sum) + tail_base + tail_beat;
 
   assign length_bad = check_hdr.fields.l3 == L3_NONE ?
       check_end.frame_len < FRAME_LEN_W'(check_hdr.hdr_end) :
@@ -449,7 +481,7 @@ module mcx_parser
     final_ipv4_bad <= check_hdr.ipv4_bad;
     final_udp_check <= check_hdr.udp_check;
     final_udp_zero <= check_hdr.udp_zero;
-    final_udp_total <= 32'(check_hdr.window_sum) + 32'(check_hdr.pseudo_sum) + check_end.tail_sum;
+    final_udp_total <= end_stored ? stored_udp_total : bypass_udp_total;
     final_out.result <= check_fields;
     final_out.user <= check_end.user;
   end
