@@ -150,7 +150,6 @@ module mcx_commit
   // verilator lint_off UNUSEDSIGNAL
   lane_done_t result;
   // verilator lint_on UNUSEDSIGNAL
-  logic [LANES-1:0] progress_valid;
   tag_t [LANES-1:0] progress_tag;
   logic [LANES-1:0][PAGE_COUNT_W:0] progress_cells;
 
@@ -161,10 +160,22 @@ module mcx_commit
       .lane_done(lane_done),
       .done_valid(result_valid),
       .done(result),
-      .progress_valid(progress_valid),
       .progress_tag(progress_tag),
       .progress_cells(progress_cells)
   );
+
+  // Feed the release candidates from the lanes' own progress flops, a cycle ahead of the latched
+  // copy, so a first cell releases its packet sooner. Egress reads the latched copy, which is
+  // current by the time the release reaches it.
+  logic [LANES-1:0] report_valid;
+  tag_t [LANES-1:0] report_tag;
+  logic [LANES-1:0][PAGE_COUNT_W:0] report_cells;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_report
+    assign report_valid[lane] = lane_done[lane].progress_valid;
+    assign report_tag[lane]   = lane_done[lane].progress_tag;
+    assign report_cells[lane] = lane_done[lane].progress_cells;
+  end
 
   mcx_ram_1r1w #(
       .DEPTH(TAG_COUNT),
@@ -348,9 +359,9 @@ module mcx_commit
       .tail_gen(tail.gen),
       .result_valid(result_valid),
       .result_tag(result.tag),
-      .progress_valid(progress_valid),
-      .progress_tag(progress_tag),
-      .progress_cells(progress_cells),
+      .progress_valid(report_valid),
+      .progress_tag(report_tag),
+      .progress_cells(report_cells),
       .release_staged(release_staged),
       .release_staged_tag(release_staged_tag),
       .release_valid(release_out_valid),

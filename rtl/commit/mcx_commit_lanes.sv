@@ -9,7 +9,6 @@ module mcx_commit_lanes
            mcx_lane_done_if.sink                             lane_done     [LANES],
     output logic                                             done_valid,
     output lane_done_t                                       done,
-    output logic                 [LANES-1:0]                 progress_valid,
     output tag_t                 [LANES-1:0]                 progress_tag,
     output logic                 [LANES-1:0][PAGE_COUNT_W:0] progress_cells
 );
@@ -44,14 +43,12 @@ module mcx_commit_lanes
     // Take one held result per cycle, round robin
     assign request[lane] = held_valid[lane];
 
-    // Latch write progress
+    // Latch write progress for egress
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        progress_valid[lane] <= 1'b0;
         progress_tag[lane]   <= '0;
         progress_cells[lane] <= '0;
       end else begin
-        progress_valid[lane] <= lane_done[lane].progress_valid;
         if (lane_done[lane].progress_valid) begin
           progress_tag[lane]   <= lane_done[lane].progress_tag;
           progress_cells[lane] <= lane_done[lane].progress_cells;

@@ -101,6 +101,13 @@ module mcx_egress
   logic ask_valid;
   logic ask_ready;
   logic ask;
+  logic pick_lane_match;
+  logic pick_written;
+  logic early_want;
+  logic early_ask;
+  logic rd_valid;
+  page_t rd_page;
+  logic rd_cell;
   logic fetch_last_ask;
   logic fetch_free;
   logic packets_ready;
@@ -136,6 +143,22 @@ module mcx_egress
 
   assign ask_valid = fetch_valid && page_valid && fetch_asked < fetch_written;
   assign ask = ask_valid && ask_ready;
+
+  // Ask for the first cell of a packet picked while fetch is idle in the pick cycle, from its
+  // head page, which saves the cycle through the fetch register. A packet of one cell takes the
+  // normal path, because its only ask would also pop the page FIFO that its head enters now.
+  assign pick_lane_match = lane_tag[pick.packet.lane] == pick.tag;
+  assign pick_written = pick.fully_written ||
+      (pick_lane_match && lane_cells[pick.packet.lane] != '0);
+  assign early_want = pick_take && !fetch_valid && pick_written &&
+      pick.packet.out_length > pkt_len_t'(CELL_BYTES);
+  assign early_ask = early_want && ask_ready;
+
+  // Cell requests from fetch, or the first one from the pick
+  assign rd_valid = ask_valid || early_want;
+  assign rd_page = fetch_valid ? page_current : pick.packet.head;
+  assign rd_cell = fetch_valid && fetch_second;
+
   assign fetch_last_ask = ask && fetch_asked + 1'b1 == fetch_cells;
   assign fetch_free = !fetch_valid || fetch_last_ask;
   assign pick_take = pick_valid && fetch_free && packets_ready;
@@ -158,8 +181,8 @@ module mcx_egress
                                    (PKT_LEN_W + 1)'(CELL_BYTES - 1) >> $clog2(
           CELL_BYTES
       ));
-      fetch_asked <= '0;
-      fetch_second <= 1'b0;
+      fetch_asked <= CELL_COUNT_W'(early_ask);
+      fetch_second <= early_ask;
     end else begin
       if (release_in.written_valid && release_in.written_tag == fetch.tag) begin
         fetch.fully_written <= 1'b1;
@@ -245,10 +268,10 @@ module mcx_egress
   ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
-      .req_valid(ask_valid),
+      .req_valid(rd_valid),
       .req_ready(ask_ready),
-      .req_page(page_current),
-      .req_cell(fetch_second),
+      .req_page(rd_page),
+      .req_cell(rd_cell),
       .cell_valid(cell_valid),
       .cell_ready(cell_ready),
       .cell_data(cell_data),

@@ -32,6 +32,8 @@ module mcx_egress_rd
   logic push;
   logic read;
   logic pass;
+  logic direct;
+  logic cell_held;
   logic passed;
   logic [CELL_W-1:0] read_data;
   logic [CELL_W-1:0] held_data;
@@ -40,11 +42,17 @@ module mcx_egress_rd
   // Slots are handed out in ring order and drained in the same order
   assign req_ready = used != CountWidth'(READ_SLOTS);
   assign push = req_valid && req_ready;
-  assign read = full[head] && (!cell_valid || cell_ready);
+  assign read = full[head] && (!cell_held || cell_ready);
 
   // A response for the head slot goes straight to the output when the output is free
   assign pass = cell_rd.resp_valid && cell_rd.resp_slot == head && !full[head] &&
-      (!cell_valid || cell_ready);
+      (!cell_held || cell_ready);
+
+  // Offer that response in its own cycle while no cell is held, so its first beat can leave at
+  // once. The pass register still takes it for the beats that follow. The term leaves out
+  // cell_ready, which depends on it.
+  assign direct = cell_rd.resp_valid && cell_rd.resp_slot == head && !full[head] && !cell_held;
+  assign cell_valid = cell_held || direct;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,7 +62,7 @@ module mcx_egress_rd
       alloc <= '0;
       head <= '0;
       used <= '0;
-      cell_valid <= 1'b0;
+      cell_held <= 1'b0;
     end else begin
       for (int s = 0; s < READ_SLOTS; s++) begin
         if (push && alloc == SlotWidth'(s)) begin
@@ -77,7 +85,7 @@ module mcx_egress_rd
         head <= head + 1'b1;
       end
       used <= used + CountWidth'(push) - CountWidth'(read || pass);
-      cell_valid <= read || pass || (cell_valid && !cell_ready);
+      cell_held <= read || (pass && !(direct && cell_ready)) || (cell_held && !cell_ready);
     end
   end
 
@@ -132,8 +140,8 @@ module mcx_egress_rd
       .data (held_data)
   );
 
-  assign cell_data   = passed ? pass_data : held_data;
+  assign cell_data = !cell_held ? cell_rd.resp_data : passed ? pass_data : held_data;
 
-  assign cells_ready = CountWidth'($countones(full)) + CountWidth'(cell_valid);
+  assign cells_ready = CountWidth'($countones(full)) + CountWidth'(cell_held);
 
 endmodule
