@@ -33,10 +33,10 @@ module mcx_seq_precheck
   logic check_valid;
   seq_t check_seq;
   seq_t check_top;
+  seq_t check_floor;
+  logic check_floor_negative;
   logic check_negative;
   logic check_bit;
-  logic [WINDOW_SIZE_W-1:0] check_window;
-  seq_t distance;
   logic too_old;
 
   always_ff @(posedge clk) begin
@@ -83,13 +83,13 @@ module mcx_seq_precheck
       check_negative <= infer_esn && before_zero;
       check_top <= rdata.top;
       check_bit <= rdata.bitmap[infer_low[IndexW-1:0]];
-      check_window <= infer_window;
+      {check_floor_negative, check_floor} <= {1'b0, rdata.top} - (SEQ_W + 1)'(infer_window);
     end
   end
 
-  // Check against the window
-  assign distance = check_top - check_seq;
-  assign too_old  = check_top >= check_seq && distance >= SEQ_W'(check_window);
+  // Check against the window. The floor is taken one stage early, so a number is too old when it
+  // is at or below the top less the window size, without a subtraction in this stage.
+  assign too_old = !check_floor_negative && check_seq <= check_floor;
 
   always_ff @(posedge clk) begin
     if (check_valid) begin
