@@ -1063,6 +1063,54 @@ module tb_buf;
     end
   endtask
 
+  // Random minimums under both rules, set again while frames come and go
+  task automatic test_minimums();
+    int unsigned sets = 0;
+    int unsigned coincident = 0;
+    bit traffic_done = 0;
+
+    pressure = 1;
+    for (int t = 0; t < TRAFFIC_TENANTS; t++) begin
+      set_tenant(t, $urandom_range(0, 48), PAGES, 1'($urandom_range(0, 1)));
+    end
+    $display("[%0d] random traffic over minimums of both rules, %0d frames a writer", cycle,
+             frames_per_writer);
+    fork
+      begin
+        run_traffic(frames_per_writer, TRAFFIC_TENANTS);
+        traffic_done = 1;
+      end
+      begin
+        while (!traffic_done) begin
+          repeat ($urandom_range(20, 300)) @(negedge clk);
+          if (!traffic_done) begin
+            set_tenant($urandom_range(0, TRAFFIC_TENANTS - 1), $urandom_range(0, 48), PAGES,
+                       1'($urandom_range(0, 1)));
+            sets++;
+          end
+        end
+      end
+      begin
+        // Count grants beside a release of the same split tenant in the other direction
+        while (!traffic_done) begin
+          @(posedge clk);
+          if (dut.u_admission.grant && dut.u_admission.release_accept
+              && dut.u_admission.release_tenant == dut.u_admission.grant_tenant
+              && dut.u_admission.release_dir != dut.u_admission.grant_dir
+              && dut.u_admission.min_split[dut.u_admission.grant_tenant]) begin
+            coincident++;
+          end
+        end
+      end
+    join
+    drain(200000);
+    check_accounting("after traffic over minimums");
+    $display("[%0d] %0d TENANT_SET commands in traffic, %0d grants beside a release of the same split tenant the other way",
+             cycle, sets, coincident);
+    if (sets == 0) fail("no TENANT_SET in traffic");
+    if (coincident == 0) fail("no grant beside a release of the same split tenant the other way");
+  endtask
+
   task automatic test_reset();
     configure_tenants();
     $display("[%0d] traffic, then reset in mid-traffic", cycle);
@@ -1389,6 +1437,7 @@ module tb_buf;
 
     case (test_name)
       "random": test_random();
+      "minimums": test_minimums();
       "reset": test_reset();
       "quota": test_quota();
       "half_split": test_half_split();
