@@ -752,103 +752,107 @@ input beat as cycle 0.
    * - Last cell write, descriptor, classify, cache hit
      - 6
      - 30
-     - 19
-     - 42
+     - 15
+     - 38
      - Descriptor enqueued after the hit
    * - Enqueue and DRR pick
      - 4
      - 34
      - 5
-     - 47
+     - 43
      - Context read request of dispatch
    * - Dispatch (context read, sequence number, header, lane choice)
      - 6
      - 40
      - 9
-     - 56
+     - 52
      - Lane job accepted
    * - AES pipeline (keystream started at dispatch) and alignment
      - 18
      - 58
      - 20
-     - 76
+     - 72
      - First block out of the core
    * - First output cell framed and written
      - 8
      - 66
      - 6
-     - 82
+     - 78
      - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
-     - 12
-     - 94
+     - 9
+     - 87
      - First output beat
 
 The testbench probe of ``top_latency_1500`` prints the first cycle of every
 stage below for each packet (lines ``latency probe:`` of the simulator log).
-The pass or fail check stays at the ports.
+The pass or fail check stays at the ports. The last column gives the same
+packet on a ChaCha20-Poly1305 SA (``make test
+TESTS=top_latency_1500_chacha``).
 
 .. csv-table::
-   :header: Cycle, Stage
-   :widths: 10, 90
+   :header: AES-GCM, ChaCha20-Poly1305, Stage
+   :widths: 12, 18, 70
 
-   0, First input beat accepted
-   23, Last input beat accepted
-   25, Last beat leaves the parser
-   26, Last cell written by the ingress writer
-   29, Frame chained
-   34, Parse result ready
-   35, Stored descriptor accepted by the classifier
-   37, Classified descriptor accepted
-   38, Lookup descriptor accepted by the cache
-   42, Descriptor enqueued after the cache hit
-   47, Context read request of dispatch
-   49, Context read response
-   56, Lane job accepted
-   57, Job taken by the framer and by the core
-   61, First cell request of the lane
-   64, First cell request acknowledged by the crossbar
-   66, First cell response
-   68, First block from the reader
-   70, First block offered to the core
-   75, First block taken by the core
-   76, First block out of the core
-   82, First cell written by the lane
-   86, Network release accepted
-   88, First egress cell request
-   92, First egress cell response
-   94, First output beat
+   0, 0, First input beat accepted
+   23, 23, Last input beat accepted
+   25, 25, Last beat leaves the parser
+   27, 27, Last cell written by the ingress writer
+   29, 29, Frame chained
+   30, 30, Parse result ready
+   31, 31, Stored descriptor accepted by the classifier
+   33, 33, Classified descriptor accepted
+   34, 34, Lookup descriptor accepted by the cache
+   38, 38, Descriptor enqueued after the cache hit
+   43, 43, Context read request of dispatch
+   45, 45, Context read response
+   52, 52, Lane job accepted
+   53, 53, Job taken by the framer and by the core
+   57, 57, First cell request of the lane
+   60, 60, First cell request acknowledged by the crossbar
+   62, 62, First cell response
+   64, 64, First block from the reader
+   66, 66, First block offered to the core
+   71, 98, First block taken by the core
+   72, 99, First block out of the core
+   78, 104, First cell written by the lane
+   81, 107, Network release accepted
+   82, 108, First egress cell request
+   86, 112, First egress cell response
+   87, 113, First output beat
 
-Most of the cycles beyond the plan are spent in the parser, which gives its
-result 11 cycles after the last beat because the frame tail passes the
-checksum tree and the length checks first, in dispatch, and in egress. The
-parser's result FIFO passes a result to its output in the cycle after it is
-written while the FIFO is empty, which took back two cycles (95 before). The
-crossbar registers every read request at its border, and the lane registers
-every cell response and link response at its own, which can add up to two
-cycles to a lane's buffer read and one to an egress read. On this packet they
-cost none at the output: the lane's first block still waits 6 cycles for its
-keystream at the core, and the egress read still takes 4 cycles from request
-to response, because the registered request meets the read phase of its bank.
+Most of the cycles beyond the plan are spent in the parser, in dispatch and
+in egress. The parser gives its result 7 cycles after the last beat, because
+the frame tail passes the checksum tree and the length checks first. A frame
+end that finds its queue empty meets its header result in the cycle it is
+made. The release pick reads each lane's progress port directly, an idle
+egress asks for a packet's first cell in the cycle it picks the packet, and
+the egress read adapter passes a cell response to the output in the cycle it
+arrives while it holds no cell. These changes took 7 cycles back from the 94
+of the previous measurement (4 in the parser, 3 at release).
 
-Release 1.0 took 93 cycles. The crossbar now acknowledges the first cell
-request one cycle later (cycle 64 against 63), and every later step moves with
-it. Where that cycle comes from has not been traced.
+The crossbar registers every read request at its border, and the lane
+registers every cell response and link response at its own. A bank is read
+and written in alternate cycles, so a registered request waits one cycle when
+it meets the write phase of its bank. The lane's first cell request is
+therefore acknowledged 2 or 3 cycles after it is made, depending on the cycle
+on which the frame started. The same RTL gives 93 or 94 cycles for frames that
+start one cycle apart (release 1.0 measured 93 on seed 1 and 94 on seeds 4 and
+5), so a single run can move by one cycle when anything ahead of the lane
+changes.
 
-The same packet on a ChaCha20-Poly1305 SA (``make test
-TESTS=top_latency_1500_chacha``) follows the AES-GCM cycles up to the core,
-which takes its first block at cycle 102 instead of 75. The nonce exists only
-from dispatch, and the first payload keystream leaves the 42-cycle generator
-45 cycles after the core takes the job, against 18 for the AES pipeline. The
-first output beat leaves at cycle 120, 24 cycles past the target of 96. No
-cycles have yet been taken back ahead of dispatch or at release for it.
+The ChaCha20-Poly1305 packet takes the AES-GCM cycles up to the core, which
+takes its first block 45 cycles after the job, against 18 for AES-GCM. The
+nonce exists only from dispatch, and the 80 add-xor-rotate steps of a block
+take 40 cycles at two steps a stage, the most that meet the clock. The first
+output beat leaves at cycle 113, 17 cycles past the target of 96. Reaching the
+target would need the generator started ahead of dispatch, which was not
+built.
 
-The target is 96 cycles. At the slow corner an AES round, a 128-bit
-find-first-set and half a GF(2^128) multiply must each fit in one stage of
-2,353 ps. Synthesis of the full design will show whether any of them must be
-split.
+At the slow corner an AES round, a 128-bit find-first-set and half a
+GF(2^128) multiply each fit in one stage of 2,353 ps.
 
 RAMs
 ----

@@ -19,7 +19,7 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 19,828 bytes against a bound of 17,408 (weight 8). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 56,720 bytes and of its inbound share by 52,884 (bound 13,312) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 76,203 bytes (bound 17,408). Admission refuses 1,000 outbound and 737 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 131,834 bytes and tenant 7 (594-byte frames) by 75,882 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 65,052 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 85,408). Admission refuses 1,312 outbound and 1,006 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
-   ``top_latency_1500_chacha``, "The first output beat leaves 120 cycles after the first input beat, against the target of 96 (``top_latency_1500`` takes 94). The latency probe shows the difference in the core, which takes the first payload block 45 cycles after it takes the job, against 18 cycles for AES, because the nonce exists only from dispatch and the ChaCha20 generator is deeper than the AES pipeline. Every stage before and after the core takes the same cycles in both tests."
+   ``top_latency_1500_chacha``, "The first output beat leaves 113 cycles after the first input beat, against the target of 96 (``top_latency_1500`` takes 87). Two attempts took cycles back for both suites, 4 in the parser ahead of dispatch and 3 at release and egress, from 120. The rest of the difference is in the core, which takes the first payload block 45 cycles after it takes the job, against 18 cycles for AES, because the nonce exists only from dispatch and the ChaCha20 generator needs 40 cycles for the 80 add-xor-rotate steps of a block at two steps a stage. The cycle table is in ``doc/architecture.rst``."
 
 Unit tests that do not pass
 ---------------------------
@@ -40,7 +40,6 @@ Weaknesses found in the design
    Sequencing, "Fill and SA_ADD leases take at most eight of the 16 places of the lease write queue. With lease writes answered after 2,000 cycles the engine completes at most one outbound fill about every 250 cycles, against about 130 when fills could take every place.", "Seven places are kept for renewals, one for each of the seven tenants beside the thrasher in ``top_isolation_lease_queue_16``, so that misses never delay a renewal of another SA (``seq_lease_renewal_first``: at most 9 cycles from due to written, against 3,265 when fills could take every place)."
    Scheduler, "A packet waits in the dispatch decision stage at its lease end, and holds every queue, when all 32 lease-end holds are taken by other SAs.", "There is one hold for each renewal the sequencing unit can keep in flight or waiting, and each needs two lists and its own slot compares. ``lease_end_holds_full`` (64 SAs with renewals answered after 2,500 cycles) waits 2,802 to 7,175 cycles in all for a hold, ``lease_end_random`` (32 SAs) never."
    Scheduler, "Packets of an SA that were already queued when its lease ran out reach the decision stage, are parked there and are picked again after the renewal. Each such packet takes a second dispatch slot and descriptor read and is charged to its queue's deficit and token bucket a second time. In ``lease_end_full_rate`` (400 packets of one SA queued at once, a lease of 64 numbers, renewals answered after 2,000 cycles) 700 packets took 1,461 descriptor reads.", "A queue holds the packets of all the tenant's SAs in one list, so the queued packets of one SA can leave it only through the decision stage. Arrivals after the hold opens go to the hold directly, and other tenants keep their pace (longest gap of tenant 5, 29 cycles)."
-   Latency, "The first output beat of a 1,500-byte outbound AES-256-GCM packet on an idle engine leaves 94 cycles after the first input beat, against 93 in release 1.0 and the target of 96 (``top_latency_1500``). The crossbar acknowledges the lane's first cell request one cycle later than before.", "The cause was not traced. The lane and the crossbar took the same cycles with the release lane files, so the cycle comes from a change ahead of the lane."
    Egress, "The interface specification bounds the gap before the last beat of a cut-through frame, which carries the ICV, at 48 cycles and sets the MAC FIFO start threshold from it. The bound is the measured gap (17 cycles for AES-256-GCM, about 30 for ChaCha20-Poly1305, in ``top_cut_through_9216`` and ``top_cut_through_9216_chacha``) with margin for bank contention, not a worst case derived from the RTL.", "Release 1.0 specified 4,300 bytes, which ignored the gap, and underran at the end of every such frame. The two tests check the new threshold with 1,157.2 and 852.7 bytes to spare."
    Lanes, "The framer's job table keeps eight jobs, and a 128-byte ChaCha20-Poly1305 job holds its entry for about 107 cycles, so a lane takes at most one such job every 13.4 cycles against a budget of 12. The 128-byte ChaCha20-Poly1305 throughput tests still reach 104.5 Gb/s, because the tenants' frames spread over all six lanes.", "A table of 16 entries gave the same throughput (104.62 Gb/s in ``top_throughput_chacha_imix``) for about 57,000 more flops in six lanes."
    Lanes, "Each lane with both suites synthesizes to about 837,000 cells, of which Poly1305 (two full-size multipliers modulo 2^130 - 5) takes about 135,000 and the ChaCha20 generator about 79,000, so the engine grows by more than the plan's estimate of 0.9 to 1.0 million cells. The keystream buffer (12,288 bits), the Poly1305 feed buffer and the key slots are flops.", "A Booth-coded multiplier saved 6 % of the multiplier's area and cut its slack from 247 to 86 ps. Moving the keystream buffer into register-file macros behind the RAM wrapper was not tried."
@@ -107,7 +106,7 @@ Checks not run or not complete
    ``make ci`` run time, "A whole run on commit ``07fbee8`` took 30:05 on eight cores (lint 8:41, elab 0:55, test 27:24, formal 10:56 and coverage-lines 22:26 side by side, then mutants 2:41 and the coverage report 0:01), at the half-hour aim. The test stage bounds it, with about 150 minutes of CPU time in its runs. With the larger lanes, eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory in an earlier run and stalled every stage, so ``scripts/ci.sh`` now runs one test job for every 4 GB (five here) and lint and the coverage builds two at a time. A machine with fewer cores or less memory takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design with the ChaCha20-Poly1305 lanes misses 2,353 ps in the synthesis estimate by 206 ps (``make synth SYNTH_THREADS=4`` on commit ``14d7f54``, ``doc/synthesis.rst``), on one path of the packet buffer, from the request FIFO of the network ingress writer through the grant to the count of pages above the minimums in admission. Neither module has changed since release 1.0, which met the clock with 4.7 ps to spare. This is the first attempt at the clock on this RTL, and the path has not been cut yet. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most four paths of each kind in a module. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``e5d5aa6``, ``doc/synthesis.rst``), after two runs on earlier RTL missed by 206.4 ps and 5.7 ps. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "The layout step of ``make pnr`` ran for the whole of release 1.0 on commit ``ace9c8f``, where all 60 blocks met every target at both corners and were proved equal to the RTL of the release commit (``doc/layout.rst``). Since then the two new blocks ``mcx_chacha_stage`` and ``mcx_poly_mul`` were laid out (``make pnr-layout PNR_BLOCKS=\"mcx_chacha_stage mcx_poly_mul\"`` on the RTL of commit ``14d7f54``): every net routed, no DRC violation, least setup slack 155.4 and 411.8 ps and least hold slack 31.0 and 18.7 ps over the two corners, and ``make eqcheck`` proved both routed netlists equal to their RTL. The release blocks whose RTL has changed since (every block that uses the suite or the lane job of ``mcx_pkg``, the scheduler, sequencing, framer, command and cache record modules) were not laid out again, so ``make pnr`` as a whole has not passed on the current RTL. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."

@@ -124,30 +124,63 @@ Full design
 -----------
 
 The latest run of the full design, on the RTL with the ChaCha20-Poly1305 lanes
-and the lease-end holds (commit ``14d7f54``), misses the clock by 206 ps in the
-estimate. Every failing path runs in the packet buffer, from the read pointer
-of the network ingress writer's request FIFO to the count of pages above the
-minimums in admission (``above_min``), through the grant and the 64-way select
-of the granted tenant's page counts. Neither module has changed since release
-1.0, where the same path was not among the worst. The engine is about a quarter
-larger, so the estimate gives that path longer wires. The lane, built once,
-meets the clock with 0.6 ps to spare.
+(commit ``e5d5aa6``), meets the clock of 2,353 ps in the estimate with 3.7 ps to
+spare. It built the lanes once, as every run does by default. The worst paths
+run from the lane's finish stage to its ``lane_done`` port, as in release 1.0.
 
 .. csv-table::
    :header: Figure, Value
    :widths: 40, 60
 
-   Commit, ``14d7f54``
-   Make target, ``make synth SYNTH_THREADS=4``
-   Cells, "6,097,457"
-   Registers, "1,021,467"
-   Area (µm²) with macros, "1,406,830"
-   Worst slack of the estimate, -206.4 ps
-   Worst path, "``u_buf.g_writer[1].u_writer.u_requests.read_pointer`` to ``u_buf.u_admission.above_min`` in ``mcx_top``"
-   Paths of the estimate with negative slack, "4 listed, all to ``above_min``"
-   Worst slack in ``mcx_gcm_lane``, "0.6 ps, ``u_frame.u_writer.u_finish.finish_job`` to the ``lane_done.done`` port"
-   Run time, "666 s (965 s of CPU time)"
-   Peak memory, 16.4 GB
+   Commit, ``e5d5aa6``
+   Make target, ``make synth SYNTH_THREADS=6``
+   Cells, "6,093,181"
+   Registers, "1,019,881"
+   Area (µm²) with macros, "1,406,036"
+   Worst slack of the estimate, 3.7 ps
+   Worst path, "``u_frame.u_writer.u_finish.finish_job[112]`` to the ``lane_done.done[37]`` port in ``mcx_gcm_lane``"
+   Paths of the estimate with negative slack, 0
+   Run time, "1,063 s (1,970 s of CPU time)"
+   Peak memory, 19.3 GB
+
+The five paths of least slack are listed below, in ps.
+
+.. csv-table::
+   :header: Slack, Module, Start, End
+   :widths: 10, 18, 36, 36
+
+   3.7, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[112]``, ``lane_done.done[37]`` (port)
+   3.8, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[114]``, ``lane_done.done[39]`` (port)
+   4.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[110]``, ``lane_done.done[35]`` (port)
+   4.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[109]``, ``lane_done.done[34]`` (port)
+   5.7, ``mcx_gcm_lane``, ``rst_n`` (port), ``lane_rst_n``
+
+Two runs before it missed the clock, on RTL that has since changed as below.
+
+* The first run with the ChaCha20-Poly1305 lanes (commit ``14d7f54``, ``make
+  synth SYNTH_THREADS=4``, 666 s, 6,097,457 cells, 16.4 GB) missed by
+  206.4 ps. All four paths listed ran in the packet buffer, from the read
+  pointer of the network ingress writer's request FIFO through the grant and
+  the 64-way select of the granted tenant's page counts to the count of pages
+  above the minimums in admission. The path had not changed since release 1.0,
+  but the engine is about a quarter larger, so the estimate gives it longer
+  wires. Admission now counts those pages one cycle late and adds the
+  registered change where the count is read (commit ``8e62bee``). The grant
+  tenant's part of the change is one bit, taken after the release and
+  TENANT_SET terms, so the 64-way select no longer feeds a sum. The count that
+  admission and its checker see is still exact.
+* The run of commit ``8e62bee`` (``make synth SYNTH_THREADS=4``, 1,396 s beside
+  simulations, 6,094,013 cells) missed by 5.7 ps on one path of the replay
+  pre-check, from the inferred sequence number to the replay verdict, through a
+  64-bit subtraction and a 64-bit compare, which had not changed since release
+  1.0. The inference stage now also computes the window top less its size, and
+  the check stage only compares (commit ``e5d5aa6``).
+
+The commits between ``8e62bee`` and ``e5d5aa6`` also took latency cycles back in
+the parser, at release and in egress read. ``make synth-units`` gave the
+changed units 4 ps (``mcx_parser``), 11 ps (``mcx_commit``) and 8 ps
+(``mcx_egress``) of slack on their own, and none of their paths is among the
+five worst of the full run.
 
 The run of release 1.0 built only the lanes once (the default of
 ``SYNTH_KEEP``), with the default array limit of 4,096 bits and the

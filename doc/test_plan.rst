@@ -585,7 +585,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Thrashing tenant isolation", "``top_isolation_thrash``, ``top_isolation_thrash_in``, ``top_isolation_miss_storm``, ``top_isolation_miss_storm_deep``, ``top_isolation_overflow``, ``top_isolation_overflow_held``, ``top_isolation_lease_stall``, ``top_isolation_lease_end``", "``cache_occupancy_cap``, ``cache_pinned_set_add``, ``cache_miss_storm``, ``cache_overflow_cap``"
    "FLUSH with packets queued in both directions", ``top_flush_two_way``, "``flush_tenant``, ``cmd_stats_flush``"
    "Buffer quota per tenant", ``top_buf_full_in``, "``buf_quota``, ``buf_saturate``"
-   "Shared and split buffer minimums (``buf_min_split``)", ``top_fairness_two_way_sized``, "``buf_shared_min``, ``buf_half_split``"
+   "Shared and split buffer minimums (``buf_min_split``)", ``top_fairness_two_way_sized``, "``buf_shared_min``, ``buf_half_split``, ``buf_minimums``"
    "Memory errors on context fills and write-backs", "``top_mem_error_fill``, ``top_mem_error_command``, ``top_mem_error_writes``", "``cache_fill_error``, ``cache_fill_error_command``, ``cache_writeback_error``"
    "Blocked SAs after a failed write-back", "``top_mem_error_writeback``, ``top_mem_error_delete_wb``", none
    "Memory errors on lease writes", "``top_mem_error_lease``, ``top_mem_error_lease_evict``", "``seq_lease_error_fill``, ``seq_lease_error_renew``"
@@ -815,7 +815,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_inbound_commands_lanes_chacha``, "1, 2", passing,
    ``top_flush_two_way_chacha``, "1, 2", passing,
    ``top_reset_mid_traffic_suites``, "1, 2", passing,
-   ``top_latency_1500_chacha``, 1, known-fail, "The first output beat leaves 120 cycles after the first input beat, against 96."
+   ``top_latency_1500_chacha``, 1, known-fail, "The first output beat leaves 113 cycles after the first input beat, against 96."
    ``top_throughput_chacha_128``, 1, passing,
    ``top_throughput_chacha_1500``, 1, passing,
    ``top_throughput_chacha_9216``, 1, passing,

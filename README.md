@@ -99,7 +99,7 @@ while both directions are offered 105 Gb/s at once.
 | One SA each way, IMIX | 104.63 Gb/s | 104.55 Gb/s | 104.52 Gb/s | 104.54 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
 | One SA, 64-byte frames, outbound only | 99.98 Gb/s |  | 99.93 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
 | IMIX with SAs of both suites in the same lanes | 104.34 Gb/s | 104.86 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
-| First output beat of a 1,500-byte outbound packet, idle engine | 94 cycles | | 120 cycles (known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
+| First output beat of a 1,500-byte outbound packet, idle engine | 87 cycles | | 113 cycles (known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
 
 A single AES-256-GCM SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction,
 2.6 with 1,500-byte frames and 5.3 with 128-byte frames, and a ChaCha20-Poly1305 SA 2.3, 3.1 and 5.9,
@@ -137,7 +137,7 @@ tenant's bound.
 | Mutants | 57 deliberate one-line faults, 55 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,097,457 cells, 1,021,467 registers, 1.41 mm² with macros) misses 2,353 ps in the estimate of the layout by 206 ps, on a packet buffer path from the network ingress writer's request FIFO to admission's count of pages above the minimums, unchanged since release 1.0 (commit `14d7f54`, `doc/synthesis.rst`); the lane, built once, meets with 0.6 ps to spare. Release 1.0 met with 4.7 ps | `make synth` |
+| Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,093,181 cells, 1,019,881 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.7 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `e5d5aa6`, `doc/synthesis.rst`); two runs on earlier RTL missed by 206.4 and 5.7 ps. Release 1.0 met with 4.7 ps | `make synth` |
 | Layout | release 1.0: all 60 blocks of `pnr/blocks`, laid out in one run from commit `ace9c8f`, met every target at both corners (all nets routed, no DRC violation, least setup slack 59.2 ps, least hold slack 5.2 ps); since then only the two new blocks `mcx_chacha_stage` and `mcx_poly_mul` were laid out (least setup slack 155.4 and 411.8 ps, least hold slack 31.0 and 18.7 ps, no DRC violation), and the changed release blocks were not laid out again (`doc/layout.rst`) | the layout step of `make pnr` |
 | Equivalence | all 60 routed block netlists of release 1.0, the largest 133,889 cells, proved equal to the RTL of the release commit, and the two new blocks equal to the RTL of commit `14d7f54`; a changed gate is found | `make eqcheck` |
 | Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,311,197 cells, 5.2 GB, 102 s and 65 s), and started from unknown values every control output was known and low in reset; not run on a netlist with the ChaCha20-Poly1305 lanes | `make gls` |
