@@ -111,6 +111,6 @@ Checks not run or not complete
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "The layout step of ``make pnr`` ran for the whole of release 1.0 on commit ``ace9c8f``, where all 60 blocks met every target at both corners and were proved equal to the RTL of the release commit (``doc/layout.rst``). Since then the two new blocks ``mcx_chacha_stage`` and ``mcx_poly_mul`` were laid out (``make pnr-layout PNR_BLOCKS=\"mcx_chacha_stage mcx_poly_mul\"`` on the RTL of commit ``14d7f54``): every net routed, no DRC violation, least setup slack 155.4 and 411.8 ps and least hold slack 31.0 and 18.7 ps over the two corners, and ``make eqcheck`` proved both routed netlists equal to their RTL. The release blocks whose RTL has changed since (every block that uses the suite or the lane job of ``mcx_pkg``, the scheduler, sequencing, framer, command and cache record modules) were not laid out again, so ``make pnr`` as a whole has not passed on the current RTL. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."
-   Layout blocks, "``mcx_parser`` (101,421 cells) and ``mcx_dispatch`` (99,246 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
+   Layout blocks, "``mcx_parser`` (99,384 cells) and ``mcx_dispatch`` (99,947 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Equivalence, "In 19 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
    Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of the release commit ``aa7b604`` (``make gls``), and every control output was known and low in reset from unknown values. ``make gls`` has not been run on a netlist with the ChaCha20-Poly1305 lanes, and it has no ChaCha20-Poly1305 smoke test yet. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -196,24 +196,13 @@ of the ChaCha20 generator (``mcx_chacha_stage``, two add-xor-rotate steps of
 four quarter rounds, 3,884 cells), of which every lane repeats 20, and the
 Poly1305 multiplier modulo 2^130 - 5 (``mcx_poly_mul``, 55,369 cells, laid out
 whole past the 40,000-cell guide because it has no size to reduce), of which
-every lane has two. Their layout on the RTL of commit ``14d7f54`` gave the
-figures below (``make pnr-layout PNR_BLOCKS="mcx_chacha_stage mcx_poly_mul"``),
-and ``make eqcheck`` proved both routed netlists equal to their RTL. The
-release blocks whose RTL has changed since release 1.0 have not been laid out
-again (``known_issues.rst``).
-
-.. csv-table::
-   :header: Block, Corner, "Setup slack (ps)", "Hold slack (ps)", DRC, Unrouted, Cells, "Routed cells"
-   :widths: 22, 8, 12, 12, 8, 10, 12, 12
-
-   ``mcx_chacha_stage``, WC, 155.4, 49.8, 0, 0, "3,884", "5,819"
-   ``mcx_chacha_stage``, BC, "1,013.1", 31.0, 0, 0, "3,884", "5,819"
-   ``mcx_poly_mul``, WC, 411.8, 18.7, 0, 0, "55,369", "59,147"
-   ``mcx_poly_mul``, BC, "1,405.4", 24.2, 0, 0, "55,369", "59,147"
+every lane has two. Both are in the results below. Their first layout, on the
+RTL of commit ``14d7f54`` (``make pnr-layout PNR_BLOCKS="mcx_chacha_stage
+mcx_poly_mul"``), gave the same figures.
 
 The three queues of the dispatch stage are ``mcx_fifo_ram`` blocks at their
 engine widths (``mcx_dispatch_templates``, ``mcx_dispatch_checks`` and
-``mcx_dispatch_keys``). ``mcx_parser`` has grown to 101,421 cells since its stream
+``mcx_dispatch_keys``). ``mcx_parser`` has grown to 99,384 cells since its stream
 sideband took the full ingress width, and it is laid out whole.
 
 A sub-unit is timed with the same port budgets as a unit (20 % of the period
@@ -250,20 +239,14 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below come from one run of the layout step of ``make pnr
-PNR_JOBS=4 PNR_CORES=2`` on commit ``ace9c8f`` in a clean clone on eight
-cores, after ``make synth`` of the same commit. Every block of ``pnr/blocks``
-was synthesized and laid out from that commit, with the hold uncertainty of
-10 ps and the port reference described above. The RTL of release 1.0 (commit
-``3a7b0f5``) differs from it in ``rtl/stats/mcx_stats.sv`` alone, which
-leaves UNKNOWN_SPI drops out of the drop summaries. That module lies in no
-block and is instantiated by none, so every block's design is the same in both
-commits, and ``git diff ace9c8f 3a7b0f5 -- rtl pnr syn tools`` shows that one
-file only. The run was stopped after its layout step, each block's
-``rtl.txt`` was then made to name the release commit (``aa7b604``, the commit
-tested by CI, with the RTL of ``3a7b0f5``), and ``make eqcheck`` and ``make
-gls`` were run on that commit as described below. The table is the
-one that ``scripts/pnr_report.py`` printed at the end of the layout step.
+The results below come from one run of ``make pnr PNR_JOBS=4 PNR_CORES=2`` on
+commit ``7856c21`` in a clean clone on eight cores. Its RTL, constraints and
+layout settings are those of commit ``e5d5aa6``, the commit of the latest
+``make synth`` (``doc/synthesis.rst``), whose netlist the gate-level step of the
+same run simulated. Every block of ``pnr/blocks`` was synthesized and laid out
+from that commit, with the hold uncertainty of 10 ps and the port reference
+described above, and each ``rtl.txt`` names commit ``7856c21``. The table is
+the one that ``scripts/pnr_report.py`` printed at the end of the layout step.
 Slack is in picoseconds, the worst of all paths at the corner, with wires
 extracted from the routed layout. Cells are the standard cells and macros of
 the synthesized and of the routed netlist, without fill and tap cells, as
@@ -274,21 +257,22 @@ routed.
    :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
    :widths: 24, 10, 10, 9, 9, 9, 9, 8, 12
 
-   ``mcx_ram_sp``, "1", "101", 1572.4, 44.9, 1592.4, 15.4, "0", met
-   ``mcx_arb_prio``, "6", "13", 1187.0, 100.3, 1276.1, 68.2, "0", met
-   ``mcx_arb_rr``, "21", "35", 928.3, 68.1, 1151.9, 49.7, "0", met
-   ``mcx_ram_1r1w``, "92", "623", 1431.8, 43.7, 1546.3, 21.0, "0", met
-   ``mcx_reg_slice``, "59", "83", 1523.9, 66.4, 1685.2, 32.8, "0", met
-   ``mcx_fifo``, "156", "183", 1488.7, 72.7, 1668.4, 31.7, "0", met
-   ``mcx_commit_decide``, "221", "96", 941.5, 43.6, 1164.4, 40.2, "0", met
-   ``mcx_commit_unsent``, "244", "330", 657.8, 84.6, 1261.2, 43.3, "0", met
-   ``mcx_crc32``, "268", "344", 261.2, 222.3, 836.1, 128.6, "0", met
-   ``mcx_ffs_from``, "714", "857", 526.7, 183.3, 960.2, 109.0, "0", met
-   ``mcx_buf_links``, "984", "5,287", 720.8, 48.6, 1119.9, 31.3, "0", met
+   ``mcx_ram_sp``, 1, 101, 1572.4, 44.9, 1592.4, 15.4, "0", met
+   ``mcx_arb_prio``, 6, 13, 1187.0, 100.3, 1276.1, 68.2, "0", met
+   ``mcx_arb_rr``, 21, 35, 928.3, 68.1, 1151.9, 49.7, "0", met
+   ``mcx_ram_1r1w``, 92, 623, 1431.8, 43.7, 1546.3, 21.0, "0", met
+   ``mcx_reg_slice``, 59, 83, 1523.9, 66.4, 1685.2, 32.8, "0", met
+   ``mcx_fifo``, 156, 183, 1488.7, 72.7, 1668.4, 31.7, "0", met
+   ``mcx_commit_decide``, 221, 96, 941.5, 43.6, 1164.4, 40.2, "0", met
+   ``mcx_commit_unsent``, 244, 330, 657.8, 84.6, 1261.2, 43.3, "0", met
+   ``mcx_crc32``, 268, 344, 261.2, 222.3, 836.1, 128.6, "0", met
+   ``mcx_ffs_from``, 714, 857, 526.7, 183.3, 960.2, 109.0, "0", met
+   ``mcx_chacha_stage``, "3,884", "5,819", 155.4, 49.8, 1013.1, 31.0, "0", met
+   ``mcx_buf_links``, 984, "5,287", 720.8, 48.6, 1119.9, 31.3, "0", met
    ``mcx_buf_bank``, "1,047", "3,364", 1157.3, 41.5, 1507.9, 14.7, "0", met
    ``mcx_fifo_ram``, "1,403", "2,851", 959.9, 79.5, 1402.1, 31.5, "0", met
    ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 117.9, 862.7, 74.3, "0", met
-   ``mcx_dispatch_handoff``, "2,798", "3,333", 159.6, 58.8, 1020.6, 24.9, "0", met
+   ``mcx_dispatch_handoff``, "2,821", "3,354", 161.9, 58.9, 1024.5, 24.2, "0", met
    ``mcx_cache_decide``, "2,812", "4,239", 238.4, 43.7, 824.3, 40.2, "0", met
    ``mcx_regs``, "3,523", "5,785", 1236.3, 50.7, 1297.3, 28.9, "0", met
    ``mcx_commit_finish``, "4,345", "4,843", 1329.0, 63.7, 1588.2, 31.3, "0", met
@@ -298,8 +282,8 @@ routed.
    ``mcx_aes_round``, "5,622", "6,046", 175.4, 125.2, 787.5, 78.9, "0", met
    ``mcx_axi_master``, "6,935", "11,815", 913.1, 42.4, 1133.8, 29.0, "0", met
    ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met
-   ``mcx_esp_hdr``, "8,149", "10,226", 230.5, 47.1, 1048.8, 23.6, "0", met
-   ``mcx_dispatch_decide``, "8,709", "12,120", 160.2, 47.3, 826.7, 26.1, "0", met
+   ``mcx_esp_hdr``, "8,139", "10,172", 161.5, 46.7, 1025.1, 23.1, "0", met
+   ``mcx_dispatch_decide``, "8,915", "12,283", 142.7, 47.6, 813.4, 31.1, "0", met
    ``mcx_key_expand``, "8,661", "11,336", 1097.8, 50.9, 1515.7, 30.7, "0", met
    ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met
    ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met
@@ -307,76 +291,77 @@ routed.
    ``mcx_dispatch_templates``, "12,403", "16,647", 1279.3, 68.6, 1536.7, 31.0, "0", met
    ``mcx_dispatch_checks``, "11,028", "14,861", 1301.4, 62.9, 1545.4, 30.9, "0", met
    ``mcx_stats_counters``, "17,062", "44,214", 254.5, 51.9, 1138.5, 21.0, "0", met
-   ``mcx_egress``, "13,778", "17,716", 561.7, 59.2, 1230.8, 23.8, "0", met
+   ``mcx_egress``, "14,324", "18,404", 600.1, 54.6, 1233.4, 23.9, "0", met
    ``mcx_esp_finish``, "14,880", "34,022", 610.5, 6.6, 1072.1, 16.6, "0", met
-   ``mcx_dispatch_ctx``, "14,604", "22,358", 335.0, 32.7, 1099.8, 24.4, "0", met
+   ``mcx_dispatch_ctx``, "14,610", "22,297", 321.7, 37.0, 1090.9, 18.9, "0", met
    ``mcx_cmd_fetch``, "15,095", "17,426", 372.3, 23.8, 1130.5, 26.4, "0", met
    ``mcx_classify``, "15,795", "17,790", 644.4, 45.3, 1427.1, 25.4, "0", met
-   ``mcx_seq_out``, "23,327", "31,742", 361.6, 31.0, 913.2, 20.5, "0", met
+   ``mcx_seq_out``, "29,612", "38,392", 346.2, 51.9, 937.2, 23.3, "0", met
    ``mcx_esp_reader``, "16,913", "18,961", 1174.3, 20.4, 1283.0, 21.8, "0", met
-   ``mcx_admission``, "22,820", "26,706", 59.2, 31.2, 760.6, 28.4, "0", met
-   ``mcx_ctx_array``, "17,406", "80,361", 249.6, 33.5, 939.5, 32.0, "0", met
+   ``mcx_admission``, "22,044", "25,209", 142.8, 26.6, 750.0, 27.8, "0", met
+   ``mcx_ctx_array``, "17,402", "75,710", 479.3, 34.8, 1039.6, 30.4, "0", met
    ``mcx_spi_lookup``, "19,985", "22,252", 208.9, 38.2, 1043.1, 22.0, "0", met
    ``mcx_stats_summary``, "17,662", "18,630", 408.1, 67.0, 1154.1, 25.1, "0", met
    ``mcx_token_bucket``, "28,464", "30,193", 385.3, 65.6, 1170.7, 24.7, "0", met
-   ``mcx_seq_window``, "28,246", "42,461", 194.4, 34.5, 1082.0, 25.3, "0", met
+   ``mcx_seq_window``, "27,086", "39,341", 222.1, 29.2, 1048.1, 24.9, "0", met
    ``mcx_commit_tags``, "24,247", "26,134", 440.0, 64.7, 937.4, 23.9, "0", met
    ``mcx_esp_patch``, "25,702", "33,373", 103.9, 76.0, 735.6, 29.9, "0", met
    ``mcx_dispatch_keys``, "25,414", "37,460", 1271.5, 29.4, 1498.1, 25.9, "0", met
    ``mcx_buf_wr_arb``, "27,547", "44,478", 414.3, 51.5, 896.6, 25.1, "0", met
-   ``mcx_sched_lists``, "30,785", "45,966", 439.9, 20.7, 902.7, 15.6, "0", met
+   ``mcx_sched_lists``, "49,005", "66,628", 238.4, 67.4, 824.6, 32.8, "0", met
    ``mcx_gf128_mul``, "30,708", "33,501", 878.0, 71.4, 1367.3, 26.3, "0", met
-   ``mcx_mshr``, "34,975", "56,001", 389.3, 36.5, 883.7, 28.4, "0", met
+   ``mcx_mshr``, "34,990", "56,786", 260.9, 47.5, 902.5, 29.2, "0", met
    ``mcx_ingress_wr``, "36,144", "40,749", 537.0, 49.7, 1117.8, 23.8, "0", met
    ``mcx_xbar``, "29,922", "49,062", 479.6, 58.2, 1166.9, 24.0, "0", met
    ``mcx_cache_tags``, "33,758", "36,883", 250.0, 55.4, 822.7, 27.0, "0", met
-   ``mcx_cmd_exec``, "36,435", "59,314", 348.9, 7.6, 1108.6, 11.2, "0", met
+   ``mcx_cmd_exec``, "36,745", "62,436", 415.8, 11.6, 1117.8, 4.5, "0", met
    ``mcx_hpow``, "38,363", "43,407", 1097.8, 55.6, 1570.3, 29.3, "0", met
-   ``mcx_parser``, "101,421", "111,906", 357.9, 36.4, 1281.2, 9.8, "0", met
-   ``mcx_dispatch``, "99,246", "133,889", 144.9, 29.7, 799.1, 5.2, "0", met
+   ``mcx_poly_mul``, "55,369", "59,147", 411.8, 18.7, 1405.4, 24.2, "0", met
+   ``mcx_parser``, "99,384", "109,640", 388.1, 38.8, 1284.1, 10.7, "0", met
+   ``mcx_dispatch``, "99,947", "126,056", 142.7, 27.7, 809.6, 13.0, "0", met
 
-All 60 blocks meet every target: every signal net is routed, the router
+All 62 blocks meet every target: every signal net is routed, the router
 reports no DRC violation, and setup and hold slack are positive at both
 corners. ``scripts/pnr_report.py`` passes on all of them. The least setup
-slack is 59.2 ps (``mcx_admission`` at the slow corner) and the least hold
-slack 5.2 ps (``mcx_dispatch`` at the fast corner).
+slack is 103.9 ps (``mcx_esp_patch`` at the slow corner) and the least hold
+slack 4.5 ps (``mcx_cmd_exec`` at the fast corner).
 
-``mcx_dispatch`` (99,246 cells synthesized, 133,889 routed) holds the whole
-dispatch stage with its 99 register-file macros, and ``mcx_buf_bank`` one
-bank of the packet buffer, whose eight ``fakeram7_256x256`` macros were placed
-by the macro placer with the settings above.
+``mcx_dispatch`` (99,947 cells synthesized, 126,056 routed) holds the whole
+dispatch stage with its register-file macros, and ``mcx_buf_bank`` one bank of
+the packet buffer, whose eight ``fakeram7_256x256`` macros were placed by the
+macro placer with the settings above.
 
 Four blocks missed hold after detailed routing and went through the routed
-repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array`` (-38.5 ps before
-the repair), ``mcx_dispatch`` (-37.6 ps), ``mcx_parser`` (-9.8 ps) and
-``mcx_spi_lookup`` (-6.1 ps). The other 56 met after detailed routing and kept
-their routing as it was. The hold slack that the repair step gave after its
-last round is the same as that of the final report in all four blocks.
+repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array`` (-3.3 ps before the
+repair), ``mcx_dispatch`` (-21.2 ps), ``mcx_parser`` (-9.8 ps) and
+``mcx_spi_lookup`` (-6.1 ps). The other 58 met after detailed routing and kept
+their routing as it was.
 
 Most of the growth from the synthesized to the routed netlist is buffers at
-the ports and for hold. Across the blocks, 984,389 synthesized cells became
-1,381,643 routed cells. The routed netlists hold 66,302 hold buffers and
-192,291 buffers at the ports (91,006 at inputs and 101,285 at outputs),
+the ports and for hold. Across the blocks, 1,065,967 synthesized cells became
+1,459,218 routed cells. The routed netlists hold 55,679 hold buffers and
+195,460 buffers at the ports (93,019 at inputs and 102,441 at outputs),
 counted by the instance names that the repair steps give them. In a layout
 run of earlier RTL with a hold uncertainty of 50 ps, 871,746 synthesized
 cells had become 1,503,444 routed cells with 325,885 hold buffers, because
 every data input's minimum delay (47 ps) was below that uncertainty.
 
-The final reports give a clock skew of up to 404.6 ps in the blocks with RAM
-macros (``mcx_stats_counters``, ``mcx_seq_window`` 402.7 ps, ``mcx_mshr``
-378.3 ps, ``mcx_ctx_array`` 377.0 ps), because the tree reaches the macros
-before the registers, so each macro read path is padded for hold. The largest
-blocks without macros (``mcx_xbar``, ``mcx_cmd_exec``, ``mcx_esp_finish``,
-``mcx_token_bucket``, ``mcx_hpow`` and ``mcx_gf128_mul``) give 62 to 97 ps.
+In the run of release 1.0 the final reports gave a clock skew of up to
+404.6 ps in the blocks with RAM macros (``mcx_stats_counters``,
+``mcx_seq_window`` 402.7 ps, ``mcx_mshr`` 378.3 ps, ``mcx_ctx_array``
+377.0 ps), because the tree reaches the macros before the registers, so each
+macro read path is padded for hold. The largest blocks without macros
+(``mcx_xbar``, ``mcx_cmd_exec``, ``mcx_esp_finish``, ``mcx_token_bucket``,
+``mcx_hpow`` and ``mcx_gf128_mul``) gave 62 to 97 ps. The skew was not read
+again in this run.
 
-The layout step took 121 minutes of wall time and 28,917 s of block time,
-four blocks at a time on two cores each. Simulations ran beside it throughout
-and a whole ``make ci`` for its last 40 minutes, with a load of up to 75
-runnable processes, so its times are not a guide. Against the run of commit
-``a1c743f``, the block of the key schedule (``mcx_key_expand``, 8,661 cells
-synthesized, 11,336 routed) is the only one whose cells or slacks changed. A run of the commit before the last two RTL changes (``0a49a46``),
-with nothing beside it, took 21 minutes and 5,065 s of block time, from 24 s
-(``mcx_arb_prio``) to 530 s (``mcx_dispatch``), and met every target as well.
+The layout step took about 36 minutes of wall time and 8,556 s of block time,
+from 39 s (``mcx_arb_prio``) to 714 s (``mcx_dispatch``), four blocks at a
+time on two cores each, with ``make lint`` beside it for its first 10
+minutes. Release 1.0 was laid out on commit ``ace9c8f`` (RTL of ``179ed65``),
+where all 60 blocks of that time met every target as well, with a least setup
+slack of 59.2 ps (``mcx_admission``) and a least hold slack of 5.2 ps
+(``mcx_dispatch``).
 
 Equivalence and gate-level simulation
 -------------------------------------
