@@ -109,8 +109,8 @@ Checks not run or not complete
    ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``e5d5aa6``, ``doc/synthesis.rst``), after two runs on earlier RTL missed by 206.4 ps and 5.7 ps. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "The layout step of ``make pnr`` ran for the whole of release 1.0 on commit ``ace9c8f``, where all 60 blocks met every target at both corners and were proved equal to the RTL of the release commit (``doc/layout.rst``). Since then the two new blocks ``mcx_chacha_stage`` and ``mcx_poly_mul`` were laid out (``make pnr-layout PNR_BLOCKS=\"mcx_chacha_stage mcx_poly_mul\"`` on the RTL of commit ``14d7f54``): every net routed, no DRC violation, least setup slack 155.4 and 411.8 ps and least hold slack 31.0 and 18.7 ps over the two corners, and ``make eqcheck`` proved both routed netlists equal to their RTL. The release blocks whose RTL has changed since (every block that uses the suite or the lane job of ``mcx_pkg``, the scheduler, sequencing, framer, command and cache record modules) were not laid out again, so ``make pnr`` as a whole has not passed on the current RTL. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
-   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 258,593 cells to the 984,473 synthesized cells of the blocks (66,302 for hold, 192,291 at the ports). Blocks with many ports get large, sparse cores."
+   ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``): all 62 blocks met every target at both corners, every routed netlist was proved equal to its RTL, and both netlist tests passed on the netlist of ``make synth`` of the same RTL (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
+   ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``, in the layout run of release 1.0), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 251,139 cells to the 1,065,967 synthesized cells of the blocks (55,679 for hold, 195,460 at the ports). Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (99,384 cells) and ``mcx_dispatch`` (99,947 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "In 19 of the 60 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
-   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_inbound`` and the reset check passed on the netlist of ``make synth`` of the release commit ``aa7b604`` (``make gls``), and every control output was known and low in reset from unknown values. ``make gls`` has not been run on a netlist with the ChaCha20-Poly1305 lanes, and it has no ChaCha20-Poly1305 smoke test yet. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."
+   Equivalence, "In 19 of the 62 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate (``mcx_arb_prio``, 13 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
+   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_chacha_outbound`` and the reset check passed on the netlist of ``make synth`` of commit ``e5d5aa6`` in ``make pnr``, and every control output was known and low in reset from unknown values. ``top_smoke_inbound`` last ran on the netlist of the release commit. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -387,82 +387,84 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below come from ``make eqcheck EQCHECK_JOBS=3 EQCHECK_THREADS=2``
-on commit ``aa7b604`` (RTL of ``3a7b0f5``, release 1.0), run in the clone of
-the layout run after its layout step, three blocks at a time on two threads
-each, on the routed netlist of each layout in the results table above, against
-the RTL of the release commit that each ``rtl.txt`` names. Cells are counted in the checked netlist, macros
-included. RTL unknowns counts the places where the RTL leaves a value
-unknown, which are proved with those values free.
+The results below come from the equivalence step of the ``make pnr`` run of
+the layout results above (commit ``7856c21``), one block at a time on three
+threads, on the routed netlist of each block against the RTL of that commit.
+Cells are counted in the checked netlist, macros included. RTL unknowns counts
+the places where the RTL leaves a value unknown, which are proved with those
+values free.
 
 .. csv-table::
    :header: Block, Netlist, RTL commit, Cells, RTL unknowns, Result, Time (s)
    :widths: 24, 10, 10, 10, 10, 24, 10
 
-   ``mcx_admission``, routed, aa7b604, "26,706", none, Equal, 49
-   ``mcx_aes_round``, routed, aa7b604, "6,046", none, Equal, 4
-   ``mcx_arb_prio``, routed, aa7b604, 13, none, Equal, 1
-   ``mcx_arb_rr``, routed, aa7b604, 35, none, Equal, 1
-   ``mcx_axi_master``, routed, aa7b604, "11,815", none, Equal, 4
-   ``mcx_buf_bank``, routed, aa7b604, "3,364", none, Equal, 1
-   ``mcx_buf_links``, routed, aa7b604, "5,287", none, Equal, 2
-   ``mcx_buf_wr_arb``, routed, aa7b604, "44,478", none, Equal, 16
-   ``mcx_cache_decide``, routed, aa7b604, "4,239", none, Equal, 3
-   ``mcx_cache_tags``, routed, aa7b604, "36,883", 1, Equal, 57
-   ``mcx_classify``, routed, aa7b604, "17,790", none, Equal, 5
-   ``mcx_cmd_exec``, routed, aa7b604, "59,314", 1, Equal, 18
-   ``mcx_cmd_fetch``, routed, aa7b604, "17,426", none, Equal, 4
-   ``mcx_commit_decide``, routed, aa7b604, 96, none, Equal, 1
-   ``mcx_commit_finish``, routed, aa7b604, "4,843", none, Equal, 2
-   ``mcx_commit_link``, routed, aa7b604, "8,460", none, Equal, 3
-   ``mcx_commit_pool``, routed, aa7b604, "8,201", none, Equal, 3
-   ``mcx_commit_tags``, routed, aa7b604, "26,134", none, Equal, 17
-   ``mcx_commit_unsent``, routed, aa7b604, 330, none, Equal, 1
-   ``mcx_crc32``, routed, aa7b604, 344, none, Equal, 1
-   ``mcx_ctx_array``, routed, aa7b604, "80,361", none, Equal, 18
-   ``mcx_dispatch``, routed, aa7b604, "133,889", 8, Equal, 49
-   ``mcx_dispatch_checks``, routed, aa7b604, "14,861", 1, Equal, 4
-   ``mcx_dispatch_ctx``, routed, aa7b604, "22,358", none, Equal, 4
-   ``mcx_dispatch_decide``, routed, aa7b604, "12,120", 1, Equal, 5
-   ``mcx_dispatch_handoff``, routed, aa7b604, "3,333", 2, Equal, 2
-   ``mcx_dispatch_keys``, routed, aa7b604, "37,460", 2, Equal, 8
-   ``mcx_dispatch_templates``, routed, aa7b604, "16,647", 1, Equal, 5
-   ``mcx_drr_dir``, routed, aa7b604, "5,350", none, Equal, 3
-   ``mcx_egress``, routed, aa7b604, "17,716", none, Equal, 8
-   ``mcx_esp_cells``, routed, aa7b604, "6,945", none, Equal, 2
-   ``mcx_esp_finish``, routed, aa7b604, "34,022", 1, Equal, 7
-   ``mcx_esp_finish_bank``, routed, aa7b604, "23,779", none, Equal, 5
-   ``mcx_esp_hdr``, routed, aa7b604, "10,226", none, Equal, 27
-   ``mcx_esp_icv_place``, routed, aa7b604, "4,650", none, Equal, 1
-   ``mcx_esp_patch``, routed, aa7b604, "33,373", none, Equal, 17
-   ``mcx_esp_reader``, routed, aa7b604, "18,961", 1, Equal, 7
-   ``mcx_event_wr``, routed, aa7b604, "18,761", none, Equal, 6
-   ``mcx_ffs_from``, routed, aa7b604, 857, none, Equal, 1
-   ``mcx_fifo``, routed, aa7b604, 183, none, Equal, 1
-   ``mcx_fifo_ram``, routed, aa7b604, "2,851", 1, Equal, 2
-   ``mcx_gf128_mul``, routed, aa7b604, "33,501", none, Equal, 5
-   ``mcx_ghash_stream``, routed, aa7b604, "13,124", none, Equal, 3
-   ``mcx_hpow``, routed, aa7b604, "43,407", 1, Equal, 12
-   ``mcx_ingress_wr``, routed, aa7b604, "40,749", 1, Equal, 14
-   ``mcx_key_expand``, routed, aa7b604, "11,336", none, Equal, 2
-   ``mcx_mshr``, routed, aa7b604, "56,001", 1, Equal, 14
-   ``mcx_parser``, routed, aa7b604, "111,906", 1, Equal, 56
-   ``mcx_ram_1r1w``, routed, aa7b604, 623, none, Equal, 1
-   ``mcx_ram_sp``, routed, aa7b604, 101, none, Equal, 1
-   ``mcx_reg_slice``, routed, aa7b604, 83, none, Equal, 1
-   ``mcx_regs``, routed, aa7b604, "5,785", none, Equal, 5
-   ``mcx_sched_lists``, routed, aa7b604, "45,966", 2, Equal, 65
-   ``mcx_seq_out``, routed, aa7b604, "31,742", 1, Equal, 18
-   ``mcx_seq_window``, routed, aa7b604, "42,461", none, Equal, 16
-   ``mcx_spi_lookup``, routed, aa7b604, "22,252", 1, Equal, 16
-   ``mcx_stats_counters``, routed, aa7b604, "44,214", 1, Equal, 32
-   ``mcx_stats_summary``, routed, aa7b604, "18,630", none, Equal, 11
-   ``mcx_token_bucket``, routed, aa7b604, "30,193", none, Equal, 33
-   ``mcx_xbar``, routed, aa7b604, "49,062", none, Equal, 12
+   ``mcx_admission``, routed, 7856c21, "25,209", none, Equal, 43
+   ``mcx_aes_round``, routed, 7856c21, "6,046", none, Equal, 4
+   ``mcx_arb_prio``, routed, 7856c21, 13, none, Equal, 1
+   ``mcx_arb_rr``, routed, 7856c21, 35, none, Equal, 1
+   ``mcx_axi_master``, routed, 7856c21, "11,815", none, Equal, 3
+   ``mcx_buf_bank``, routed, 7856c21, "3,364", none, Equal, 1
+   ``mcx_buf_links``, routed, 7856c21, "5,287", none, Equal, 2
+   ``mcx_buf_wr_arb``, routed, 7856c21, "44,478", none, Equal, 13
+   ``mcx_cache_decide``, routed, 7856c21, "4,239", none, Equal, 3
+   ``mcx_cache_tags``, routed, 7856c21, "36,883", 1, Equal, 51
+   ``mcx_chacha_stage``, routed, 7856c21, "5,819", none, Equal, 2
+   ``mcx_classify``, routed, 7856c21, "17,790", none, Equal, 5
+   ``mcx_cmd_exec``, routed, 7856c21, "62,436", 1, Equal, 19
+   ``mcx_cmd_fetch``, routed, 7856c21, "17,426", none, Equal, 4
+   ``mcx_commit_decide``, routed, 7856c21, 96, none, Equal, 1
+   ``mcx_commit_finish``, routed, 7856c21, "4,843", none, Equal, 2
+   ``mcx_commit_link``, routed, 7856c21, "8,460", none, Equal, 3
+   ``mcx_commit_pool``, routed, 7856c21, "8,201", none, Equal, 4
+   ``mcx_commit_tags``, routed, 7856c21, "26,134", none, Equal, 19
+   ``mcx_commit_unsent``, routed, 7856c21, 330, none, Equal, 1
+   ``mcx_crc32``, routed, 7856c21, 344, none, Equal, 2
+   ``mcx_ctx_array``, routed, 7856c21, "75,710", none, Equal, 18
+   ``mcx_dispatch``, routed, 7856c21, "126,056", 8, Equal, 75
+   ``mcx_dispatch_checks``, routed, 7856c21, "14,861", 1, Equal, 5
+   ``mcx_dispatch_ctx``, routed, 7856c21, "22,297", none, Equal, 5
+   ``mcx_dispatch_decide``, routed, 7856c21, "12,283", 1, Equal, 5
+   ``mcx_dispatch_handoff``, routed, 7856c21, "3,354", 2, Equal, 2
+   ``mcx_dispatch_keys``, routed, 7856c21, "37,460", 2, Equal, 12
+   ``mcx_dispatch_templates``, routed, 7856c21, "16,647", 1, Equal, 6
+   ``mcx_drr_dir``, routed, 7856c21, "5,350", none, Equal, 3
+   ``mcx_egress``, routed, 7856c21, "18,404", none, Equal, 9
+   ``mcx_esp_cells``, routed, 7856c21, "6,945", none, Equal, 2
+   ``mcx_esp_finish``, routed, 7856c21, "34,022", 1, Equal, 8
+   ``mcx_esp_finish_bank``, routed, 7856c21, "23,779", none, Equal, 7
+   ``mcx_esp_hdr``, routed, 7856c21, "10,172", none, Equal, 34
+   ``mcx_esp_icv_place``, routed, 7856c21, "4,650", none, Equal, 2
+   ``mcx_esp_patch``, routed, 7856c21, "33,373", none, Equal, 19
+   ``mcx_esp_reader``, routed, 7856c21, "18,961", 1, Equal, 8
+   ``mcx_event_wr``, routed, 7856c21, "18,761", none, Equal, 6
+   ``mcx_ffs_from``, routed, 7856c21, 857, none, Equal, 1
+   ``mcx_fifo``, routed, 7856c21, 183, none, Equal, 1
+   ``mcx_fifo_ram``, routed, 7856c21, "2,851", 1, Equal, 2
+   ``mcx_gf128_mul``, routed, 7856c21, "33,501", none, Equal, 6
+   ``mcx_ghash_stream``, routed, 7856c21, "13,124", none, Equal, 3
+   ``mcx_hpow``, routed, 7856c21, "43,407", 1, Equal, 17
+   ``mcx_ingress_wr``, routed, 7856c21, "40,749", 1, Equal, 16
+   ``mcx_key_expand``, routed, 7856c21, "11,336", none, Equal, 3
+   ``mcx_mshr``, routed, 7856c21, "56,786", 1, Equal, 15
+   ``mcx_parser``, routed, 7856c21, "109,640", 1, Equal, 62
+   ``mcx_poly_mul``, routed, 7856c21, "59,147", none, Equal, 32
+   ``mcx_ram_1r1w``, routed, 7856c21, 623, none, Equal, 1
+   ``mcx_ram_sp``, routed, 7856c21, 101, none, Equal, 0
+   ``mcx_reg_slice``, routed, 7856c21, 83, none, Equal, 1
+   ``mcx_regs``, routed, 7856c21, "5,785", none, Equal, 5
+   ``mcx_sched_lists``, routed, 7856c21, "66,628", 3, Equal, 63
+   ``mcx_seq_out``, routed, 7856c21, "38,392", 1, Equal, 22
+   ``mcx_seq_window``, routed, 7856c21, "39,341", none, Equal, 18
+   ``mcx_spi_lookup``, routed, 7856c21, "22,252", 1, Equal, 14
+   ``mcx_stats_counters``, routed, 7856c21, "44,214", 1, Equal, 34
+   ``mcx_stats_summary``, routed, 7856c21, "18,630", none, Equal, 9
+   ``mcx_token_bucket``, routed, 7856c21, "30,193", none, Equal, 41
+   ``mcx_xbar``, routed, 7856c21, "49,062", none, Equal, 11
 
-All 60 routed netlists are proved equal to the RTL of the release, the
-largest (``mcx_dispatch``, 133,889 cells) in 49 s. The equivalence step took
-4 minutes of wall time beside ``make synth``.
+All 62 routed netlists are proved equal to their RTL, the largest
+(``mcx_dispatch``, 126,056 cells) in 75 s. The equivalence step took 13
+minutes of wall time with nothing beside it. Release 1.0 was proved in the
+same way, every block against the RTL of the release commit.
 
 The changed-gate check ran on ``mcx_arb_prio``, the smallest passed block with
 a gate. Its first ``AND2x2`` was replaced by an ``OR2x2`` in a copy of the
@@ -503,6 +505,8 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
+   "Full netlist of commit ``e5d5aa6``, lanes kept (``make synth``), ``make gls`` in ``make pnr`` of commit ``7856c21``", "6,093,181", Pass, "18, 9,182", 105 s, "6,921 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound`` in ``make pnr``", "6,093,181", Pass, "18, 7,948", 110 s, "7,273 MiB"
    "Full netlist of the release (commit ``aa7b604``), lanes kept (``make synth``), ``make gls``", "4,311,197", Pass, "18, 9,678", 102 s, "5,247 MiB"
    "The same, ``make gls GLS_TEST=top_smoke_inbound``", "4,311,197", Pass, "18, 7,321", 65 s, "5,165 MiB"
    "Full netlist of commit ``a1c743f``, lanes kept, ``make gls`` in ``make pnr``", "4,308,505", Pass, "18, 9,678", 77 s, "5,197 MiB"
@@ -511,16 +515,19 @@ Every copy of a swapped unit in the engine then runs in gates.
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-The first two rows run the netlist of ``make synth`` on the release commit
-(``doc/synthesis.rst``), one after the other with three threads, after the
-equivalence step. The third row ran the netlist of commit ``a1c743f``, before
-the key schedule and drop summary fixes, as the last step of ``make pnr``. The other rows are of earlier
+The first two rows are the last steps of the ``make pnr`` run above, on the
+netlist of ``make synth`` of commit ``e5d5aa6`` (``doc/synthesis.rst``), whose
+RTL is that of commit ``7856c21``, one after the other with three threads. The
+next two rows ran the netlist of the release commit in the same way, and the
+fifth the netlist of commit ``a1c743f``, before the key schedule and drop
+summary fixes, as the last step of ``make pnr``. The other rows are of earlier
 RTL: a synthesis run with ``mcx_sa_cache`` built once as well as the lanes,
 and two ``make gls-rtl`` runs.
 
 Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
 frames and ``top_smoke_inbound`` six inbound ones, and both read the counters
-back. Because the cell models run without delays, these runs show that the
+back. ``top_smoke_chacha_outbound`` is the outbound smoke test on a
+ChaCha20-Poly1305 SA. Because the cell models run without delays, these runs show that the
 netlist leaves reset with every control known and carries traffic as the RTL
 does, and say nothing of timing.
 

@@ -2,12 +2,10 @@
 
 Release 1.0 was RTL commit `3a7b0f5`. Main adds ChaCha20-Poly1305 on all six lanes and lease-end holds
 per SA. The `ID` register reads `0x4D435801`. Every feature listed below is exercised by the tests of CI,
-which pass but for the known-fail tests of `doc/known_issues.rst`. Of the release sign-off, the synthesis
-of the full design, the layout of the two new blocks and their equivalence proofs have been run again on
-the new RTL, where the synthesis misses the clock by 206 ps, and the layout of the changed release
-blocks and the netlist test have not (see
-[Physical layout](#physical-layout)). The open points of `doc/known_issues.rst` hold no known data
-corruption or hang.
+which pass but for the known-fail tests of `doc/known_issues.rst`. The release sign-off has been run
+again on the new RTL: the synthesis of the full design meets the clock, and `make pnr` passed on one
+commit (see [Physical layout](#physical-layout)). The ChaCha20-Poly1305 latency misses its target, and
+the open points of `doc/known_issues.rst` hold no known data corruption or hang.
 
 Maceio-IPsec is a full-duplex inline IPsec ESP engine for a multi-tenant SmartNIC. It sits between a
 100GbE MAC client and the host packet DMA. It encrypts what the host sends and decrypts and verifies
@@ -138,9 +136,9 @@ tenant's bound.
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
 | Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,093,181 cells, 1,019,881 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.7 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `e5d5aa6`, `doc/synthesis.rst`); two runs on earlier RTL missed by 206.4 and 5.7 ps. Release 1.0 met with 4.7 ps | `make synth` |
-| Layout | release 1.0: all 60 blocks of `pnr/blocks`, laid out in one run from commit `ace9c8f`, met every target at both corners (all nets routed, no DRC violation, least setup slack 59.2 ps, least hold slack 5.2 ps); since then only the two new blocks `mcx_chacha_stage` and `mcx_poly_mul` were laid out (least setup slack 155.4 and 411.8 ps, least hold slack 31.0 and 18.7 ps, no DRC violation), and the changed release blocks were not laid out again (`doc/layout.rst`) | the layout step of `make pnr` |
-| Equivalence | all 60 routed block netlists of release 1.0, the largest 133,889 cells, proved equal to the RTL of the release commit, and the two new blocks equal to the RTL of commit `14d7f54`; a changed gate is found | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_inbound` pass on the synthesized netlist of the whole engine of the release commit (4,311,197 cells, 5.2 GB, 102 s and 65 s), and started from unknown values every control output was known and low in reset; not run on a netlist with the ChaCha20-Poly1305 lanes | `make gls` |
+| Layout | all 62 blocks of `pnr/blocks`, laid out in one run from commit `7856c21` (RTL of `e5d5aa6`), meet every target at both corners: all nets routed, no DRC violation, least setup slack 103.9 ps, least hold slack 4.5 ps (`doc/layout.rst`) | the layout step of `make pnr` |
+| Equivalence | all 62 routed block netlists of that run, the largest 126,056 cells, proved equal to the RTL of commit `7856c21`; a changed gate is found | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `e5d5aa6` (6,093,181 cells, 6.9 and 7.3 GB, 105 s and 110 s), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
 
 ## Building and testing
 
@@ -180,28 +178,21 @@ of dispatch, are blocks of their own. Three sub-units are laid out at a reduced 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (101,421 cells) and the dispatch stage (99,246 cells, with its 99
+blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (99,384 cells) and the dispatch stage (99,947 cells, with its
 register-file macros) are laid out whole, past the 40,000-cell guide. From the
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
 
-Release 1.0 was laid out in one run of the layout step of `make pnr` on commit `ace9c8f`, whose
-blocks have the same RTL as the release commit (`3a7b0f5` changes only `mcx_stats`, which lies in no
-block): 60 blocks, from a single RAM wrapper tile to the dispatch stage, 984,389 cells after synthesis
-and 1,381,643 after routing, each at its own core size at 40 % utilization. `make eqcheck` then proved
-every routed block equal to the RTL of the release commit, and `make gls` ran on the netlist of `make
-synth` of the release commit. Every block meets
-setup and hold at the slow and the fast corner with wires extracted from the routed layout, has no
-DRC violation, and is proved equal to its RTL. The table of every block, with its cells and slacks, is in
-`doc/layout.rst`. The engine has not been placed and routed as one design.
-
-Since the release, the two new blocks `mcx_chacha_stage` and `mcx_poly_mul` have been laid out on the RTL
-of commit `14d7f54` (least setup slack 155.4 and 411.8 ps, least hold slack 31.0 and 18.7 ps, no DRC
-violation, every net routed) and proved equal to it. The release blocks whose RTL has changed since (the
-suite and lane job of `mcx_pkg` reach most of them) have not been laid out again, and `make gls` has
-not run on a netlist with the ChaCha20-Poly1305 lanes, so `make pnr` as a whole has not passed on the
-current RTL.
+The current RTL was laid out in one run of `make pnr` on commit `7856c21` (RTL of `e5d5aa6`): 62 blocks,
+from a single RAM wrapper tile to the dispatch stage, 1,065,967 cells after synthesis and 1,459,218 after
+routing, each at its own core size at 40 % utilization. Every block meets setup and hold at the slow and
+the fast corner with wires extracted from the routed layout (least setup slack 103.9 ps, least hold
+slack 4.5 ps), has every net routed and no DRC violation, and is proved equal to its RTL by `make
+eqcheck`. The same run then passed `make gls` with `top_smoke_outbound` and `top_smoke_chacha_outbound`
+on the netlist of `make synth` of the same RTL. The table of every block, with its cells and slacks, is in
+`doc/layout.rst`. The engine has not been placed and routed as one design. Release 1.0 passed the same
+steps on its own RTL.
 
 The modules below lie in no block. Their logic is timed only in the synthesis of the full design
 (`make synth`), because the blocks were chosen for the deepest logic and the largest shares of cells of
