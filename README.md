@@ -77,7 +77,7 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
-Every figure below was measured in the CI run (`.ci/run`) of commit `2788a6f`, whose RTL is that of the
+Every figure below was measured in the CI run (`.ci/run`) of commit `f72040f`, whose RTL is that of the
 current main, unless its row names another run.
 
 Figures from the simulator at the top level, seed 1, with every SA cached and tunnel mode, AES-256-GCM
@@ -86,17 +86,17 @@ while both directions are offered 105 Gb/s at once.
 
 | Result | AES-256-GCM out | AES-256-GCM in | ChaCha20-Poly1305 out | ChaCha20-Poly1305 in | Target | Measured by |
 |---|---|---|---|---|---|---|
-| 128-byte frames | 104.96 Gb/s | 104.84 Gb/s | 104.53 Gb/s | 104.22 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` and `top_throughput_chacha_128` |
-| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 104.96 Gb/s | 104.99 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` and `top_throughput_chacha_1500` |
+| 128-byte frames | 104.98 Gb/s | 104.84 Gb/s | 104.60 Gb/s | 104.18 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` and `top_throughput_chacha_128` |
+| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 104.96 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` and `top_throughput_chacha_1500` |
 | 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` and `top_throughput_chacha_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.64 Gb/s | 104.61 Gb/s | 104.63 Gb/s | 104.62 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` and `top_throughput_chacha_imix` |
-| 64-byte frames, outbound only | 99.85 Gb/s |  | 99.83 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_64_out` and `top_throughput_chacha_64_out` |
-| One SA each way, 128-byte frames | 105.05 Gb/s | 104.93 Gb/s | 104.73 Gb/s | 104.54 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` and `top_throughput_chacha_one_sa_128` |
-| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.00 Gb/s | 104.99 Gb/s | 105.03 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` and `top_throughput_chacha_one_sa_1500` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.66 Gb/s | 104.64 Gb/s | 104.58 Gb/s | 104.65 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` and `top_throughput_chacha_imix` |
+| 64-byte frames, outbound only | 99.84 Gb/s |  | 99.85 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_64_out` and `top_throughput_chacha_64_out` |
+| One SA each way, 128-byte frames | 105.02 Gb/s | 104.97 Gb/s | 104.93 Gb/s | 104.63 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` and `top_throughput_chacha_one_sa_128` |
+| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.02 Gb/s | 104.99 Gb/s | 105.05 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` and `top_throughput_chacha_one_sa_1500` |
 | One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.80 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` and `top_throughput_chacha_one_sa_9216` |
-| One SA each way, IMIX | 104.63 Gb/s | 104.55 Gb/s | 104.52 Gb/s | 104.54 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
-| One SA, 64-byte frames, outbound only | 99.98 Gb/s |  | 99.93 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
-| IMIX with SAs of both suites in the same lanes | 104.34 Gb/s | 104.86 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
+| One SA each way, IMIX | 104.69 Gb/s | 104.58 Gb/s | 104.59 Gb/s | 104.58 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
+| One SA, 64-byte frames, outbound only | 100.00 Gb/s |  | 100.00 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
+| IMIX with SAs of both suites in the same lanes | 104.64 Gb/s | 104.87 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
 | First output beat of a 1,500-byte outbound packet, idle engine | 87 cycles | | 113 cycles (known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
 
 A single AES-256-GCM SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction,
@@ -106,17 +106,17 @@ every SA.
 
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
-| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 9,403 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
-| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 3,826 and 5,965 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
-| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 31 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 8,105 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 3,829 and 6,505 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
+| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 29 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
 | The same with an inbound thrasher | 0.00 %, 3 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
-| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 47 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
-| A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 15 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
-| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 100 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
-| A tenant whose 64-byte outbound packets all miss and keep the lease write queue full, lease writes answered after 2,000 cycles, beside tenants at full rate on cached SAs with a lease of 64 numbers | 0.05 %, 11 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue` |
-| The same with a lease of 16 numbers | 0.05 %, 39 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue_16` |
-| A 9,270-byte outbound frame cut through into a MAC FIFO that starts at the specified 5,000 bytes: least bytes to spare, AES-256-GCM and ChaCha20-Poly1305 | 1,157.2 and 852.7 bytes, no underrun | no underrun | `make test TESTS=top_cut_through_9216` and `top_cut_through_9216_chacha` |
-| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.03 %, 29 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
+| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 42 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
+| A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 14 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
+| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 99 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
+| A tenant whose 64-byte outbound packets all miss and keep the lease write queue full, lease writes answered after 2,000 cycles, beside tenants at full rate on cached SAs with a lease of 64 numbers | 0.05 %, 13 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue` |
+| The same with a lease of 16 numbers | 0.49 %, 34 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue_16` |
+| A 9,270-byte outbound frame cut through into a MAC FIFO that starts at the specified 5,000 bytes: least bytes to spare, AES-256-GCM and ChaCha20-Poly1305 | 1,146.8 and 863.1 bytes, no underrun | no underrun | `make test TESTS=top_cut_through_9216` and `top_cut_through_9216_chacha` |
+| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.03 %, 33 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
 queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). Under
@@ -130,9 +130,9 @@ tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 581 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 296 tests in all, in a whole CI run of commit `07fbee8` (`make ci`, 30:05 on eight cores: lint 8:41, elab 0:55, test 27:24, formal 10:56 and coverage-lines 22:26 side by side, then mutants 2:41 and the coverage report 0:01; later commits change documents only) | `make ci` |
-| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (CI run of `07fbee8`) | `make coverage` |
-| Mutants | 57 deliberate one-line faults, 55 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
+| Tests | 584 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 297 tests in all, in a whole CI run of commit `f72040f` (`make ci`, 75:58 on eight cores: lint 14:22, elab 1:47, test 68:48, formal 17:33 and coverage-lines 53:40 side by side, then mutants 7:10 and the coverage report 0:01; later commits change documents only) | `make ci` |
+| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (CI run of `f72040f`) | `make coverage` |
+| Mutants | 61 deliberate one-line faults, 59 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
 | Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,093,181 cells, 1,019,881 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.7 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `e5d5aa6`, `doc/synthesis.rst`); two runs on earlier RTL missed by 206.4 and 5.7 ps. Release 1.0 met with 4.7 ps | `make synth` |
