@@ -733,10 +733,8 @@ reading.
 State
 -----
 
-The table gives the latest run of every line of
-``dv/top/tests.list``, the CI run of commit ``2788a6f`` for the tests added
-with ChaCha20-Poly1305 and the lease-end holds and release 1.0 for the rest,
-whose states that run confirms. The seed is the test seed. The testbench draws the
+The table gives the state of every line of ``dv/top/tests.list`` in the CI
+run of commit ``f72040f``. The seed is the test seed. The testbench draws the
 generator seed from it, and that seed names the case file (seed 1 gives case
 777313, seed 2 gives 365454, seed 3 gives 709537).
 
