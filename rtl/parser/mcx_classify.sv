@@ -180,6 +180,8 @@ module mcx_classify
     desc.insert_offset = held_result.insert_offset;
     desc.next_header_offset = held_result.next_header_offset;
     desc.udp_encap = held_result.udp_encap;
+    desc.fragment = held_result.fragment;
+    desc.tenant_default = entry.default_action;
     desc.spi = held_result.spi;
     desc.seq_low = held_result.seq_low;
     desc.iv = held_result.iv;

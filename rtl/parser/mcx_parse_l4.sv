@@ -151,6 +151,7 @@ module mcx_parse_l4
       fields.dscp = l4_state.dscp;
       fields.ecn = l4_state.ecn;
       fields.ttl = l4_state.ttl;
+      fields.fragment = l4_state.fragment;
     end
     if (has_ports) begin
       fields.src_port = l4_words[0];
