@@ -74,8 +74,8 @@ only after its address has been accepted. Bit 5 of ``arid`` names the reader
 (0 context fill, 1 command fetch) and bits 4:0 the request. The engine relies
 on ordering only within one ID, so the memory may return different IDs in any
 order and may interleave the read beats of different IDs. Read data is never
-held off, because ``rready`` is high outside reset. A response other than OKAY
-sets ``STATUS.MEM_ERROR``.
+held off, because ``rready`` is high except in reset and in the first cycle
+after it. A response other than OKAY sets ``STATUS.MEM_ERROR``.
 
 Stream sideband
 ---------------
@@ -210,17 +210,15 @@ sets ``STATUS.READY`` when done, within 4,096 cycles. Until then the ingress
 ports stay closed and no command is fetched, even if ``CONTROL.ENABLE`` is set
 or a doorbell is written.
 
-Once ``CONTROL.ENABLE`` is set, an ingress port discards beats until it sees a
-beat with ``sof``. Discarded beats are not frames and are not counted.
-
 Start of frame
 ~~~~~~~~~~~~~~
 
 A beat with ``sof`` while a frame is open on the same ingress port ends the open
 frame as truncated and starts a new frame with that beat. The truncated frame
-is counted under ``MALFORMED``. A frame also ends at ``tlast``. Egress ports set
-``sof`` on the first beat of every frame, so a receiver that sees ``sof`` with
-a frame open drops the unfinished frame.
+is counted under ``MALFORMED``. A frame also ends at ``tlast``. An ingress port
+discards every beat that arrives outside a frame without ``sof``, and does not
+count it. Egress ports set ``sof`` on the first beat of every frame, so a
+receiver that sees ``sof`` with a frame open drops the unfinished frame.
 
 Clearing ``CONTROL.ENABLE`` takes effect at the next frame boundary of each
 ingress port. A frame already open is received to its ``tlast`` first.
@@ -238,7 +236,7 @@ default.
 
    Ethernet, "Destination, source and EtherType, with up to two VLAN tags (802.1Q TPID 0x8100, 802.1ad TPID 0x88a8, in either position)"
    IPv4, "Version 4, IHL 5 to 15 (options are skipped), header checksum checked"
-   IPv6, "Up to five extension headers of the types hop-by-hop (0), routing (43), fragment (44) and destination options (60), in any order, before the upper layer. A sixth is ``MALFORMED``."
+   IPv6, "Up to five extension headers of the types hop-by-hop (0), routing (43), fragment (44) and destination options (60), in any order, before the upper layer. A sixth is ``MALFORMED``. A fragment header ends the chain. Its next header is the last one, and what follows it is not parsed and counts neither against the five nor against the parse window."
    UDP, "Destination port 4500 over IPv4 or IPv6, carrying ESP, the non-ESP marker or a NAT keepalive"
    ESP, "Protocol or next header 50, or inside UDP 4500"
 
@@ -561,8 +559,8 @@ causes it. With byte limit *Lb*, packet limit *Lp*, in-flight limit *F*
 * bytes <= *Lb* + *F* + 9,216
 * packets <= *Lp* + 255
 
-A count that reaches or passes a soft limit writes one ``SOFT_LIFE`` event, in
-both directions. A limit of zero is disabled.
+Soft limits raise a ``SOFT_LIFE`` event in both directions (see `Events`_). A
+limit of zero is disabled.
 
 Ordering
 --------
@@ -613,8 +611,9 @@ Accounting
 
 Every frame that starts at an ingress port is counted under exactly one
 ingress reason. Reason 0 means accepted, and every accepted packet is either
-sent once on an egress port or counted under exactly one drop reason. You can
-check, per direction and once the engine is idle:
+sent once on an egress port or counted under exactly one drop reason. A frame
+is counted in the direction of the port it arrived on, whichever port it leaves
+by. You can check, per direction and once the engine is idle:
 
 * frames seen = sum of the ingress counters
 * accepted = packets sent + sum of the drop counters
@@ -631,7 +630,7 @@ because the frame never became a packet.
 
    0, ``OK``, Accepted
    1, ``MAC_ERROR``, ``error`` set on the ``sof`` or ``tlast`` beat
-   2, ``MALFORMED``, "Truncated by ``sof``, shorter than its headers, longer than 9,216 bytes, with more than five IPv6 extension headers, or with inconsistent lengths"
+   2, ``MALFORMED``, "Truncated by ``sof``, shorter than its headers, longer than 9,216 bytes, with more than five IPv6 extension headers, with an IPv4 IHL below 5 or an IP length larger than the frame, or with an inbound UDP length other than its IP payload"
    3, ``WINDOW``, Headers past the 256-byte parse window
    4, ``IPV4_CSUM``, Wrong IPv4 header checksum
    5, ``UDP_CSUM``, "Wrong UDP checksum, see `UDP checksums`_"
@@ -649,7 +648,7 @@ known and belongs to the tenant.
 
    1, ``POLICY``, no, Outbound with policy discard
    2, ``DEFAULT``, no, "Tenant default drop (null SA, not ESP, not protectable)"
-   3, ``UNKNOWN_SPI``, no, Inbound ESP whose tenant and SPI are in no SPI table. No event.
+   3, ``UNKNOWN_SPI``, no, "Inbound ESP whose tenant and SPI are in no SPI table. No event, and not counted in drop summaries."
    4, ``DST_MISMATCH``, yes, Inbound destination differs from the SA
    5, ``OWNERSHIP``, no, Outbound SA outside the tenant's range or owned by another tenant
    6, ``SA_INVALID``, no, "SA record invalid, of an old epoch, deleted, or of the other direction, or its context fill had an error response"
@@ -707,7 +706,7 @@ failed access, except that a failed event slot is written again by an
    :widths: 22 78
 
    Context fill read, "Nothing is installed and nothing is written back. Every packet waiting on the fill is dropped under ``SA_INVALID``. One ``MEM_ERROR`` event with access code 1 names the SA and the tenant of the packet or command that missed. The next packet of the SA misses again and issues a new fill. A command waiting on the fill completes with ``MEM_ERROR`` and changes nothing."
-   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry is kept in the record (flags bit 6), so it outlasts SA_UPDATE and eviction, and only SA_DELETE followed by SA_ADD makes the index usable again."
+   "Lease write (at SA_ADD, fill or renewal)", "The SA expires hard at once, as if a hard limit were reached. No sequence number past the end of the last lease that memory acknowledged is issued, so packets of the SA not yet numbered are dropped under ``HARD_LIFE``. One ``MEM_ERROR`` event with access code 2 names the SA and its tenant. No ``HARD_LIFE`` event is written. SA_ADD does not wait for its lease write, so it completes with ``OK`` even when that write fails. The expiry is kept in the record (flags bits 4 and 6), so it outlasts SA_UPDATE and eviction, and only SA_DELETE followed by SA_ADD makes the index usable again."
    Write-back, "The line is freed and the SA index is blocked. One ``MEM_ERROR`` event with access code 3 names the SA. A write-back of SA_DELETE or FLUSH also makes its command complete with ``MEM_ERROR``, after the command has taken effect on chip. See `Blocked SAs`_."
    Command fetch, "The command completes with ``MEM_ERROR``. Its completion holds ``valid`` and the status, and its other fields are undefined. Nothing else changes."
    Completion write, "``CPL_PROD`` advances as after an OKAY response."
@@ -757,7 +756,7 @@ The opcode is byte 0. Fields that an opcode does not use are reserved.
    8, 2, ``sa``, "SA index, 0 to 16,383"
    10, 2, ``window``, "Replay window in packets, 32 to 1,024 (inbound)"
    12, 4, ``spi``, "SPI, 256 or above"
-   16, 32, ``key``, "AES or ChaCha20 key, byte 0 first. A 128-bit AES key uses bytes 16 to 31."
+   16, 32, ``key``, "AES or ChaCha20 key, byte 0 first. A 128-bit AES key uses bytes 16 to 31 of the field (command bytes 32 to 47)."
    48, 4, ``salt``, "Nonce salt, byte 0 first"
    52, 2, ``udp_src``, UDP source port for encapsulation
    54, 2, ``udp_dst``, UDP destination port for encapsulation
@@ -891,23 +890,23 @@ Events
    0, 1, ``type``, Event type
    1, 1, ``tenant``, Tenant
    2, 2, ``sa``, "SA index, zero for null SA, drop summary and events lost"
-   4, 1, ``proto``, Null SA: IP protocol or the last IPv6 next header
+   4, 1, ``proto``, "Null SA: IP protocol or the last IPv6 next header, zero where the frame has no such field"
    5, 1, ``reason``, "Drop summary: drop reason of the first drop counted. Memory error: access code (1 context fill read, 2 lease write, 3 write-back)."
    6, 2, ``src_port``, "Null SA: source port for TCP, UDP or SCTP that is not a fragment, else zero"
    8, 2, ``dst_port``, "Null SA: destination port, likewise"
    12, 4, ``count``, Drop summary and events lost: number counted
-   16, 16, ``src_addr``, Null SA: source address of the frame
-   32, 16, ``dst_addr``, Null SA: destination address of the frame
+   16, 16, ``src_addr``, "Null SA: source address, zero where the frame has no such field"
+   32, 16, ``dst_addr``, "Null SA: destination address, likewise"
 
 .. csv-table::
    :header: Type, Name, Written when
    :widths: 8 22 70
 
    0x01, ``NULL_SA``, "An outbound apply frame has ``sa_valid`` clear, once per frame"
-   0x02, ``SOFT_LIFE``, An SA's count first reaches a soft limit
+   0x02, ``SOFT_LIFE``, "An SA's count reaches or passes a soft limit, once per SA, for the first count to reach its limit"
    0x03, ``HARD_LIFE``, An SA expires on a hard limit
    0x04, ``SEQ_OVERFLOW``, An outbound SA runs out of sequence numbers
-   0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them"
+   0x05, ``DROP_SUMMARY``, "A tenant's drops since its last summary reach ``EVT_COAL_COUNT``, or ``EVT_COAL_TIMER`` cycles have passed since the first of them. It counts every drop since the last summary, which can be more than ``EVT_COAL_COUNT``. A count of 0 writes one for each drop."
    0x06, ``EVENTS_LOST``, "The ring has room again after events were lost, or the slot of a failed event write is written again"
    0x07, ``MEM_ERROR``, "A context fill, lease write or write-back of an SA had an error response, see `Memory errors`_"
 
@@ -956,7 +955,7 @@ and never writes it afterwards.
    23, 1, ``dscp``,
    32, 16, ``tunnel_src``,
    48, 16, ``tunnel_dst``,
-   64, 32, ``key``, "As in the command. Written back from round key 0 and, for AES-256 and ChaCha20-Poly1305, round key 1. AES-128 writes bytes 80 to 95 as zero."
+   64, 32, ``key``, "The key that the lanes use: an AES-128 key in bytes 64 to 79 with bytes 80 to 95 zero, a 32-byte key in bytes 64 to 95. Written back from round key 0 and, for AES-256 and ChaCha20-Poly1305, round key 1."
    128, 240, ``round_keys``, "Fifteen 16-byte AES round keys, round 0 first. AES-128 uses the first eleven. ChaCha20-Poly1305 holds key bytes 0 to 15 in round key 0, key bytes 16 to 31 in round key 1 and zeros in the other thirteen."
    384, 64, ``h_powers``, "H, H^2, H^3 and H^4, 16 bytes each, H = E_K(0^128). Zero for ChaCha20-Poly1305."
    448, 32, ``life_limits``, "Bytes soft, bytes hard, packets soft, packets hard, 8 bytes each"
@@ -1249,5 +1248,5 @@ Unsupported
 
 The engine does not reassemble fragments, does not support AH,
 AES-CBC with HMAC or traffic-flow confidentiality framing, and does not
-generate dummy packets. Inbound dummy packets (next header 59) are delivered as
-they decrypt.
+generate dummy packets. An inbound dummy packet (next header 59) is delivered
+in transport mode and dropped under ``PADDING`` in tunnel mode.
