@@ -310,7 +310,8 @@ The tenant default is one of these:
    ``EXCEPTION``, 2, To host egress unchanged with the status of the row above
 
 The fragment test of a transport SA needs the SA's mode, so it is made at
-dispatch, after the ownership checks, with the same outcome.
+dispatch, after the ownership checks (see `Drop checks`_), with the same
+outcome.
 
 SPI table
 ~~~~~~~~~
@@ -375,10 +376,12 @@ IP packet. The outer header is built as follows.
    UDP, "Ports from the SA, length computed, checksum as above"
 
 Outbound transport mode inserts the UDP header (if any), ESP header and IV
-after the IPv4 header and its options, or after the IPv6 hop-by-hop and
-routing headers. A destination options header and everything after it is
-encrypted. The protocol or next header field, the IP length and the IPv4
-checksum are rewritten.
+after the IPv4 header and its options, or after the last hop-by-hop or routing
+header of the IPv6 chain (after the fixed header when it has neither).
+Everything after that point is encrypted, so a destination options header stays
+in clear before the last routing header and is encrypted after it. The
+protocol or next header field, the IP length and the IPv4 checksum are
+rewritten.
 
 Inbound tunnel mode removes the outer IP, UDP and ESP headers, the IV, the
 trailer and the ICV, and sets the EtherType to that of the inner header.
@@ -437,9 +440,9 @@ Outbound sequence numbers
 The first packet of an SA after SA_ADD gets sequence number 1. Numbers are
 assigned at dispatch in the order in which the SA's packets arrived at host
 ingress, and a packet dropped before dispatch takes no number, so the numbers
-sent on one SA rise by one with no gaps. A packet dropped at dispatch
-(``OWNERSHIP`` through ``HARD_LIFE`` in the dispatch order below) takes no
-number either.
+sent on one SA rise by one with no gaps. A packet that a dispatch check stops
+(``OWNERSHIP`` through ``HARD_LIFE`` in the dispatch order below, the fragment
+test included) takes no number either and charges no lifetime.
 
 Without ESN the last number sent is 2^32 - 1. The packet that would take 2^32
 is dropped under ``SEQ_OVERFLOW``, the SA expires hard and one ``SEQ_OVERFLOW``
@@ -542,8 +545,8 @@ Every SA has soft and hard limits in bytes and in packets. A packet charges its
 frame length as received at the ingress port, less any Ethernet padding after
 the IP packet, and one packet.
 
-Outbound packets are charged at dispatch, after every drop check has passed. A
-packet that would take a count past a hard limit is dropped under
+Outbound packets are charged at dispatch, after every dispatch check has
+passed. A packet that would take a count past a hard limit is dropped under
 ``HARD_LIFE``, the SA expires and one ``HARD_LIFE`` event is written. The
 outbound counts therefore never exceed the hard limits.
 
@@ -589,14 +592,16 @@ SA has committed waits for nothing, however long the SA has been idle.
 Drop checks
 ~~~~~~~~~~~
 
-Where several reasons apply, the first one in this order is counted:
+Where several reasons apply, the first one in this order decides:
 
 #. ingress reasons, in the order of the ingress table,
 #. ``FLUSHED``, for a frame of a tenant being flushed,
 #. classification (``POLICY``, ``DEFAULT``, ``OWNERSHIP``),
 #. lookup (``UNKNOWN_SPI``, or ``SA_INVALID`` for a record that is invalid,
    of another epoch or deleted, whose packets pin nothing),
-#. dispatch: ``OWNERSHIP`` (context of another tenant), ``DST_MISMATCH``,
+#. dispatch: ``OWNERSHIP`` (context of another tenant), the fragment test of
+   a transport SA (tenant default with status ``EXC_OUTBOUND``, a ``DEFAULT``
+   drop under default drop), ``DST_MISMATCH``,
    ``SA_INVALID`` (deleted, or direction other than the packet's),
    ``HARD_LIFE`` (SA expired), ``REPLAY`` (pre-check), ``SEQ_OVERFLOW``,
    ``HARD_LIFE`` (limit reached),
