@@ -41,8 +41,8 @@ def expected_fields(raw, direction):
     """Fields the parser reports, read from scapy's dissection of the frame."""
     frame = Ether(raw)
     fields = dict(vlan=0, l3=L3_NONE, l3_off=14, l4_off=0, esp_off=0, payload_off=0,
-                  insert_off=0, nh_off=0, l4_proto=0, udp_encap=0, ike=0, esp=0, src=0, dst=0,
-                  sport=0, dport=0, spi=0, seq=0, iv=0, dscp=0, ecn=0, ttl=0,
+                  insert_off=0, nh_off=0, l4_proto=0, udp_encap=0, ike=0, esp=0, fragment=0,
+                  src=0, dst=0, sport=0, dport=0, spi=0, seq=0, iv=0, dscp=0, ecn=0, ttl=0,
                   ip_end=len(raw))
     layer = frame.payload
     while isinstance(layer, (Dot1Q, Dot1AD)) and fields["vlan"] < 2:
@@ -94,7 +94,7 @@ def expected_fields(raw, direction):
     else:
         return fields, False
     inbound = direction == DIR_IN
-    fields.update(l4_off=l4_off, l4_proto=proto,
+    fields.update(l4_off=l4_off, l4_proto=proto, fragment=int(fragment),
                   insert_off=l4_off if inbound else insert_off,
                   nh_off=chain_nh_off if inbound else insert_nh_off)
     if not fragment and isinstance(upper, (TCP, UDP, SCTP)):
@@ -212,6 +212,14 @@ def make_frame(rng, kind, direction):
             for header in chain:
                 inner = inner / header
         raw = finish(l2(rng, inner / upper_layer(rng, payload_len)), pad=True)
+    elif kind in ("ipv4", "ipv4_more", "ipv4_offset"):
+        inner = ip_header(rng, 4, options=rng.random() < 0.5)
+        if kind == "ipv4_more":
+            inner.flags = "MF"
+        elif kind == "ipv4_offset":
+            inner.flags = rng.choice(["", "MF"])
+            inner.frag = rng.randrange(1, 1 << 13)
+        raw = finish(l2(rng, inner / upper_layer(rng, payload_len)), pad=True)
     elif kind == "non_ip":
         raw = finish(l2(rng, Raw(bytes(rng.randrange(256) for _ in range(payload_len + 28))),
                         ethertype=0x0806), pad=True)
@@ -302,7 +310,8 @@ def make_frame(rng, kind, direction):
 KINDS = {
     "mix": {"plain": 30, "non_ip": 4, "esp": 12, "esp_udp": 12, "ike": 5, "bad_ipv4_csum": 3,
             "bad_udp_csum": 4, "zero_udp_csum": 3, "truncated": 4, "ihl_low": 2, "long_chain": 2,
-            "window": 3, "mac_error": 3, "jumbo": 1, "oversize": 1},
+            "window": 3, "mac_error": 3, "jumbo": 1, "oversize": 1, "ipv4_more": 1,
+            "ipv4_offset": 1},
     "short": {"tiny": 1},
     "jumbo": {"jumbo": 3, "plain": 4, "esp": 2, "esp_udp": 2, "oversize": 1},
 }
@@ -341,9 +350,9 @@ def main():
             f = fields
             out.write(f"E {reason} {f['vlan']} {f['l3']} {f['l3_off']} {f['l4_off']} {f['esp_off']} "
                       f"{f['payload_off']} {f['insert_off']} {f['nh_off']} {f['l4_proto']} "
-                      f"{f['udp_encap']} {f['ike']} {f['esp']} {f['src']:032x} {f['dst']:032x} "
-                      f"{f['sport']} {f['dport']} {f['spi']:08x} {f['seq']:08x} {f['iv']:016x} "
-                      f"{f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']}\n")
+                      f"{f['udp_encap']} {f['ike']} {f['esp']} {f['fragment']} {f['src']:032x} "
+                      f"{f['dst']:032x} {f['sport']} {f['dport']} {f['spi']:08x} {f['seq']:08x} "
+                      f"{f['iv']:016x} {f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']}\n")
     os.replace(part, args.out)
     print(f"gen_frames: {args.count} frames of scenario {args.scenario} to {args.out}: " +
           ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))

@@ -55,6 +55,7 @@ module tb_parser;
   int unsigned errors;
   int unsigned cycle;
   int unsigned results_seen;
+  int unsigned fields_checked;
   int unsigned beats_seen;
   int unsigned reason_count         [INGRESS_REASONS];
   int unsigned gap_percent;
@@ -108,6 +109,7 @@ module tb_parser;
     int unsigned udp_encap;
     int unsigned ike;
     int unsigned esp;
+    int unsigned fragment;
     ip_addr_t src_addr;
     ip_addr_t dst_addr;
     int unsigned src_port;
@@ -168,7 +170,7 @@ module tb_parser;
       // Read into plain variables, because Verilator cannot scan into packed struct members
       if ($fscanf(
               fd,
-              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d %d %d\n",
+              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d %d %d\n",
               reason,
               vlan_count,
               l3,
@@ -182,6 +184,7 @@ module tb_parser;
               udp_encap,
               ike,
               esp,
+              fragment,
               src_addr,
               dst_addr,
               src_port,
@@ -193,7 +196,7 @@ module tb_parser;
               ttl,
               ecn,
               ip_end
-          ) != 24) begin
+          ) != 25) begin
         $display("ERROR malformed expectation for frame %0d", frame.number);
         $display("TEST FAILED");
         $finish;
@@ -212,6 +215,7 @@ module tb_parser;
       frame.expected.udp_encap = udp_encap[0];
       frame.expected.ike = ike[0];
       frame.expected.esp = esp[0];
+      frame.expected.fragment = fragment[0];
       frame.expected.src_addr = src_addr;
       frame.expected.dst_addr = dst_addr;
       frame.expected.src_port = 16'(src_port);
@@ -383,13 +387,16 @@ module tb_parser;
                m_parse.result.reason.name(),
                expected.result.reason.name()
                ));
-        end else if (expected.full && m_parse.result !== expected.result) begin
-          fail($sformatf(
-               "frame %0d: fields\n  got      %p\n  expected %p",
-               expected.number,
-               m_parse.result,
-               expected.result
-               ));
+        end else if (expected.full) begin
+          fields_checked++;
+          if (m_parse.result !== expected.result) begin
+            fail($sformatf(
+                 "frame %0d: fields\n  got      %p\n  expected %p",
+                 expected.number,
+                 m_parse.result,
+                 expected.result
+                 ));
+          end
         end
         if (m_parse.user !== expected.user) begin
           fail($sformatf(
@@ -459,13 +466,14 @@ module tb_parser;
     if (result_queue.size() != 0)
       fail($sformatf("%0d results never came out", result_queue.size()));
 
-    $display("frames %0d, beats out %0d, results %0d", frames.size(), beats_seen, results_seen);
+    $display("frames %0d, beats out %0d, results %0d, checked in full %0d, errors %0d",
+             frames.size(), beats_seen, results_seen, fields_checked, errors);
     for (int reason = 0; reason < INGRESS_REASONS; reason++) begin
       ingress_reason_e name;
       name = ingress_reason_e'(reason);
       $display("  reason %s: %0d", name.name(), reason_count[reason]);
     end
-    if (errors == 0 && results_seen > 0) begin
+    if (errors == 0 && results_seen > 0 && fields_checked > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
