@@ -69,28 +69,32 @@ def expected_fields(raw, direction):
                       dst=int.from_bytes(bytes(layer)[24:40], "big"), dscp=layer.tc >> 2,
                       ecn=layer.tc & 3, ttl=layer.hlim,
                       ip_end=fields["l3_off"] + 40 + layer.plen)
-        l4_off = fields["l3_off"] + 40
-        proto = layer.nh
-        chain_nh_off = insert_nh_off = fields["l3_off"] + 6
-        insert_off = l4_off
-        frozen = False
-        fragment = False
-        count = 0
+        base = fields["l3_off"] + 40
+        # List the chain up to the upper layer, a fragment header being the last one walked
+        chain = []
         upper = layer.payload
-        while type(upper) in EXT_LAYERS and not fragment:
-            count += 1
-            kind = EXT_LAYERS[type(upper)]
-            if kind in (0, 43) and not frozen:
-                insert_off = l4_off + header_len(upper)
-                insert_nh_off = l4_off
-            else:
-                frozen = True
-            chain_nh_off = l4_off
-            l4_off += header_len(upper)
-            proto = upper.nh
-            fragment = kind == 44
+        while type(upper) in EXT_LAYERS:
+            chain.append((EXT_LAYERS[type(upper)], header_len(upper), upper.nh))
             upper = upper.payload
-        malformed = count > EXT_STAGES
+            if chain[-1][0] == 44:
+                break
+        starts = [base + sum(length for _, length, _ in chain[:index])
+                  for index in range(len(chain) + 1)]
+        l4_off = starts[-1]
+        proto = chain[-1][2] if chain else layer.nh
+        chain_nh_off = starts[-2] if chain else fields["l3_off"] + 6
+        fragment = any(kind == 44 for kind, _, _ in chain)
+
+        # ESP goes after the last hop-by-hop or routing header, and that header's next header
+        # field names it
+        routed = [index for index, (kind, _, _) in enumerate(chain) if kind in (0, 43)]
+        if routed:
+            insert_off = starts[routed[-1] + 1]
+            insert_nh_off = starts[routed[-1]]
+        else:
+            insert_off = base
+            insert_nh_off = fields["l3_off"] + 6
+        malformed = len(chain) > EXT_STAGES
     else:
         return fields, False
     inbound = direction == DIR_IN
@@ -146,24 +150,25 @@ def ip_header(rng, version, options=False):
                 **addresses(rng, 6))
 
 
+def ext_header(rng, kind):
+    """One extension header of a type number, with random options or addresses."""
+    if kind == 43:
+        return IPv6ExtHdrRouting(segleft=0, addresses=[addresses(rng, 6)["dst"]
+                                                       for _ in range(rng.randrange(3))])
+    if kind == 44:
+        return IPv6ExtHdrFragment(m=rng.randrange(2), offset=rng.choice([0, 0, 5]),
+                                  id=rng.randrange(1 << 32))
+    layer = IPv6ExtHdrHopByHop if kind == 0 else IPv6ExtHdrDestOpt
+    return layer(options=[PadN(optdata=bytes(rng.randrange(0, 30)))])
+
+
 def ext_chain(rng, count):
-    chain = []
-    for _ in range(count):
-        kind = rng.choice([IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt, IPv6ExtHdrRouting,
-                           IPv6ExtHdrFragment])
-        if kind is IPv6ExtHdrRouting:
-            chain.append(IPv6ExtHdrRouting(segleft=0, addresses=[]))
-        elif kind is IPv6ExtHdrFragment:
-            chain.append(IPv6ExtHdrFragment(m=rng.randrange(2), offset=rng.choice([0, 0, 5]),
-                                            id=rng.randrange(1 << 32)))
-        else:
-            chain.append(kind(options=[PadN(optdata=bytes(rng.randrange(0, 30)))]))
-    return chain
+    return [ext_header(rng, rng.choice(list(EXT_LAYERS.values()))) for _ in range(count)]
 
 
-def upper_layer(rng, payload_len):
+def upper_layer(rng, payload_len, kind=None):
     payload = Raw(bytes(rng.randrange(256) for _ in range(payload_len)))
-    kind = rng.choice(["udp", "tcp", "sctp", "other"])
+    kind = kind or rng.choice(["udp", "tcp", "sctp", "other"])
     if kind == "udp":
         return UDP(sport=rng.randrange(65536), dport=rng.choice([53, 443, rng.randrange(65536)])) / payload
     if kind == "tcp":
@@ -212,6 +217,12 @@ def make_frame(rng, kind, direction):
             for header in chain:
                 inner = inner / header
         raw = finish(l2(rng, inner / upper_layer(rng, payload_len)), pad=True)
+    elif kind in CHAINS:
+        headers, upper_kind = CHAINS[kind]
+        inner = ip_header(rng, 6)
+        for header in headers:
+            inner = inner / ext_header(rng, header)
+        raw = finish(l2(rng, inner / upper_layer(rng, payload_len, upper_kind)), pad=True)
     elif kind in ("ipv4", "ipv4_more", "ipv4_offset"):
         inner = ip_header(rng, 4, options=rng.random() < 0.5)
         if kind == "ipv4_more":
@@ -307,6 +318,20 @@ def make_frame(rng, kind, direction):
     return raw, reason, error_sof, error_last
 
 
+# Extension chains by type number, with the upper layer after them
+CHAINS = {
+    "hop_dst_routing_tcp": ([0, 60, 43], "tcp"),
+    "dst_routing_tcp": ([60, 43], "tcp"),
+    "dst_routing_dst_tcp": ([60, 43, 60], "tcp"),
+    "routing_routing_udp": ([43, 43], "udp"),
+    "hop_tcp": ([0], "tcp"),
+    "dst_tcp": ([60], "tcp"),
+    "fragment_first": ([44], None),
+    "routing_fragment": ([43, 44], None),
+    "dst_fragment": ([60, 44], None),
+    "hop_fragment_dst_tcp": ([0, 44, 60], "tcp"),
+}
+
 KINDS = {
     "mix": {"plain": 30, "non_ip": 4, "esp": 12, "esp_udp": 12, "ike": 5, "bad_ipv4_csum": 3,
             "bad_udp_csum": 4, "zero_udp_csum": 3, "truncated": 4, "ihl_low": 2, "long_chain": 2,
@@ -314,6 +339,8 @@ KINDS = {
             "ipv4_offset": 1},
     "short": {"tiny": 1},
     "jumbo": {"jumbo": 3, "plain": 4, "esp": 2, "esp_udp": 2, "oversize": 1},
+    "chains": {**{name: 2 for name in CHAINS}, "ipv4": 2, "ipv4_more": 2, "ipv4_offset": 2,
+               "non_ip": 1},
 }
 
 

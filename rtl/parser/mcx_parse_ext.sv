@@ -17,7 +17,7 @@ module mcx_parse_ext
   logic       [7:0] next_header;
   logic       [7:0] ext_len_units;
   logic             is_ext;
-  logic             skips_insert;
+  logic             moves_insert;
   logic             fits;
   pos_t             ext_len;
   pos_t             next_off;
@@ -29,7 +29,7 @@ module mcx_parse_ext
   assign is_ext = !in_state.chain_done &&
       (in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING ||
        in_state.chain_nh == PROTO_FRAGMENT || in_state.chain_nh == PROTO_DEST_OPTS);
-  assign skips_insert = in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING;
+  assign moves_insert = in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING;
   assign fits = in_state.chain_off + pos_t'(8) <= pos_t'(WINDOW_BYTES);
   assign ext_len = in_state.chain_nh == PROTO_FRAGMENT ? pos_t'(8) :
       pos_t'({ext_len_units, 3'b000}) + pos_t'(8);
@@ -55,16 +55,15 @@ module mcx_parse_ext
         if (next_off > pos_t'(WINDOW_BYTES)) begin
           state.chain_done = 1'b1;
         end
-        if (!in_state.insert_frozen && skips_insert) begin
+        // ESP goes after the last hop-by-hop or routing header, so a destination options
+        // header ahead of a routing header stays in clear
+        if (moves_insert) begin
           state.insert_off = next_off;
           state.insert_nh_off = in_state.chain_off;
-        end else begin
-          state.insert_frozen = 1'b1;
         end
       end
     end else if (!in_state.chain_done) begin
       state.chain_done = 1'b1;
-      state.insert_frozen = 1'b1;
     end
   end
 

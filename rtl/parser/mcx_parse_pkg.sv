@@ -68,7 +68,6 @@ package mcx_parse_pkg;
     logic       chain_done;
     pos_t       insert_off;
     pos_t       insert_nh_off;
-    logic       insert_frozen;
     logic       fragment;
     logic       malformed;
     ip_addr_t   src_addr;
