@@ -4,21 +4,22 @@ module mcx_parser_chk #(
     parameter int unsigned RESULT_DEPTH = 32,
     parameter int unsigned OWED_W = 6
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              in_ready,
-    input logic              end_event,
-    input logic              end_push,
-    input logic              end_ready,
-    input logic              hdr_valid,
-    input logic              hdr_ready,
-    input logic              final_valid,
-    input logic              result_ready,
-    input logic              pair_ready,
-    input logic              pair_launched,
-    input logic              hdr_head_valid,
-    input logic              result_pop,
-    input logic [OWED_W-1:0] owed
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                in_ready,
+    input logic                                end_event,
+    input logic                                end_push,
+    input logic                                end_ready,
+    input logic                                hdr_valid,
+    input logic                                hdr_ready,
+    input logic                                final_valid,
+    input mcx_pkg::parse_result_t              final_result,
+    input logic                                result_ready,
+    input logic                                pair_ready,
+    input logic                                pair_launched,
+    input logic                                hdr_head_valid,
+    input logic                                result_pop,
+    input logic                   [OWED_W-1:0] owed
 );
 
   // Arm the checks at the first reset, because every flop starts at a random value before it
@@ -62,6 +63,15 @@ module mcx_parser_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pair_ready && !pair_launched |-> !hdr_head_valid)
   else $error("header result waiting beside a frame that never launched one");
 
+  // Insert between the rewritten next header field and the upper layer
+  a_insert_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      final_valid && final_result.reason == mcx_pkg::INGRESS_OK &&
+      final_result.l3 != mcx_pkg::L3_NONE |->
+      final_result.next_header_offset < final_result.insert_offset &&
+      final_result.insert_offset <= final_result.l4_offset)
+  else $error("insert point outside the next header field and the upper layer");
+
   c_abort_pair :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pair_ready && !pair_launched);
 
@@ -80,6 +90,7 @@ bind mcx_parser mcx_parser_chk #(
     .hdr_valid(hdr_valid),
     .hdr_ready(hdr_ready),
     .final_valid(final_valid),
+    .final_result(parse_out.result),
     .result_ready(result_ready),
     .pair_ready(pair_ready),
     .pair_launched(end_head.launched),
