@@ -13,12 +13,13 @@ module tb_cmd_mgr;
   typedef byte unsigned record_t[CMD_RECORD_BYTES];
 
   typedef struct {
-    cache_op_e   op;
-    tenant_t     tenant;
-    sa_t         sa;
-    crypto_ctx_t ctx;
-    logic        check_ctx;
-    logic        inject_error;
+    cache_op_e    op;
+    tenant_t      tenant;
+    sa_t          sa;
+    crypto_ctx_t  ctx;
+    logic         check_ctx;
+    logic         inject_error;
+    logic [255:0] record_key;
   } cache_call_t;
 
   typedef struct {
@@ -284,6 +285,9 @@ module tb_cmd_mgr;
   // Memory faults are injected
   logic mem_errors;
 
+  // Key bytes 0 to 15 of an AES-128 command hold the pattern 0xa0 to 0xaf instead of random bytes
+  logic fixed_key_pad;
+
   // Cycles the driver may wait between doorbells, and the cache model before it answers
   int unsigned doorbell_gap;
   int unsigned cache_delay_max;
@@ -430,14 +434,31 @@ module tb_cmd_mgr;
     return ctx;
   endfunction
 
-  // A negative key index draws a random ChaCha20 key
+  // Key field of the record, from the command: an AES-128 key and 16 zero bytes, or all 32 bytes
+  function automatic logic [255:0] record_key(ref record_t bytes, input suite_e suite);
+    if (suite inside {SUITE_GCM128, SUITE_GMAC128}) begin
+      return {get_string(bytes, CMD_OFF_KEY + 16), 128'h0};
+    end
+    return {get_string(bytes, CMD_OFF_KEY), get_string(bytes, CMD_OFF_KEY + 16)};
+  endfunction
+
+  // Bytes that an AES-128 key leaves unused in front of it
+  function automatic logic [127:0] key_pad();
+    logic [127:0] pad;
+    for (int i = 0; i < 16; i++) pad[127-8*i-:8] = fixed_key_pad ? 8'(8'ha0 + i) : 8'($urandom());
+    return pad;
+  endfunction
+
+  // A negative key index draws a random ChaCha20 key. An AES-128 key goes in key bytes 16 to 31.
   function automatic void fill_keyed_fields(ref record_t bytes, input int k);
     logic [255:0] chacha_key;
     if (k < 0) begin
       for (int w = 0; w < 8; w++) chacha_key[32*w+:32] = $urandom();
       put_string(bytes, CMD_OFF_KEY, 32, chacha_key);
-    end else begin
+    end else if (key_aes256[k]) begin
       put_string(bytes, CMD_OFF_KEY, 32, key_value[k]);
+    end else begin
+      put_string(bytes, CMD_OFF_KEY, 32, {key_pad(), key_value[k][255:128]});
     end
     put_int(bytes, CMD_OFF_SALT, 4, $urandom());
     put_int(bytes, CMD_OFF_UDP_SRC, 2, $urandom());
@@ -460,13 +481,16 @@ module tb_cmd_mgr;
     call.ctx = '0;
     call.check_ctx = 1'b0;
     call.inject_error = 1'b0;
+    call.record_key = '0;
     expected_cache.push_back(call);
   endfunction
 
-  function automatic void expect_write(cache_op_e op, int tenant, int sa, crypto_ctx_t ctx);
+  function automatic void expect_write(cache_op_e op, int tenant, int sa, crypto_ctx_t ctx,
+                                       ref record_t bytes);
     expect_cache(op, tenant, sa);
     expected_cache[expected_cache.size()-1].ctx = ctx;
     expected_cache[expected_cache.size()-1].check_ctx = 1'b1;
+    expected_cache[expected_cache.size()-1].record_key = record_key(bytes, ctx.cfg.suite);
   endfunction
 
   function automatic void expect_spi(logic delete, int tenant, spi_t spi_value, int sa);
@@ -611,13 +635,14 @@ module tb_cmd_mgr;
   endfunction
 
   // SA_ADD and its predicted outcome. A suite of -1 draws one, 0 and 1 give a 128-bit or 256-bit
-  // AES key with a random GMAC bit, and SUITE_CHACHA gives ChaCha20-Poly1305. Extra bits are set
-  // in the suite byte.
+  // AES key with the GMAC bit given or drawn, and SUITE_CHACHA gives ChaCha20-Poly1305. Extra bits
+  // are set in the suite byte.
   function automatic void sa_add(int tenant, int sa, logic inbound, spi_t spi_value,
                                  int window = 64, int mode = 0, int suite = -1,
-                                 logic [7:0] extra_bits = 8'h00);
+                                 logic [7:0] extra_bits = 8'h00, int gmac = -1);
     logic chacha = suite == int'(SUITE_CHACHA) || (suite < 0 && draw_chacha());
     logic aes256 = suite < 0 ? 1'($urandom_range(1)) : 1'(suite);
+    logic gmac_bit = gmac < 0 ? 1'($urandom_range(1)) : 1'(gmac);
     int k = chacha ? -1 : draw_key(aes256);
     logic no_schedule;
     record_t bytes = header(OP_SA_ADD, tenant, sa);
@@ -627,7 +652,7 @@ module tb_cmd_mgr;
     logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), spi_value};
     bytes[CMD_OFF_FLAGS] = {5'd0, 1'($urandom_range(1)), 1'($urandom_range(1)), inbound};
     if (chacha) bytes[CMD_OFF_SUITE_MODE] = {3'd0, 1'b1, 2'(mode), 2'd0};
-    else bytes[CMD_OFF_SUITE_MODE] = {4'd0, 2'(mode), 1'($urandom_range(1)), aes256};
+    else bytes[CMD_OFF_SUITE_MODE] = {4'd0, 2'(mode), gmac_bit, aes256};
     if (odd_suite_percent > 0 && $urandom_range(99) < odd_suite_percent) begin
       bytes[CMD_OFF_SUITE_MODE] = odd_suite_byte(bytes[CMD_OFF_SUITE_MODE]);
     end
@@ -672,7 +697,7 @@ module tb_cmd_mgr;
           ctx.cfg.window = WINDOW_SIZE_W'(window);
           ctx.cfg.spi = spi_value;
           ctx = keyed_ctx(ctx, bytes, k);
-          expect_write(CACHE_OP_INSTALL, tenant, sa, ctx);
+          expect_write(CACHE_OP_INSTALL, tenant, sa, ctx, bytes);
           sa_valid[sa] = 1'b1;
           sa_ctx[sa]   = ctx;
         end
@@ -712,7 +737,7 @@ module tb_cmd_mgr;
         status = STATUS_OWNERSHIP;
       end else if (opcode == OP_SA_UPDATE) begin
         crypto_ctx_t ctx = keyed_ctx(sa_ctx[sa], bytes, k);
-        expect_write(CACHE_OP_UPDATE, tenant, sa, ctx);
+        expect_write(CACHE_OP_UPDATE, tenant, sa, ctx, bytes);
         sa_ctx[sa] = ctx;
       end else begin
         logic [TENANT_W+31:0] spi_key = {tenant_t'(tenant), sa_ctx[sa].cfg.spi};
@@ -915,6 +940,26 @@ module tb_cmd_mgr;
     end
   endfunction
 
+  // AES-128 keys behind the fixed pattern, added and updated in both suites and directions, beside
+  // AES-256 and ChaCha20-Poly1305 SAs whose keys take all 32 bytes
+  function automatic void aes128_key_commands();
+    for (int t = 0; t < 4; t++) begin
+      sa_add(t, t * 64 + 30, 1'(t % 2), 32'h6000 + 32'(t), 64, t % 3, 0, 8'h00, 0);
+      sa_add(t, t * 64 + 31, 1'(t / 2), 32'h6100 + 32'(t), 64, t % 3, 0, 8'h00, 1);
+      sa_add(t, t * 64 + 32, 1'(t % 2), 32'h6200 + 32'(t), 64, 0, 1, 8'h00, 0);
+      sa_add(t, t * 64 + 33, 1'(t / 2), 32'h6300 + 32'(t), 64, 0, SUITE_CHACHA);
+    end
+
+    // Update every SA twice, the second time with suite bytes that the updates ignore
+    for (int pass = 0; pass < 2; pass++) begin
+      odd_suite_percent = 100 * pass;
+      for (int t = 0; t < 4; t++) begin
+        for (int s = 30; s < 34; s++) sa_change(OP_SA_UPDATE, t, t * 64 + s);
+      end
+    end
+    odd_suite_percent = 0;
+  endfunction
+
   // Counter reads and flushes among SA commands, with traffic moving the lookup counts
   function automatic void stats_flush_commands();
     for (int t = 0; t < 4; t++) begin
@@ -1071,7 +1116,7 @@ module tb_cmd_mgr;
       end else if (cache.req_valid && cache.req_ready) begin
         automatic
         cache_call_t
-        call = '{cache.req_op, cache.req_tenant, cache.req_sa, cache.req_ctx, 1'b0, 1'b0};
+        call = '{cache.req_op, cache.req_tenant, cache.req_sa, cache.req_ctx, 1'b0, 1'b0, '0};
         automatic cmd_status_e status = STATUS_OK;
         automatic crypto_ctx_t ctx = '0;
         seen_cache.push_back(call);
@@ -1298,6 +1343,12 @@ module tb_cmd_mgr;
     end
   end
 
+  // Record key field that a written context gives: round key 0, and round key 1 for a 32-byte key
+  function automatic logic [255:0] seen_record_key(crypto_ctx_t ctx);
+    logic long_key = ctx.cfg.suite inside {SUITE_GCM256, SUITE_GMAC256, SUITE_CHACHA};
+    return {ctx.round_keys[0], long_key ? ctx.round_keys[1] : 128'h0};
+  endfunction
+
   function automatic void compare_calls();
     if (seen_cache.size() != expected_cache.size()) begin
       fail($sformatf("%0d cache requests, expected %0d", seen_cache.size(), expected_cache.size()));
@@ -1318,7 +1369,21 @@ module tb_cmd_mgr;
              ));
         break;
       end
+      if (want.check_ctx && seen_record_key(seen.ctx) != want.record_key) begin
+        fail(
+            $sformatf(
+            "request %0d: record key %h, expected %h", i, seen_record_key(seen.ctx), want.record_key
+            ));
+      end
       if (want.check_ctx && seen.ctx != want.ctx) begin
+        if (seen.ctx.round_keys[0] != want.ctx.round_keys[0]) begin
+          fail($sformatf(
+               "request %0d: round key 0 %h, expected %h",
+               i,
+               seen.ctx.round_keys[0],
+               want.ctx.round_keys[0]
+               ));
+        end
         if (seen.ctx.round_keys != want.ctx.round_keys)
           fail($sformatf("request %0d: round keys differ", i));
         if (seen.ctx.h_powers != want.ctx.h_powers)
@@ -1456,6 +1521,7 @@ module tb_cmd_mgr;
     flush_error_percent = 0;
     chacha_percent = 0;
     odd_suite_percent = 0;
+    fixed_key_pad = test == "cmd_aes128_key";
     doorbell_gap = 60;
     cache_delay_max = 12;
     if (test.substr(0, 9) == "cmd_chacha") begin
@@ -1516,6 +1582,7 @@ module tb_cmd_mgr;
     else if (test == "cmd_chacha") chacha_commands();
     else if (test == "cmd_chacha_after_fail") chacha_after_failed_add();
     else if (test == "cmd_stats_flush") stats_flush_commands();
+    else if (test == "cmd_aes128_key") aes128_key_commands();
     else random_commands(test == "cmd_hitless" ? 60 : 150);
     if (mem_errors) begin
       stats_flush_commands();
@@ -1545,6 +1612,28 @@ module tb_cmd_mgr;
       if (chacha_installs < 10) fail("too few ChaCha20 contexts written");
       if (test == "cmd_chacha_after_fail" && stale_schedule_ends == 0) begin
         fail("no AES schedule was still running during a ChaCha20 command");
+      end
+    end
+    if (test == "cmd_aes128_key") begin
+      automatic suite_e key_suites[4] = '{SUITE_GCM128, SUITE_GMAC128, SUITE_GCM256, SUITE_CHACHA};
+      int unsigned installs[suite_e];
+      int unsigned updates[suite_e];
+      foreach (key_suites[i]) begin
+        installs[key_suites[i]] = 0;
+        updates[key_suites[i]]  = 0;
+      end
+      foreach (seen_cache[i]) begin
+        if (seen_cache[i].op == CACHE_OP_INSTALL) installs[seen_cache[i].ctx.cfg.suite]++;
+        if (seen_cache[i].op == CACHE_OP_UPDATE) updates[seen_cache[i].ctx.cfg.suite]++;
+      end
+
+      // Four SAs of each suite, each updated twice
+      foreach (key_suites[i]) begin
+        $display("%s: %0d contexts added, %0d updated", key_suites[i].name(),
+                 installs[key_suites[i]], updates[key_suites[i]]);
+        if (installs[key_suites[i]] != 4 || updates[key_suites[i]] != 8) begin
+          fail($sformatf("%s: not every add and update wrote its context", key_suites[i].name()));
+        end
       end
     end
     if (mem_errors) begin

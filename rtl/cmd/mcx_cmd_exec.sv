@@ -145,6 +145,7 @@ module mcx_cmd_exec
   logic [CounterWidth-1:0] counters;
 
   // Key material
+  logic [255:0] key_field;
   logic keys_ready;
   logic keys_taken;
   logic [AES_ROUND_KEYS-1:0][127:0] chacha_round_keys;
@@ -192,7 +193,10 @@ module mcx_cmd_exec
   assign sa = sa_field[SA_W-1:0];
   assign cmd_dir = dir_e'(flags[CMD_FLAG_DIR_IN]);
   assign by_tenant = flags[CMD_FLAG_BY_TENANT];
-  assign key = {string128(cmd, CMD_OFF_KEY), string128(cmd, CMD_OFF_KEY + 16)};
+  assign key_field = {string128(cmd, CMD_OFF_KEY), string128(cmd, CMD_OFF_KEY + 16)};
+
+  // Move an AES-128 key from bytes 16 to 31 of the field to the top of the schedule's key
+  assign key = expand_aes256 ? key_field : {key_field[127:0], 128'h0};
 
   assign tenant_bad = tenant_byte >= 8'(TENANTS);
   assign sa_bad = sa_field >= 16'(SA_COUNT);
@@ -212,8 +216,8 @@ module mcx_cmd_exec
 
   always_comb begin
     chacha_round_keys = '0;
-    chacha_round_keys[0] = key[255:128];
-    chacha_round_keys[1] = key[127:0];
+    chacha_round_keys[0] = key_field[255:128];
+    chacha_round_keys[1] = key_field[127:0];
   end
 
   // TENANT_SET fields
