@@ -1,7 +1,10 @@
 // Context cache test environment
 module tb_cache_env
   import mcx_pkg::*;
-(
+#(
+    // Set when the bench attaches the sequencing unit in place of its model
+    parameter bit SequencingUnit = 1'b0
+) (
     input logic clk,
     output logic rst_n,
     output logic [31:0] ctx_epoch,
@@ -20,12 +23,18 @@ module tb_cache_env
     mcx_slot_fill_if.unit_models slot_fill,
     mcx_slot_wb_if.unit_models slot_wb,
     mcx_event_if.sink events,
-    input logic [TENANTS-1:0][DIRS-1:0][15:0] looked_up_count
+    input logic [TENANTS-1:0][DIRS-1:0][15:0] looked_up_count,
+    output logic [31:0] seq_lease,
+    mcx_mem_wr_if.server lease_mem,
+    mcx_event_if.sink seq_events
 );
 
   localparam logic [31:0] Epoch = 32'h0000_5a01;
   localparam logic [63:0] CtxBase = 64'h0010_0000;
   localparam int unsigned RecordBits = CTX_RECORD_BYTES * 8;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam logic [31:0] LeaseLength = 32'd64;
+  localparam int LeaseOffset = 504;
 
   typedef logic [RecordBits-1:0] record_t;
 
@@ -381,6 +390,68 @@ module tb_cache_env
     wb_mem.data_ready <= rst_n && open_next && ($urandom_range(3, 0) != 0);
   end
 
+  // Lease writes of the sequencing unit: one beat at record offset 448 with the strobes of bytes
+  // 56 to 63, answered in order. An OKAY answer stores the lease in the record.
+  typedef struct {
+    int sa;
+    logic [63:0] value;
+    logic error;
+    longint due;
+  } lease_job_t;
+  lease_job_t lease_jobs[$];
+  lease_job_t lease_log[$];
+  int lease_errors[int];
+  logic lease_addr_open;
+  int lease_sa;
+
+  always @(posedge clk) begin
+    lease_mem.req_ready  <= rst_n && ($urandom_range(3, 0) != 0);
+    lease_mem.data_ready <= rst_n && ($urandom_range(3, 0) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lease_jobs.delete();
+      lease_addr_open = 1'b0;
+      lease_mem.done_valid <= 1'b0;
+      lease_mem.done_error <= 1'b0;
+    end else begin
+      lease_mem.done_valid <= 1'b0;
+      if (lease_mem.req_valid && lease_mem.req_ready) begin
+        if (lease_addr_open) fail("second lease address before its data");
+        if (lease_mem.req_beats != 1)
+          fail($sformatf("lease write of %0d beats", lease_mem.req_beats));
+        if ((lease_mem.req_addr - CtxBase) % CTX_RECORD_BYTES != 448)
+          fail($sformatf("lease write at 0x%0h", lease_mem.req_addr));
+        lease_sa = int'((lease_mem.req_addr - CtxBase) >> 10);
+        lease_addr_open = 1'b1;
+      end
+      if (lease_mem.data_valid && lease_mem.data_ready) begin
+        lease_job_t job;
+        if (!lease_addr_open) fail("lease data before its address");
+        if (lease_mem.data_strb != 64'hff00_0000_0000_0000) fail("lease strobes wrong");
+        if (!lease_mem.data_last) fail("lease beat without last");
+        job.sa = lease_sa;
+        job.value = lease_mem.data[511:448];
+        job.error = lease_errors.exists(lease_sa) && lease_errors[lease_sa] > 0;
+        if (job.error) lease_errors[lease_sa]--;
+        job.due = cycle + $urandom_range(write_latency_max, write_latency_min);
+        $display("cycle %0d: lease write of %0d to SA %0d%s", cycle, job.value, job.sa,
+                 job.error ? ", to be answered with an error" : "");
+        lease_jobs.push_back(job);
+        lease_log.push_back(job);
+        lease_addr_open = 1'b0;
+      end
+      if (lease_jobs.size() != 0 && lease_jobs[0].due <= cycle) begin
+        lease_mem.done_valid <= 1'b1;
+        lease_mem.done_error <= lease_jobs[0].error;
+        if (!lease_jobs[0].error && host.exists(lease_jobs[0].sa))
+          host[lease_jobs[0].sa][8*LeaseOffset+:64] = lease_jobs[0].value;
+        void'(lease_jobs.pop_front());
+      end
+    end
+  end
+
   // Expected record bytes of a write-back
   record_t expect_record[int];
   function automatic void check_write(input int sa, input record_t data);
@@ -411,16 +482,22 @@ module tb_cache_env
   logic [1:0] wb_stats_delay;
   slot_t wb_seq_slot;
   slot_t wb_stats_slot;
+  logic model_seq_ready;
+  logic model_seq_resp_valid;
   always @(posedge clk) begin
-    slot_fill.seq_ready   <= rst_n && ($urandom_range(2, 0) != 0);
+    model_seq_ready <= rst_n && ($urandom_range(2, 0) != 0);
     slot_fill.stats_ready <= rst_n && ($urandom_range(2, 0) != 0);
   end
-  assign slot_wb.seq_req_ready = rst_n && wb_seq_delay == 0;
   assign slot_wb.stats_req_ready = rst_n && wb_stats_delay == 0;
-  assign slot_wb.seq = field_seq[wb_seq_slot];
-  assign slot_wb.window = field_window[wb_seq_slot];
-  assign slot_wb.lease_expired = field_lease_expired[wb_seq_slot];
   assign slot_wb.life = field_life[wb_stats_slot];
+  if (!SequencingUnit) begin : g_seq_model
+    assign slot_fill.seq_ready = model_seq_ready;
+    assign slot_wb.seq_req_ready = rst_n && wb_seq_delay == 0;
+    assign slot_wb.seq_resp_valid = model_seq_resp_valid;
+    assign slot_wb.seq = field_seq[wb_seq_slot];
+    assign slot_wb.window = field_window[wb_seq_slot];
+    assign slot_wb.lease_expired = field_lease_expired[wb_seq_slot];
+  end
   assign slot_wb.stats = field_stats[wb_stats_slot];
 
   always @(posedge clk) begin
@@ -428,7 +505,7 @@ module tb_cache_env
       wb_seq_delay <= 0;
       stats_filled <= 1'b0;
       wb_stats_delay <= 0;
-      slot_wb.seq_resp_valid <= 1'b0;
+      model_seq_resp_valid <= 1'b0;
       slot_wb.stats_resp_valid <= 1'b0;
     end else begin
       if (slot_fill.seq_valid && slot_fill.seq_ready && slot_fill.from_record) begin
@@ -452,7 +529,7 @@ module tb_cache_env
         field_life[slot_fill.slot] <= slot_fill.life;
         if (!slot_fill.life_only) field_stats[slot_fill.slot] <= slot_fill.stats;
       end
-      slot_wb.seq_resp_valid   <= wb_seq_delay == 1;
+      model_seq_resp_valid     <= wb_seq_delay == 1;
       slot_wb.stats_resp_valid <= wb_stats_delay == 1;
       if (wb_seq_delay != 0) wb_seq_delay <= wb_seq_delay - 1;
       if (wb_stats_delay != 0) wb_stats_delay <= wb_stats_delay - 1;
@@ -521,20 +598,26 @@ module tb_cache_env
     if (drop) dropped_splices++;
   endfunction
 
-  // Event sink
-  always @(posedge clk) events.ready <= rst_n && ($urandom_range(3, 0) != 0);
+  // Event sinks of the cache and of the sequencing unit
+  always @(posedge clk) begin
+    events.ready <= rst_n && ($urandom_range(3, 0) != 0);
+    seq_events.ready <= rst_n && ($urandom_range(3, 0) != 0);
+  end
+
+  function automatic void take_event(input event_t evt);
+    seen_event_t seen;
+    seen.kind = evt.kind;
+    seen.access = evt.access;
+    seen.sa = int'(evt.sa);
+    seen.tenant = int'(evt.tenant);
+    $display("cycle %0d: event %s access %s SA %0d tenant %0d", cycle, seen.kind.name(),
+             seen.access.name(), seen.sa, seen.tenant);
+    seen_events.push_back(seen);
+  endfunction
 
   always @(posedge clk) begin
-    if (rst_n && events.valid && events.ready) begin
-      seen_event_t seen;
-      seen.kind = events.evt.kind;
-      seen.access = events.evt.access;
-      seen.sa = int'(events.evt.sa);
-      seen.tenant = int'(events.evt.tenant);
-      $display("cycle %0d: event %s access %s SA %0d tenant %0d", cycle, seen.kind.name(),
-               seen.access.name(), seen.sa, seen.tenant);
-      seen_events.push_back(seen);
-    end
+    if (rst_n && events.valid && events.ready) take_event(events.evt);
+    if (rst_n && seq_events.valid && seq_events.ready) take_event(seq_events.evt);
   end
 
   // Take the events of one access to one SA, and check their number and tenant
@@ -732,8 +815,9 @@ module tb_cache_env
                                           dispatch.resp_ctx.round_keys[0] !== expect_key[sa])) begin
           fail($sformatf("SA %0d dispatched with the wrong context", sa));
         end
-        // Advance the sequence model, and the record that a write-back must carry with it
-        if (w.desc.pkt.dir == DIR_OUT) begin
+        // Advance the sequence model, and the record that a write-back must carry with it. The
+        // sequencing unit, where attached, is given no numbers to take.
+        if (!SequencingUnit && w.desc.pkt.dir == DIR_OUT) begin
           field_seq[w.desc.slot] = field_seq[w.desc.slot] + 1;
           if (expect_record.exists(sa)) expect_record[sa][8*504+:64] = field_seq[w.desc.slot];
         end
@@ -757,21 +841,22 @@ module tb_cache_env
 
   // Descriptor source
   pkt_desc_t send_q[$];
-  int accepted[TENANTS];
+  int accepted[TENANTS][DIRS];
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (accepted[t]) accepted[t] = 0;
+      foreach (accepted[t, d]) accepted[t][d] = 0;
     end
     if (lookup.valid && lookup.ready) begin
       if (!rst_n) fail("lookup taken during reset");
-      accepted[send_q[0].pkt.tenant]++;
+      accepted[send_q[0].pkt.tenant][send_q[0].pkt.dir]++;
       void'(send_q.pop_front());
     end
     lookup.valid <= send_q.size() != 0;
     lookup.desc  <= send_q.size() != 0 ? send_q[0] : '0;
   end
 
-  task automatic send(input int tenant, input int sa, input action_e action = ACTION_APPLY);
+  task automatic send(input int tenant, input int sa, input action_e action = ACTION_APPLY,
+                      input dir_e dir = DIR_OUT);
     pkt_desc_t d;
     int number;
     d = '0;
@@ -782,7 +867,7 @@ module tb_cache_env
     d.pkt.tenant = tenant_t'(tenant);
     d.pkt.sa = sa_t'(sa);
     d.pkt.sa_valid = 1'b1;
-    d.pkt.dir = DIR_OUT;
+    d.pkt.dir = dir;
     d.action = action;
     send_q.push_back(d);
     sent_at[packet_key(d)] = cycle;
@@ -811,6 +896,7 @@ module tb_cache_env
   endtask
 
   logic last_blocked;
+  crypto_ctx_t last_ctx;
 
   // Locks of SA_UPDATE and STATS_READ ask to be refused on a blocked SA
   logic refuse_blocked = 1'b0;
@@ -833,6 +919,7 @@ module tb_cache_env
     status = cmd.resp_status;
     slot   = cmd.resp_slot;
     last_blocked = cmd.resp_blocked;
+    last_ctx = cmd.resp_ctx;
     $display("cycle %0d: command %s on SA %0d gives %s in slot %0d", cycle, op.name(), sa,
              status.name(), slot);
   endtask
@@ -872,7 +959,7 @@ module tb_cache_env
   // Cycle count and watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > 64'(tb_mcx_sa_cache.WatchdogCycles)) begin
+    if (cycle > 64'(WatchdogCycles)) begin
       $display("TEST FAILED: watchdog expired at cycle %0d", cycle);
       $finish;
     end
@@ -2313,10 +2400,251 @@ module tb_cache_env
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Lease writes of fills, with the sequencing unit attached
+
+  task automatic require_sequencing_unit();
+    if (!SequencingUnit) fail($sformatf("%s needs the sequencing unit attached", test_name));
+  endtask
+
+  typedef logic [63:0] lease_list_t[$];
+
+  task automatic wait_leases();
+    while (lease_jobs.size() != 0) @(posedge clk);
+  endtask
+
+  // A fill writes a lease only for a usable record of an outbound SA that is not expired on a
+  // lease error, and it writes S + SEQ_LEASE. No number is issued here, so a write-back stores S.
+  // The record is taken once every lease write already made has its answer.
+  task automatic model_fill(input int sa, input int tenant, inout lease_list_t leases);
+    record_t r;
+    wait_leases();
+    r = host.exists(sa) ? host[sa] : '0;
+    if (record_drop(sa, tenant) == DROP_NONE && !r[8*2+0] && !r[8*2+6]) begin
+      leases.push_back(r[8*LeaseOffset+:64] + 64'(LeaseLength));
+      if (expect_record.exists(sa)) expect_record[sa][8*LeaseOffset+:64] = r[8*LeaseOffset+:64];
+    end
+  endtask
+
+  // SA_ADD of an outbound SA starts at sequence number 1 and leases from there
+  function automatic lease_list_t model_add(input crypto_ctx_t ctx);
+    lease_list_t leases;
+    if (ctx.cfg.dir == DIR_OUT) leases.push_back(64'd1 + 64'(LeaseLength));
+    return leases;
+  endfunction
+
+  // Take the lease writes of one SA and compare them, in order, with the model
+  task automatic expect_leases(input int sa, input lease_list_t leases);
+    logic [63:0] seen[$];
+    repeat (200) @(posedge clk);
+    wait_leases();
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < lease_log.size();) begin
+      if (lease_log[i].sa == sa) begin
+        seen.push_back(lease_log[i].value);
+        lease_log.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    $display("SA %0d: %0d lease writes, %0d expected", sa, seen.size(), leases.size());
+    if (seen.size() != leases.size()) begin
+      fail($sformatf("SA %0d has %0d lease writes, expected %0d", sa, seen.size(), leases.size()));
+    end else begin
+      foreach (leases[i]) begin
+        if (seen[i] != leases[i])
+          fail($sformatf("lease %0d of SA %0d is %0d, expected %0d", i, sa, seen[i], leases[i]));
+      end
+    end
+  endtask
+
+  task automatic flush_tenant(input int tenant);
+    cmd_status_e status;
+    slot_t slot;
+    command(CACHE_OP_FLUSH, tenant, 0, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("flush of tenant %0d gives %s", tenant, status.name()));
+  endtask
+
+  // The cache's part of STATS_READ, SA_UPDATE with the SA's own fields and SA_DELETE
+  task automatic stats_read(input int tenant, input int sa, output cmd_status_e status);
+    slot_t slot;
+    cmd_status_e unlocked;
+    command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+    command(CACHE_OP_UNLOCK, tenant, sa, '0, unlocked, slot);
+  endtask
+
+  task automatic change_sa(input int tenant, input int sa, input cache_op_e op);
+    cmd_status_e status;
+    slot_t slot;
+    command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("lock before %s gives %s", op.name(), status.name()));
+    command(op, tenant, sa, last_ctx, status, slot);
+    command(CACHE_OP_UNLOCK, tenant, sa, '0, status, slot);
+    if (op == CACHE_OP_DELETE) begin
+      expect_record[sa][8*0+:8] = 8'd0;
+      expect_record[sa][8*2+3]  = 1'b1;
+    end
+    command(CACHE_OP_DRAIN, tenant, sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("drain after %s gives %s", op.name(), status.name()));
+  endtask
+
+  // Fill the line of one SA from every kind of client in turn, each after a flush: packets of the
+  // SA's own direction, STATS_READ, a packet of the other direction, SA_UPDATE and SA_DELETE
+  task automatic fill_by_every_client(input int tenant, input int sa, input dir_e dir,
+                                      inout lease_list_t leases);
+    cmd_status_e status;
+    dir_e other;
+    other = dir == DIR_IN ? DIR_OUT : DIR_IN;
+    $display("SA %0d of direction %s carries three packets, then tenant %0d is flushed", sa,
+             dir.name(), tenant);
+    model_fill(sa, tenant, leases);
+    for (int i = 0; i < 3; i++) send(tenant, sa, ACTION_APPLY, dir);
+    wait_quiet(20000);
+    flush_tenant(tenant);
+
+    $display("STATS_READ of the flushed SA fills its line");
+    model_fill(sa, tenant, leases);
+    stats_read(tenant, sa, status);
+    if (status != STATUS_OK) fail($sformatf("lock for STATS_READ gives %s", status.name()));
+    flush_tenant(tenant);
+
+    $display("a packet of direction %s that names the SA fills its line", other.name());
+    model_fill(sa, tenant, leases);
+    send(tenant, sa, ACTION_APPLY, other);
+    wait_quiet(20000);
+    flush_tenant(tenant);
+
+    $display("SA_UPDATE fills the line, then a flush writes it back");
+    model_fill(sa, tenant, leases);
+    change_sa(tenant, sa, CACHE_OP_UPDATE);
+    flush_tenant(tenant);
+
+    $display("SA_DELETE after the flush fills the line and writes the deleted record");
+    model_fill(sa, tenant, leases);
+    change_sa(tenant, sa, CACHE_OP_DELETE);
+    expect_leases(sa, leases);
+  endtask
+
+  // Fills of an inbound SA write no lease, whatever the item that missed
+  task automatic test_lease_inbound();
+    localparam int Tenant = 6;
+    localparam int Sa = 9;
+    lease_list_t leases;
+    require_sequencing_unit();
+    set_tenant(Tenant, 4, 100);
+    put_record(Sa, Tenant);
+    host[Sa][8*2+0]   = 1'b1;
+    expect_record[Sa] = host[Sa];
+    fill_by_every_client(Tenant, Sa, DIR_IN, leases);
+  endtask
+
+  // SA_ADD over an invalid record writes the lease of the new SA alone, under the new tenant
+  task automatic test_lease_add_over_invalid();
+    localparam int OldTenant = 3;
+    localparam int NewTenant = 44;
+    int added[2] = '{7, 7 + CACHE_SETS};
+    lease_list_t leases[int];
+    cmd_status_e status;
+    slot_t slot;
+    require_sequencing_unit();
+    set_tenant(NewTenant, 4, 100);
+    foreach (added[i]) begin
+      put_record(added[i], OldTenant, Epoch, 1'b0);
+      host[added[i]][8*LeaseOffset+:64] = 64'd1000;
+      expect_record[added[i]] = host[added[i]];
+    end
+    lease_errors[added[1]] = 4;
+
+    foreach (added[i]) begin
+      crypto_ctx_t ctx;
+      $display("tenant %0d adds outbound SA %0d over an invalid record of tenant %0d%s", NewTenant,
+               added[i], OldTenant, i == 1 ? ", lease writes answered with errors" : "");
+      ctx = new_context(added[i], NewTenant, 1);
+      leases[added[i]] = {};
+      model_fill(added[i], NewTenant, leases[added[i]]);
+      command(CACHE_OP_LOCK, NewTenant, added[i], '0, status, slot);
+      if (status != STATUS_NO_SA) fail($sformatf("lock before SA_ADD gives %s", status.name()));
+      leases[added[i]] = {leases[added[i]], model_add(ctx)};
+      command(CACHE_OP_INSTALL, NewTenant, added[i], ctx, status, slot);
+      command(CACHE_OP_UNLOCK, NewTenant, added[i], '0, status, slot);
+      repeat (3000) @(posedge clk);
+      expect_leases(added[i], leases[added[i]]);
+    end
+    expect_events(MEM_ACCESS_LEASE, added[1], NewTenant, leases[added[1]].size());
+  endtask
+
+  // Records of another epoch, of another tenant, deleted or invalid take no lease on any fill
+  task automatic test_lease_unusable();
+    localparam int Tenant = 2;
+    int bad_sa[4] = '{20, 21, 22, 23};
+    lease_list_t leases[int];
+    cmd_status_e status;
+    slot_t slot;
+    crypto_ctx_t ctx;
+    require_sequencing_unit();
+    set_tenant(Tenant, 4, 100);
+    set_tenant(3, 4, 100);
+    put_record(20, Tenant, Epoch + 1);
+    put_record(21, 3);
+    expect_valid[21] = 1'b0;
+    put_record(22, Tenant);
+    host[22][8*2+3]  = 1'b1;
+    expect_valid[22] = 1'b0;
+    put_record(23, Tenant, Epoch, 1'b0);
+
+    $display("packets of tenant %0d fill lines from unusable outbound records", Tenant);
+    foreach (bad_sa[i]) begin
+      leases[bad_sa[i]] = {};
+      model_fill(bad_sa[i], Tenant, leases[bad_sa[i]]);
+      for (int k = 0; k < 2; k++) send(Tenant, bad_sa[i]);
+    end
+    wait_quiet(20000);
+    flush_tenant(Tenant);
+
+    $display("STATS_READ fills the same records again");
+    foreach (bad_sa[i]) begin
+      model_fill(bad_sa[i], Tenant, leases[bad_sa[i]]);
+      stats_read(Tenant, bad_sa[i], status);
+      if (status == STATUS_OK) fail($sformatf("lock of unusable SA %0d gives OK", bad_sa[i]));
+    end
+
+    $display("SA_ADD over the record of another epoch");
+    ctx = new_context(20, Tenant, 1);
+    model_fill(20, Tenant, leases[20]);
+    command(CACHE_OP_LOCK, Tenant, 20, '0, status, slot);
+    leases[20] = {leases[20], model_add(ctx)};
+    command(CACHE_OP_INSTALL, Tenant, 20, ctx, status, slot);
+    command(CACHE_OP_UNLOCK, Tenant, 20, '0, status, slot);
+    foreach (bad_sa[i]) expect_leases(bad_sa[i], leases[bad_sa[i]]);
+  endtask
+
+  // A usable outbound record takes its lease on packet and command fills alike
+  task automatic test_lease_outbound();
+    localparam int Tenant = 2;
+    localparam int Sa = 30;
+    localparam int Failing = 31;
+    lease_list_t leases;
+    lease_list_t failing_leases;
+    require_sequencing_unit();
+    set_tenant(Tenant, 4, 100);
+    put_record(Sa, Tenant);
+    put_record(Failing, Tenant);
+    fill_by_every_client(Tenant, Sa, DIR_OUT, leases);
+
+    $display("the lease write of a packet fill of SA %0d is answered with an error", Failing);
+    lease_errors[Failing] = 1;
+    model_fill(Failing, Tenant, failing_leases);
+    send(Tenant, Failing);
+    wait_quiet(20000);
+    expect_leases(Failing, failing_leases);
+    expect_events(MEM_ACCESS_LEASE, Failing, Tenant, failing_leases.size());
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
     rst_n = 1'b0;
     ctx_epoch = Epoch;
+    seq_lease = LeaseLength;
     cold_time = 24'd65536;
     set_way_limit = 4'd4;
     hold_tenant = '0;
@@ -2371,6 +2699,10 @@ module tb_cache_env
       "cache_blocked_reset": test_blocked_reset();
       "cache_lease_expired_kept": test_lease_expired_kept();
       "cache_wb_after_renewal_error": test_wb_after_renewal_error();
+      "cache_lease_inbound": test_lease_inbound();
+      "cache_lease_add_over_invalid": test_lease_add_over_invalid();
+      "cache_lease_unusable": test_lease_unusable();
+      "cache_lease_outbound": test_lease_outbound();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)
@@ -2381,16 +2713,21 @@ module tb_cache_env
       fail($sformatf(
            "unexpected %s event on SA %0d", seen_events[i].access.name(), seen_events[i].sa));
     end
+    foreach (lease_log[i]) begin
+      fail($sformatf("unexpected lease of %0d to SA %0d", lease_log[i].value, lease_log[i].sa));
+    end
 
     // Count every accepted packet exactly once as looked up, whatever list it waited on
     for (int t = 0; t < TENANTS; t++) begin
-      if (looked_up_count[t][DIR_OUT] != 16'(accepted[t]) || looked_up_count[t][DIR_IN] != '0)
+      if (looked_up_count[t][DIR_OUT] != 16'(accepted[t][DIR_OUT]) ||
+          looked_up_count[t][DIR_IN] != 16'(accepted[t][DIR_IN]))
         fail($sformatf(
-             "tenant %0d looked-up counts %0d and %0d after %0d outbound lookups",
+             "tenant %0d looked-up counts %0d and %0d after %0d and %0d lookups",
              t,
              looked_up_count[t][DIR_OUT],
              looked_up_count[t][DIR_IN],
-             accepted[t]
+             accepted[t][DIR_OUT],
+             accepted[t][DIR_IN]
              ));
     end
     begin

@@ -190,12 +190,12 @@ package mcx_cache_pkg;
     return ctx;
   endfunction
 
-  // Decode the per-slot fields of a record
-  function automatic slot_fields_t decode_fields(input record_t record);
+  // Decode the per-slot fields of a record for the tenant that filled it
+  function automatic slot_fields_t decode_fields(input record_t record, input tenant_t owner);
     slot_fields_t fields;
     logic [7:0] flags;
     flags = record[8*CTX_OFF_FLAGS+:8];
-    fields.tenant = record[8*CTX_OFF_TENANT+:TENANT_W];
+    fields.tenant = owner;
     fields.seq = record[8*CTX_OFF_SEQ_LEASE+:64];
     fields.window.top = record[8*CTX_OFF_WINDOW_TOP+:64];
     fields.window.bitmap = record[8*CTX_OFF_WINDOW_BITMAP+:WINDOW_MAX];

@@ -73,6 +73,7 @@ module mcx_mshr
     output slot_t        fields_slot,
     output sa_t          fields_sa,
     output dir_e         fields_dir,
+    output logic         fields_usable,
     output slot_fields_t fields_data,
 
     // Fill completion toward the decision stage
@@ -129,7 +130,9 @@ module mcx_mshr
   tenant_t stored_tenant;
   slot_t fill_slot_q;
   sa_t fill_sa_q;
+  tenant_t fill_tenant_q;
   dir_e fill_dir_q;
+  logic fill_usable_q;
 
   assign entry_valid = valid;
 
@@ -361,17 +364,22 @@ module mcx_mshr
   assign array_slot = entry_slot[fill_id];
   assign array_data = done_ctx;
 
-  // Register what goes to the per-slot units, as the steps before give it time to settle
+  // Register what goes to the per-slot units, as the steps before give it time to settle. The
+  // direction is the record's own, because the packet or command that missed may name the other
+  // one, and the owner is the tenant that missed.
   always_ff @(posedge clk) begin
-    fill_slot_q <= entry_slot[fill_id];
-    fill_sa_q   <= entry_sa[fill_id];
-    fill_dir_q  <= entry_dir[fill_id];
+    fill_slot_q   <= entry_slot[fill_id];
+    fill_sa_q     <= entry_sa[fill_id];
+    fill_tenant_q <= entry_tenant[fill_id];
+    fill_dir_q    <= done_ctx.cfg.dir;
+    fill_usable_q <= usable && done_rec_owner;
   end
 
   assign fields_valid = record_valid && state == FILL_FIELDS;
   assign fields_slot = fill_slot_q;
   assign fields_sa = fill_sa_q;
   assign fields_dir = fill_dir_q;
-  assign fields_data = decode_fields(record_q);
+  assign fields_usable = fill_usable_q;
+  assign fields_data = decode_fields(record_q, fill_tenant_q);
 
 endmodule

@@ -129,6 +129,7 @@ module mcx_sa_cache
   slot_t fill_fields_slot;
   sa_t fill_fields_sa;
   dir_e fill_fields_dir;
+  logic fill_fields_usable;
   slot_fields_t fill_fields_data;
   logic cmd_fields_valid;
   logic cmd_fields_done;
@@ -269,6 +270,7 @@ module mcx_sa_cache
       .fields_slot(fill_fields_slot),
       .fields_sa(fill_fields_sa),
       .fields_dir(fill_fields_dir),
+      .fields_usable(fill_fields_usable),
       .fields_data(fill_fields_data),
       .done_valid(fill_done_valid),
       .done_ready(fill_done_ready),
@@ -462,10 +464,11 @@ module mcx_sa_cache
     end
   end
 
-  // An update leaves the sequence and window alone. A record expired on a lease error goes to
-  // the sequencing unit after the statistics unit has taken it, so the expiry that the
-  // sequencing unit then raises lands after the fill has cleared the old one.
-  assign seq_needed = !(fields_from_cmd && cmd_fields_life_only);
+  // An update leaves the sequence and window alone, and so does a fill of an unusable record,
+  // which must write no lease. A record expired on a lease error goes to the sequencing unit
+  // after the statistics unit has taken it, so the expiry that the sequencing unit then raises
+  // lands after the fill has cleared the old one.
+  assign seq_needed = fields_from_cmd ? !cmd_fields_life_only : fill_fields_usable;
   assign seq_held = slot_fill.lease_expired && !stats_taken;
   assign slot_fill.seq_valid = fields_busy && !seq_taken && seq_needed && !seq_held;
   assign slot_fill.stats_valid = fields_busy && !stats_taken;
