@@ -1668,6 +1668,319 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
+  // SA_UPDATE beside read-modify-writes: a clear offered at every cycle offset around a dispatch
+  // decision or a commit charge of its slot. The model swaps the clear in at the first cycle after
+  // its handshake in which dispatch writes the slot in neither that cycle nor the last (outbound),
+  // or at the load of the commit pipeline (inbound), and counts only the charges after it.
+
+  localparam int unsigned RaceCycles = 40;
+  localparam int unsigned RaceRead = 10;
+  localparam slot_t RaceOutMain = slot_t'(2);
+  localparam slot_t RaceOutOther = slot_t'(3);
+  localparam slot_t RaceInMain = slot_t'(6);
+  localparam slot_t RaceInOther = slot_t'(7);
+
+  function automatic string count_text(life_count_t count);
+    return $sformatf(
+        "%0d packets %0d bytes soft %0b hard %0b",
+        count.packets,
+        count.bytes,
+        count.soft_raised,
+        count.hard_expired
+    );
+  endfunction
+
+  function automatic void check_race_count(string what, life_count_t count, life_count_t want);
+    if (count != want) error({what, ": ", count_text(count), ", model ", count_text(want)});
+  endfunction
+
+  function automatic logic race_pick(int pattern, int c, logic from_other, output slot_t slot,
+                                     input slot_t main, input slot_t other);
+    int roll;
+    slot = main;
+    case (pattern)
+      0: return c % 3 == 1 || c == RaceRead;
+      1: return c < 22;
+      default: begin
+        roll = $urandom_range(99);
+        if (from_other && roll < 25) slot = other;
+        return c < 30 && roll < 80;
+      end
+    endcase
+  endfunction
+
+  typedef struct {
+    logic   offered;
+    logic   taken;
+    longint taken_at;
+  } race_offer_t;
+
+  // Offer the update at its cycle and drop it once taken
+  task automatic offer_update(inout race_offer_t offer, input int c, input int offset,
+                              input slot_t slot, input dir_e dir, input life_limits_t limits);
+    if (offer.taken) begin
+      fill.stats_valid = 1'b0;
+      fill.life_only   = 1'b0;
+    end
+    if (c == RaceRead + offset) begin
+      fill.stats_valid = 1'b1;
+      fill.slot = slot;
+      fill.sa = sa_t'(900 + slot);
+      fill.dir = dir;
+      fill.life_only = 1'b1;
+      fill.life = '0;
+      fill.stats = '0;
+      fill.limits = limits;
+      offer.offered = 1'b1;
+    end
+  endtask
+
+  // Note the handshake of this cycle, once the inputs have settled
+  function automatic void note_taken(inout race_offer_t offer);
+    if (offer.offered && !offer.taken && fill.stats_ready) begin
+      offer.taken = 1'b1;
+      offer.taken_at = cycle;
+    end
+  endfunction
+
+  // Charge one packet, or expire the SA at a packet past the hard limit
+  function automatic life_count_t decide_model(life_count_t count, int packets_hard,
+                                               pkt_len_t length);
+    life_count_t next;
+    next = count;
+    if (int'(count.packets) + 1 > packets_hard) begin
+      next.hard_expired = 1'b1;
+    end else begin
+      next.bytes += 64'(length);
+      next.packets += 1;
+      next.soft_raised |= int'(next.packets) >= 3;
+    end
+    return next;
+  endfunction
+
+  task automatic race_out(int offset, int pattern);
+    slot_t asked;
+    slot_t slot;
+    logic asking;
+    race_offer_t offer;
+    logic swapped;
+    logic rec_valid[2];
+    slot_t rec_slot[2];
+    life_count_t rec_count[2];
+    logic last_write_valid;
+    slot_t last_write_slot;
+    life_count_t model[SLOTS];
+    life_count_t now_count;
+    life_count_t count;
+    counters_t stats;
+    int packets_hard;
+    pkt_len_t length;
+
+    packets_hard = $urandom_range(5, 14);
+    fill.dir = DIR_OUT;
+    fill_slot(RaceOutMain, sa_t'(902), '0, '0);
+    fill_slot(RaceOutOther, sa_t'(903), '0, '0);
+    model[RaceOutMain] = '0;
+    model[RaceOutOther] = '0;
+    rec_valid = '{1'b0, 1'b0};
+    last_write_valid = 1'b0;
+    asking = 1'b0;
+    offer = '{1'b0, 1'b0, 0};
+    swapped = 1'b0;
+
+    for (int c = 0; c < RaceCycles; c++) begin
+      @(negedge clk);
+
+      // Write of last cycle's decision, then the update offer
+      life.write_valid = rec_valid[0];
+      life.write_slot = rec_slot[0];
+      life.write_count = rec_count[0];
+      life.write_tenant = tenant_t'(1);
+      life.write_sa = sa_t'(900 + rec_slot[0]);
+      life.write_soft_crossed = 1'b0;
+      life.write_hard_crossed = 1'b0;
+      life.write_seq_overflow = 1'b0;
+      offer_update(offer, c, offset, RaceOutMain, DIR_OUT, '0);
+      #0.1;
+
+      // Swap point of the model
+      if (offer.taken && !swapped && cycle > offer.taken_at &&
+          !(rec_valid[0] && rec_slot[0] == RaceOutMain) && !(last_write_valid && last_write_slot == RaceOutMain))
+      begin
+        model[RaceOutMain] = '0;
+        swapped = 1'b1;
+      end
+      note_taken(offer);
+
+      // Decision on last cycle's read, forwarding the two writes it could not see, as dispatch does
+      now_count = life.resp_count;
+      if (rec_valid[1] && rec_slot[1] == asked) now_count = rec_count[1];
+      if (rec_valid[0] && rec_slot[0] == asked) now_count = rec_count[0];
+      rec_valid[1] = rec_valid[0];
+      rec_slot[1] = rec_slot[0];
+      rec_count[1] = rec_count[0];
+      last_write_valid = rec_valid[0];
+      last_write_slot = rec_slot[0];
+      rec_valid[0] = 1'b0;
+      if (asking) begin
+        if (!life.resp_valid) error("lifetime read without response");
+        check_race_count(
+            $sformatf(
+            "offset %0d pattern %0d cycle %0d: slot %0d decides on", offset, pattern, c, asked),
+            now_count, model[asked]);
+        length = pkt_len_t'($urandom_range(64, 1500));
+        if (!model[asked].hard_expired) begin
+          model[asked] = decide_model(model[asked], packets_hard, length);
+        end
+        if (!now_count.hard_expired) begin
+          rec_valid[0] = 1'b1;
+          rec_slot[0]  = asked;
+          rec_count[0] = decide_model(now_count, packets_hard, length);
+        end
+      end
+
+      // Next read
+      asking = race_pick(pattern, c, 1'b1, slot, RaceOutMain, RaceOutOther);
+      life.req_valid = asking;
+      life.req_slot = slot;
+      asked = slot;
+    end
+
+    // Let the last write land and the clear swap in
+    @(negedge clk);
+    life.req_valid   = 1'b0;
+    life.write_valid = rec_valid[0];
+    life.write_slot  = rec_slot[0];
+    life.write_count = rec_count[0];
+    @(negedge clk);
+    idle_inputs();
+    if (offer.taken && !swapped) begin
+      model[RaceOutMain] = '0;
+      swapped = 1'b1;
+    end
+    repeat (3) @(posedge clk);
+    if (!offer.taken)
+      error($sformatf("offset %0d pattern %0d: update never offer.taken", offset, pattern));
+    read_back(RaceOutMain, count, stats);
+    check_race_count($sformatf(
+                     "offset %0d pattern %0d: slot %0d writes back", offset, pattern, RaceOutMain),
+                     count, model[RaceOutMain]);
+    read_back(RaceOutOther, count, stats);
+    if (count != model[RaceOutOther])
+      error($sformatf("offset %0d pattern %0d: other slot differs", offset, pattern));
+  endtask
+
+  typedef struct {
+    logic valid;
+    slot_t slot;
+    pkt_len_t length;
+  } race_charge_t;
+
+  function automatic life_count_t charge_model(life_count_t count, life_limits_t limits,
+                                               pkt_len_t length);
+    life_count_t next;
+    next = count;
+    next.bytes += 64'(length);
+    next.packets += 1;
+    if ((limits.packets_soft != 0 && next.packets >= limits.packets_soft) ||
+        (limits.bytes_soft != 0 && next.bytes >= limits.bytes_soft))
+      next.soft_raised = 1'b1;
+    if ((limits.packets_hard != 0 && next.packets >= limits.packets_hard) ||
+        (limits.bytes_hard != 0 && next.bytes >= limits.bytes_hard))
+      next.hard_expired = 1'b1;
+    return next;
+  endfunction
+
+  task automatic race_in(int offset, int pattern);
+    slot_t slot;
+    race_offer_t offer;
+    logic loaded;
+    race_charge_t charges[RaceCycles+4];
+    life_count_t model[SLOTS];
+    life_limits_t limits[SLOTS];
+    life_limits_t new_limits;
+    life_count_t count;
+    counters_t stats;
+
+    foreach (limits[s]) limits[s] = '0;
+    limits[RaceInMain].packets_soft = 64'($urandom_range(2, 5));
+    limits[RaceInMain].packets_hard = 64'($urandom_range(6, 13));
+    new_limits = '0;
+    new_limits.packets_soft = 64'(4);
+    new_limits.packets_hard = 64'($urandom_range(7, 12));
+    fill.dir = DIR_IN;
+    fill_slot(RaceInMain, sa_t'(906), limits[RaceInMain], '0);
+    fill_slot(RaceInOther, sa_t'(907), '0, '0);
+    model[RaceInMain]  = '0;
+    model[RaceInOther] = '0;
+    foreach (charges[k]) charges[k] = '{1'b0, '0, '0};
+    offer  = '{1'b0, 1'b0, 0};
+    loaded = 1'b0;
+
+    for (int c = 0; c < RaceCycles + 4; c++) begin
+      @(negedge clk);
+      stat.valid = 1'b0;
+      offer_update(offer, c, offset, RaceInMain, DIR_IN, new_limits);
+
+      // Charge of this cycle
+      if (c < RaceCycles && race_pick(pattern, c, 1'b1, slot, RaceInMain, RaceInOther)) begin
+        charges[c] = '{1'b1, slot, pkt_len_t'($urandom_range(64, 1500))};
+        send_update(tenant_t'(4), DIR_IN, 1'b1, slot, 1'b1, DROP_NONE, charges[c].length,
+                    charges[c].length);
+      end
+      #0.1;
+
+      // The charge offer.taken two cycles ago writes now, and the load writes in a cycle without one
+      if (c >= 2 && charges[c-2].valid) begin
+        slot = charges[c-2].slot;
+        model[slot] = charge_model(model[slot], limits[slot], charges[c-2].length);
+      end else if (offer.taken && !loaded && cycle > offer.taken_at) begin
+        model[RaceInMain] = '0;
+        limits[RaceInMain] = new_limits;
+        loaded = 1'b1;
+      end
+      note_taken(offer);
+    end
+    @(negedge clk);
+    idle_inputs();
+    repeat (4) @(posedge clk);
+    if (!offer.taken || !loaded)
+      error($sformatf("offset %0d pattern %0d: update never loaded", offset, pattern));
+    read_back(RaceInMain, count, stats);
+    check_race_count($sformatf("offset %0d pattern %0d: inbound slot writes back", offset, pattern),
+                     count, model[RaceInMain]);
+    life_read(RaceInMain, count);
+    if (count.hard_expired != model[RaceInMain].hard_expired)
+      error($sformatf(
+            "offset %0d pattern %0d: inbound slot reads hard-expired %0b at dispatch, model %0b",
+            offset,
+            pattern,
+            count.hard_expired,
+            model[RaceInMain].hard_expired
+            ));
+    read_back(RaceInOther, count, stats);
+    if (count != model[RaceInOther])
+      error($sformatf("offset %0d pattern %0d: other inbound slot differs", offset, pattern));
+  endtask
+
+  task automatic life_update_race();
+    int rounds;
+    rounds = 0;
+    $display("life_update_race: update offered 4 cycles before to 4 after a read-modify-write");
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      for (int offset = -4; offset <= 4; offset++) begin
+        for (int repeat_count = 0; repeat_count < 4; repeat_count++) begin
+          race_out(offset, pattern);
+          race_in(offset, pattern);
+          rounds++;
+        end
+      end
+      $display("life_update_race: pattern %0d done, %0d errors so far", pattern, errors);
+    end
+    $display("life_update_race: %0d rounds in each direction", rounds);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Run
 
   initial begin
@@ -1680,6 +1993,7 @@ module tb;
       "life_inbound_forged": life_inbound_forged();
       "life_refill_read": life_refill_read();
       "life_lease_expire": life_lease_expire();
+      "life_update_race": life_update_race();
       "stats_counters": counters_random(3000, 1'b0);
       "stats_reset_mid_traffic": counters_random(2000, 1'b1);
       "drop_summary": drop_summary();

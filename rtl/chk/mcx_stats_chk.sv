@@ -38,9 +38,10 @@ module mcx_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(wb_go && life_req_valid))
   else $error("write-back read took the port from dispatch");
 
-  a_fill_yields :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(fill_go && life_write_valid))
-  else $error("fill took the write port from dispatch");
+  // A taken clear of SA_UPDATE or fill is held in the unit until it reaches the array
+  a_one_clear_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_go |=> !fill_go)
+  else $error("fill taken while the last clear was still held");
 
   a_rd_answer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && rd_req_valid && rd_req_ready |=>

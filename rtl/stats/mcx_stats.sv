@@ -64,6 +64,23 @@ module mcx_stats
   slot_t life_waddr;
   life_count_t life_wdata;
   life_count_t life_rdata;
+  life_count_t life_count;
+  logic forward_hit;
+  life_count_t forward_count;
+  slot_t read_slot;
+  logic written_valid;
+  logic written_by_dispatch;
+  slot_t written_slot;
+  life_count_t written_count;
+  logic clear_valid;
+  logic clear_swapped;
+  slot_t clear_slot;
+  life_count_t clear_count;
+  logic clear_swap;
+  logic clear_live;
+  logic clear_write;
+  logic clear_superseded;
+  logic expiry_clear;
   logic [SLOTS-1:0] in_expired;
   logic expired_q;
   logic wb_expired_q;
@@ -83,6 +100,8 @@ module mcx_stats
   logic in_load_ready;
   logic in_soft;
   logic in_hard;
+  logic in_stale;
+  logic in_expire;
   slot_t in_slot;
   tenant_t in_tenant;
   sa_t in_sa;
@@ -193,6 +212,7 @@ module mcx_stats
       .charge_length    (stat.update.length),
       .soft_crossed     (in_soft),
       .hard_crossed     (in_hard),
+      .crossed_stale    (in_stale),
       .crossed_slot     (in_slot),
       .crossed_tenant   (in_tenant),
       .crossed_sa       (in_sa),
@@ -213,12 +233,44 @@ module mcx_stats
   // -----------------------------------------------------------------------------------------
   // Outbound lifetime array, dispatch first on both ports
 
-  // Dispatch forwards its own writes of the last two cycles, so its read and write are never delayed
+  // Take each clear at once and swap it in only after dispatch has written the slot in neither
+  // this cycle nor the last. Dispatch forwards its own last two writes, so an earlier swap would
+  // let a count read before the clear reach a decision made after it.
+  assign clear_swap = clear_valid && !clear_swapped &&
+      !(life.write_valid && life.write_slot == clear_slot) &&
+      !(written_by_dispatch && written_slot == clear_slot);
+  assign clear_live = clear_swapped || clear_swap;
+  assign clear_write = clear_valid && clear_live && !life.write_valid;
+  assign clear_superseded = clear_valid && clear_swapped && life.write_valid &&
+      life.write_slot == clear_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_valid   <= 1'b0;
+      clear_swapped <= 1'b0;
+    end else if (fill_go) begin
+      clear_valid   <= 1'b1;
+      clear_swapped <= 1'b0;
+    end else if (clear_write || clear_superseded) begin
+      clear_valid   <= 1'b0;
+      clear_swapped <= 1'b0;
+    end else if (clear_swap) begin
+      clear_swapped <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_go) begin
+      clear_slot  <= fill.slot;
+      clear_count <= fill.life;
+    end
+  end
+
   assign life_ren   = life.req_valid || wb_go;
   assign life_raddr = life.req_valid ? life.req_slot : wb.req_slot;
-  assign life_wen   = life.write_valid || fill_go;
-  assign life_waddr = life.write_valid ? life.write_slot : fill.slot;
-  assign life_wdata = life.write_valid ? life.write_count : fill.life;
+  assign life_wen   = life.write_valid || clear_write;
+  assign life_waddr = life.write_valid ? life.write_slot : clear_slot;
+  assign life_wdata = life.write_valid ? life.write_count : clear_count;
 
   mcx_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -233,16 +285,55 @@ module mcx_stats
       .wdata(life_wdata)
   );
 
+  // Forward the writes of this and the last cycle and a swapped clear that waits for the port,
+  // newest first. The choice is made from flops, so the array output passes one multiplexer.
+  always_ff @(posedge clk) begin
+    if (life_ren) begin
+      read_slot <= life_raddr;
+    end
+    written_slot  <= life_waddr;
+    written_count <= life_wdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_valid <= 1'b0;
+      written_by_dispatch <= 1'b0;
+    end else begin
+      written_valid <= life_wen;
+      written_by_dispatch <= life.write_valid;
+    end
+  end
+
+  always_comb begin
+    forward_hit = 1'b1;
+    if (life_wen && life_waddr == read_slot) begin
+      forward_count = life_wdata;
+    end else if (clear_valid && clear_live && clear_slot == read_slot) begin
+      forward_count = clear_count;
+    end else begin
+      forward_count = written_count;
+      forward_hit   = written_valid && written_slot == read_slot;
+    end
+  end
+
+  assign life_count = forward_hit ? forward_count : life_rdata;
+
+  // An update of an outbound SA keeps the expiry of a lease error, because no lease is written
+  assign expiry_clear = fill_go && !(fill.life_only && fill.dir == DIR_OUT);
+
+  // A crossing of counts that a load is about to replace leaves the new SA unexpired
+  assign in_expire = in_hard && !in_stale;
+
   // Inbound expiry and lease write errors reach dispatch through a flag per slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_expired <= '0;
     end else begin
-      // An update of an outbound SA keeps the expiry of a lease error, because no lease is written
-      if (fill_go && !(fill.life_only && fill.dir == DIR_OUT)) begin
+      if (expiry_clear) begin
         in_expired[fill.slot] <= 1'b0;
       end
-      if (in_hard) begin
+      if (in_expire) begin
         in_expired[in_slot] <= 1'b1;
       end
       if (expire.valid) begin
@@ -261,14 +352,14 @@ module mcx_stats
 
   always_ff @(posedge clk) begin
     if (life.req_valid) begin
-      expired_q <= in_expired[life.req_slot] || (in_hard && in_slot == life.req_slot) ||
-          (expire.valid && expire.slot == life.req_slot);
+      expired_q <= (in_expired[life.req_slot] && !(expiry_clear && fill.slot == life.req_slot)) ||
+          (in_expire && in_slot == life.req_slot) || (expire.valid && expire.slot == life.req_slot);
     end
   end
 
   always_comb begin
-    life.resp_count = life_rdata;
-    life.resp_count.hard_expired = life_rdata.hard_expired || expired_q;
+    life.resp_count = life_count;
+    life.resp_count.hard_expired = life_count.hard_expired || expired_q;
   end
 
   assign life_access = life.write_valid || in_charge;
@@ -277,7 +368,7 @@ module mcx_stats
   // -----------------------------------------------------------------------------------------
   // Fill, write-back and STATS_READ
 
-  assign fill.stats_ready = !life.write_valid && in_load_ready && (fill.life_only || sa_load_ready);
+  assign fill.stats_ready = !clear_valid && in_load_ready && (fill.life_only || sa_load_ready);
   assign fill_go = fill.stats_valid && fill.stats_ready;
 
   assign wb.stats_req_ready = !life.req_valid && sa_read_ready && in_read_ready;
@@ -294,12 +385,13 @@ module mcx_stats
   // The flag also carries a lease error into the record
   always_ff @(posedge clk) begin
     if (wb_go) begin
-      wb_expired_q <= in_expired[wb.req_slot] || (expire.valid && expire.slot == wb.req_slot);
+      wb_expired_q <= (in_expired[wb.req_slot] && !(expiry_clear && fill.slot == wb.req_slot)) ||
+          (expire.valid && expire.slot == wb.req_slot);
     end
   end
 
   always_comb begin
-    wb.life = in_resp_charged ? in_resp_count : life_rdata;
+    wb.life = in_resp_charged ? in_resp_count : life_count;
     wb.life.hard_expired = wb.life.hard_expired || wb_expired_q;
   end
   assign wb.stats = sa_resp_data;

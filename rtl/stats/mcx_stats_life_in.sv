@@ -13,6 +13,7 @@ module mcx_stats_life_in
     // Limit events and expiry, two cycles after the charge
     output logic    soft_crossed,
     output logic    hard_crossed,
+    output logic    crossed_stale,
     output slot_t   crossed_slot,
     output tenant_t crossed_tenant,
     output sa_t     crossed_sa,
@@ -99,6 +100,10 @@ module mcx_stats_life_in
   assign crossed_slot = s2_slot;
   assign crossed_tenant = s2_charge.tenant;
   assign crossed_sa = s2_next.sa;
+
+  // A charge that writes before a load of its slot counts against the word that the load replaces
+  assign crossed_stale = (load_valid && load_ready && load_addr == s2_slot) ||
+      (load_q_valid && load_q_addr == s2_slot);
 
   // Loads start uncharged
   assign load_word = '{sa: load_sa, charged: 1'b0, limits: load_limits, count: load_count};

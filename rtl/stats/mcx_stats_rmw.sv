@@ -53,6 +53,7 @@ module mcx_stats_rmw #(
   logic [    WIDTH-1:0] ram_wdata;
   logic                 side_fire;
   logic                 side_hit_q;
+  logic                 load_fire;
   logic [AddrWidth-1:0] clear_addr;
 
   // Read port: updates first, snapshots in the gaps
@@ -70,7 +71,7 @@ module mcx_stats_rmw #(
     end else begin
       s1_valid <= update_valid;
       s2_valid <= s1_valid;
-      s3_valid <= s2_valid;
+      s3_valid <= s2_valid || load_fire;
       side_resp_valid <= side_fire;
     end
   end
@@ -81,12 +82,13 @@ module mcx_stats_rmw #(
     s2_addr <= s1_addr;
     s2_next <= s1_next;
     s2_payload <= s1_payload;
-    s3_addr <= s2_addr;
-    s3_data <= s2_final;
+    s3_addr <= s2_valid ? s2_addr : load_addr;
+    s3_data <= s2_valid ? s2_final : load_data;
     side_hit_q <= s2_valid && s2_addr == side_read_addr;
   end
 
-  // Forward the two writes the read could not see
+  // Forward the two writes the read could not see, a load among them. A load in this cycle goes
+  // to the update in stage 1 too, because its write would otherwise land on the load.
   always_comb begin
     s1_base = read_data;
     if (s3_valid && s3_addr == s1_addr) begin
@@ -95,6 +97,9 @@ module mcx_stats_rmw #(
     if (s2_valid && s2_addr == s1_addr) begin
       s1_base = s2_final;
     end
+    if (load_fire && load_addr == s1_addr) begin
+      s1_base = load_data;
+    end
   end
 
   // A snapshot that met a write in flight takes it, now held in stage 3
@@ -102,6 +107,7 @@ module mcx_stats_rmw #(
 
   // Write port: updates first, then the reset sweep, then loads
   assign load_ready = cleared && !s2_valid;
+  assign load_fire = load_valid && load_ready;
   always_comb begin
     ram_wen   = 1'b0;
     ram_waddr = load_addr;
