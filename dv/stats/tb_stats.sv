@@ -1762,6 +1762,8 @@ module tb;
     slot_t asked;
     slot_t slot;
     logic asking;
+    logic snapshot;
+    longint snapshot_at;
     race_offer_t offer;
     logic swapped;
     logic rec_valid[2];
@@ -1785,6 +1787,7 @@ module tb;
     rec_valid = '{1'b0, 1'b0};
     last_write_valid = 1'b0;
     asking = 1'b0;
+    snapshot = 1'b0;
     offer = '{1'b0, 1'b0, 0};
     swapped = 1'b0;
 
@@ -1800,6 +1803,7 @@ module tb;
       life.write_soft_crossed = 1'b0;
       life.write_hard_crossed = 1'b0;
       life.write_seq_overflow = 1'b0;
+      wb.stats_req_valid = 1'b0;
       offer_update(offer, c, offset, RaceOutMain, DIR_OUT, '0);
       #0.1;
 
@@ -1811,6 +1815,22 @@ module tb;
         swapped = 1'b1;
       end
       note_taken(offer);
+
+      // A write-back read answers with the count that a decision now would see
+      if (snapshot) begin
+        if (!wb.stats_resp_valid) error("write-back read without response");
+        if (offer.taken && offer.taken_at < snapshot_at && !swapped)
+          error($sformatf(
+                "offset %0d pattern %0d cycle %0d: write-back read before the clear",
+                offset,
+                pattern,
+                c
+                ));
+        check_race_count($sformatf(
+                         "offset %0d pattern %0d cycle %0d: write-back read", offset, pattern, c),
+                         wb.life, model[RaceOutMain]);
+        snapshot = 1'b0;
+      end
 
       // Decision on last cycle's read, forwarding the two writes it could not see, as dispatch does
       now_count = life.resp_count;
@@ -1844,6 +1864,14 @@ module tb;
       life.req_valid = asking;
       life.req_slot = slot;
       asked = slot;
+
+      // Write-back reads of the slot in the cycles that dispatch leaves free
+      if (!asking && $urandom_range(1)) begin
+        wb.stats_req_valid = 1'b1;
+        wb.req_slot = RaceOutMain;
+        #0.1 snapshot = wb.stats_req_ready;
+        snapshot_at = cycle;
+      end
     end
 
     // Let the last write land and the clear swap in

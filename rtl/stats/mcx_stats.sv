@@ -371,7 +371,9 @@ module mcx_stats
   assign fill.stats_ready = !clear_valid && in_load_ready && (fill.life_only || sa_load_ready);
   assign fill_go = fill.stats_valid && fill.stats_ready;
 
-  assign wb.stats_req_ready = !life.req_valid && sa_read_ready && in_read_ready;
+  // A write-back of a slot waits for its clear to swap in, so the record never takes the old counts
+  assign wb.stats_req_ready = !life.req_valid && sa_read_ready && in_read_ready &&
+      !(clear_valid && !clear_live && clear_slot == wb.req_slot);
   assign wb_go = wb.stats_req_valid && wb.stats_req_ready;
 
   always_ff @(posedge clk) begin
