@@ -39,5 +39,6 @@ rtl/chk/mcx_spi_chk.sv
 rtl/chk/mcx_spi_insert_chk.sv
 rtl/chk/mcx_spi_bind.sv
 rtl/chk/mcx_stats_chk.sv
+rtl/chk/mcx_stats_life_chk.sv
 rtl/chk/mcx_stats_event_chk.sv
 rtl/chk/mcx_stats_bind.sv

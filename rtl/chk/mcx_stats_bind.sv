@@ -19,6 +19,21 @@ bind mcx_stats mcx_stats_chk u_stats_chk (
     .ready           (ready)
 );
 
+bind mcx_stats mcx_stats_life_chk u_life_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .life_resp_valid (life.resp_valid),
+    .life_write_valid(life.write_valid),
+    .life_write_slot (life.write_slot),
+    .life_write_count(life.write_count),
+    .fill_go         (fill_go),
+    .clear_swap      (clear_swap),
+    .clear_slot      (clear_slot),
+    .clear_count     (clear_count),
+    .read_slot       (read_slot),
+    .read_count      (life_count)
+);
+
 bind mcx_event_wr mcx_stats_event_chk u_event_chk (
     .clk        (clk),
     .rst_n      (rst_n),

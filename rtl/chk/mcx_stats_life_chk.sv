@@ -75,18 +75,3 @@ module mcx_stats_life_chk
   else $error("dispatch wrote a count read before the lifetime clear");
 
 endmodule
-
-bind mcx_stats mcx_stats_life_chk u_life_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .life_resp_valid (life.resp_valid),
-    .life_write_valid(life.write_valid),
-    .life_write_slot (life.write_slot),
-    .life_write_count(life.write_count),
-    .fill_go         (fill_go),
-    .clear_swap      (clear_swap),
-    .clear_slot      (clear_slot),
-    .clear_count     (clear_count),
-    .read_slot       (read_slot),
-    .read_count      (life_count)
-);
