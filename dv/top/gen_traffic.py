@@ -711,11 +711,17 @@ def reset_mid_traffic(scenario):
         frame.expected = b""
 
 
+# Two frames for each start phase that the testbench covers
+LATENCY_FRAMES = 32
+
+
 def latency_1500(scenario):
+    """A warm-up packet caches the SA, then every 1,500-byte frame goes to the drained engine."""
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
     sa = scenario.add_sa(1, 1, DIR_OUT, GCM256, TUNNEL6, 0, 0)
     scenario.outbound(sa, length=200, v6=False)
-    scenario.outbound(sa, length=1500 - 14, v6=False).hold = HOLD_DRAIN
+    for _ in range(LATENCY_FRAMES):
+        scenario.outbound(sa, length=1500 - 14, v6=False).hold = HOLD_DRAIN
 
 
 def cut_through_9216(scenario):

@@ -1195,19 +1195,96 @@ module tb_top;
     if (status != expected) fail($sformatf("%s: status %0d, expected %0d", name, status, expected));
   endtask
 
-  // Latency from first input beat to first output beat
+  // First-beat latency of a 1,500-byte packet on the idle engine
+  localparam int LATENCY_TARGET = 96;
+  localparam int LATENCY_PHASES = 16;
+  localparam int LATENCY_LONG_GAP = 32;
+
+  // Start every measured frame on its own phase of the cycle count
+  // Every other frame starts within 32 cycles of STATUS.IDLE and the rest 64 to 511 cycles after
+  // it, so the engine is measured both just after it went idle and long after.
+  task automatic drive_latency();
+    int residues[$];
+    int measured;
+    for (int phase = 0; phase < LATENCY_PHASES; phase++) residues.push_back(phase);
+    measured = 0;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      if (frame.hold == HOLD_DRAIN) begin
+        int gap;
+
+        // Draw a new order of the phases for every round
+        if (measured % LATENCY_PHASES == 0) residues.shuffle();
+
+        // Catch the last beat in its own cycle, then confirm STATUS.IDLE
+        for (int waited = 0; waited < 200000 && !drained(); waited++) @(posedge clk);
+        wait_drained(200000);
+
+        // Wait for the drawn phase and a random number of whole periods
+        gap = (residues[measured % LATENCY_PHASES] + LATENCY_PHASES
+               - int'(tb_top_pkg::cycle % LATENCY_PHASES)) % LATENCY_PHASES;
+        gap += LATENCY_PHASES * (measured % 2 == 0 ? $urandom_range(1, 0)
+                                                   : $urandom_range(LATENCY_LONG_GAP - 1, 4));
+        cycles(gap);
+        measured++;
+      end
+      push(frame);
+    end
+  endtask
+
+  // Check every measured frame against the target
   task automatic report_latency();
-    frame_c frame;
-    longint latency;
-    foreach (scenario.frames[i]) if (scenario.frames[i].hold) frame = scenario.frames[i];
-    if (mac_tx.first_beat_cycles.size() < 2) begin
-      fail("the measured packet did not leave");
+    frame_c previous;
+    longint worst;
+    longint best;
+    int measured;
+    bit phase_seen[int];
+    int frames_at[longint];
+    worst = -1;
+    best = -1;
+    measured = 0;
+    foreach (scenario.frames[i]) begin
+      frame_c frame = scenario.frames[i];
+      longint latency;
+      longint idle;
+      if (frame.hold != HOLD_DRAIN) begin
+        previous = frame;
+        continue;
+      end
+      if (!board.first_beat.exists(frame.number)) begin
+        fail($sformatf("latency frame %0d did not leave as expected", frame.number));
+        previous = frame;
+        continue;
+      end
+      latency = board.first_beat[frame.number] - frame.first_offer;
+      idle = board.last_beat.exists(previous.number) ?
+          frame.first_offer - board.last_beat[previous.number] : -1;
+      phase_seen[frame.first_offer % LATENCY_PHASES] = 1;
+      $display("latency 1500 B outbound: frame %0d, %0d cycles after the last beat of frame %0d, phase %0d: %0d cycles from the first input beat offered (%0d from accepted)",
+               frame.number, idle, previous.number, frame.first_offer % LATENCY_PHASES, latency,
+               board.first_beat[frame.number] - frame.first_accept);
+      if (!frames_at.exists(latency)) frames_at[latency] = 0;
+      frames_at[latency]++;
+      if (latency > worst) worst = latency;
+      if (best < 0 || latency < best) best = latency;
+      measured++;
+      previous = frame;
+    end
+
+    if (measured == 0) begin
+      fail("no measured packet left the engine");
       return;
     end
-    latency = mac_tx.first_beat_cycles[1] - frame.first_offer;
-    $display("latency 1500 B outbound: %0d cycles from the first input beat offered (%0d from accepted)",
-             latency, mac_tx.first_beat_cycles[1] - frame.first_accept);
-    if (latency > 96) fail($sformatf("first-beat latency %0d cycles exceeds 96", latency));
+    foreach (frames_at[latency])
+      $display("latency 1500 B outbound: %0d of %0d frames at %0d cycles", frames_at[latency], measured,
+               latency);
+    $display("latency 1500 B outbound: worst %0d cycles, best %0d, spread %0d over %0d frames and %0d of %0d phases, target %0d",
+             worst, best, worst - best, measured, phase_seen.num(), LATENCY_PHASES,
+             LATENCY_TARGET);
+    if (phase_seen.num() < LATENCY_PHASES)
+      fail($sformatf("first beats fell on %0d of %0d phases", phase_seen.num(), LATENCY_PHASES));
+    if (worst > LATENCY_TARGET)
+      fail($sformatf("first-beat latency %0d cycles exceeds %0d", worst, LATENCY_TARGET));
   endtask
 
   // A frame of the start size or longer must have left cut-through, or the FIFO check proved nothing
@@ -3210,7 +3287,9 @@ module tb_top;
     if (scenario.seq_starts.size() > 0) apply_seq_starts();
     if (test_name == "command_status") command_checks();
 
-    if (test_name == "reset_mid_traffic") begin
+    if (test_name == "latency_1500") begin
+      drive_latency();
+    end else if (test_name == "reset_mid_traffic") begin
       reset_after = 0;
       foreach (scenario.frames[i]) if (scenario.frames[i].phase == 0) reset_after++;
       reset_after = reset_after / 2;
