@@ -728,10 +728,17 @@ cached SA and no UDP encapsulation over IPv6, from the first input beat to the
 first output beat. Host ingress is driven at one beat per cycle and network
 egress never deasserts ``tready``.
 
-The planned cycles of each step stand beside those measured with
-``make test TESTS=top_latency_1500`` (seed 1). The measured step ends at the
-first cycle of the event named in the last column, counted from the first
-input beat as cycle 0.
+``make test TESTS=top_latency_1500`` sends 32 such packets, each once the one
+before has left and ``STATUS.IDLE`` is set, two on each phase of the cycle
+count modulo 16 and at distances of about 70 to 580 cycles from the last beat
+of the packet before. The tenant has weight 1 at the reset ``DRR_QUANTUM``.
+Over seeds 1 to 8 on commit ``526a54e`` the first output beat of an AES-256-GCM
+packet left 86, 87, 90 or 91 cycles after the first input beat, so the worst
+is 91 cycles against the target of 96.
+
+The planned cycles of each step stand beside those of a packet that took the
+worst figure (seed 1). The measured step ends at the first cycle of the event
+named in the last column, counted from the first input beat as cycle 0.
 
 .. list-table::
    :header-rows: 1
@@ -758,70 +765,80 @@ input beat as cycle 0.
    * - Enqueue and DRR pick
      - 4
      - 34
-     - 5
-     - 43
+     - 9
+     - 47
      - Context read request of dispatch
    * - Dispatch (context read, sequence number, header, lane choice)
      - 6
      - 40
      - 9
-     - 52
+     - 56
      - Lane job accepted
    * - AES pipeline (keystream started at dispatch) and alignment
      - 18
      - 58
      - 20
-     - 72
+     - 76
      - First block out of the core
    * - First output cell framed and written
      - 8
      - 66
      - 6
-     - 78
+     - 82
      - First cell written by the lane
    * - Release, egress crossbar read, output register
      - 7
      - 73
      - 9
-     - 87
+     - 91
      - First output beat
 
 The testbench probe of ``top_latency_1500`` prints the first cycle of every
 stage below for each packet (lines ``latency probe:`` of the simulator log).
-The pass or fail check stays at the ports. The last column gives the same
-packet on a ChaCha20-Poly1305 SA (``make test
-TESTS=top_latency_1500_chacha``).
+The pass or fail check stays at the ports. The table gives the fastest and the
+slowest packet of seed 1 for each suite, the ChaCha20-Poly1305 ones from
+``make test TESTS=top_latency_1500_chacha``.
 
 .. csv-table::
-   :header: AES-GCM, ChaCha20-Poly1305, Stage
-   :widths: 12, 18, 70
+   :header: "AES-GCM, fastest", "AES-GCM, slowest", "ChaCha20-Poly1305, fastest", "ChaCha20-Poly1305, slowest", Stage
+   :widths: 10, 10, 12, 12, 56
 
-   0, 0, First input beat accepted
-   23, 23, Last input beat accepted
-   25, 25, Last beat leaves the parser
-   27, 27, Last cell written by the ingress writer
-   29, 29, Frame chained
-   30, 30, Parse result ready
-   31, 31, Stored descriptor accepted by the classifier
-   33, 33, Classified descriptor accepted
-   34, 34, Lookup descriptor accepted by the cache
-   38, 38, Descriptor enqueued after the cache hit
-   43, 43, Context read request of dispatch
-   45, 45, Context read response
-   52, 52, Lane job accepted
-   53, 53, Job taken by the framer and by the core
-   57, 57, First cell request of the lane
-   60, 60, First cell request acknowledged by the crossbar
-   62, 62, First cell response
-   64, 64, First block from the reader
-   66, 66, First block offered to the core
-   71, 98, First block taken by the core
-   72, 99, First block out of the core
-   78, 104, First cell written by the lane
-   81, 107, Network release accepted
-   82, 108, First egress cell request
-   86, 112, First egress cell response
-   87, 113, First output beat
+   0, 0, 0, 0, First input beat accepted
+   23, 23, 23, 23, Last input beat accepted
+   25, 25, 25, 25, Last beat leaves the parser
+   27, 27, 27, 26, Last cell written by the ingress writer
+   29, 29, 29, 29, Frame chained
+   30, 30, 30, 30, Parse result ready
+   31, 31, 31, 31, Stored descriptor accepted by the classifier
+   33, 33, 33, 33, Classified descriptor accepted
+   34, 34, 34, 34, Lookup descriptor accepted by the cache
+   38, 38, 38, 38, Descriptor enqueued after the cache hit
+   43, 47, 43, 47, Context read request of dispatch
+   45, 49, 45, 49, Context read response
+   52, 56, 52, 56, Lane job accepted
+   53, 57, 53, 57, Job taken by the framer and by the core
+   57, 61, 57, 61, First cell request of the lane
+   59, 64, 60, 63, First cell request acknowledged by the crossbar
+   61, 66, 62, 65, First cell response
+   63, 68, 64, 67, First block from the reader
+   65, 70, 66, 69, First block offered to the core
+   71, 75, 98, 102, First block taken by the core
+   72, 76, 99, 103, First block out of the core
+   77, 82, 104, 109, First cell written by the lane
+   80, 85, 107, 112, Network release accepted
+   81, 86, 108, 113, First egress cell request
+   85, 90, 112, 117, First egress cell response
+   86, 91, 113, 118, First output beat
+
+Two steps set the spread. In about every other packet the context read of
+dispatch comes 9 cycles after the enqueue instead of 5, because the tenant's
+queue is still paying the debt of the packet before and waits one more DRR turn
+(see ``doc/known_issues.rst``). The lane writes its first cell 5 or 6 cycles
+after the first block leaves the core. A bank is read and written in alternate
+cycles, so an access that meets the other phase of its bank waits one cycle.
+The first cell request is acknowledged 2 or 3 cycles after it is made for the
+same reason, but the core takes its first block later than the reader offers
+it, so that cycle does not reach the output.
 
 Most of the cycles beyond the plan are spent in the parser, in dispatch and
 in egress. The parser gives its result 7 cycles after the last beat, because
@@ -830,26 +847,18 @@ end that finds its queue empty meets its header result in the cycle it is
 made. The release pick reads each lane's progress port directly, an idle
 egress asks for a packet's first cell in the cycle it picks the packet, and
 the egress read adapter passes a cell response to the output in the cycle it
-arrives while it holds no cell. These changes took 7 cycles back from the 94
-of the previous measurement (4 in the parser, 3 at release).
-
-The crossbar registers every read request at its border, and the lane
-registers every cell response and link response at its own. A bank is read
-and written in alternate cycles, so a registered request waits one cycle when
-it meets the write phase of its bank. The lane's first cell request is
-therefore acknowledged 2 or 3 cycles after it is made, depending on the cycle
-on which the frame started. The same RTL gives 93 or 94 cycles for frames that
-start one cycle apart (release 1.0 measured 93 on seed 1 and 94 on seeds 4 and
-5), so a single run can move by one cycle when anything ahead of the lane
-changes.
+arrives while it holds no cell. The crossbar registers every read request at
+its border, and the lane registers every cell response and link response at
+its own.
 
 The ChaCha20-Poly1305 packet takes the AES-GCM cycles up to the core, which
 takes its first block 45 cycles after the job, against 18 for AES-GCM. The
 nonce exists only from dispatch, and the 80 add-xor-rotate steps of a block
-take 40 cycles at two steps a stage, the most that meet the clock. The first
-output beat leaves at cycle 113, 17 cycles past the target of 96. Reaching the
-target would need the generator started ahead of dispatch, which was not
-built.
+take 40 cycles at two steps a stage, the most that meet the clock. Over the
+same packets on seeds 1 to 8 the first output beat leaves 113 to 118 cycles
+after the first input beat, so the worst is 118 cycles, 22 past the target of
+96. Reaching the target would need the generator started ahead of dispatch,
+which was not built.
 
 At the slow corner an AES round, a 128-bit find-first-set and half a
 GF(2^128) multiply each fit in one stage of 2,353 ps.

@@ -209,7 +209,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_lengths``, "Inner packets of 64 to 79, 512 to 527 and 1,456 to 1,471 bytes on six SAs of both directions, and a 9,216-byte frame on each", As above
    ``top_icv_fail_after_later``, "A 8,800-byte packet with a bad ICV, then a short good packet of the same SA, then good copies of both numbers", "The long packet is dropped under ``ICV``, the short one is delivered, the first number is still accepted, the second is a replay"
    ``top_reset_mid_traffic``, "Reset at a random point with both directions loaded. In the first cycle after reset, a host ingress beat, an AXI4-Lite read and write of ``CTX_EPOCH``, and ready egress and memory ports. A new epoch, SAs added again with fresh keys except one, and more traffic.", "Nothing sent before the reset is sent twice or wrong, the write is served first, ingress stays closed until ``ENABLE``, the SA left out is ``SA_INVALID`` and its old SPI is ``UNKNOWN_SPI``"
-   ``top_latency_1500``, "A warm-up packet, then one 1,500-byte outbound packet on the idle engine (tunnel over IPv6, GCM-256), host at one beat per cycle, no egress backpressure", "First output beat within 96 cycles of the first input beat being offered"
+   ``top_latency_1500``, "A warm-up packet caches the SA, then 32 outbound packets of 1,500 bytes (tunnel over IPv6, GCM-256), each sent once the one before has left and ``STATUS.IDLE`` is set. Two packets start on each phase of the cycle count modulo 16, every other one within 32 cycles of the idle status and the rest 64 to 511 cycles after it. Host at one beat per cycle, no egress backpressure, the tenant at weight 1 and the reset ``DRR_QUANTUM``.", "The first output beat of every packet within 96 cycles of its first input beat being offered, and first beats on all 16 phases. The test prints every figure, the worst and the spread."
    ``top_throughput_1500``, "240 frames of 1,500 bytes each way", "Rate of each direction at least 100 Gb/s"
    ``top_throughput_128``, "2,000 frames of 128 bytes each way", As above
    ``top_throughput_9216``, "60 frames each way of 9,216 bytes on the stream, the longest the engine takes", As above
@@ -263,7 +263,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_lengths_chacha``, "As ``top_lengths`` on ChaCha20-Poly1305 SAs, so every payload ends 0 to 15 bytes past a 16-byte block, and a 9,216-byte frame each way", As above
    "``top_icv_fail_after_later_chacha``, ``top_rekey_three_lanes_chacha``, ``top_delete_inflight_chacha``, ``top_esn_wrap_chacha``, ``top_seq_overflow_chacha``, ``top_lifetimes_chacha``, ``top_inbound_commands_lanes_chacha``, ``top_flush_two_way_chacha``", "The test without the suffix, with every SA ChaCha20-Poly1305. In ``top_flush_two_way_chacha`` the packets after FLUSH fill their SAs from the records written back.", The checks of the test without the suffix
    ``top_reset_mid_traffic_suites``, "As ``top_reset_mid_traffic`` with every other SA ChaCha20-Poly1305, so the reset meets jobs of both suites in the lanes", As ``top_reset_mid_traffic``
-   ``top_latency_1500_chacha``, "As ``top_latency_1500`` on a ChaCha20-Poly1305 SA", "First output beat within 96 cycles of the first input beat being offered"
+   ``top_latency_1500_chacha``, "As ``top_latency_1500`` on a ChaCha20-Poly1305 SA", As ``top_latency_1500``
    "``top_throughput_chacha_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The throughput test of the same size with every SA ChaCha20-Poly1305", "The target of the AES-256-GCM test, 100 Gb/s each way (90 Gb/s for 64-byte outbound frames)"
    "``top_throughput_chacha_one_sa_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The one-SA throughput test of the same size on a ChaCha20-Poly1305 SA each way", As above
    ``top_throughput_mixed_suites``, "As ``top_throughput_imix`` with the SAs of tenants 1 and 3 ChaCha20-Poly1305 and those of tenants 2 and 4 AES-256-GCM, so both suites share every lane at line rate", "100 Gb/s each way"
@@ -748,7 +748,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_lengths``, 1, passing,
    ``top_icv_fail_after_later``, "1, 2", passing,
    ``top_reset_mid_traffic``, "1, 2, 3", passing,
-   ``top_latency_1500``, 1, passing,
+   ``top_latency_1500``, "1, 2", passing, "Worst 91 cycles (86 to 91)."
    ``top_throughput_1500``, 1, passing,
    ``top_throughput_128``, 1, passing,
    ``top_throughput_9216``, 1, passing,
@@ -813,7 +813,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_inbound_commands_lanes_chacha``, "1, 2", passing,
    ``top_flush_two_way_chacha``, "1, 2", passing,
    ``top_reset_mid_traffic_suites``, "1, 2", passing,
-   ``top_latency_1500_chacha``, 1, known-fail, "The first output beat leaves 113 cycles after the first input beat, against 96."
+   ``top_latency_1500_chacha``, "1, 2", known-fail, "The first output beat leaves up to 118 cycles after the first input beat (113 to 118), against 96."
    ``top_throughput_chacha_128``, 1, passing,
    ``top_throughput_chacha_1500``, 1, passing,
    ``top_throughput_chacha_9216``, 1, passing,
@@ -825,6 +825,11 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_chacha_one_sa_imix``, 1, passing,
    ``top_throughput_chacha_one_sa_64_out``, 1, passing,
    ``top_throughput_mixed_suites``, 1, passing,
+
+The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
+``make test TESTS=top_latency_1500,top_latency_1500_chacha
+SEEDS=1,2,3,4,5,6,7,8`` on commit ``526a54e``, and every seed gave the same
+worst figure.
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also
 run in Verilator, on their first seed, for the line and branch coverage of
