@@ -23,7 +23,7 @@ failing.
    :widths: 6, 38, 5, 33, 18
 
    DR-01,"An inbound peer sends random IVs. A lane that builds the nonce from the sequence number gets every keystream block and the tag wrong, so all such traffic fails ICV.",H,"The parser extracts the IV, and the inbound nonce is the salt and the packet IV. Only outbound takes the IV from the sequence number.","``top_smoke_inbound`` and ``esp_in_all`` (peer IVs random), passing"
-   DR-02,"A 1,500-byte outbound packet on an idle engine is released only when its lane is done, near cycle 157, so its first beat leaves near cycle 165 against 96.",H,"Release is split from commit. An outbound packet is released when its predecessor is done and its first output cell is written, and commit follows at lane done. The cut-through beat profile is specified.","``top_latency_1500``, passing (93 cycles)"
+   DR-02,"A 1,500-byte outbound packet on an idle engine is released only when its lane is done, near cycle 157, so its first beat leaves near cycle 165 against 96.",H,"Release is split from commit. An outbound packet is released when its predecessor is done and its first output cell is written, and commit follows at lane done. The cut-through beat profile is specified.","``top_latency_1500``, passing (worst of 32 packets 91 cycles)"
    DR-03,"An outbound tunnel6 SA with UDP encapsulation needs the IPv6 UDP checksum over ciphertext and ICV, which do not exist when dispatch builds the header.",H,"IPv4 sends zero. For IPv6 the framer sums the UDP payload, holds the first page and patches it last, and such packets never cut through. Inbound nonzero checksums are checked at ingress.","``esp_out_all`` and ``esp_in_all`` (checksums from scapy), ``parser_mix`` and ``top_parser_edges`` (inbound check), passing"
    DR-04,"At 64 B outbound with inbound traffic every single-cell packet lands in bank 0 or 2, needing 1.03 accesses per cycle from banks that give 1.0 while banks 1 and 3 idle.",H,"Page bit 1 selects which bank of the pair holds the first cell, spreading first cells over all four banks and both phases.","``buf_first_cell_spread``, passing"
    DR-05,"At 128 B both ways the single-port sequence and window array needs 1.0 to 1.23 accesses per cycle, and the lifetime and descriptor arrays also exceed one access per port.",H,"Outbound sequence numbers in their own 1R1W array, inbound windows alone in the single-port array (0.6 per cycle), limits in the crypto context, lifetime counters and statistics in separate 1R1W arrays, queue links apart from descriptors.","``seq_access_counts`` (window and sequence counts), passing. A top-level budget check of ``ACCESS_COUNT`` is planned"
@@ -91,6 +91,6 @@ figures are those of ``make test`` with the test named.
    DR-42,"A 9,216-byte outbound ChaCha20 frame sent cut-through: 32 keystream credits against a 44-cycle generator round trip give about 11.7 bytes per cycle and the MAC FIFO runs dry. Back-to-back 594-byte jobs wait for block 0 behind the previous job's keystream.",H,"A keystream buffer of 96 entries of 16 bytes with its own credits, and block 0 of a job issued when the job enters the lane, ahead of the payload of the jobs before it. A lane streams 16 bytes per cycle in either suite.","``lane_chacha_core_jumbo`` (16.00 bytes per cycle), ``top_cut_through_9216_chacha`` (no underrun, least margin 863.1 bytes) and ``top_throughput_chacha_imix`` (104.58 and 104.65 Gb/s), passing"
    DR-43,"64-byte outbound and 128-byte both ways: a power unit with two power sets and a smaller multiplier needs about 16 cycles per job for r^2 to r^4.",M,"Four accumulators over r^4, and a power unit with a full-size multiplier taking one product per cycle and three power sets, up to two jobs ahead.","``lane_poly1305_stream`` (one block per cycle for jobs of 5 blocks and more), ``top_throughput_chacha_64_out`` (99.82 Gb/s) and ``top_throughput_chacha_128``, passing"
    DR-44,"Two add-xor-rotate steps in one generator stage are two 1.1 ns carry chains in series, 2,200 ps of the 2,353 ps clock.",M,"The stage was synthesized first. Two steps a stage meet the clock, so the generator has 20 stages that each block passes twice, 42 cycles from request to keystream.","``make synth-units SYNTH_TOPS=mcx_gcm_lane`` (met, worst path in a generator stage), ``make synth`` (the engine meets with 3.7 ps to spare) and the layout of ``mcx_chacha_stage`` in ``make pnr`` (155.4 ps of setup slack at the slow corner)"
-   DR-45,"The latency target names no suite. A ChaCha20-Poly1305 SA's first output beat leaves about 116 to 122 cycles after the first input beat, because the first keystream follows the job by about 41 cycles against 18 for AES.",M,"The target applies to both suites. The parser result comes 4 cycles sooner and release and egress take 3 cycles fewer, for both suites. The remaining miss is listed in ``known_issues.rst``.","``top_latency_1500_chacha``, failing at 113 cycles (``top_latency_1500``: 87 cycles, passing)"
+   DR-45,"The latency target names no suite. A ChaCha20-Poly1305 SA's first output beat leaves about 116 to 122 cycles after the first input beat, because the first keystream follows the job by about 41 cycles against 18 for AES.",M,"The target applies to both suites. The parser result comes 4 cycles sooner and release and egress take 3 cycles fewer, for both suites. The remaining miss is listed in ``known_issues.rst``.","``top_latency_1500_chacha``, failing (worst of 32 packets 118 cycles, ``top_latency_1500``: 91 cycles, passing)"
    DR-46,"A tenant whose 64-byte outbound packets all miss keeps the 16-entry lease write queue full while lease writes take 2,000 cycles. Another tenant's renewal, tried only at a read of its SA, never finds room, its SA reaches the lease end, and the dispatch decision stage holds every queue until host memory answers. On release 1.0 ``top_isolation_lease_queue`` measured a largest loss of 59.1 % and a p99 rise of 5,225 cycles, and with ``SEQ_LEASE`` 16 88.6 % and 8,803 cycles. While one renewal was unanswered every outbound SA of its tenant waited.",H,"A renewal that finds no room waits in a list ahead of the queue and takes every freed place before any fill, and fill leases keep to nine free places, so seven stay for renewals. A packet at its lease end parks with its SA's later packets on one of 32 lease-end holds and leaves the decision stage. The decision stage waits only when every hold is taken (``known_issues.rst``).","``seq_lease_renewal_first``, ``lease_end_two_sas``, ``lease_end_random``, ``top_isolation_lease_queue`` (0.05 %, 13 cycles) and ``top_isolation_lease_queue_16`` (0.49 %, 34 cycles), passing"
    DR-47,"A 9,270-byte outbound frame leaves cut-through into a MAC FIFO that starts at the 4,300 bytes that the interface specification gave. The last beat carries the ICV and follows the beat before it by 17 cycles for AES-256-GCM and about 30 for ChaCha20-Poly1305, so the FIFO runs dry at the end of every such frame.",H,"The specification states the tail of up to 48 cycles before the last beat and a start threshold of 46 % of the frame plus 770 bytes, 5,000 bytes for the largest frame.","``top_cut_through_9216`` (least margin 1,146.8 bytes) and ``top_cut_through_9216_chacha`` (863.1 bytes), passing"
