@@ -32,9 +32,9 @@ module tb_classify;
       .event_lost(event_lost)
   );
 
-  tenant_model_t tenants          [TENANTS];
-  pkt_desc_t     desc_queue       [      $];
-  event_t        event_expected   [      $];
+  tenant_model_t tenants                [TENANTS];
+  pkt_desc_t     desc_queue             [      $];
+  event_t        event_expected         [      $];
   int unsigned   errors;
   int unsigned   cycle;
   int unsigned   descs_seen;
@@ -43,7 +43,8 @@ module tb_classify;
   int unsigned   events_predicted;
   int unsigned   descs_sent;
   int unsigned   descs_trimmed;
-  int unsigned   action_count     [      4];
+  int unsigned   descs_fragment_trimmed;
+  int unsigned   action_count           [      4];
   int unsigned   desc_stall;
   int unsigned   event_stall;
 
@@ -85,6 +86,9 @@ module tb_classify;
     desc.insert_offset = result.insert_offset;
     desc.next_header_offset = result.next_header_offset;
     desc.udp_encap = result.udp_encap;
+    desc.fragment = result.fragment;
+    desc.tenant_default = tenant.default_action;
+    desc.frame_length = pkt.length;
     desc.spi = result.spi;
     desc.seq_low = result.seq_low;
     desc.iv = result.iv;
@@ -147,7 +151,8 @@ module tb_classify;
       endcase
     end
 
-    // Only packets for a lane lose their Ethernet padding
+    // Only packets for a lane lose their Ethernet padding. The frame length stays, because
+    // dispatch sends a fragment under a transport SA on unchanged.
     if (desc.action == ACTION_APPLY && result.ip_end < pkt.length) begin
       desc.pkt.length = result.ip_end;
     end
@@ -207,7 +212,10 @@ module tb_classify;
     expected = model(pkt, result, event_raised);
     desc_queue.push_back(expected);
     descs_sent++;
-    if (expected.pkt.length != pkt.length) descs_trimmed++;
+    if (expected.pkt.length != pkt.length) begin
+      descs_trimmed++;
+      if (result.fragment) descs_fragment_trimmed++;
+    end
     if (event_raised) begin
       events_predicted++;
       event_expected.push_back(event_of(pkt, result));
@@ -312,6 +320,32 @@ module tb_classify;
     pkt.sa = SA_W'(16);
     result.ip_end = pkt_len_t'(MIN_FRAME_BYTES);
     send(pkt, result);
+
+    // Trim an IPv4 fragment with MF set and an IPv6 fragment for a lane, keeping the frame length
+    // and the tenant default for dispatch. The shortest IPv6 fragment fills a minimum frame, so
+    // its frame carries trailing bytes past the IP length instead.
+    result.fragment = 1'b1;
+    result.ip_end   = pkt_len_t'(PaddedIpEnd);
+    result.l4_proto = 8'd17;
+    send(pkt, result);
+    result.l3 = L3_IPV6;
+    result.l4_offset = offset_t'(62);
+    result.insert_offset = offset_t'(54);
+    result.next_header_offset = offset_t'(20);
+    result.l4_proto = 8'd44;
+    result.ip_end = pkt_len_t'(14 + 40 + 8 + 8);
+    pkt.length = pkt_len_t'(MIN_FRAME_BYTES + 16);
+    send(pkt, result);
+
+    // Keep a fragment that takes a default at classification whole
+    pkt.sa_valid = 1'b0;
+    send(pkt, result);
+    pkt.sa_valid = 1'b1;
+    pkt.policy   = POLICY_BYPASS;
+    send(pkt, result);
+    if (descs_fragment_trimmed != 2) begin
+      fail($sformatf("%0d padded fragments trimmed, expected 2", descs_fragment_trimmed));
+    end
   endtask
 
   // Output side
@@ -367,6 +401,7 @@ module tb_classify;
     events_predicted = 0;
     descs_sent = 0;
     descs_trimmed = 0;
+    descs_fragment_trimmed = 0;
     rst_n = 1'b0;
     s_stored.valid = 1'b0;
     s_cfg.valid = 1'b0;

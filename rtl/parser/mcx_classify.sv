@@ -165,7 +165,8 @@ module mcx_classify
     desc = '0;
     desc.pkt = held_pkt;
     // Cut Ethernet padding off packets bound for a lane, which would otherwise encrypt it or read
-    // it as the ICV. Bypass and exception frames leave with every byte they came with.
+    // it as the ICV. Bypass and exception frames leave with every byte they came with, and so does
+    // a fragment that dispatch finds under a transport SA, which keeps its frame length for that.
     if (verdict.action == ACTION_APPLY && padded) begin
       desc.pkt.length = held_result.ip_end;
     end
@@ -182,6 +183,7 @@ module mcx_classify
     desc.udp_encap = held_result.udp_encap;
     desc.fragment = held_result.fragment;
     desc.tenant_default = entry.default_action;
+    desc.frame_length = held_pkt.length;
     desc.spi = held_result.spi;
     desc.seq_low = held_result.seq_low;
     desc.iv = held_result.iv;

@@ -313,6 +313,7 @@ package mcx_pkg;
     logic         udp_encap;
     logic         fragment;
     default_e     tenant_default;
+    pkt_len_t     frame_length;
     spi_t         spi;
     logic [31:0]  seq_low;
     logic [63:0]  iv;
