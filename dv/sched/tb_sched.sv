@@ -25,6 +25,9 @@ module tb;
     l3_e          l3;
     int unsigned  vlans;
     ip_addr_t     dst_addr;
+    logic         fragment;
+    default_e     tenant_default;
+    int unsigned  frame_length;
   } packet_t;
 
   // SA configuration as the context server returns it
@@ -113,6 +116,7 @@ module tb;
   int unsigned egress_bytes_per_cycle = 0;
 
   packet_t packets[PAGES];
+  default_e tenant_defaults[TENANTS];
   logic page_busy[PAGES];
   page_t free_pages[$];
   int unsigned next_id = 0;
@@ -363,6 +367,7 @@ module tb;
     int unsigned payload;
     int unsigned pad;
     int unsigned outer;
+    if (takes_default(p)) return p.frame_length;
     if (p.action != ACTION_APPLY || p.dir != DIR_OUT || reason != DROP_NONE) return p.length;
     sa = sa_table[p.slot];
     start = sa.mode == MODE_TRANSPORT ? insert_offset_of(p) : l3_offset_of(p);
@@ -404,6 +409,8 @@ module tb;
   // Checks
 
   int unsigned lengths_checked[4];
+  int unsigned fragments_seen[4];
+  int unsigned fragments_protected = 0;
   int unsigned flushed[2][DIRS];
   int unsigned unlooked[DIRS];
   int unsigned busy_tags[TENANTS];
@@ -534,6 +541,15 @@ module tb;
     templates_checked[sa.natt?3 : (sa.mode==MODE_TUNNEL4?0 : (sa.mode==MODE_TUNNEL6?1 : 2))]++;
   endfunction
 
+  // An outbound fragment under a transport SA that passed the ownership check is never
+  // protected and takes the tenant default
+  function automatic logic takes_default(packet_t p);
+    sa_model_t sa;
+    sa = sa_table[p.slot];
+    return p.action == ACTION_APPLY && p.dir == DIR_OUT && p.fragment && sa.valid &&
+        sa.tenant == p.tenant && sa.mode == MODE_TRANSPORT;
+  endfunction
+
   // Expected outcome of the dispatch checks, in the order of the specification
   function automatic drop_reason_e expected_reason(packet_t p, output seq_t number);
     sa_model_t   sa;
@@ -545,6 +561,10 @@ module tb;
     sa = sa_table[p.slot];
     count = model_life[p.slot];
     if (sa.valid && sa.tenant != p.tenant) return DROP_OWNERSHIP;
+    if (takes_default(p)) begin
+      return p.tenant_default == DEFAULT_BYPASS || p.tenant_default == DEFAULT_EXCEPTION ?
+          DROP_NONE : DROP_DEFAULT;
+    end
     if (p.dir == DIR_IN) begin
       if (sa.tunnel_dst != p.dst_addr) return DROP_DST_MISMATCH;
     end
@@ -577,6 +597,7 @@ module tb;
   function automatic dest_e expected_dest(packet_t p, drop_reason_e reason);
     if (reason != DROP_NONE) return DEST_NONE;
     if (p.action == ACTION_EXCEPTION || p.dir == DIR_IN) return DEST_HOST;
+    if (takes_default(p) && p.tenant_default == DEFAULT_EXCEPTION) return DEST_HOST;
     return DEST_NET;
   endfunction
 
@@ -594,6 +615,8 @@ module tb;
     int unsigned queue;
     logic from_pending;
     logic pinned;
+    logic protect;
+    logic fragment_exit;
     drop_reason_e reason;
     seq_t number;
     if (!page_busy[tag.head]) begin
@@ -652,14 +675,20 @@ module tb;
       fail($sformatf(
            "packet %0d slot %0d: reason %0d, expected %0d", p.id, p.slot, tag.drop_reason, reason));
     end
-    if (reason == DROP_NONE && p.action == ACTION_APPLY && tag.seq != number) begin
+    protect = reason == DROP_NONE && p.action == ACTION_APPLY && !takes_default(p);
+    if (protect && tag.seq != number) begin
       fail($sformatf(
            "packet %0d slot %0d: sequence %0d, expected %0d", p.id, p.slot, tag.seq, number));
     end
+    fragment_exit = reason != DROP_FLUSHED && takes_default(p);
+    if ((tag.host_status == HOST_STATUS_EXC_OUTBOUND) != fragment_exit) begin
+      fail($sformatf("packet %0d slot %0d: host status %0d", p.id, p.slot, tag.host_status));
+    end
+    if (fragment_exit) fragments_seen[p.tenant_default]++;
+    if (protect && p.fragment) fragments_protected++;
     // A packet flushed from the pending list never passed lookup and holds no pin
     pinned = p.action == ACTION_APPLY && !from_pending;
-    if (tag.to_lane != (p.action == ACTION_APPLY && reason == DROP_NONE) ||
-        tag.dest != expected_dest(
+    if (tag.to_lane != protect || tag.dest != expected_dest(
             p, reason
         ) || tag.chain_is_sa != pinned || tag.tenant != p.tenant || tag.dir != p.dir ||
             int'(tag.length) != p.length) begin
@@ -676,7 +705,7 @@ module tb;
                p, reason
            )
            ));
-    end else if (p.action == ACTION_APPLY && p.dir == DIR_OUT && reason == DROP_NONE) begin
+    end else if (protect && p.dir == DIR_OUT) begin
       lengths_checked[(int'(tag.out_length)-p.length)%4]++;
     end
     if (tag.to_lane && lane_blocks[tag.lane] >= LANE_QUEUE_LIMIT_BLOCKS) begin
@@ -853,7 +882,10 @@ module tb;
         seq_low: 32'(next_id),
         l3: L3_IPV6,
         vlans: 0,
-        dst_addr: sa_table[slot].tunnel_dst
+        dst_addr: sa_table[slot].tunnel_dst,
+        fragment: 1'b0,
+        tenant_default: tenant_defaults[tenant],
+        frame_length: length
     };
     next_id++;
     return 1'b1;
@@ -880,6 +912,9 @@ module tb;
     desc.payload_offset = offset_t'(insert_offset_of(p));
     desc.dst_addr = p.dst_addr;
     desc.spi = spi_of(p.slot);
+    desc.fragment = p.fragment;
+    desc.tenant_default = p.tenant_default;
+    desc.frame_length = pkt_len_t'(p.frame_length);
     return desc;
   endfunction
 
@@ -1877,6 +1912,88 @@ module tb;
     if (life_writes_checked < 240) fail($sformatf("only %0d lifetime writes", life_writes_checked));
   endtask
 
+  // Fragments and whole packets of tenants with each default. Tenant 8 + d sends on slots
+  // 80 + 4 * d to 83 + 4 * d: a transport SA with a packet limit, a tunnel SA, a deleted transport
+  // SA and a transport SA of tenant 20.
+  task automatic test_dispatch_fragments();
+    default_e defaults[3] = '{DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION};
+    int unsigned whole[3];
+    for (int d = 0; d < 3; d++) begin
+      set_tenant(8 + d, 1, 0, 0);
+      tenant_defaults[8+d] = defaults[d];
+      for (int k = 0; k < 4; k++) begin
+        sa_table[80+4*d+k].tenant = tenant_t'(8 + d);
+        sa_table[80+4*d+k].dir = DIR_OUT;
+        sa_table[80+4*d+k].mode = k == 1 ? MODE_TUNNEL4 : MODE_TRANSPORT;
+        sa_table[80+4*d+k].natt = d == 2;
+      end
+      sa_table[80+4*d].packets_hard = 40;
+      sa_table[80+4*d].bytes_soft = 30000;
+      sa_table[80+4*d+1].tunnel_src = {32'hc6336401, 96'h0};
+      sa_table[80+4*d+1].tunnel_dst = {32'hcb007101, 96'h0};
+      sa_table[80+4*d+2].deleted = 1'b1;
+      sa_table[80+4*d+3].tenant = 20;
+      whole[d] = 0;
+    end
+    for (int k = 0; k < 600; k++) begin
+      packet_t p;
+      int d;
+      int which;
+      int pad;
+      d = $urandom % 3;
+      which = $urandom % 8 < 5 ? 0 : 1 + $urandom % 3;
+      while (!new_packet(
+          p, 8 + d, DIR_OUT, 60 + $urandom % 1500, ACTION_APPLY, slot_t'(80 + 4 * d + which)
+      )) begin
+        @(negedge clk);
+      end
+      p.fragment = $urandom % 2;
+      p.l3 = ($urandom % 2) ? L3_IPV6 : L3_IPV4;
+      p.vlans = $urandom % 3;
+
+      // Short frames carry Ethernet padding past the IP length, and a few carry much more
+      pad = $urandom % 4 == 0 ? 1 + $urandom % 26 : 0;
+      if ($urandom % 16 == 0) pad = 100 + $urandom % 900;
+      p.frame_length = p.length + pad;
+      if (which == 0 && !p.fragment) whole[d]++;
+      enqueue(p, LIST_QUEUE, 0);
+      if ($urandom % 4 == 0) repeat ($urandom % 6) @(negedge clk);
+    end
+    $display("cycle %0d: 600 packets enqueued, %0d dispatched", cycle, handed);
+    wait_drained(60000);
+    for (int d = 0; d < 3; d++) begin
+      for (int k = 0; k < 4; k++) begin
+        slot_t slot;
+        slot = slot_t'(80 + 4 * d + k);
+        if (server_seq[slot] != model_seq[slot] || server_life[slot] != model_life[slot]) begin
+          fail($sformatf(
+               "slot %0d holds sequence %0d, %0d packets and %0d bytes, expected %0d, %0d and %0d",
+               slot,
+               server_seq[slot],
+               server_life[slot].packets,
+               server_life[slot].bytes,
+               model_seq[slot],
+               model_life[slot].packets,
+               model_life[slot].bytes
+               ));
+        end
+      end
+      if (whole[d] > 40 && !model_life[80+4*d].hard_expired) begin
+        fail($sformatf("transport slot %0d never reached its packet limit", 80 + 4 * d));
+      end
+    end
+    $display("fragments taking the default: %0d bypass, %0d drop, %0d exception",
+             fragments_seen[DEFAULT_BYPASS], fragments_seen[DEFAULT_DROP],
+             fragments_seen[DEFAULT_EXCEPTION]);
+    $display("fragments protected on the tunnel SAs: %0d", fragments_protected);
+    for (int d = 0; d < 3; d++) begin
+      if (fragments_seen[defaults[d]] < 40) begin
+        fail($sformatf("only %0d fragments under default %0d", fragments_seen[defaults[d]], d));
+      end
+    end
+    if (fragments_protected < 15) fail("too few fragments protected on the tunnel SAs");
+  endtask
+
   // Other tenants keep the scheduler busy while one tenant is flushed
   localparam int unsigned FLUSH_TENANT = 5;
   localparam int unsigned FLUSH_MSHR = 20;
@@ -2065,6 +2182,7 @@ module tb;
       page_busy[p] = 1'b0;
       free_pages.push_back(page_t'(p));
     end
+    for (int t = 0; t < TENANTS; t++) tenant_defaults[t] = DEFAULT_DROP;
     plain_sas();
     apply_reset();
     $display("test %s starts", test_name);
@@ -2088,6 +2206,7 @@ module tb;
       "dispatch_templates": test_dispatch_templates();
       "reset_mid_traffic": test_reset_mid_traffic();
       "dispatch_out_length": test_dispatch_out_length();
+      "dispatch_fragments": test_dispatch_fragments();
       "flush_tenant": test_flush_tenant();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -43,7 +43,12 @@ module mcx_sched_chk
     input logic  pick_valid,
     input logic  h_flushed,
     input logic  tag_flushed,
-    input logic  tag_to_lane
+    input logic  tag_to_lane,
+    input logic  decide_fire,
+    input logic  decide_fragment,
+    input logic  decide_to_lane,
+    input logic  decide_take,
+    input logic  decide_charge
 );
 
   // Arm the checks at the first reset, because every flop starts at a random value before it
@@ -127,11 +132,19 @@ module mcx_sched_chk
       tag_valid && h_flushed |-> tag_flushed && !tag_to_lane)
   else $error("flushed packet not dropped under FLUSHED");
 
+  a_fragment_unprotected :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      decide_fire && decide_fragment |-> !decide_to_lane && !decide_take && !decide_charge)
+  else $error("fragment under a transport SA protected or charged");
+
   c_flush_pop :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_grant ##1 flush_grant);
 
   c_precheck_held :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) precheck_push ##1 !precheck_issue [* 2]);
+
+  c_fragment_default :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) decide_fire && decide_fragment);
 
   c_tag_stall :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) tag_valid && !tag_ready);

@@ -123,7 +123,8 @@ module mcx_commit_finish
     end
   end
 
-  // One counter update per packet, one unpin per pinned packet
+  // One counter update per packet, one unpin per pinned packet. A pinned frame that its SA could
+  // not protect counts for its tenant only.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stat.valid  <= 1'b0;
@@ -140,7 +141,7 @@ module mcx_commit_finish
     if (pop) begin
       stat.update.tenant      <= head.packet.tenant;
       stat.update.dir         <= head.packet.dir;
-      stat.update.sa_known    <= head.pinned;
+      stat.update.sa_known    <= head.pinned && head.packet.host_status != HOST_STATUS_EXC_OUTBOUND;
       stat.update.slot        <= head.slot;
       stat.update.sent        <= !to_drop;
       stat.update.drop_reason <= to_drop ? reason : DROP_NONE;

@@ -101,6 +101,11 @@ module mcx_dispatch_ctx
     s4_check.flush_pinned = s4_flush && !s4_pending && s4_desc.action == ACTION_APPLY;
     if (s4_apply) begin
       s4_check.owner_fail = s4_ctx.cfg.valid && s4_ctx.cfg.tenant != s4_desc.pkt.tenant;
+
+      // Transport mode protects whole datagrams only, so a fragment of an owned transport SA
+      // takes the tenant default
+      s4_check.transport_fragment = s4_desc.pkt.dir == DIR_OUT && s4_desc.fragment &&
+          s4_ctx.cfg.valid && s4_ctx.cfg.mode == MODE_TRANSPORT && !s4_check.owner_fail;
       s4_check.dst_fail = s4_desc.pkt.dir == DIR_IN && !dst_match;
       s4_check.invalid_fail = !s4_ctx.cfg.valid || s4_ctx.deleted ||
           s4_ctx.cfg.dir != s4_desc.pkt.dir;

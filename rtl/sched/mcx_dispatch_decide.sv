@@ -91,7 +91,14 @@ module mcx_dispatch_decide
   logic out_apply;
   logic park;
   logic lease_arm;
+  logic early_stop;
+  drop_reason_e early_reason;
+  drop_reason_e late_reason;
   drop_reason_e reason;
+  logic protect;
+  logic fragment_drop;
+  logic fragment_host;
+  pkt_len_t exit_length;
   pkt_len_t r_length;
   pkt_len_t esp_length;
   logic [GROWTH_W-1:0] esp_growth;
@@ -193,34 +200,54 @@ module mcx_dispatch_decide
       {1'b0, count_now.packets}
   ) >= r_check.packets_soft_room);
 
-  // Drop reasons in the order of the specification
+  // Tenant default of a fragment under a transport SA
+  assign fragment_drop = r_check.desc.tenant_default != DEFAULT_BYPASS &&
+      r_check.desc.tenant_default != DEFAULT_EXCEPTION;
+  assign fragment_host = r_check.transport_fragment &&
+      r_check.desc.tenant_default == DEFAULT_EXCEPTION;
+
+  // Drop reasons in the order of the specification. The reasons of the check entry are settled
+  // apart from those of the reads, so that the late reasons pass a single mux.
   always_comb begin
-    reason = DROP_NONE;
+    early_stop   = 1'b1;
+    early_reason = DROP_NONE;
     if (r_check.flushed) begin
-      reason = DROP_FLUSHED;
+      early_reason = DROP_FLUSHED;
     end else if (!r_check.apply) begin
-      reason = r_check.desc.action == ACTION_DROP ? r_check.desc.drop_reason : DROP_NONE;
+      early_reason = r_check.desc.action == ACTION_DROP ? r_check.desc.drop_reason : DROP_NONE;
     end else if (r_check.owner_fail) begin
-      reason = DROP_OWNERSHIP;
+      early_reason = DROP_OWNERSHIP;
+    end else if (r_check.transport_fragment) begin
+      early_reason = fragment_drop ? DROP_DEFAULT : DROP_NONE;
     end else if (r_check.dst_fail) begin
-      reason = DROP_DST_MISMATCH;
+      early_reason = DROP_DST_MISMATCH;
     end else if (r_check.invalid_fail) begin
-      reason = DROP_SA_INVALID;
-    end else if (expired) begin
-      reason = DROP_HARD_LIFE;
-    end else if (replay) begin
-      reason = DROP_REPLAY;
-    end else if (overflow) begin
-      reason = DROP_SEQ_OVERFLOW;
-    end else if (hard_hit) begin
-      reason = DROP_HARD_LIFE;
+      early_reason = DROP_SA_INVALID;
+    end else begin
+      early_stop = 1'b0;
     end
   end
+
+  always_comb begin
+    late_reason = DROP_NONE;
+    if (expired) begin
+      late_reason = DROP_HARD_LIFE;
+    end else if (replay) begin
+      late_reason = DROP_REPLAY;
+    end else if (overflow) begin
+      late_reason = DROP_SEQ_OVERFLOW;
+    end else if (hard_hit) begin
+      late_reason = DROP_HARD_LIFE;
+    end
+  end
+
+  assign reason = early_stop ? early_reason : late_reason;
+  assign protect = !early_stop && late_reason == DROP_NONE;
 
   // A packet at its lease end parks beside its queue, and every later packet of its SA follows it
   // until the hold gives them back. It waits in the stage only when every hold is taken.
   assign out_apply = r_check.apply && outbound && !r_check.flushed;
-  assign lease_end_hit = out_apply && reason == DROP_NONE && seq_now == seq.resp_lease_end;
+  assign lease_end_hit = out_apply && protect && seq_now == seq.resp_lease_end;
   assign park = out_apply && (park_parking || (lease_end_hit && (park_held || park_room)));
   assign lease_wait = lease_end_hit && !park_held && !park_room;
 
@@ -232,7 +259,7 @@ module mcx_dispatch_decide
       .near     (lease_near)
   );
 
-  assign lease_arm = out_apply && reason == DROP_NONE && seq.resp_lease_pending &&
+  assign lease_arm = out_apply && protect && seq.resp_lease_pending &&
       seq.resp_lease_end != '0 && lease_near;
 
   assign decided_open = r_fire && !park_held && (park || lease_arm);
@@ -256,7 +283,7 @@ module mcx_dispatch_decide
     r_record.next_seq = seq_now + 1'b1;
     r_record.count = count_now;
     if (r_check.apply && outbound && !park) begin
-      if (reason == DROP_NONE) begin
+      if (protect) begin
         r_record.seq_valid = 1'b1;
         r_record.life_valid = 1'b1;
         r_record.count.bytes = count_now.bytes + SEQ_W'(r_length);
@@ -332,6 +359,10 @@ module mcx_dispatch_decide
     end
   end
 
+  // A transport fragment leaves unchanged with its Ethernet padding. Its length stays the cut one
+  // that the scheduler charged, so that egress returns the same bytes.
+  assign exit_length = r_check.transport_fragment ? r_check.desc.frame_length : r_length;
+
   // Tag and job fields of the decided packet
   always_comb begin
     r_hand = '0;
@@ -342,9 +373,10 @@ module mcx_dispatch_decide
     r_hand.sa = r_check.desc.pkt.sa;
     r_hand.sa_valid = r_check.desc.pkt.sa_valid;
     r_hand.version = r_check.desc.version;
-    r_hand.host_status = r_check.desc.host_status;
+    r_hand.host_status = r_check.transport_fragment ? HOST_STATUS_EXC_OUTBOUND :
+        r_check.desc.host_status;
     r_hand.drop_reason = park ? DROP_NONE : reason;
-    r_hand.to_lane = r_check.apply && reason == DROP_NONE && !park;
+    r_hand.to_lane = protect && !park;
     r_hand.parked = park;
     r_hand.keys_held = r_check.apply;
     r_hand.head = r_check.desc.pkt.head;
@@ -356,14 +388,14 @@ module mcx_dispatch_decide
     r_hand.flush_pending = r_check.flush_pending;
 
     // Inbound lanes report their own output length at done
-    r_hand.out_length = r_length;
-    if (r_check.apply && outbound && reason == DROP_NONE && !park) begin
+    r_hand.out_length = exit_length;
+    if (protect && outbound && !park) begin
       r_hand.out_length = esp_length;
     end
 
     if (reason != DROP_NONE || park) begin
       r_hand.dest = DEST_NONE;
-    end else if (r_check.desc.action == ACTION_EXCEPTION || !outbound) begin
+    end else if (r_check.desc.action == ACTION_EXCEPTION || !outbound || fragment_host) begin
       r_hand.dest = DEST_HOST;
     end else begin
       r_hand.dest = DEST_NET;
