@@ -264,7 +264,10 @@ one access per port per cycle:
 * The statistics unit holds a 1R1W array of lifetime counters and a 1R1W array
   of per-SA statistics.
 
-A fill writes all of them and a write-back reads the dirty ones. Read beats
+A fill writes all of them, except that the sequencing arrays are left alone
+when the record is unusable (invalid, of another epoch, deleted or of another
+tenant). The sequencing unit takes the record's own direction, so only a usable
+outbound record gets a lease write. A write-back reads the dirty ones. Read beats
 of different IDs may interleave, so every beat lands at once in a fill buffer
 RAM that holds one 16-beat record per MSHR, and records leave it in the order
 of their last beats. A miss allocates an MSHR and later packets of the same SA
@@ -543,6 +546,21 @@ compares the count with the limit minus the packet length formed one stage
 earlier, so the back-to-back loop on one SA is one add and a select. A lane
 takes a new packet only while its queued work is under about 64 blocks, so
 packets wait in the scheduler queues where DRR orders them.
+
+An outbound fragment under a transport SA passes the ownership check and then
+takes its tenant default, which classification copied into the descriptor with
+the frame length before the cut to the IP length. It keeps its place in the
+SA's commit order and releases its keys and pin like a packet dropped at
+dispatch, but takes no sequence number and charges no lifetime.
+
+The clear of the lifetime counts by SA_UPDATE or a fill is held in the
+statistics unit until dispatch has written that slot in neither the current
+nor the previous cycle. Dispatch writes back a count read two cycles earlier
+and forwards its own last two writes, so a clear written into the array at any
+other time could be overwritten by a count from before it. From the cycle the
+clear takes effect, reads of the slot see the cleared count. The inbound
+charge pipeline at commit forwards a load into the charge in flight in the
+same way.
 
 Each packet goes to the lane with the least queued work. A job counts as
 queued on its lane from the lane choice until the lane counts it itself, which
