@@ -553,14 +553,14 @@ the frame length before the cut to the IP length. It keeps its place in the
 SA's commit order and releases its keys and pin like a packet dropped at
 dispatch, but takes no sequence number and charges no lifetime.
 
-The clear of the lifetime counts by SA_UPDATE or a fill is held in the
-statistics unit until dispatch has written that slot in neither the current
-nor the previous cycle. Dispatch writes back a count read two cycles earlier
-and forwards its own last two writes, so a clear written into the array at any
-other time could be overwritten by a count from before it. From the cycle the
-clear takes effect, reads of the slot see the cleared count. The inbound
-charge pipeline at commit forwards a load into the charge in flight in the
-same way.
+A lifetime word written from outside dispatch (the counts that a fill loads,
+or the clear of SA_UPDATE) is held in the statistics unit until dispatch has
+written that slot in neither the current nor the previous cycle. Dispatch
+writes back a count read two cycles earlier and forwards its own last two
+writes, so a word written into the array at any other time could be
+overwritten by a count from before it. From the cycle the word takes effect,
+reads of the slot see it. The inbound charge pipeline at commit forwards a
+load into the charge in flight in the same way.
 
 Each packet goes to the lane with the least queued work. A job counts as
 queued on its lane from the lane choice until the lane counts it itself, which
