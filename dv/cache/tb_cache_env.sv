@@ -158,9 +158,14 @@ module tb_cache_env
     return longint'(d.pkt.sa) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
   endfunction
 
+  // Stop at the hundredth error, because a fault that repeats every cycle would fill the disk
   function automatic void fail(input string text);
     $display("ERROR at cycle %0d: %s", cycle, text);
     errors++;
+    if (errors >= 100) begin
+      $display("TEST FAILED: stopped after %0d errors", errors);
+      $finish;
+    end
   endfunction
 
   // Records written from the layout in the specification
