@@ -2009,6 +2009,199 @@ module tb;
   endtask
 
   // -----------------------------------------------------------------------------------------
+  // Reset from any state, and in mid-traffic: only charges made since the reset raise events or
+  // expire slots, and every counter reads back what was charged since
+
+  localparam int unsigned ResetSlots = 6;
+  localparam int unsigned ResetInSlots = 4;
+
+  slot_t        reset_slot        [ResetSlots];
+  dir_e         reset_dir         [ResetSlots];
+  tenant_t      reset_tenant      [ResetSlots];
+  life_limits_t reset_limits      [ResetSlots];
+  life_count_t  reset_life        [ResetSlots];
+  counters_t    reset_stats       [ResetSlots];
+  counters_t    reset_tenants     [    QUEUES];
+  int           reset_polled = -1;
+
+  // Hold reset with noise on the data fields, because only the valids of the ports are low
+  task automatic reset_noisy(int cycles);
+    logic [127:0] noise;
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    reset_polled = -1;
+    repeat (cycles) begin
+      noise = {$urandom(), $urandom(), $urandom(), $urandom()};
+      stat.update = noise[$bits(stat.update)-1:0];
+      life.req_slot = slot_t'($urandom());
+      wb.req_slot = slot_t'($urandom());
+      fill.slot = slot_t'($urandom());
+      fill.sa = sa_t'($urandom());
+      @(posedge clk);
+      #0.5;
+    end
+    rst_n = 1'b1;
+    seen_events.delete();
+    expected_life.delete();
+    wait (stats_ready);
+    @(negedge clk);
+  endtask
+
+  function automatic logic [63:0] limit_draw(int low, int high);
+    return $urandom_range(3) == 0 ? 64'd0 : 64'($urandom_range(high, low));
+  endfunction
+
+  // Fill four inbound and two outbound slots with loaded counters
+  task automatic reset_fill(int round);
+    logic  taken;
+    slot_t slot;
+    foreach (reset_tenants[q]) reset_tenants[q] = '0;
+    for (int i = 0; i < ResetSlots; i++) begin
+      do begin
+        slot  = slot_t'($urandom_range(SLOTS - 1));
+        taken = 1'b0;
+        for (int j = 0; j < i; j++) if (reset_slot[j] == slot) taken = 1'b1;
+      end while (taken);
+      reset_slot[i] = slot;
+      reset_dir[i] = i < ResetInSlots ? DIR_IN : DIR_OUT;
+      reset_tenant[i] = tenant_t'($urandom_range(TENANTS - 1));
+      reset_limits[i] = '{
+          bytes_soft: limit_draw(5000, 60000),
+          bytes_hard: limit_draw(20000, 150000),
+          packets_soft: limit_draw(5, 40),
+          packets_hard: limit_draw(20, 80)
+      };
+      reset_life[i] = '0;
+      for (int c = 0; c < COUNTERS; c++) reset_stats[i][c] = 64'($urandom());
+      fill_slot(slot, sa_t'(round * ResetSlots + i + 1), reset_limits[i], reset_stats[i]);
+    end
+  endtask
+
+  // Commit one sent packet or none, and poll the lifetime of one slot
+  task automatic reset_traffic_cycle(int round);
+    int i;
+    pkt_len_t length;
+    pkt_len_t out_length;
+    logic soft_hit;
+    logic hard_hit;
+    @(negedge clk);
+
+    // Check the last poll. The model charges ahead of the unit, so the unit may lag but never lead.
+    if (reset_polled >= 0 && life.resp_valid && life.resp_count.hard_expired &&
+        !reset_life[reset_polled].hard_expired)
+      error($sformatf(
+            "round %0d: slot %0d reads %s at dispatch before its hard limit",
+            round,
+            reset_slot[reset_polled],
+            count_text(
+                life.resp_count
+            )
+            ));
+    reset_polled = -1;
+
+    stat.valid = 1'b0;
+    life.req_valid = 1'b0;
+    if ($urandom_range(99) < 80) begin
+      i = $urandom_range(ResetSlots - 1);
+      // Send nothing more on an expired SA, as dispatch would
+      if (reset_life[i].hard_expired) i = ResetSlots - 1;
+      length = pkt_len_t'($urandom_range(64, 1500));
+      out_length = length + pkt_len_t'($urandom_range(60));
+      send_update(reset_tenant[i], reset_dir[i], 1'b1, reset_slot[i], 1'b1, DROP_NONE, length,
+                  out_length);
+      reset_tenants[{reset_tenant[i], reset_dir[i]}][COUNTER_PACKETS] += 1;
+      reset_tenants[{reset_tenant[i], reset_dir[i]}][COUNTER_BYTES] += 64'(out_length);
+      reset_stats[i][COUNTER_PACKETS] += 1;
+      reset_stats[i][COUNTER_BYTES] += 64'(out_length);
+      if (reset_dir[i] == DIR_IN) begin
+        reset_life[i].bytes += 64'(length);
+        reset_life[i].packets += 1;
+        soft_hit = (reset_limits[i].bytes_soft != 0 &&
+                reset_life[i].bytes >= reset_limits[i].bytes_soft) ||
+            (reset_limits[i].packets_soft != 0 &&
+             reset_life[i].packets >= reset_limits[i].packets_soft);
+        hard_hit = (reset_limits[i].bytes_hard != 0 &&
+                reset_life[i].bytes >= reset_limits[i].bytes_hard) ||
+            (reset_limits[i].packets_hard != 0 &&
+             reset_life[i].packets >= reset_limits[i].packets_hard);
+        if (soft_hit && !reset_life[i].soft_raised) begin
+          reset_life[i].soft_raised = 1'b1;
+          expected_life.push_back('{EVT_SOFT_LIFE, reset_tenant[i],
+                                  sa_t'(round * ResetSlots + i + 1), 0, DROP_NONE});
+        end
+        if (hard_hit && !reset_life[i].hard_expired) begin
+          reset_life[i].hard_expired = 1'b1;
+          expected_life.push_back('{EVT_HARD_LIFE, reset_tenant[i],
+                                  sa_t'(round * ResetSlots + i + 1), 0, DROP_NONE});
+        end
+      end
+    end
+
+    // Poll one slot
+    reset_polled   = $urandom_range(ResetSlots - 1);
+    life.req_valid = 1'b1;
+    life.req_slot  = reset_slot[reset_polled];
+    @(posedge clk);
+  endtask
+
+  task automatic reset_check(int round);
+    life_count_t count;
+    counters_t   stats;
+    @(negedge clk);
+    reset_polled = -1;
+    idle_inputs();
+    repeat (40) @(posedge clk);
+    for (int i = 0; i < ResetSlots; i++) begin
+      read_back(reset_slot[i], count, stats);
+      if (count != reset_life[i])
+        error($sformatf(
+              "round %0d: slot %0d reads %s, charged %s",
+              round,
+              reset_slot[i],
+              count_text(
+                  count
+              ),
+              count_text(
+                  reset_life[i]
+              )
+              ));
+      if (stats != reset_stats[i])
+        error($sformatf("round %0d: slot %0d counters differ", round, reset_slot[i]));
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      stats_read(1'b1, '0, tenant_t'(q >> 1), dir_e'(q & 1), stats);
+      if (stats != reset_tenants[q])
+        error($sformatf("round %0d: tenant %0d dir %0d counters differ", round, q >> 1, q & 1));
+    end
+    check_life_events($sformatf("life_reset_any_state round %0d", round));
+    foreach (seen_events[j]) begin
+      if (!(seen_events[j].kind inside {EVT_SOFT_LIFE, EVT_HARD_LIFE}))
+        error($sformatf("round %0d: unexpected %s event", round, seen_events[j].kind.name()));
+    end
+    $display("life_reset_any_state: round %0d checked, %0d lifetime events, %0d errors so far",
+             round, expected_life.size(), errors);
+  endtask
+
+  task automatic life_reset_any_state();
+    int rounds;
+    rounds = 4;
+    consume_all = 1'b1;
+    $display("life_reset_any_state: %0d rounds of reset, fill, traffic and read-back", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      reset_noisy($urandom_range(1, 8));
+      $display("life_reset_any_state: round %0d after a reset %s", r,
+               r == 0 ? "from the start state" : "in mid-traffic");
+      reset_fill(r);
+      repeat ($urandom_range(300, 500)) reset_traffic_cycle(r);
+      reset_check(r);
+
+      // Commits in flight when the next reset comes
+      repeat ($urandom_range(5, 60)) reset_traffic_cycle(r);
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Run
 
   initial begin
@@ -2022,6 +2215,7 @@ module tb;
       "life_refill_read": life_refill_read();
       "life_lease_expire": life_lease_expire();
       "life_update_race": life_update_race();
+      "life_reset_any_state": life_reset_any_state();
       "stats_counters": counters_random(3000, 1'b0);
       "stats_reset_mid_traffic": counters_random(2000, 1'b1);
       "drop_summary": drop_summary();
