@@ -8,10 +8,44 @@ import sys
 
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM, ChaCha20Poly1305
-from scapy.all import IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, PadN, Raw, conf
+from scapy.all import (IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment,
+                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, conf)
+from scapy.layers import ipsec
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
 conf.verb = 0
+
+
+def split_after_routing(packet, transport_proto):
+    """Split an IP packet where transport-mode ESP goes: after the IPv4 header, or after the last
+    IPv6 hop-by-hop or routing header, so that a destination options header ahead of it stays in
+    clear (RFC 4303 section 3.1.1, RFC 8200 section 4.1)."""
+    header = packet.__class__(bytes(packet))
+    if header.version == 4:
+        payload = header.payload
+        nh = header.proto
+        header.proto = transport_proto
+        header.remove_payload()
+        del header.chksum
+        del header.len
+        return header, nh, payload
+    last = header
+    layer = header.payload
+    while isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrDestOpt)):
+        if isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting)):
+            last = layer
+        layer = layer.payload
+    payload = last.payload
+    nh = last.nh
+    last.nh = transport_proto
+    last.remove_payload()
+    del header.plen
+    return header, nh, payload
+
+
+# Scapy follows Linux and keeps every destination options header before a routing header in clear,
+# as well as one with no routing header at all
+ipsec.split_for_transport = split_after_routing
 
 PORT_HOST_IN, PORT_NET_IN = 0, 1
 DIR_OUT, DIR_IN = 0, 1
@@ -49,6 +83,7 @@ class Sa:
         self.spi = rng.randrange(0x1000, 0xFFFFFFFF)
         key_bytes = 16 if suite in (GCM128, GMAC128) else 32
         self.key = rng.randbytes(key_bytes)
+        self.key_fill = bytes(32 - key_bytes)
         self.salt = rng.randbytes(4)
         self.udp_src = rng.randrange(1024, 65535) if natt else 0
         self.udp_dst = NATT_PORT if natt else 0
@@ -104,7 +139,7 @@ class Sa:
             self.phase, self.index, self.tenant, self.direction, self.suite, self.mode, self.natt,
             self.esn, self.window, self.spi, int.from_bytes(self.salt, "big"), self.udp_src,
             self.udp_dst, self.ttl, self.dscp, mode_v6, *self.life,
-            self.key.rjust(32, b"\0").hex(), self.salt.hex(), address_bytes(self.tunnel_src).hex(),
+            (self.key_fill + self.key).hex(), self.salt.hex(), address_bytes(self.tunnel_src).hex(),
             address_bytes(self.tunnel_dst).hex()))
 
 
@@ -237,6 +272,7 @@ class Frame:
             self.dst = address_bytes(layer.dst)
             self.proto = layer.nh
             upper = layer.payload
+            self.fragment = int(layer.haslayer(IPv6ExtHdrFragment))
         else:
             return
         if isinstance(upper, (UDP, TCP)):

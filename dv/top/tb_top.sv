@@ -1941,6 +1941,7 @@ module tb_top;
     if ($value$plusargs("seq_lease=%d", lease)) begin
       wait_ready();
       registers.write_ok(REG_SEQ_LEASE, lease);
+      memory.seq_lease = lease;
       $display("[%0d] SEQ_LEASE %0d", tb_top_pkg::cycle, lease);
     end
   endtask
@@ -1955,8 +1956,10 @@ module tb_top;
         seen = memory.errors[mem_errors_handled++];
         sa = memory.record_of(seen.addr);
         if (sa < 0) continue;
+        // A lease write that no fill should have made has already failed the run
         if (!seen.write) model.mem_error(MEM_ACCESS_FILL, sa);
-        else if (seen.partial) model.mem_error(MEM_ACCESS_LEASE, sa);
+        else if (seen.partial && !seen.stray) model.mem_error(MEM_ACCESS_LEASE, sa);
+        else if (seen.partial) continue;
         else model.mem_error(MEM_ACCESS_WRITE_BACK, sa);
       end
     end

@@ -128,9 +128,18 @@ package tb_top_pkg;
     end else if (ether_type == 'h86dd) begin
       proto = data[offset+6];
       offset += 40;
+
+      // Step over hop-by-hop, routing, fragment and destination options headers
+      while (proto inside {0, 43, 44, 60} && offset + 8 <= data.size()) begin
+        int length;
+        length = proto == 44 ? 8 : 8 * (data[offset+1] + 1);
+        proto = data[offset];
+        offset += length;
+      end
     end else begin
       return 0;
     end
+    if (offset + 8 > data.size()) return 0;
     if (proto == 17 && {data[offset+2], data[offset+3]} == NATT_PORT) begin
       offset += 8;
       proto = 50;
@@ -1246,12 +1255,12 @@ package tb_top_pkg;
         drop(frame, DIR_OUT, DROP_OWNERSHIP);
         return;
       end
-      if (sa.dir != DIR_OUT) begin
-        drop(frame, DIR_OUT, DROP_SA_INVALID);
-        return;
-      end
       if (frame.fragment && sa.mode == MODE_TRANSPORT) begin
         apply_default(frame, DIR_OUT, HOST_STATUS_EXC_OUTBOUND);
+        return;
+      end
+      if (sa.dir != DIR_OUT) begin
+        drop(frame, DIR_OUT, DROP_SA_INVALID);
         return;
       end
       if (sa.expired) begin
@@ -1817,6 +1826,15 @@ package tb_top_pkg;
   localparam int STROBES_FULL = 1;
   localparam int STROBES_PARTIAL = 2;
 
+  // SA context record header, from the record layout
+  localparam int RECORD_VALID = 0;
+  localparam int RECORD_TENANT = 1;
+  localparam int RECORD_FLAGS = 2;
+  localparam int RECORD_EPOCH = 4;
+  localparam int RECORD_FLAG_INBOUND = 0;
+  localparam int RECORD_FLAG_DELETED = 3;
+  localparam int RECORD_LIFE_PACKETS = 488;
+
   // Event type written over each record the driver has taken
   localparam int EVT_TYPE_CONSUMED = 8'hee;
 
@@ -1835,6 +1853,7 @@ package tb_top_pkg;
     bit partial;
     int lease_sa;
     longint unsigned lease;
+    bit stray;
   } mem_burst_t;
 
   // An error response on chosen accesses
@@ -1847,6 +1866,7 @@ package tb_top_pkg;
     int count;
     int delay;
     int beat;
+    longint unsigned spare;
   } mem_error_rule_t;
 
   typedef struct {
@@ -1857,6 +1877,7 @@ package tb_top_pkg;
     bit partial;
     longint unsigned lease;
     longint at;
+    bit stray;
   } mem_error_seen_t;
 
   // Host memory: AXI4 slave with long read latency, out of order by ID
@@ -1930,6 +1951,18 @@ package tb_top_pkg;
     bit unaligned_seen;
     int strobe_errors;
 
+    // Lease targets
+    // A lease write is allowed to a record whose last fill read found a usable outbound record,
+    // and once, with the value 1 + SEQ_LEASE, after an outbound SA_ADD of the index.
+    int ctx_epoch;
+    longint unsigned seq_lease = 65536;
+    bit lease_usable[int];
+    longint unsigned lease_added[int];
+    int record_owner[int];
+    int lease_writes[int];
+    longint unsigned lease_values[int][$];
+    int stray_leases;
+
     function new(virtual tb_top_axi_if bus);
       this.bus = bus;
       latency_min = 200;
@@ -1974,6 +2007,8 @@ package tb_top_pkg;
       evt_failed_issued.delete();
       evt_rewrite_at.delete();
       lease_open.delete();
+      lease_usable.delete();
+      lease_added.delete();
       if (evt_full_since >= 0) begin
         evt_full_from.push_back(evt_full_since);
         evt_full_to.push_back(cycle);
@@ -1999,15 +2034,16 @@ package tb_top_pkg;
                              int delay = 0, int beat = -1);
       error_rule_t rule;
       rule = '{write: 0, low: low, high: high, strobes: STROBES_ANY, resp: resp, count: count,
-               delay: delay, beat: beat};
+               delay: delay, beat: beat, spare: 0};
       error_rules.push_back(rule);
     endfunction
 
+    // A nonzero spare lets a lease write of that value through with OKAY
     function void fail_writes(longint unsigned low, longint unsigned high, int strobes, int count,
-                              int resp = 2, int delay = 0);
+                              int resp = 2, int delay = 0, longint unsigned spare = 0);
       error_rule_t rule;
       rule = '{write: 1, low: low, high: high, strobes: strobes, resp: resp, count: count,
-               delay: delay, beat: -1};
+               delay: delay, beat: -1, spare: spare};
       error_rules.push_back(rule);
     endfunction
 
@@ -2017,7 +2053,8 @@ package tb_top_pkg;
 
     // Pick the response of a burst and use up its rule
     function int response_for(bit write, longint unsigned addr, int len, bit partial,
-                              output int delay, output int beat);
+                              output int delay, output int beat, input int lease_sa = -1,
+                              input longint unsigned lease = 0);
       delay = 0;
       beat = -1;
       foreach (error_rules[i]) begin
@@ -2025,6 +2062,7 @@ package tb_top_pkg;
         if (addr + 64 * (len + 1) <= error_rules[i].low || addr >= error_rules[i].high) continue;
         if (write && error_rules[i].strobes == STROBES_FULL && partial) continue;
         if (write && error_rules[i].strobes == STROBES_PARTIAL && !partial) continue;
+        if (lease_sa >= 0 && error_rules[i].spare != 0 && lease == error_rules[i].spare) continue;
         if (error_rules[i].count > 0) error_rules[i].count--;
         delay = error_rules[i].delay;
         beat = error_rules[i].beat;
@@ -2036,7 +2074,8 @@ package tb_top_pkg;
     function void log_error(burst_t request, bit write);
       error_seen_t seen;
       seen = '{write: write, addr: request.addr, len: request.len, resp: request.resp,
-               partial: request.partial, lease: request.lease_sa >= 0 ? request.lease : 0, at: cycle};
+               partial: request.partial, lease: request.lease_sa >= 0 ? request.lease : 0, at: cycle,
+               stray: request.stray};
       errors.push_back(seen);
       $display("[%0d] host memory answers %s %s at %h (%0d beats)", cycle,
                request.resp == 3 ? "DECERR" : "SLVERR", write ? "write" : "read", request.addr,
@@ -2127,6 +2166,7 @@ package tb_top_pkg;
         if (beat > current.len) begin
           reading = 0;
           if (current.resp != 0) log_error(current, 0);
+          note_fill(current);
           void'(reads[current.id].pop_front());
         end
       end
@@ -2188,17 +2228,20 @@ package tb_top_pkg;
         partial = 0;
         for (int beat_index = 0; beat_index <= request.len; beat_index++)
           if (wstrb_q[beat_index] != '1) partial = 1;
-        request.resp = response_for(1, request.addr, request.len, partial, delay, request.error_beat);
         request.partial = partial;
 
         // Note a lease write, which counts once its OKAY response is taken
         request.lease_sa = -1;
+        request.stray = 0;
         if (request.len == 0 && record_of(request.addr) >= 0 &&
             beat_base(request.addr) % CTX_RECORD_BYTES == CTX_OFF_SEQ_LEASE - CTX_OFF_SEQ_LEASE % 64 &&
             wstrb_q[0] == 64'hff << (CTX_OFF_SEQ_LEASE % 64)) begin
           request.lease_sa = record_of(request.addr);
           request.lease = wdata_q[0][8*(CTX_OFF_SEQ_LEASE%64)+:64];
+          request.stray = stray_lease(request.lease_sa, request.lease);
         end
+        request.resp = response_for(1, request.addr, request.len, partial, delay, request.error_beat,
+                                    request.lease_sa, request.lease);
         if (record_of(request.addr) >= 0) begin
           int index = record_of(request.addr);
           record_writes[index] = record_writes.exists(index) ? record_writes[index] + 1 : 1;
@@ -2242,6 +2285,44 @@ package tb_top_pkg;
           lease_open[request.lease_sa] = lease_open.exists(request.lease_sa) ?
               lease_open[request.lease_sa] + 1 : 1;
       end
+    endfunction
+
+    // Judge the record that a fill read of a record header returned
+    function void note_fill(burst_t request);
+      int index;
+      longint unsigned base;
+      byte unsigned flags;
+      bit usable;
+      index = record_of(request.addr);
+      if (request.id[5] || index < 0 || beat_base(request.addr) % CTX_RECORD_BYTES != 0) return;
+      base = ctx_base + longint'(index) * CTX_RECORD_BYTES;
+      flags = read8(base + RECORD_FLAGS);
+      usable = request.resp == 0 && read8(base + RECORD_VALID) != 0 && !flags[RECORD_FLAG_INBOUND] &&
+          !flags[RECORD_FLAG_DELETED] && (read64(base + RECORD_EPOCH) & 'hffff_ffff) == ctx_epoch;
+      if (record_owner.exists(index) && read8(base + RECORD_TENANT) != record_owner[index]) usable = 0;
+      lease_usable[index] = usable;
+    endfunction
+
+    // Note an SA_ADD as the driver submits it
+    function void note_sa_add(int index, int tenant, bit inbound);
+      record_owner[index] = tenant;
+      if (inbound) lease_added.delete(index);
+      else lease_added[index] = 1 + seq_lease;
+    endfunction
+
+    function bit stray_lease(int index, longint unsigned value);
+      lease_writes[index] = lease_writes.exists(index) ? lease_writes[index] + 1 : 1;
+      lease_values[index].push_back(value);
+      if (lease_added.exists(index) && lease_added[index] == value) begin
+        lease_added.delete(index);
+        lease_usable[index] = 1;
+        return 0;
+      end
+      if (lease_usable.exists(index) && lease_usable[index]) return 0;
+      stray_leases++;
+      fail($sformatf("lease write of %0d to SA %0d, whose last fill found no usable outbound record",
+                     value, index));
+      return 1;
     endfunction
 
     // Only the MSI write and the lease write may leave bytes out
@@ -2615,6 +2696,7 @@ package tb_top_pkg;
       cpl_cons = 0;
       evt_cons = 0;
       lite.write_ok(REG_CTX_EPOCH, epoch);
+      memory.ctx_epoch = epoch;
       lite.write_ok(REG_CMD_BASE_LO, cmd_base[31:0]);
       lite.write_ok(REG_CMD_BASE_HI, cmd_base[63:32]);
       lite.write_ok(REG_CMD_SIZE, cmd_log2);
@@ -2659,6 +2741,9 @@ package tb_top_pkg;
       logic [31:0] produced;
       cookie++;
       put_bytes(record, CMD_OFF_COOKIE, cookie, 4);
+      if (record[CMD_OFF_OPCODE] == OP_SA_ADD)
+        memory.note_sa_add({record[CMD_OFF_SA+1], record[CMD_OFF_SA]}, record[CMD_OFF_TENANT],
+                           record[CMD_OFF_FLAGS][CMD_FLAG_DIR_IN]);
       slot = cmd_prod % (1 << cmd_log2);
       for (int i = 0; i < 128; i++) memory.write8(cmd_base + slot * 128 + i, record[i]);
       cmd_prod = (cmd_prod + 1) % (2 << cmd_log2);
@@ -2750,12 +2835,8 @@ package tb_top_pkg;
 
       // Byte strings go in wire order, integers little-endian
       for (int i = 0; i < 4; i++) record[CMD_OFF_SPI+i] = byte'(sa.spi >> (8 * i));
+      // A 128-bit AES key sits in key bytes 16 to 31, after whatever bytes 0 to 15 hold
       for (int i = 0; i < 32; i++) record[CMD_OFF_KEY+i] = sa.key[i];
-      if (sa.suite == SUITE_GCM128 || sa.suite == SUITE_GMAC128)
-        for (int i = 0; i < 16; i++) begin
-          record[CMD_OFF_KEY+i] = sa.key[16+i];
-          record[CMD_OFF_KEY+16+i] = 0;
-        end
       for (int i = 0; i < 4; i++) record[CMD_OFF_SALT+i] = sa.salt_bytes[i];
       put_bytes(record, CMD_OFF_UDP_SRC, sa.udp_src, 2);
       put_bytes(record, CMD_OFF_UDP_DST, sa.udp_dst, 2);
