@@ -32,6 +32,11 @@ package's ``AESGCM`` or ``ChaCha20Poly1305``, so their ICV is good and only thei
 A frame with a bad ICV has one ICV bit flipped, and an IPv6 UDP checksum is
 computed again after the flip, so only the ICV is wrong. Every frame also carries the header facts that scapy reads back
 from it (addresses, protocol, ports, SPI, sequence number, fragment bits).
+In IPv6 transport mode the generator places ESP after the last hop-by-hop or
+routing header, as RFC 4303 section 3.1.1 asks, where scapy would keep a
+destination options header in clear when no routing header follows it. An
+AES-128 key is written into bytes 16 to 31 of the command's ``key`` field, and
+bytes 0 to 15 hold zeros unless a scenario puts filler there.
 
 ``+suite=chacha`` makes every SA of a scenario ChaCha20-Poly1305, and
 ``+suite=mixed`` every other SA in the order of their SA_ADD commands. For
@@ -64,8 +69,11 @@ Throughout a test the host memory model fails every address that is not on a
 64-byte boundary and every partial write strobe outside the MSI and the lease
 write, the host egress sideband must carry SA 0 whenever ``sa_valid`` is clear,
 and a decrypted frame whose sequence number its SA has already delivered
-fails. A case file must be whole, and a test that expects frames must match at
-least one.
+fails. A lease write fails unless the last fill read of its record found a
+usable outbound record (valid, outbound, not deleted, of the current epoch and
+of the tenant of the last SA_ADD of the index), apart from the one write of
+1 + ``SEQ_LEASE`` that may follow an outbound SA_ADD. A case file must be
+whole, and a test that expects frames must match at least one.
 
 Running the tests
 -----------------
@@ -267,6 +275,14 @@ design starts from unknown values and only its reset makes the outputs known.
    "``top_throughput_chacha_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The throughput test of the same size with every SA ChaCha20-Poly1305", "The target of the AES-256-GCM test, 100 Gb/s each way (90 Gb/s for 64-byte outbound frames)"
    "``top_throughput_chacha_one_sa_128``, ``_1500``, ``_9216``, ``_imix``, ``_64_out``", "The one-SA throughput test of the same size on a ChaCha20-Poly1305 SA each way", As above
    ``top_throughput_mixed_suites``, "As ``top_throughput_imix`` with the SAs of tenants 1 and 3 ChaCha20-Poly1305 and those of tenants 2 and 4 AES-256-GCM, so both suites share every lane at line rate", "100 Gb/s each way"
+   ``top_aes128_key``, "An outbound AES-GCM-128 tunnel SA over IPv4 with 200-byte frames, an outbound GMAC-128 SA and an inbound AES-GCM-128 SA, each added with bytes 0 to 15 of ``key`` set to 0xa0 to 0xaf and the key in bytes 16 to 31. Then SA_UPDATE of all three with other filler in bytes 0 to 15, and traffic under the new keys.", "Every frame is sealed or opened under the key in bytes 16 to 31, before and after the update"
+   ``top_transport_fragments``, "Tenants with the exception, bypass and drop defaults, each with an outbound transport SA (hard limit of three packets) and a tunnel SA. On each SA an IPv4 frame with MF set, an IPv6 frame with a fragment header and an IPv4 frame with a nonzero offset, then three whole packets.", "Fragments under a transport SA leave on host egress unchanged with ``EXC_OUTBOUND``, leave on network egress unchanged, or are dropped under ``DEFAULT``. They take no sequence number and no lifetime count, so the whole packets carry numbers 1 to 3 within the limit. Fragments under a tunnel SA are protected."
+   ``top_lease_unusable``, "``SEQ_LEASE`` of 64. Tenant 6 passes three packets on inbound SA 9, is flushed and refills the SA by STATS_READ, then passes three more, is flushed again and refills it by SA_DELETE. The record of SA 7 is then left with valid byte 0, tenant byte 3 and ``seq_lease`` 1,000, and tenant 44 adds outbound SA 7 and sends three packets.", "No lease write reaches the record of SA 9. SA 7 gets exactly one lease write, of 65, and its packets leave with numbers 1 to 3."
+   ``top_lease_unusable_error``, "As ``top_lease_unusable``, with every lease write to either record answered SLVERR after 400 cycles, except the write of 65 to SA 7", "As ``top_lease_unusable``, with no error response, no ``MEM_ERROR`` event and no expiry"
+   ``top_update_lifetime``, "Host memory answers reads after 30 cycles and writes after 20. Tenant 57 sends 20 frames of 1,000 bytes on an outbound SA without limits, waits for ``STATUS.IDLE`` and is flushed. Four frames of 1,400 bytes miss, and 16 cycles after the fill read (31, 46 and 61 on three more SAs) SA_UPDATE sets a new key and a hard limit of 40 packets while six more frames arrive. Then 30 frames of 600 bytes.", "All 30 frames leave, and after a FLUSH the record counts no fewer packets than the 30 and no more than the 10 around the update besides"
+   ``top_update_lifetime_random``, "As ``top_update_lifetime`` on 12 SAs with offsets of 0 to 64 cycles, reads after 20 to 120 cycles, writes after 10 to 60 and host ingress at 100 Gb/s", As ``top_update_lifetime``
+   ``top_update_lifetime_sweep``, "As ``top_update_lifetime`` on 64 SAs with offsets of 0 to 63 cycles after the fill read. The sweep stops at the first round that fails, because its lost frames would hold up every later one.", As ``top_update_lifetime``
+   ``top_transport6_ext_order``, "An outbound IPv6 transport SA and one with UDP encapsulation, on packets whose chains are (hop-by-hop, destination options, routing), (destination options, routing), (destination options, routing, destination options), (hop-by-hop, routing, destination options), (routing, destination options), (hop-by-hop, destination options), (destination options) and (hop-by-hop)", "ESP, and the UDP header where there is one, follows the last hop-by-hop or routing header. A destination options header ahead of it stays in clear, and one after it is encrypted."
 
 Throughput tests
 ----------------
@@ -825,6 +841,14 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_chacha_one_sa_imix``, 1, passing,
    ``top_throughput_chacha_one_sa_64_out``, 1, passing,
    ``top_throughput_mixed_suites``, 1, passing,
+   ``top_aes128_key``, "1, 2", failing, "The engine keys AES-128 SAs from bytes 0 to 15 of ``key``."
+   ``top_transport_fragments``, "1, 2", failing, "Fragments under transport SAs are protected and charged."
+   ``top_lease_unusable``, "1, 2", failing, "Command fills of the inbound SA write leases of 64 and 65, and SA_ADD of SA 7 writes 1,064 before 65."
+   ``top_lease_unusable_error``, "1, 2", failing, "The errors on those writes expire SA 7 under tenant 3 and stop the inbound SA."
+   ``top_update_lifetime``, 1, failing, "Only the lease check fails. These four offsets do not meet the dispatch write in this testbench."
+   ``top_update_lifetime_random``, "1, 2, 3", failing, "Only the lease check fails on seeds 1 and 2."
+   ``top_update_lifetime_sweep``, 1, failing, "At 22 cycles after the fill read, 10 of the 30 frames leave, 20 are ``HARD_LIFE`` and the record counts 40."
+   ``top_transport6_ext_order``, "1, 2", failing, "ESP is placed after the fixed header or the hop-by-hop header."
 
 The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
 ``make test TESTS=top_latency_1500,top_latency_1500_chacha

@@ -335,14 +335,17 @@ class Scenario:
         return sa
 
     # Outbound frames
-    def outbound(self, sa, length=None, v6=None, vlans=(), phase=0, update=None):
+    def outbound(self, sa, length=None, v6=None, vlans=(), phase=0, update=None, inner=None):
         rng = self.rng
         length = length or rng.randrange(64, 1400)
         if v6 is None:
             v6 = rng.random() < 0.5
         if sa.mode == TRANSPORT:
             v6 = sa.outer_v6
-        inner, ecn = inner_packet(rng, length, v6, sa.tenant)
+        if inner is None:
+            inner, ecn = inner_packet(rng, length, v6, sa.tenant)
+        else:
+            ecn = (inner.tc if isinstance(inner, IPv6) else inner.tos) & 3
         frame = Frame(PORT_HOST_IN, sa.tenant, l2_header(vlans) / inner)
         frame.sa, frame.sa_valid, frame.phase = sa.index, 1, phase
         frame.describe()
@@ -1842,6 +1845,146 @@ FINGERPRINT_COUNTER = 5
 
 
 # One SA each way carries the whole load, so every packet meets the per-SA order and numbering
+def aes128_key(scenario):
+    """AES-128 SAs whose command key field holds filler in bytes 0 to 15 and the key in bytes 16
+    to 31: GCM and GMAC outbound, GCM inbound, each rekeyed by SA_UPDATE with other filler."""
+    rng = scenario.rng
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 16)
+    gcm = scenario.add_sa(1, 1, DIR_OUT, GCM128, TUNNEL4, 0, 0)
+    gmac = scenario.add_sa(2, 1, DIR_OUT, GMAC128, TUNNEL6, 0, 0)
+    inbound = scenario.add_sa(3, 1, DIR_IN, GCM128, TUNNEL4, 0, 0)
+    sas = (gcm, gmac, inbound)
+    for sa in sas:
+        sa.key_fill = bytes(range(0xA0, 0xB0))
+    updates = [sa.rekeyed(rng) for sa in sas]
+    for update in updates:
+        update.key_fill = rng.randbytes(16)
+    scenario.sas += updates
+
+    # Traffic under the first keys, then under the updated ones
+    for _ in range(3):
+        scenario.outbound(gcm, length=200, v6=False)
+        scenario.outbound(gmac)
+        scenario.inbound(inbound)
+    for sa in sas:
+        scenario.commands.append(("SA_UPDATE", 0, 1, sa.index, len(scenario.frames) - 1))
+    for number in range(3):
+        frame = scenario.outbound(gcm, length=200, v6=False, update=updates[0])
+        frame.hold = HOLD_COMMANDS if number == 0 else 0
+        scenario.outbound(gmac, update=updates[1])
+        scenario.inbound(updates[2])
+
+
+def outbound_fragment(scenario, sa, kind):
+    """An outbound fragment: IPv4 with MF set (first) or a nonzero offset (later), or IPv6 with a
+    fragment header (v6). A tunnel SA protects it and a transport SA leaves it to the tenant default."""
+    rng = scenario.rng
+    inner, _ = inner_packet(rng, rng.randrange(200, 900), kind == "v6", sa.tenant)
+    if kind == "v6":
+        header = inner.copy()
+        header.remove_payload()
+        fragment = IPv6ExtHdrFragment(nh=inner.nh, m=1, id=rng.randrange(1 << 32))
+        header.nh = 44
+        del header.plen
+        inner = IPv6(bytes(header / fragment / inner.payload))
+    else:
+        if kind == "first":
+            inner.flags = "MF"
+        else:
+            inner.frag = 64
+        inner.chksum = None
+        inner = IP(bytes(inner))
+    if sa.mode != TRANSPORT:
+        return scenario.outbound(sa, inner=inner)
+    frame = Frame(PORT_HOST_IN, sa.tenant, l2_header(()) / inner)
+    frame.sa, frame.sa_valid = sa.index, 1
+    frame.describe()
+    frame.expected = frame.data
+    scenario.frames.append(frame)
+    return frame
+
+
+def transport_fragments(scenario):
+    """Fragments under transport SAs of tenants with each default, beside fragments under tunnel
+    SAs and whole packets that must take the next sequence numbers."""
+    for tenant, default in ((1, DEFAULT_EXCEPTION), (2, DEFAULT_BYPASS), (3, DEFAULT_DROP)):
+        scenario.tenant(tenant, default, tenant * 16, 16)
+        transport = scenario.add_sa(tenant * 16, tenant, DIR_OUT, GCM256, TRANSPORT, 0, 0)
+        transport.life = [0, 0, 0, 3]
+        tunnel = scenario.add_sa(tenant * 16 + 1, tenant, DIR_OUT, GMAC256, TUNNEL6, 0, 0)
+        for kind in ("first", "v6", "later"):
+            outbound_fragment(scenario, transport, kind)
+            outbound_fragment(scenario, tunnel, kind)
+        for _ in range(3):
+            scenario.outbound(transport)
+            scenario.outbound(tunnel)
+
+
+def lease_unusable(scenario):
+    """Tenant 6 with an inbound SA 9 that commands refill after FLUSH, and tenant 44 adding an
+    outbound SA 7 over an invalid record that holds an old lease."""
+    scenario.tenant(6, DEFAULT_DROP, 8, 8)
+    scenario.tenant(44, DEFAULT_DROP, 0, 8)
+    inbound = scenario.add_sa(9, 6, DIR_IN, GCM256, TUNNEL4, 0, 0)
+    added = scenario.add_sa(7, 44, DIR_OUT, GMAC256, TUNNEL6, 0, 0, phase=1)
+    for group in (1, 2):
+        for _ in range(3):
+            mem_inbound(scenario, inbound, group)
+    for _ in range(3):
+        mem_outbound(scenario, added, 3)
+
+
+def update_lifetime(scenario, rounds):
+    """Tenant 57 with one outbound SA per round. Each round warms its SA, flushes, sends four
+    frames that miss and six more beside an SA_UPDATE that sets a hard limit of 40 packets, then
+    30 frames that the limit must let through."""
+    scenario.tenant(57, DEFAULT_DROP, 0, 128)
+    for round_number in range(rounds):
+        sa = scenario.add_sa(round_number + 1, 57, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+        update = sa.rekeyed(scenario.rng)
+        update.life = [0, 0, 0, 40]
+        scenario.sas.append(update)
+        base = 10 * round_number
+        for group, count, length in ((1, 20, 1000), (2, 4, 1400), (3, 6, 1400), (4, 30, 600)):
+            for _ in range(count):
+                frame = scenario.outbound(sa, length=length, v6=False,
+                                          update=update if group > 1 else None)
+                mem_group(frame, base + group)
+
+
+def extension_chain(scenario, sa, chain):
+    """An IPv6 packet of an outbound transport SA with the extension headers named in chain."""
+    rng = scenario.rng
+    inner, _ = inner_packet(rng, rng.randrange(200, 900), True, sa.tenant)
+    header = inner.copy()
+    header.remove_payload()
+    del header.nh
+    del header.plen
+    packet = header
+    for name in chain:
+        if name == "hbh":
+            packet = packet / IPv6ExtHdrHopByHop(options=[PadN(optdata=bytes(4))])
+        elif name == "dst":
+            packet = packet / IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(rng.choice((4, 12))))])
+        else:
+            packet = packet / IPv6ExtHdrRouting(addresses=["2001:db8:e:%x::1" % sa.tenant], segleft=1)
+    return scenario.outbound(sa, inner=IPv6(bytes(packet / inner.payload)))
+
+
+def transport6_ext_order(scenario):
+    """IPv6 transport SAs, plain and UDP-encapsulated, on packets whose chains mix hop-by-hop,
+    destination options and routing headers."""
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
+    natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
+    chains = [("hbh", "dst", "rt"), ("dst", "rt"), ("dst", "rt", "dst"), ("hbh", "rt", "dst"),
+              ("rt", "dst"), ("hbh", "dst"), ("dst",), ("hbh",)]
+    for sa in (plain, natt):
+        sa.outer_v6 = True
+        for chain in chains:
+            extension_chain(scenario, sa, chain)
+
+
 def throughput_one_sa_64_out(scenario):
     throughput(scenario, [64], [], 3000, tenants=1)
 
@@ -1941,7 +2084,15 @@ SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  throughput_one_sa_1500=throughput_one_sa_1500,
                  throughput_one_sa_9216=throughput_one_sa_9216,
                  throughput_one_sa_imix=throughput_one_sa_imix,
-                 fairness_two_way_sized=fairness_two_way_sized)
+                 fairness_two_way_sized=fairness_two_way_sized,
+                 aes128_key=aes128_key,
+                 transport_fragments=transport_fragments,
+                 lease_unusable=lease_unusable,
+                 lease_unusable_error=lease_unusable,
+                 update_lifetime=lambda scenario: update_lifetime(scenario, 4),
+                 update_lifetime_random=lambda scenario: update_lifetime(scenario, 12),
+                 update_lifetime_sweep=lambda scenario: update_lifetime(scenario, 64),
+                 transport6_ext_order=transport6_ext_order)
 
 
 def main():

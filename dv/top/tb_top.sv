@@ -148,6 +148,7 @@ module tb_top;
   real carried[string][int];
   longint p99[string][int];
   bit isolation_test;
+  bit stepped_test;
 
   // Two-way fairness, write-backs and resets with frames open
   fairness_meter_c meter_in;
@@ -2898,6 +2899,168 @@ module tb_top;
     check_ring_settled("room again");
   endtask
 
+  // Lease writes seen by an SA's record
+  function automatic string lease_list(int sa);
+    string text;
+    text = "";
+    if (memory.lease_values.exists(sa))
+      foreach (memory.lease_values[sa][i]) text = {text, $sformatf(" %0d", memory.lease_values[sa][i])};
+    return text == "" ? " none" : text;
+  endfunction
+
+  function automatic void check_leases(string step, int sa, longint unsigned expected[$]);
+    longint unsigned seen[$];
+    if (memory.lease_values.exists(sa)) seen = memory.lease_values[sa];
+    $display("[%0d] %s: lease writes to SA %0d:%s", tb_top_pkg::cycle, step, sa, lease_list(sa));
+    if (seen != expected)
+      fail($sformatf("%s: lease writes to SA %0d were%s, expected %0d", step, sa, lease_list(sa),
+                     expected.size()));
+  endfunction
+
+  // Refills of an inbound SA by commands, and SA_ADD over an invalid record with an old lease
+  task automatic lease_unusable();
+    sa_c inbound;
+    sa_c added;
+    longint unsigned none[$];
+    longint unsigned base;
+    int errors_before;
+    bit with_errors;
+    with_errors = test_name == "lease_unusable_error";
+    inbound = victim(9);
+    added = scenario_sa(7, 1);
+    errors_before = memory.errors.size();
+
+    // Fill the inbound SA, flush it and refill it by STATS_READ and SA_DELETE
+    mem_send(1, 6);
+    store_records(inbound);
+    if (with_errors)
+      memory.fail_writes(record_address(9), record_address(9) + CTX_RECORD_BYTES, STROBES_PARTIAL, -1,
+                         2, 400);
+    mem_stats_read(inbound, "inbound SA after FLUSH");
+    cycles(2000);
+    check_leases("STATS_READ of the inbound SA", 9, none);
+    mem_send(2, 6);
+    store_records(inbound);
+    mem_sa_delete(inbound, "inbound SA after FLUSH");
+    cycles(2000);
+    check_leases("SA_DELETE of the inbound SA", 9, none);
+    memory.clear_errors();
+
+    // Add an outbound SA over a record that another tenant left invalid with lease 1,000
+    base = record_address(7);
+    memory.write8(base + RECORD_VALID, 0);
+    memory.write8(base + RECORD_TENANT, 3);
+    driver.set_seq_lease(7, 1000);
+    if (with_errors)
+      memory.fail_writes(base, base + CTX_RECORD_BYTES, STROBES_PARTIAL, -1, 2, 400, 1 + memory.seq_lease);
+    mem_sa_add(added, "outbound SA over an invalid record");
+    cycles(2000);
+    check_leases("SA_ADD over an invalid record", 7, '{1 + memory.seq_lease});
+    mem_send(3, 44);
+    memory.clear_errors();
+    if (added.sent_packets != 3 || added.expired)
+      fail($sformatf("SA 7 sent %0d of 3 packets after its SA_ADD", added.sent_packets));
+    if (memory.errors.size() != errors_before)
+      fail($sformatf("%0d error responses answered, on lease writes that no fill should have made",
+                     memory.errors.size() - errors_before));
+  endtask
+
+  task automatic wait_idle(string step);
+    logic [31:0] status;
+    longint start;
+    start = tb_top_pkg::cycle;
+    do begin
+      registers.read_ok(REG_STATUS, status);
+      if (!status[0]) cycles(16);
+    end while (!status[0] && tb_top_pkg::cycle - start < 50000);
+    if (!status[0]) fail($sformatf("%s: STATUS.IDLE stays clear", step));
+  endtask
+
+  // Push a group without waiting for it
+  task automatic push_group(int group);
+    int count;
+    count = 0;
+    foreach (scenario.frames[i]) begin
+      if (scenario.frames[i].mem_group != group) continue;
+      push(scenario.frames[i]);
+      count++;
+    end
+    if (count == 0) fail($sformatf("group %0d has no frames", group));
+  endtask
+
+  // SA_UPDATE with a hard limit of 40 packets meets the packets a fill releases
+  task automatic update_round(int round, int offset, output bit passed);
+    sa_c sa;
+    sa_c update;
+    byte unsigned record[128];
+    string name;
+    int base;
+    int expected;
+    int fills;
+    int left;
+    longint unsigned counted;
+    passed = 1;
+    sa = victim(round + 1);
+    update = scenario_sa(round + 1, UPDATE_PHASE);
+    base = 10 * round;
+    name = $sformatf("SA %0d, update %0d cycles after the misses", sa.index, offset);
+
+    // Warm the SA and flush it
+    mem_send(base + 1, sa.tenant);
+    wait_idle(name);
+    mem_flush(sa.tenant, STATUS_OK, name);
+    model.record_stored(sa.index);
+
+    // Four frames miss, and the update and six more frames follow the fill read by offset cycles
+    fills = memory.fill_reads.exists(sa.index) ? memory.fill_reads[sa.index] : 0;
+    push_group(base + 2);
+    while ((memory.fill_reads.exists(sa.index) ? memory.fill_reads[sa.index] : 0) == fills) cycles(1);
+    cycles(offset);
+    update_record(sa, record);
+    expected = model.command_status(record);
+    model.update_state[sa.index] = 1;
+    fork
+      mem_command({name, ": SA_UPDATE"}, record, expected);
+      push_group(base + 3);
+    join
+    void'(model.sa_update(update, sa.tenant));
+    model.update_state[sa.index] = 2;
+
+    // Every one of the 30 frames after the completion passes the limit
+    mem_send(base + 4, sa.tenant);
+    left = 0;
+    foreach (scenario.frames[i])
+      if (scenario.frames[i].mem_group == base + 4 && board.first_beat.exists(i)) left++;
+    $display("[%0d] %s: %0d of the 30 frames after the completion left", tb_top_pkg::cycle, name, left);
+    if (left != 30) begin
+      fail($sformatf("%s: %0d of the 30 frames after the completion left, all expected under the new limit of 40",
+                     name, left));
+      passed = 0;
+    end
+    mem_flush(sa.tenant, STATUS_OK, name);
+    counted = memory.read64(record_address(sa.index) + RECORD_LIFE_PACKETS);
+    $display("[%0d] %s: record counts %0d packets, %0d counted by the model since the completion",
+             tb_top_pkg::cycle, name, counted, sa.life_packets);
+    if (counted < sa.life_packets || counted > sa.life_packets + 10) begin
+      passed = 0;
+      fail($sformatf("%s: record counts %0d packets, expected %0d to %0d since the update", name,
+                     counted, sa.life_packets, sa.life_packets + 10));
+    end
+  endtask
+
+  // Stop a sweep at its first failing round, whose lost frames would hold up every later one
+  task automatic update_lifetime();
+    int offsets[$];
+    bit passed;
+    if (test_name == "update_lifetime") offsets = '{16, 31, 46, 61};
+    else if (test_name == "update_lifetime_sweep") for (int offset = 0; offset < 64; offset++) offsets.push_back(offset);
+    else repeat (12) offsets.push_back($urandom_range(64, 0));
+    foreach (offsets[round]) begin
+      update_round(round, offsets[round], passed);
+      if (!passed && test_name == "update_lifetime_sweep") break;
+    end
+  endtask
+
   task automatic drive_mem_error();
     logic [31:0] status;
     registers.read_ok(REG_STATUS, status);
@@ -2915,6 +3078,8 @@ module tb_top;
       "mem_error_delete_wb": mem_error_delete_wb();
       "mem_error_lease_evict": mem_error_lease_evict();
       "mem_error_events": mem_error_events();
+      "lease_unusable", "lease_unusable_error": lease_unusable();
+      "update_lifetime", "update_lifetime_random", "update_lifetime_sweep": update_lifetime();
       default: fail($sformatf("no steps for %s", test_name));
     endcase
     $display("[%0d] steps done, %0d error responses answered", tb_top_pkg::cycle,
@@ -3272,7 +3437,10 @@ module tb_top;
       if (readback != quantum) fail($sformatf("DRR_QUANTUM reads %0d, %0d written", readback, quantum));
       $display("[%0d] DRR_QUANTUM %0d bytes", tb_top_pkg::cycle, quantum);
     end
-    if (test_name.substr(0, 8) == "mem_error") mem_error_setup();
+    stepped_test = test_name.substr(0, 8) == "mem_error" ||
+        test_name inside {"lease_unusable", "lease_unusable_error", "update_lifetime",
+                          "update_lifetime_random", "update_lifetime_sweep"};
+    if (stepped_test) mem_error_setup();
     if (test_name.substr(0, 14) == "isolation_lease") lease_setup();
     // Shorten memory latency for setup
     if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
@@ -3306,7 +3474,7 @@ module tb_top;
       drive_throughput();
     end else if (isolation_test) begin
       drive_isolation();
-    end else if (test_name.substr(0, 8) == "mem_error") begin
+    end else if (stepped_test) begin
       drive_mem_error();
     end else if (test_name == "reset_open_frames") begin
       drive_reset_open();
