@@ -846,7 +846,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_lease_unusable``, "1, 2", failing, "Command fills of the inbound SA write leases of 64 and 65, and SA_ADD of SA 7 writes 1,064 before 65."
    ``top_lease_unusable_error``, "1, 2", failing, "The errors on those writes expire SA 7 under tenant 3 and stop the inbound SA."
    ``top_update_lifetime``, 1, failing, "Only the lease check fails. These four offsets do not meet the dispatch write in this testbench."
-   ``top_update_lifetime_random``, "1, 2, 3", failing, "Only the lease check fails on seeds 1 and 2."
+   ``top_update_lifetime_random``, "1, 2, 3", failing, "On seed 2, 10 of the 30 frames leave on SA 1 (offset 56) and SA 8 (offset 39). Only the lease check fails on seed 1."
    ``top_update_lifetime_sweep``, 1, failing, "At 22 cycles after the fill read, 10 of the 30 frames leave, 20 are ``HARD_LIFE`` and the record counts 40."
    ``top_transport6_ext_order``, "1, 2", failing, "ESP is placed after the fixed header or the hop-by-hop header."
 
