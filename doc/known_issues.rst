@@ -56,6 +56,7 @@ Weaknesses found in the design
    Buffer, "Each tenant keeps its minimum by one of two rules, chosen by ``buf_min_split``. A shared minimum lets a backlog in one direction hold all of it, and the other direction then gets pages only from the pool and its reserve. A split minimum keeps half for each direction, but a backlog in one direction gets only its half before it competes for the pool, so a tenant that runs one way at a minimum sized for one direction must keep the bit clear (``top_fairness_weights_paced``).", "Neither rule lends an idle direction's half to the other. Lending would serve both kinds of tenant, but the lent pages would have to come back before the idle direction's first frames could be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
+   Scheduler, "An outbound fragment under a transport SA is charged to its DRR turn and token bucket at its length cut to the IP packet, but leaves with its Ethernet padding.", "The length is cut at classification, before the SA's mode is known at dispatch, and the growth charge that follows dispatch carries only ESP growth."
    Scheduler, "On the idle engine a packet waits 4 cycles for each DRR turn that its queue needs to pay off the debt of the packet before. At the reset ``DRR_QUANTUM`` of 1,024 and weight 1 about every other 1,500-byte packet waits one turn, which gives 4 of the 5 cycles of the latency spread. A smaller quantum times weight adds a turn for each further quantum of debt.", "The debt carries to the next turn as the interface specification states. The latency target names no quantum, and the latency tests run at the reset value with weight 1."
    Dispatch, "The two dispatch FIFOs on RAM use 46 small register-file macros (32 x 46 bits), 22 for the check queue and 24 for the header templates.", "The check queue no longer stores the destination address, which is checked before it. Narrowing the entries to the fields read after the queue would cut more."
    Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
