@@ -143,8 +143,16 @@ class Sa:
             address_bytes(self.tunnel_dst).hex()))
 
 
-def fix_udp6_checksum(packet):
-    """IPv6 UDP encapsulation carries a real checksum, which scapy's NAT-T header leaves at zero."""
+def fix_udp6_checksum(packet, sa=None):
+    """IPv6 UDP encapsulation carries a real checksum, which scapy's NAT-T header leaves at zero.
+    In transport mode scapy also leaves ESP as the next header of an extension header ahead of the
+    UDP header."""
+    if sa is not None and sa.natt and sa.mode == TRANSPORT and packet.haslayer(IPv6):
+        layer = packet[IPv6]
+        while not isinstance(layer.payload, (ESP, UDP)):
+            layer = layer.payload
+        layer.nh = socket.IPPROTO_UDP
+        packet = packet.__class__(bytes(packet))
     if packet.haslayer(IPv6) and packet.haslayer(UDP) and packet[UDP].dport == NATT_PORT:
         packet[UDP].chksum = None
         return packet.__class__(bytes(packet))
@@ -361,7 +369,7 @@ class Scenario:
                                              esn=frame.gen_seq >> 32)
         if sa.suite == CHACHA:
             check_sealed(sa, protected, inner, frame.gen_seq)
-        protected = fix_udp6_checksum(protected)
+        protected = fix_udp6_checksum(protected, sa)
         frame.expected = bytes(l2_header(vlans) / protected)
 
         # Seal the same packet under the updated key as well
@@ -371,7 +379,7 @@ class Scenario:
                                                      esn=frame.gen_seq >> 32)
             if update.suite == CHACHA:
                 check_sealed(update, protected, inner, frame.gen_seq)
-            protected = fix_udp6_checksum(protected)
+            protected = fix_udp6_checksum(protected, update)
             frame.expected_alt = bytes(l2_header(vlans) / protected)
         return frame
 
@@ -1971,18 +1979,33 @@ def extension_chain(scenario, sa, chain):
     return scenario.outbound(sa, inner=IPv6(bytes(packet / inner.payload)))
 
 
+EXTENSION_CHAINS = [("hbh", "dst", "rt"), ("dst", "rt"), ("dst", "rt", "dst"), ("hbh", "rt", "dst"),
+                    ("rt", "dst"), ("hbh", "dst"), ("dst",), ("hbh",)]
+
+
 def transport6_ext_order(scenario):
     """IPv6 transport SAs, plain and UDP-encapsulated, on packets whose chains mix hop-by-hop,
     destination options and routing headers."""
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
     plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
     natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
-    chains = [("hbh", "dst", "rt"), ("dst", "rt"), ("dst", "rt", "dst"), ("hbh", "rt", "dst"),
-              ("rt", "dst"), ("hbh", "dst"), ("dst",), ("hbh",)]
     for sa in (plain, natt):
         sa.outer_v6 = True
-        for chain in chains:
+        for chain in EXTENSION_CHAINS:
             extension_chain(scenario, sa, chain)
+
+
+def transport6_esp_placement(scenario):
+    """The chains of transport6_ext_order on a plain IPv6 transport SA, and on a UDP-encapsulated one
+    only where the chain has no routing header, whose UDP checksum needs the final destination."""
+    scenario.tenant(1, DEFAULT_DROP, 0, 16)
+    plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
+    natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
+    for sa in (plain, natt):
+        sa.outer_v6 = True
+        for chain in EXTENSION_CHAINS:
+            if sa is plain or "rt" not in chain:
+                extension_chain(scenario, sa, chain)
 
 
 def throughput_one_sa_64_out(scenario):
@@ -2092,7 +2115,8 @@ SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  update_lifetime=lambda scenario: update_lifetime(scenario, 4),
                  update_lifetime_random=lambda scenario: update_lifetime(scenario, 12),
                  update_lifetime_sweep=lambda scenario: update_lifetime(scenario, 64),
-                 transport6_ext_order=transport6_ext_order)
+                 transport6_ext_order=transport6_ext_order,
+                 transport6_esp_placement=transport6_esp_placement)
 
 
 def main():
