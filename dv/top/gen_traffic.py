@@ -1983,28 +1983,17 @@ EXTENSION_CHAINS = [("hbh", "dst", "rt"), ("dst", "rt"), ("dst", "rt", "dst"), (
                     ("rt", "dst"), ("hbh", "dst"), ("dst",), ("hbh",)]
 
 
-def transport6_ext_order(scenario):
+def transport6_chains(scenario, routed_udp):
     """IPv6 transport SAs, plain and UDP-encapsulated, on packets whose chains mix hop-by-hop,
-    destination options and routing headers."""
+    destination options and routing headers. Without routed_udp the UDP-encapsulated SA skips the
+    chains with a routing header, whose UDP checksum needs the final destination."""
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
     plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
     natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
     for sa in (plain, natt):
         sa.outer_v6 = True
         for chain in EXTENSION_CHAINS:
-            extension_chain(scenario, sa, chain)
-
-
-def transport6_esp_placement(scenario):
-    """The chains of transport6_ext_order on a plain IPv6 transport SA, and on a UDP-encapsulated one
-    only where the chain has no routing header, whose UDP checksum needs the final destination."""
-    scenario.tenant(1, DEFAULT_DROP, 0, 16)
-    plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
-    natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
-    for sa in (plain, natt):
-        sa.outer_v6 = True
-        for chain in EXTENSION_CHAINS:
-            if sa is plain or "rt" not in chain:
+            if routed_udp or sa is plain or "rt" not in chain:
                 extension_chain(scenario, sa, chain)
 
 
@@ -2115,8 +2104,8 @@ SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  update_lifetime=lambda scenario: update_lifetime(scenario, 4),
                  update_lifetime_random=lambda scenario: update_lifetime(scenario, 12),
                  update_lifetime_sweep=lambda scenario: update_lifetime(scenario, 64),
-                 transport6_ext_order=transport6_ext_order,
-                 transport6_esp_placement=transport6_esp_placement)
+                 transport6_ext_order=lambda scenario: transport6_chains(scenario, True),
+                 transport6_esp_placement=lambda scenario: transport6_chains(scenario, False))
 
 
 def main():
