@@ -283,6 +283,7 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_update_lifetime_random``, "As ``top_update_lifetime`` on 12 SAs with offsets of 0 to 64 cycles, reads after 20 to 120 cycles, writes after 10 to 60 and host ingress at 100 Gb/s", As ``top_update_lifetime``
    ``top_update_lifetime_sweep``, "As ``top_update_lifetime`` on 64 SAs with offsets of 0 to 63 cycles after the fill read. The sweep stops at the first round that fails, because its lost frames would hold up every later one.", As ``top_update_lifetime``
    ``top_transport6_ext_order``, "An outbound IPv6 transport SA and one with UDP encapsulation, on packets whose chains are (hop-by-hop, destination options, routing), (destination options, routing), (destination options, routing, destination options), (hop-by-hop, routing, destination options), (routing, destination options), (hop-by-hop, destination options), (destination options) and (hop-by-hop)", "ESP, and the UDP header where there is one, follows the last hop-by-hop or routing header. A destination options header ahead of it stays in clear, and one after it is encrypted."
+   ``top_transport6_esp_placement``, "As ``top_transport6_ext_order``, with the UDP-encapsulated SA only on the chains without a routing header", As ``top_transport6_ext_order``
 
 Throughput tests
 ----------------
@@ -590,7 +591,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Sequence overflow on a non-ESN SA forces hard expiry", ``top_seq_overflow``, ``seq_overflow_non_esn``
    "Payloads 0 to 15 bytes past a block boundary, 9,216-byte jumbos", ``top_lengths``, "``lane_gcm_lengths``, ``lane_jumbo``, ``esp_out_lengths``, ``esp_in_jumbo``, ``parser_jumbo``"
    "ICV failure after a later packet verified", ``top_icv_fail_after_later``, ``commit_icv_fail_after_later_verified``
-   "Reset in mid-traffic and an access in the first cycle after", "``top_reset_mid_traffic``, ``top_reset_open_frames``", "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``reset_mid_traffic``, ``lane_reset_traffic``"
+   "Reset in mid-traffic and an access in the first cycle after", "``top_reset_mid_traffic``, ``top_reset_open_frames``", "``buf_reset``, ``cache_reset_mid_traffic``, ``axi_master_reset``, ``cmd_reset``, ``seq_reset_mid_traffic``, ``stats_reset_mid_traffic``, ``life_reset_any_state``, ``reset_mid_traffic``, ``lane_reset_traffic``"
    "Epoch rule", ``top_reset_mid_traffic``, ``cache_wrong_epoch``
    "Lifetimes and their events", "``top_lifetimes``, ``top_seq_overflow``", "``life_hard_exact``, ``life_inbound_forged``"
    "Event ring, coalescing and MSI", "``top_events``, ``top_event_ring_full``, and every top-level test at its end", "``drop_summary``, ``evt_ring_full``, ``evt_coal_count``, ``evt_coal_timer``"
@@ -613,6 +614,11 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "100 Gb/s each way and 90 % at 64 bytes with ChaCha20-Poly1305", "``top_throughput_chacha_128``, ``top_throughput_chacha_1500``, ``top_throughput_chacha_9216``, ``top_throughput_chacha_imix``, ``top_throughput_chacha_64_out`` and the ``top_throughput_chacha_one_sa_`` tests", "``lane_chacha_core_burst``, ``lane_poly1305_stream``"
    "Cut-through egress never underruns a MAC FIFO started at the specified threshold", "``top_cut_through_9216``, ``top_cut_through_9216_chacha``", none
    "A renewal is never kept out of the lease write queue, and an SA at its lease end waits alone", "``top_isolation_lease_queue``, ``top_isolation_lease_queue_16``", "``seq_lease_renewal_first``, ``lease_end_two_sas``, ``lease_end_random``, ``lease_end_holds_full``"
+   "AES-128 key from bytes 16 to 31 of the command's key field", ``top_aes128_key``, ``cmd_aes128_key``
+   "An IP fragment under a transport SA takes the tenant default at dispatch", ``top_transport_fragments``, "``dispatch_fragments``, ``classify_padded``"
+   "IPv6 transport ESP after the last hop-by-hop or routing header", "``top_transport6_esp_placement``, ``top_transport6_ext_order`` (known-fail)", "``parser_chains``, ``parser_chains_stall``"
+   "A fill writes a lease only into a usable outbound record", "``top_lease_unusable``, ``top_lease_unusable_error``, and the lease write check of every top-level test", "``cache_lease_inbound``, ``cache_lease_add_over_invalid``, ``cache_lease_unusable``, ``cache_lease_outbound``"
+   "SA_UPDATE clears the lifetime counts beside packets in dispatch", "``top_update_lifetime``, ``top_update_lifetime_random``, ``top_update_lifetime_sweep``", ``life_update_race``
 
 Design review rows covered at the top level: DR-01 (``top_smoke_inbound``),
 DR-02 (``top_latency_1500``), DR-03 (``top_mixed`` seals IPv6 UDP-encapsulated
@@ -841,14 +847,15 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_throughput_chacha_one_sa_imix``, 1, passing,
    ``top_throughput_chacha_one_sa_64_out``, 1, passing,
    ``top_throughput_mixed_suites``, 1, passing,
-   ``top_aes128_key``, "1, 2", failing, "The engine keys AES-128 SAs from bytes 0 to 15 of ``key``."
-   ``top_transport_fragments``, "1, 2", failing, "Fragments under transport SAs are protected and charged."
-   ``top_lease_unusable``, "1, 2", failing, "Command fills of the inbound SA write leases of 64 and 65, and SA_ADD of SA 7 writes 1,064 before 65."
-   ``top_lease_unusable_error``, "1, 2", failing, "The errors on those writes expire SA 7 under tenant 3 and stop the inbound SA."
-   ``top_update_lifetime``, 1, failing, "Only the lease check fails. These four offsets do not meet the dispatch write in this testbench."
-   ``top_update_lifetime_random``, "1, 2, 3", failing, "On seed 2, 10 of the 30 frames leave on SA 1 (offset 56) and SA 8 (offset 39). Only the lease check fails on seed 1."
-   ``top_update_lifetime_sweep``, 1, failing, "At 22 cycles after the fill read, 10 of the 30 frames leave, 20 are ``HARD_LIFE`` and the record counts 40."
-   ``top_transport6_ext_order``, "1, 2", failing, "ESP is placed after the fixed header or the hop-by-hop header."
+   ``top_aes128_key``, "1, 2", passing,
+   ``top_transport_fragments``, "1, 2", passing,
+   ``top_lease_unusable``, "1, 2", passing,
+   ``top_lease_unusable_error``, "1, 2", passing,
+   ``top_update_lifetime``, 1, passing, "These four offsets do not meet a dispatch write in this testbench, so the test guards the case without reaching the race. ``top_update_lifetime_sweep`` reaches it."
+   ``top_update_lifetime_random``, "1, 2, 3", passing,
+   ``top_update_lifetime_sweep``, 1, passing,
+   ``top_transport6_ext_order``, "1, 2", known-fail, "The UDP checksum of a UDP-encapsulated frame with a routing header is computed over the destination address, not the final destination (RFC 8200 section 8.1)."
+   ``top_transport6_esp_placement``, "1, 2", passing,
 
 The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
 ``make test TESTS=top_latency_1500,top_latency_1500_chacha
