@@ -109,7 +109,7 @@ Checks not run or not complete
    ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``f72040f`` took 75:58 on eight cores (lint 14:22, elab 1:47, test 68:48, formal 17:33 and coverage-lines 53:40 side by side, then mutants 7:10 and the coverage report 0:01), more than twice the half-hour aim. The same stages on commit ``07fbee8`` took 30:05 in an earlier session. The runs of this one took 1.9 times the CPU seconds of ``dv/expected_seconds.txt``, and a top-level test of the commit before the latency changes ran no faster beside it than the same test of the current RTL, so the machine and not the design was slower. The test stage bounds the run. ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.7 ps to spare (``make synth SYNTH_THREADS=6`` on commit ``e5d5aa6``, ``doc/synthesis.rst``), after two runs on earlier RTL missed by 206.4 ps and 5.7 ps. The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.8 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``d8a56a6``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
    ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``): all 62 blocks met every target at both corners, every routed netlist was proved equal to its RTL, and both netlist tests passed on the netlist of ``make synth`` of the same RTL (``doc/layout.rst``). The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."

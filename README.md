@@ -45,7 +45,8 @@ the units:
 
 - Parsing of Ethernet with two VLAN tags, IPv4 with options and header checksum, IPv6 with
   extension headers, UDP port 4500 with the non-ESP marker, and ESP, one beat per cycle.
-- Classification by sideband policy and tenant default, with the SA range checked before lookup.
+- Classification by sideband policy and tenant default, with the SA range checked before lookup, and
+  the tenant default for an IP fragment under a transport SA.
 - SPI lookup in two CRC-32 and CRC-32C hashed tables with cuckoo insertion beside lookups.
 - A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps (the MSHR
   cap also bounds a tenant's overflow lines) and an old-context table for hitless SA_UPDATE and
