@@ -750,7 +750,7 @@ egress never deasserts ``tready``.
 before has left and ``STATUS.IDLE`` is set, two on each phase of the cycle
 count modulo 16 and at distances of about 70 to 580 cycles from the last beat
 of the packet before. The tenant has weight 1 at the reset ``DRR_QUANTUM``.
-Over seeds 1 to 8 on commit ``526a54e`` the first output beat of an AES-256-GCM
+Over seeds 1 to 8 on commit ``43488eb`` the first output beat of an AES-256-GCM
 packet left 86, 87, 90 or 91 cycles after the first input beat, so the worst
 is 91 cycles against the target of 96.
 

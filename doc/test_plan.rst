@@ -859,7 +859,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
 
 The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
 ``make test TESTS=top_latency_1500,top_latency_1500_chacha
-SEEDS=1,2,3,4,5,6,7,8`` on commit ``526a54e``, and every seed gave the same
+SEEDS=1,2,3,4,5,6,7,8`` on commit ``43488eb``, and every seed gave the same
 worst figure.
 
 The top-level tests named by ``COVERAGE_TOP_TESTS`` in the ``Makefile`` also

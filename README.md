@@ -98,7 +98,7 @@ while both directions are offered 105 Gb/s at once.
 | One SA each way, IMIX | 104.69 Gb/s | 104.58 Gb/s | 104.59 Gb/s | 104.58 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
 | One SA, 64-byte frames, outbound only | 100.00 Gb/s |  | 100.00 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
 | IMIX with SAs of both suites in the same lanes | 104.64 Gb/s | 104.87 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
-| First output beat of a 1,500-byte outbound packet on the idle engine, worst of 32 packets on each of seeds 1 to 8, commit `526a54e` | 91 cycles (86 to 91) | | 118 cycles (113 to 118, known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
+| First output beat of a 1,500-byte outbound packet on the idle engine, worst of 32 packets on each of seeds 1 to 8, commit `43488eb` | 91 cycles (86 to 91) | | 118 cycles (113 to 118, known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
 
 A single AES-256-GCM SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction,
 2.6 with 1,500-byte frames and 5.3 with 128-byte frames, and a ChaCha20-Poly1305 SA 2.3, 3.1 and 5.9,
