@@ -239,107 +239,121 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below come from one run of ``make pnr PNR_JOBS=4 PNR_CORES=2`` on
-commit ``7856c21`` in a clean clone on eight cores. Its RTL, constraints and
-layout settings are those of commit ``e5d5aa6``, the commit of the latest
-``make synth`` (``doc/synthesis.rst``), whose netlist the gate-level step of the
-same run simulated. Every block of ``pnr/blocks`` was synthesized and laid out
-from that commit, with the hold uncertainty of 10 ps and the port reference
-described above, and each ``rtl.txt`` names commit ``7856c21``. The table is
-the one that ``scripts/pnr_report.py`` printed at the end of the layout step.
-Slack is in picoseconds, the worst of all paths at the corner, with wires
-extracted from the routed layout. Cells are the standard cells and macros of
-the synthesized and of the routed netlist, without fill and tap cells, as
-``scripts/pnr_report.py`` counts them. Every block has every signal net
-routed.
+The results below come from two runs. The first, one run of ``make pnr
+PNR_JOBS=4 PNR_CORES=2`` on commit ``7856c21`` in a clean clone on eight cores,
+laid out every block of ``pnr/blocks`` on the RTL of commit ``e5d5aa6``. The
+second, ``make pnr-layout PNR_JOBS=4 PNR_CORES=2`` with the 21 blocks of the
+current RTL whose logic differs from that commit in ``PNR_BLOCKS``, started on
+commit ``b706ea3``. Documents were committed while it ran, so the ``rtl.txt``
+of a block names one of ``b706ea3``, ``42c45b5`` and ``cb88d14``. These
+commits have the RTL of the current main and of the latest ``make synth``
+(``doc/synthesis.rst``). Those 21 are every block that holds a
+changed module or reads a changed type of the shared packages (the packet
+descriptor, the parse result and the dispatch check entry) and the two
+dispatch queues whose width changed. The other 41 blocks hold only modules
+and types that are the same in both commits, so their layout of the first run
+stands. The Commit column names the run of each row, whose ``rtl.txt`` names
+the same commit. Every layout used the hold uncertainty of 10 ps and the port
+reference described above. The rows are those that ``scripts/pnr_report.py``
+printed at the end of the layout step. Slack is in picoseconds, the worst of
+all paths at the corner, with wires extracted from the routed layout. Cells
+are the standard cells and macros of the synthesized and of the routed
+netlist, without fill and tap cells, as ``scripts/pnr_report.py`` counts them.
+Every block has every signal net routed.
 
 .. csv-table::
-   :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result
-   :widths: 24, 10, 10, 9, 9, 9, 9, 8, 12
+   :header: Block, Cells (synthesis), Cells (routed), WC setup, WC hold, BC setup, BC hold, DRC, Result, Commit
+   :widths: 22, 10, 10, 8, 8, 8, 8, 6, 8, 12
 
-   ``mcx_ram_sp``, 1, 101, 1572.4, 44.9, 1592.4, 15.4, "0", met
-   ``mcx_arb_prio``, 6, 13, 1187.0, 100.3, 1276.1, 68.2, "0", met
-   ``mcx_arb_rr``, 21, 35, 928.3, 68.1, 1151.9, 49.7, "0", met
-   ``mcx_ram_1r1w``, 92, 623, 1431.8, 43.7, 1546.3, 21.0, "0", met
-   ``mcx_reg_slice``, 59, 83, 1523.9, 66.4, 1685.2, 32.8, "0", met
-   ``mcx_fifo``, 156, 183, 1488.7, 72.7, 1668.4, 31.7, "0", met
-   ``mcx_commit_decide``, 221, 96, 941.5, 43.6, 1164.4, 40.2, "0", met
-   ``mcx_commit_unsent``, 244, 330, 657.8, 84.6, 1261.2, 43.3, "0", met
-   ``mcx_crc32``, 268, 344, 261.2, 222.3, 836.1, 128.6, "0", met
-   ``mcx_ffs_from``, 714, 857, 526.7, 183.3, 960.2, 109.0, "0", met
-   ``mcx_chacha_stage``, "3,884", "5,819", 155.4, 49.8, 1013.1, 31.0, "0", met
-   ``mcx_buf_links``, 984, "5,287", 720.8, 48.6, 1119.9, 31.3, "0", met
-   ``mcx_buf_bank``, "1,047", "3,364", 1157.3, 41.5, 1507.9, 14.7, "0", met
-   ``mcx_fifo_ram``, "1,403", "2,851", 959.9, 79.5, 1402.1, 31.5, "0", met
-   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 117.9, 862.7, 74.3, "0", met
-   ``mcx_dispatch_handoff``, "2,821", "3,354", 161.9, 58.9, 1024.5, 24.2, "0", met
-   ``mcx_cache_decide``, "2,812", "4,239", 238.4, 43.7, 824.3, 40.2, "0", met
-   ``mcx_regs``, "3,523", "5,785", 1236.3, 50.7, 1297.3, 28.9, "0", met
-   ``mcx_commit_finish``, "4,345", "4,843", 1329.0, 63.7, 1588.2, 31.3, "0", met
-   ``mcx_drr_dir``, "4,613", "5,350", 349.6, 64.9, 1127.7, 24.0, "0", met
-   ``mcx_esp_cells``, "5,364", "6,945", 192.6, 49.9, 1023.7, 32.3, "0", met
-   ``mcx_commit_link``, "5,463", "8,460", 1056.8, 43.8, 1252.3, 25.4, "0", met
-   ``mcx_aes_round``, "5,622", "6,046", 175.4, 125.2, 787.5, 78.9, "0", met
-   ``mcx_axi_master``, "6,935", "11,815", 913.1, 42.4, 1133.8, 29.0, "0", met
-   ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met
-   ``mcx_esp_hdr``, "8,139", "10,172", 161.5, 46.7, 1025.1, 23.1, "0", met
-   ``mcx_dispatch_decide``, "8,915", "12,283", 142.7, 47.6, 813.4, 31.1, "0", met
-   ``mcx_key_expand``, "8,661", "11,336", 1097.8, 50.9, 1515.7, 30.7, "0", met
-   ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met
-   ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met
-   ``mcx_esp_finish_bank``, "12,744", "23,779", 1047.1, 20.9, 1421.8, 22.3, "0", met
-   ``mcx_dispatch_templates``, "12,403", "16,647", 1279.3, 68.6, 1536.7, 31.0, "0", met
-   ``mcx_dispatch_checks``, "11,028", "14,861", 1301.4, 62.9, 1545.4, 30.9, "0", met
-   ``mcx_stats_counters``, "17,062", "44,214", 254.5, 51.9, 1138.5, 21.0, "0", met
-   ``mcx_egress``, "14,324", "18,404", 600.1, 54.6, 1233.4, 23.9, "0", met
-   ``mcx_esp_finish``, "14,880", "34,022", 610.5, 6.6, 1072.1, 16.6, "0", met
-   ``mcx_dispatch_ctx``, "14,610", "22,297", 321.7, 37.0, 1090.9, 18.9, "0", met
-   ``mcx_cmd_fetch``, "15,095", "17,426", 372.3, 23.8, 1130.5, 26.4, "0", met
-   ``mcx_classify``, "15,795", "17,790", 644.4, 45.3, 1427.1, 25.4, "0", met
-   ``mcx_seq_out``, "29,612", "38,392", 346.2, 51.9, 937.2, 23.3, "0", met
-   ``mcx_esp_reader``, "16,913", "18,961", 1174.3, 20.4, 1283.0, 21.8, "0", met
-   ``mcx_admission``, "22,044", "25,209", 142.8, 26.6, 750.0, 27.8, "0", met
-   ``mcx_ctx_array``, "17,402", "75,710", 479.3, 34.8, 1039.6, 30.4, "0", met
-   ``mcx_spi_lookup``, "19,985", "22,252", 208.9, 38.2, 1043.1, 22.0, "0", met
-   ``mcx_stats_summary``, "17,662", "18,630", 408.1, 67.0, 1154.1, 25.1, "0", met
-   ``mcx_token_bucket``, "28,464", "30,193", 385.3, 65.6, 1170.7, 24.7, "0", met
-   ``mcx_seq_window``, "27,086", "39,341", 222.1, 29.2, 1048.1, 24.9, "0", met
-   ``mcx_commit_tags``, "24,247", "26,134", 440.0, 64.7, 937.4, 23.9, "0", met
-   ``mcx_esp_patch``, "25,702", "33,373", 103.9, 76.0, 735.6, 29.9, "0", met
-   ``mcx_dispatch_keys``, "25,414", "37,460", 1271.5, 29.4, 1498.1, 25.9, "0", met
-   ``mcx_buf_wr_arb``, "27,547", "44,478", 414.3, 51.5, 896.6, 25.1, "0", met
-   ``mcx_sched_lists``, "49,005", "66,628", 238.4, 67.4, 824.6, 32.8, "0", met
-   ``mcx_gf128_mul``, "30,708", "33,501", 878.0, 71.4, 1367.3, 26.3, "0", met
-   ``mcx_mshr``, "34,990", "56,786", 260.9, 47.5, 902.5, 29.2, "0", met
-   ``mcx_ingress_wr``, "36,144", "40,749", 537.0, 49.7, 1117.8, 23.8, "0", met
-   ``mcx_xbar``, "29,922", "49,062", 479.6, 58.2, 1166.9, 24.0, "0", met
-   ``mcx_cache_tags``, "33,758", "36,883", 250.0, 55.4, 822.7, 27.0, "0", met
-   ``mcx_cmd_exec``, "36,745", "62,436", 415.8, 11.6, 1117.8, 4.5, "0", met
-   ``mcx_hpow``, "38,363", "43,407", 1097.8, 55.6, 1570.3, 29.3, "0", met
-   ``mcx_poly_mul``, "55,369", "59,147", 411.8, 18.7, 1405.4, 24.2, "0", met
-   ``mcx_parser``, "99,384", "109,640", 388.1, 38.8, 1284.1, 10.7, "0", met
-   ``mcx_dispatch``, "99,947", "126,056", 142.7, 27.7, 809.6, 13.0, "0", met
+   ``mcx_ram_sp``, 1, 101, 1572.4, 44.9, 1592.4, 15.4, "0", met, ``7856c21``
+   ``mcx_arb_prio``, 6, 13, 1187.0, 100.3, 1276.1, 68.2, "0", met, ``7856c21``
+   ``mcx_arb_rr``, 21, 35, 928.3, 68.1, 1151.9, 49.7, "0", met, ``7856c21``
+   ``mcx_ram_1r1w``, 92, 623, 1431.8, 43.7, 1546.3, 21.0, "0", met, ``7856c21``
+   ``mcx_reg_slice``, 59, 83, 1523.9, 66.4, 1685.2, 32.8, "0", met, ``7856c21``
+   ``mcx_fifo``, 156, 183, 1488.7, 72.7, 1668.4, 31.7, "0", met, ``7856c21``
+   ``mcx_commit_decide``, 221, 96, 941.5, 43.6, 1164.4, 40.2, "0", met, ``7856c21``
+   ``mcx_commit_unsent``, 244, 330, 657.8, 84.6, 1261.2, 43.3, "0", met, ``7856c21``
+   ``mcx_crc32``, 268, 344, 261.2, 222.3, 836.1, 128.6, "0", met, ``7856c21``
+   ``mcx_ffs_from``, 714, 857, 526.7, 183.3, 960.2, 109.0, "0", met, ``7856c21``
+   ``mcx_chacha_stage``, "3,884", "5,819", 155.4, 49.8, 1013.1, 31.0, "0", met, ``7856c21``
+   ``mcx_buf_links``, 984, "5,287", 720.8, 48.6, 1119.9, 31.3, "0", met, ``7856c21``
+   ``mcx_buf_bank``, "1,047", "3,364", 1157.3, 41.5, 1507.9, 14.7, "0", met, ``7856c21``
+   ``mcx_fifo_ram``, "1,403", "2,851", 959.9, 79.5, 1402.1, 31.5, "0", met, ``7856c21``
+   ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 117.9, 862.7, 74.3, "0", met, ``7856c21``
+   ``mcx_dispatch_handoff``, "2,821", "3,354", 161.9, 58.9, 1024.5, 24.2, "0", met, ``cb88d14``
+   ``mcx_cache_decide``, "2,849", "4,260", 241.8, 43.7, 822.8, 40.2, "0", met, ``cb88d14``
+   ``mcx_regs``, "3,523", "5,785", 1236.3, 50.7, 1297.3, 28.9, "0", met, ``7856c21``
+   ``mcx_commit_finish``, "4,345", "4,880", 1324.7, 61.5, 1585.2, 28.7, "0", met, ``cb88d14``
+   ``mcx_drr_dir``, "4,613", "5,350", 349.6, 64.9, 1127.7, 24.0, "0", met, ``cb88d14``
+   ``mcx_esp_cells``, "5,364", "6,945", 192.6, 49.9, 1023.7, 32.3, "0", met, ``7856c21``
+   ``mcx_commit_link``, "5,463", "8,460", 1056.8, 43.8, 1252.3, 25.4, "0", met, ``7856c21``
+   ``mcx_aes_round``, "5,622", "6,046", 175.4, 125.2, 787.5, 78.9, "0", met, ``7856c21``
+   ``mcx_axi_master``, "6,935", "11,815", 913.1, 42.4, 1133.8, 29.0, "0", met, ``7856c21``
+   ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met, ``7856c21``
+   ``mcx_esp_hdr``, "8,160", "10,175", 207.7, 55.6, 1045.2, 24.3, "0", met, ``cb88d14``
+   ``mcx_dispatch_decide``, "9,010", "12,522", 135.2, 50.3, 819.6, 31.1, "0", met, ``cb88d14``
+   ``mcx_key_expand``, "8,661", "11,336", 1097.8, 50.9, 1515.7, 30.7, "0", met, ``7856c21``
+   ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met, ``7856c21``
+   ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met, ``7856c21``
+   ``mcx_esp_finish_bank``, "12,744", "23,779", 1047.1, 20.9, 1421.8, 22.3, "0", met, ``7856c21``
+   ``mcx_dispatch_templates``, "12,572", "16,685", 1209.2, 59.8, 1525.2, 31.2, "0", met, ``cb88d14``
+   ``mcx_dispatch_checks``, "11,240", "15,046", 1317.2, 54.5, 1557.6, 31.0, "0", met, ``cb88d14``
+   ``mcx_stats_counters``, "17,913", "43,822", 312.9, 41.0, 1078.7, 26.9, "0", met, ``cb88d14``
+   ``mcx_egress``, "14,324", "18,404", 600.1, 54.6, 1233.4, 23.9, "0", met, ``7856c21``
+   ``mcx_esp_finish``, "14,880", "34,022", 610.5, 6.6, 1072.1, 16.6, "0", met, ``7856c21``
+   ``mcx_dispatch_ctx``, "14,758", "22,736", 444.1, 48.9, 1154.2, 22.7, "0", met, ``cb88d14``
+   ``mcx_cmd_fetch``, "15,095", "17,426", 372.3, 23.8, 1130.5, 26.4, "0", met, ``7856c21``
+   ``mcx_classify``, "15,877", "17,937", 558.2, 46.2, 1455.7, 25.7, "0", met, ``cb88d14``
+   ``mcx_seq_out``, "29,612", "38,392", 346.2, 51.9, 937.2, 23.3, "0", met, ``7856c21``
+   ``mcx_esp_reader``, "16,913", "18,961", 1174.3, 20.4, 1283.0, 21.8, "0", met, ``7856c21``
+   ``mcx_admission``, "22,044", "25,209", 142.8, 26.6, 750.0, 27.8, "0", met, ``7856c21``
+   ``mcx_ctx_array``, "17,402", "75,710", 479.3, 34.8, 1039.6, 30.4, "0", met, ``cb88d14``
+   ``mcx_spi_lookup``, "20,266", "22,968", 256.3, 42.2, 1072.6, 21.8, "0", met, ``cb88d14``
+   ``mcx_stats_summary``, "17,662", "18,630", 408.1, 67.0, 1154.1, 25.1, "0", met, ``7856c21``
+   ``mcx_token_bucket``, "28,464", "30,193", 385.3, 65.6, 1170.7, 24.7, "0", met, ``cb88d14``
+   ``mcx_seq_window``, "27,086", "39,341", 222.1, 29.2, 1048.1, 24.9, "0", met, ``7856c21``
+   ``mcx_commit_tags``, "24,247", "26,134", 440.0, 64.7, 937.4, 23.9, "0", met, ``7856c21``
+   ``mcx_esp_patch``, "25,702", "33,373", 103.9, 76.0, 735.6, 29.9, "0", met, ``7856c21``
+   ``mcx_dispatch_keys``, "25,414", "37,460", 1271.5, 29.4, 1498.1, 25.9, "0", met, ``7856c21``
+   ``mcx_buf_wr_arb``, "27,547", "44,478", 414.3, 51.5, 896.6, 25.1, "0", met, ``7856c21``
+   ``mcx_sched_lists``, "46,059", "62,455", 251.1, 69.2, 821.0, 32.8, "0", met, ``cb88d14``
+   ``mcx_gf128_mul``, "30,708", "33,501", 878.0, 71.4, 1367.3, 26.3, "0", met, ``7856c21``
+   ``mcx_mshr``, "35,006", "56,833", 267.7, 39.4, 879.9, 23.4, "0", met, ``cb88d14``
+   ``mcx_ingress_wr``, "34,739", "39,519", 506.4, 44.4, 1149.2, 23.5, "0", met, ``42c45b5``
+   ``mcx_xbar``, "29,922", "49,062", 479.6, 58.2, 1166.9, 24.0, "0", met, ``7856c21``
+   ``mcx_cache_tags``, "33,758", "36,883", 250.0, 55.4, 822.7, 27.0, "0", met, ``b706ea3``
+   ``mcx_cmd_exec``, "37,155", "58,028", 367.9, 21.1, 1134.8, 20.2, "0", met, ``b706ea3``
+   ``mcx_hpow``, "38,363", "43,407", 1097.8, 55.6, 1570.3, 29.3, "0", met, ``7856c21``
+   ``mcx_poly_mul``, "55,369", "59,147", 411.8, 18.7, 1405.4, 24.2, "0", met, ``7856c21``
+   ``mcx_parser``, "97,793", "107,344", 331.2, 32.8, 1285.7, 10.0, "0", met, ``b706ea3``
+   ``mcx_dispatch``, "100,336", "139,918", 20.4, 29.1, 629.9, 11.9, "0", met, ``b706ea3``
 
 All 62 blocks meet every target: every signal net is routed, the router
 reports no DRC violation, and setup and hold slack are positive at both
 corners. ``scripts/pnr_report.py`` passes on all of them. The least setup
-slack is 103.9 ps (``mcx_esp_patch`` at the slow corner) and the least hold
-slack 4.5 ps (``mcx_cmd_exec`` at the fast corner).
+slack is 20.4 ps (``mcx_dispatch`` at the slow corner) and the least hold
+slack 6.6 ps (``mcx_esp_finish`` at the slow corner). Three blocks of the
+second run give the same figures as in the first (``mcx_cache_tags``,
+``mcx_ctx_array`` and ``mcx_token_bucket``), because their netlists did not
+change.
 
-``mcx_dispatch`` (99,947 cells synthesized, 126,056 routed) holds the whole
+``mcx_dispatch`` (100,336 cells synthesized, 139,918 routed) holds the whole
 dispatch stage with its register-file macros, and ``mcx_buf_bank`` one bank of
 the packet buffer, whose eight ``fakeram7_256x256`` macros were placed by the
 macro placer with the settings above.
 
-Four blocks missed hold after detailed routing and went through the routed
-repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array`` (-3.3 ps before the
-repair), ``mcx_dispatch`` (-21.2 ps), ``mcx_parser`` (-9.8 ps) and
-``mcx_spi_lookup`` (-6.1 ps). The other 58 met after detailed routing and kept
-their routing as it was.
+Five blocks of the second run missed hold after detailed routing and went
+through the routed repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array``
+(-3.3 ps before the repair), ``mcx_dispatch`` (-24.9 ps, which the repair
+closed at a setup slack of 20.8 ps, against 263.8 ps before it),
+``mcx_parser`` (-7.8 ps), ``mcx_mshr`` (-0.6 ps) and ``mcx_stats_counters``
+(-5.7 ps). In the first run ``mcx_spi_lookup`` was repaired as well. The
+other blocks met after detailed routing and kept their routing as it was.
 
 Most of the growth from the synthesized to the routed netlist is buffers at
-the ports and for hold. Across the blocks, 1,065,967 synthesized cells became
-1,459,218 routed cells. The routed netlists hold 55,679 hold buffers and
+the ports and for hold. Across the 62 rows of the table, 1,062,736 synthesized
+cells became 1,462,453 routed cells. In the first run, whose 62 blocks gave
+1,065,967 and 1,459,218, the routed netlists held 55,679 hold buffers and
 195,460 buffers at the ports (93,019 at inputs and 102,441 at outputs),
 counted by the instance names that the repair steps give them. In a layout
 run of earlier RTL with a hold uncertainty of 50 ps, 871,746 synthesized
@@ -353,12 +367,14 @@ In the run of release 1.0 the final reports gave a clock skew of up to
 macro read path is padded for hold. The largest blocks without macros
 (``mcx_xbar``, ``mcx_cmd_exec``, ``mcx_esp_finish``, ``mcx_token_bucket``,
 ``mcx_hpow`` and ``mcx_gf128_mul``) gave 62 to 97 ps. The skew was not read
-again in this run.
+again in the two runs of the table.
 
-The layout step took about 36 minutes of wall time and 8,556 s of block time,
-from 39 s (``mcx_arb_prio``) to 714 s (``mcx_dispatch``), four blocks at a
-time on two cores each, with ``make lint`` beside it for its first 10
-minutes. Release 1.0 was laid out on commit ``ace9c8f`` (RTL of ``179ed65``),
+The layout step of the first run took about 36 minutes of wall time and 8,556
+s of block time, from 39 s (``mcx_arb_prio``) to 714 s (``mcx_dispatch``),
+four blocks at a time on two cores each, with ``make lint`` beside it for its
+first 10 minutes. That of the second took 23 minutes and 5,585 s of block
+time, up to 1,275 s (``mcx_dispatch``), four blocks at a time on two cores
+each, beside two netlist simulations and top-level tests. Release 1.0 was laid out on commit ``ace9c8f`` (RTL of ``179ed65``),
 where all 60 blocks of that time met every target as well, with a least setup
 slack of 59.2 ps (``mcx_admission``) and a least hold slack of 5.2 ps
 (``mcx_dispatch``).
@@ -387,9 +403,12 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below come from the equivalence step of the ``make pnr`` run of
-the layout results above (commit ``7856c21``), one block at a time on three
-threads, on the routed netlist of each block against the RTL of that commit.
+The results below come from two runs, each on the routed netlist of each block
+against the RTL of the commit in its ``rtl.txt``, one block at a time. The
+rows of commit ``7856c21`` are the equivalence step of the first ``make pnr``
+run above, on three threads. The other 21 rows are ``make eqcheck
+EQCHECK_THREADS=2`` with the blocks of the second layout run in
+``EQCHECK_BLOCKS``, run beside ``.ci/run``.
 Cells are counted in the checked netlist, macros included. RTL unknowns counts
 the places where the RTL leaves a value unknown, which are proved with those
 values free.
@@ -406,33 +425,33 @@ values free.
    ``mcx_buf_bank``, routed, 7856c21, "3,364", none, Equal, 1
    ``mcx_buf_links``, routed, 7856c21, "5,287", none, Equal, 2
    ``mcx_buf_wr_arb``, routed, 7856c21, "44,478", none, Equal, 13
-   ``mcx_cache_decide``, routed, 7856c21, "4,239", none, Equal, 3
-   ``mcx_cache_tags``, routed, 7856c21, "36,883", 1, Equal, 51
+   ``mcx_cache_decide``, routed, cb88d14, "4,260", none, Equal, 3
+   ``mcx_cache_tags``, routed, b706ea3, "36,883", 1, Equal, 99
    ``mcx_chacha_stage``, routed, 7856c21, "5,819", none, Equal, 2
-   ``mcx_classify``, routed, 7856c21, "17,790", none, Equal, 5
-   ``mcx_cmd_exec``, routed, 7856c21, "62,436", 1, Equal, 19
+   ``mcx_classify``, routed, cb88d14, "17,937", none, Equal, 15
+   ``mcx_cmd_exec``, routed, b706ea3, "58,028", 1, Equal, 52
    ``mcx_cmd_fetch``, routed, 7856c21, "17,426", none, Equal, 4
    ``mcx_commit_decide``, routed, 7856c21, 96, none, Equal, 1
-   ``mcx_commit_finish``, routed, 7856c21, "4,843", none, Equal, 2
+   ``mcx_commit_finish``, routed, cb88d14, "4,880", none, Equal, 6
    ``mcx_commit_link``, routed, 7856c21, "8,460", none, Equal, 3
    ``mcx_commit_pool``, routed, 7856c21, "8,201", none, Equal, 4
    ``mcx_commit_tags``, routed, 7856c21, "26,134", none, Equal, 19
    ``mcx_commit_unsent``, routed, 7856c21, 330, none, Equal, 1
    ``mcx_crc32``, routed, 7856c21, 344, none, Equal, 2
-   ``mcx_ctx_array``, routed, 7856c21, "75,710", none, Equal, 18
-   ``mcx_dispatch``, routed, 7856c21, "126,056", 8, Equal, 75
-   ``mcx_dispatch_checks``, routed, 7856c21, "14,861", 1, Equal, 5
-   ``mcx_dispatch_ctx``, routed, 7856c21, "22,297", none, Equal, 5
-   ``mcx_dispatch_decide``, routed, 7856c21, "12,283", 1, Equal, 5
-   ``mcx_dispatch_handoff``, routed, 7856c21, "3,354", 2, Equal, 2
+   ``mcx_ctx_array``, routed, cb88d14, "75,710", none, Equal, 50
+   ``mcx_dispatch``, routed, b706ea3, "139,918", 8, Equal, 139
+   ``mcx_dispatch_checks``, routed, cb88d14, "15,046", 1, Equal, 12
+   ``mcx_dispatch_ctx``, routed, cb88d14, "22,736", none, Equal, 16
+   ``mcx_dispatch_decide``, routed, cb88d14, "12,522", 1, Equal, 17
+   ``mcx_dispatch_handoff``, routed, cb88d14, "3,354", 2, Equal, 8
    ``mcx_dispatch_keys``, routed, 7856c21, "37,460", 2, Equal, 12
-   ``mcx_dispatch_templates``, routed, 7856c21, "16,647", 1, Equal, 6
-   ``mcx_drr_dir``, routed, 7856c21, "5,350", none, Equal, 3
+   ``mcx_dispatch_templates``, routed, cb88d14, "16,685", 1, Equal, 12
+   ``mcx_drr_dir``, routed, cb88d14, "5,350", none, Equal, 9
    ``mcx_egress``, routed, 7856c21, "18,404", none, Equal, 9
    ``mcx_esp_cells``, routed, 7856c21, "6,945", none, Equal, 2
    ``mcx_esp_finish``, routed, 7856c21, "34,022", 1, Equal, 8
    ``mcx_esp_finish_bank``, routed, 7856c21, "23,779", none, Equal, 7
-   ``mcx_esp_hdr``, routed, 7856c21, "10,172", none, Equal, 34
+   ``mcx_esp_hdr``, routed, cb88d14, "10,175", none, Equal, 80
    ``mcx_esp_icv_place``, routed, 7856c21, "4,650", none, Equal, 2
    ``mcx_esp_patch``, routed, 7856c21, "33,373", none, Equal, 19
    ``mcx_esp_reader``, routed, 7856c21, "18,961", 1, Equal, 8
@@ -443,32 +462,34 @@ values free.
    ``mcx_gf128_mul``, routed, 7856c21, "33,501", none, Equal, 6
    ``mcx_ghash_stream``, routed, 7856c21, "13,124", none, Equal, 3
    ``mcx_hpow``, routed, 7856c21, "43,407", 1, Equal, 17
-   ``mcx_ingress_wr``, routed, 7856c21, "40,749", 1, Equal, 16
+   ``mcx_ingress_wr``, routed, 42c45b5, "39,519", 1, Equal, 45
    ``mcx_key_expand``, routed, 7856c21, "11,336", none, Equal, 3
-   ``mcx_mshr``, routed, 7856c21, "56,786", 1, Equal, 15
-   ``mcx_parser``, routed, 7856c21, "109,640", 1, Equal, 62
+   ``mcx_mshr``, routed, cb88d14, "56,833", 1, Equal, 41
+   ``mcx_parser``, routed, b706ea3, "107,344", 1, Equal, 146
    ``mcx_poly_mul``, routed, 7856c21, "59,147", none, Equal, 32
    ``mcx_ram_1r1w``, routed, 7856c21, 623, none, Equal, 1
    ``mcx_ram_sp``, routed, 7856c21, 101, none, Equal, 0
    ``mcx_reg_slice``, routed, 7856c21, 83, none, Equal, 1
    ``mcx_regs``, routed, 7856c21, "5,785", none, Equal, 5
-   ``mcx_sched_lists``, routed, 7856c21, "66,628", 3, Equal, 63
+   ``mcx_sched_lists``, routed, cb88d14, "62,455", 3, Equal, 241
    ``mcx_seq_out``, routed, 7856c21, "38,392", 1, Equal, 22
    ``mcx_seq_window``, routed, 7856c21, "39,341", none, Equal, 18
-   ``mcx_spi_lookup``, routed, 7856c21, "22,252", 1, Equal, 14
-   ``mcx_stats_counters``, routed, 7856c21, "44,214", 1, Equal, 34
+   ``mcx_spi_lookup``, routed, cb88d14, "22,968", 1, Equal, 48
+   ``mcx_stats_counters``, routed, cb88d14, "43,822", 1, Equal, 113
    ``mcx_stats_summary``, routed, 7856c21, "18,630", none, Equal, 9
-   ``mcx_token_bucket``, routed, 7856c21, "30,193", none, Equal, 41
+   ``mcx_token_bucket``, routed, cb88d14, "30,193", none, Equal, 113
    ``mcx_xbar``, routed, 7856c21, "49,062", none, Equal, 11
 
 All 62 routed netlists are proved equal to their RTL, the largest
-(``mcx_dispatch``, 126,056 cells) in 75 s. The equivalence step took 13
-minutes of wall time with nothing beside it. Release 1.0 was proved in the
-same way, every block against the RTL of the release commit.
+(``mcx_dispatch``, 139,918 cells) in 139 s. The equivalence step of the first
+run took 13 minutes of wall time with nothing beside it, and that of the
+second 24 minutes. Release 1.0 was proved in the same way, every block against
+the RTL of the release commit.
 
-The changed-gate check ran on ``mcx_arb_prio``, the smallest passed block with
-a gate. Its first ``AND2x2`` was replaced by an ``OR2x2`` in a copy of the
-routed netlist, and the checker found the difference in 1 s. In an earlier
+The changed-gate check ran on the smallest passed block with a gate of each
+run, ``mcx_arb_prio`` in the first and ``mcx_dispatch_handoff`` in the second.
+The first ``AND2x2`` of the block was replaced by an ``OR2x2`` in a copy of
+the routed netlist, and the checker found the difference in 1 s and 5 s. In an earlier
 run the checker gave no answer within 1,216 s on a changed gate in
 ``mcx_parser``, so a changed gate in a block of that size can go unreported.
 
@@ -505,6 +526,8 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
+   "Full netlist of commit ``d8a56a6``, lanes kept (``make synth``), ``make gls``", "6,096,863", Pass, "18, 7,444", 160 s, "9,729 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound``", "6,096,863", Pass, "18, 8,564", 181 s, "9,897 MiB"
    "Full netlist of commit ``e5d5aa6``, lanes kept (``make synth``), ``make gls`` in ``make pnr`` of commit ``7856c21``", "6,093,181", Pass, "18, 9,182", 105 s, "6,921 MiB"
    "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound`` in ``make pnr``", "6,093,181", Pass, "18, 7,948", 110 s, "7,273 MiB"
    "Full netlist of the release (commit ``aa7b604``), lanes kept (``make synth``), ``make gls``", "4,311,197", Pass, "18, 9,678", 102 s, "5,247 MiB"
@@ -515,14 +538,16 @@ Every copy of a swapped unit in the engine then runs in gates.
    "RTL with ``mcx_esp_frame`` in gates, ``make gls-rtl``", "876,582 (six copies of 146,097)", Pass, "18, 9,678", 75 s, "1,836 MiB"
    "RTL, ``make gls-rtl``", -, Pass, "18, 9,678", 33 s, 690 MiB
 
-The first two rows are the last steps of the ``make pnr`` run above, on the
-netlist of ``make synth`` of commit ``e5d5aa6`` (``doc/synthesis.rst``), whose
-RTL is that of commit ``7856c21``, one after the other with three threads. The
-next two rows ran the netlist of the release commit in the same way, and the
-fifth the netlist of commit ``a1c743f``, before the key schedule and drop
-summary fixes, as the last step of ``make pnr``. The other rows are of earlier
-RTL: a synthesis run with ``mcx_sa_cache`` built once as well as the lanes,
-and two ``make gls-rtl`` runs.
+The first two rows ran on the netlist of the latest ``make synth``
+(``doc/synthesis.rst``), whose RTL is the current one, one after the other
+with three threads, beside the second layout run. The next two rows are the
+last steps of the ``make pnr`` run of commit ``7856c21``, on the netlist of
+``make synth`` of commit ``e5d5aa6``. The two rows after them ran the netlist
+of the release commit in the same way, and the seventh the netlist of commit
+``a1c743f``, before the key schedule and drop summary fixes, as the last step
+of ``make pnr``. The other rows are of earlier RTL: a synthesis run with
+``mcx_sa_cache`` built once as well as the lanes, and two ``make gls-rtl``
+runs.
 
 Each row is seed 1 of its test. ``top_smoke_outbound`` carries six outbound
 frames and ``top_smoke_inbound`` six inbound ones, and both read the counters

@@ -3,8 +3,8 @@
 Release 1.0 was RTL commit `3a7b0f5`. Main adds ChaCha20-Poly1305 on all six lanes and lease-end holds
 per SA. The `ID` register reads `0x4D435801`. Every feature listed below is exercised by the tests of CI,
 which pass but for the known-fail tests of `doc/known_issues.rst`. The release sign-off has been run
-again on the new RTL: the synthesis of the full design meets the clock, and `make pnr` passed on one
-commit (see [Physical layout](#physical-layout)). The ChaCha20-Poly1305 latency misses its target, and
+again on the current RTL: the synthesis of the full design meets the clock, and every block of the
+layout meets its targets and is proved equal to its RTL (see [Physical layout](#physical-layout)). The ChaCha20-Poly1305 latency misses its target, and
 the open points of `doc/known_issues.rst` hold no known data corruption or hang.
 
 Maceio-IPsec is a full-duplex inline IPsec ESP engine for a multi-tenant SmartNIC. It sits between a
@@ -136,10 +136,10 @@ tenant's bound.
 | Mutants | 61 deliberate one-line faults, 59 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design with the ChaCha20-Poly1305 lanes (6,093,181 cells, 1,019,881 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.7 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `e5d5aa6`, `doc/synthesis.rst`); two runs on earlier RTL missed by 206.4 and 5.7 ps. Release 1.0 met with 4.7 ps | `make synth` |
-| Layout | all 62 blocks of `pnr/blocks`, laid out in one run from commit `7856c21` (RTL of `e5d5aa6`), meet every target at both corners: all nets routed, no DRC violation, least setup slack 103.9 ps, least hold slack 4.5 ps (`doc/layout.rst`) | the layout step of `make pnr` |
-| Equivalence | all 62 routed block netlists of that run, the largest 126,056 cells, proved equal to the RTL of commit `7856c21`; a changed gate is found | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `e5d5aa6` (6,093,181 cells, 6.9 and 7.3 GB, 105 s and 110 s), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
+| Synthesis | the full design (6,096,863 cells, 1,020,644 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.8 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `d8a56a6`, whose RTL is the current one, `doc/synthesis.rst`). Release 1.0 met with 4.7 ps | `make synth` |
+| Layout | all 62 blocks of `pnr/blocks` meet every target at both corners: all nets routed, no DRC violation, least setup slack 20.4 ps, least hold slack 6.6 ps. The 21 blocks that the current RTL changed were laid out from commit `b706ea3` on, the other 41 on commit `7856c21` (`doc/layout.rst`) | the layout step of `make pnr` (`make pnr-layout`) |
+| Equivalence | all 62 routed block netlists, the largest 139,918 cells, proved equal to the RTL of the commit of their layout run, 21 of them to the current RTL; a changed gate is found in each run | `make eqcheck` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `d8a56a6` (6,096,863 cells, 9.7 and 9.9 GB, 160 s and 181 s of simulation beside the layout step), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
 
 ## Building and testing
 
@@ -179,19 +179,22 @@ of dispatch, are blocks of their own. Three sub-units are laid out at a reduced 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (99,384 cells) and the dispatch stage (99,947 cells, with its
+blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (97,793 cells) and the dispatch stage (100,336 cells, with its
 register-file macros) are laid out whole, past the 40,000-cell guide. From the
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
 
-The current RTL was laid out in one run of `make pnr` on commit `7856c21` (RTL of `e5d5aa6`): 62 blocks,
-from a single RAM wrapper tile to the dispatch stage, 1,065,967 cells after synthesis and 1,459,218 after
-routing, each at its own core size at 40 % utilization. Every block meets setup and hold at the slow and
-the fast corner with wires extracted from the routed layout (least setup slack 103.9 ps, least hold
-slack 4.5 ps), has every net routed and no DRC violation, and is proved equal to its RTL by `make
-eqcheck`. The same run then passed `make gls` with `top_smoke_outbound` and `top_smoke_chacha_outbound`
-on the netlist of `make synth` of the same RTL. The table of every block, with its cells and slacks, is in
+The 62 blocks, from a single RAM wrapper tile to the dispatch stage, come from two layout runs. `make
+pnr` on commit `7856c21` laid out all of them and passed as a whole. The 21 blocks whose logic the
+current RTL changed were then laid out again from commit `b706ea3` on (`make pnr-layout PNR_BLOCKS=...`),
+proved equal to the current RTL (`make eqcheck EQCHECK_BLOCKS=...`), and the netlist of `make synth` of
+the current RTL passed `make gls` with `top_smoke_outbound` and `top_smoke_chacha_outbound`. The other
+41 blocks hold no changed logic, so their layout and proof stand. Together the blocks have 1,062,736
+cells after synthesis and 1,462,453 after routing, each at its own core size at 40 % utilization. Every
+block meets setup and hold at the slow and the fast corner with wires extracted from the routed layout
+(least setup slack 20.4 ps, least hold slack 6.6 ps), and has every net routed and no DRC violation.
+No ECO or metal change was made, so no such script or patch is kept. The table of every block, with its cells and slacks, is in
 `doc/layout.rst`. The engine has not been placed and routed as one design. Release 1.0 passed the same
 steps on its own RTL.
 
