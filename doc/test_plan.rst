@@ -779,7 +779,7 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_rekey_three_lanes``, "1, 2", passing,
    ``top_delete_inflight``, "1, 2", passing,
    ``top_esn_wrap``, "1, 2", passing,
-   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged and DRR never acts. The largest deviation is 19,828 bytes (tenant 7, bound 17,408), the ESP growth of its short frames."
+   ``top_fairness_weights``, 1, known-fail, "The engine carries the whole 154 Gb/s offered, so no queue is backlogged and DRR never acts. The largest deviation is 20,243 bytes (tenant 7, bound 17,408), the ESP growth of its short frames."
    ``top_fairness_weights_paced``, 1, passing,
    ``top_isolation_thrash``, 1, passing,
    ``top_seq_overflow``, "1, 2", passing,
@@ -794,9 +794,9 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_overflow_held``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,278 cycles, largest 5,625."
    ``top_isolation_lease_stall``, 1, passing,
    ``top_isolation_lease_end``, 1, passing,
-   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 56,720 bytes (tenant 6 outbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
-   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 131,834 bytes and tenant 7 by 75,882 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 65,052 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
-   ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 8,119 bytes outbound (tenant 7) and 5,963 inbound (tenant 4), bound 17,408."
+   ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 43,676 bytes (tenant 6 inbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."
+   ``top_fairness_two_way_held``, 1, known-fail, "Tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 125,841 bytes and tenant 7 by 89,677 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 81,471 bytes (bound 13,312). Its minimums for the weight-8 tenants are below the sizing rule."
+   ``top_fairness_two_way_sized``, 1, passing, "Largest deviation 3,829 bytes outbound (tenant 4) and 6,505 inbound (tenant 6), bound 17,408."
    ``top_inbound_commands_lanes``, "1, 2", passing,
    ``top_flush_two_way``, "1, 2", passing,
    ``top_parser_edges``, "1, 2", passing,
@@ -982,14 +982,14 @@ and the fewest frames admitted and not yet sent.
    :header: Test, Egress (Gb/s), Window 0 largest (bytes), Window 1 largest (bytes), Bound for weight 8 (bytes)
    :widths: 28, 14, 20, 20, 18
 
-   ``top_fairness_weights``, "153.97, 154.88", "19,146 (tenant 7)", "19,828 (tenant 7)", "17,408"
-   ``top_fairness_weights_paced``, "97.97, 97.97", "8,105 (tenant 7)", "3,832 (tenant 4)", "17,408"
-   ``top_fairness_two_way`` (outbound), 97.78, "76,203 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way`` (inbound), 103.00, "52,884 (tenant 6)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (outbound), 98.09, "131,834 (tenant 8)", not measured, "17,408"
-   ``top_fairness_two_way_held`` (inbound), 102.72, "85,408 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (outbound), 97.98, "8,119 (tenant 7)", not measured, "17,408"
-   ``top_fairness_two_way_sized`` (inbound), 102.87, "5,963 (tenant 4)", not measured, "17,408"
+   ``top_fairness_weights``, "153.97, 154.88", "20,243 (tenant 7)", "19,156 (tenant 7)", "17,408"
+   ``top_fairness_weights_paced``, "97.96, 97.96", "5,426 (tenant 4)", "4,608 (tenant 5)", "17,408"
+   ``top_fairness_two_way`` (outbound), 97.81, "63,784 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way`` (inbound), 103.00, "43,676 (tenant 6)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (outbound), 98.09, "125,841 (tenant 8)", not measured, "17,408"
+   ``top_fairness_two_way_held`` (inbound), 102.71, "77,778 (tenant 7)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (outbound), 97.97, "3,829 (tenant 4)", not measured, "17,408"
+   ``top_fairness_two_way_sized`` (inbound), 102.87, "6,505 (tenant 6)", not measured, "17,408"
 
 ``make fairness-long`` measures four consecutive windows of
 ``top_fairness_two_way_sized``, with its tenants' minimums split between the
