@@ -345,17 +345,23 @@ module tb;
     #0.5 fill.stats_valid = 1'b0;
   endtask
 
+  // Take the handshake as the unit saw it at the edge, because its ready can change at that edge
+  logic wb_taken;
+
+  logic fill_taken;
+
+  always_ff @(posedge clk) wb_taken <= wb.stats_req_valid && wb.stats_req_ready;
+  always_ff @(posedge clk) fill_taken <= fill.stats_valid && fill.stats_ready;
+
   task automatic read_back(input slot_t slot, output life_count_t count, output counters_t stats);
     @(negedge clk);
     wb.stats_req_valid = 1'b1;
     wb.req_slot = slot;
-    do @(posedge clk); while (!wb.stats_req_ready);
-    #0.5 wb.stats_req_valid = 1'b0;
-    @(posedge clk);
+    do @(negedge clk); while (!wb_taken);
+    wb.stats_req_valid = 1'b0;
     if (!wb.stats_resp_valid) error("write-back read without response");
     count = wb.life;
     stats = wb.stats;
-    #0.5;
   endtask
 
   task automatic stats_read(input logic by_tenant, input slot_t slot, input tenant_t tenant,
@@ -1735,11 +1741,11 @@ module tb;
     end
   endtask
 
-  // Note the handshake of this cycle, once the inputs have settled
+  // Note the handshake of the edge just passed, in the cycle count of the cycle before it
   function automatic void note_taken(inout race_offer_t offer);
-    if (offer.offered && !offer.taken && fill.stats_ready) begin
+    if (offer.offered && !offer.taken && fill_taken) begin
       offer.taken = 1'b1;
-      offer.taken_at = cycle;
+      offer.taken_at = cycle - 1;
     end
   endfunction
 
@@ -1793,6 +1799,7 @@ module tb;
 
     for (int c = 0; c < RaceCycles; c++) begin
       @(negedge clk);
+      note_taken(offer);
 
       // Write of last cycle's decision, then the update offer
       life.write_valid = rec_valid[0];
@@ -1814,10 +1821,9 @@ module tb;
         model[RaceOutMain] = '0;
         swapped = 1'b1;
       end
-      note_taken(offer);
 
       // A write-back read answers with the count that a decision now would see
-      if (snapshot) begin
+      if (snapshot && wb_taken) begin
         if (!wb.stats_resp_valid) error("write-back read without response");
         if (offer.taken && offer.taken_at < snapshot_at && !swapped)
           error($sformatf(
@@ -1829,8 +1835,8 @@ module tb;
         check_race_count($sformatf(
                          "offset %0d pattern %0d cycle %0d: write-back read", offset, pattern, c),
                          wb.life, model[RaceOutMain]);
-        snapshot = 1'b0;
       end
+      snapshot = 1'b0;
 
       // Decision on last cycle's read, forwarding the two writes it could not see, as dispatch does
       now_count = life.resp_count;
@@ -1869,7 +1875,7 @@ module tb;
       if (!asking && $urandom_range(1)) begin
         wb.stats_req_valid = 1'b1;
         wb.req_slot = RaceOutMain;
-        #0.1 snapshot = wb.stats_req_ready;
+        snapshot = 1'b1;
         snapshot_at = cycle;
       end
     end
@@ -1947,6 +1953,7 @@ module tb;
 
     for (int c = 0; c < RaceCycles + 4; c++) begin
       @(negedge clk);
+      note_taken(offer);
       stat.valid = 1'b0;
       offer_update(offer, c, offset, RaceInMain, DIR_IN, new_limits);
 
@@ -1967,7 +1974,6 @@ module tb;
         limits[RaceInMain] = new_limits;
         loaded = 1'b1;
       end
-      note_taken(offer);
     end
     @(negedge clk);
     idle_inputs();
