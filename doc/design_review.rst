@@ -88,7 +88,7 @@ figures are those of ``make test`` with the test named.
    :widths: 6, 38, 5, 33, 18
 
    DR-41,"128-byte ChaCha20-Poly1305 frames both ways: a job holds one of the lane's four key slots from job start to its tag, about 67 cycles at the ChaCha20 depth, so six lanes reach 0.36 of the 0.40 jobs per cycle needed. An AES job four places behind a ChaCha20 job also waits at the lane input.",H,"The ChaCha20 core has eight key slots of its own, each freed when its job's last block has entered the generator. The AES slots keep their rule, and a ChaCha20 job never holds or loads one.","``lane_chacha_core_burst``, ``lane_suites_orders``, ``top_throughput_chacha_128`` (104.53 and 104.22 Gb/s), ``top_throughput_chacha_one_sa_128`` and ``top_throughput_mixed_suites``, passing"
-   DR-42,"A 9,216-byte outbound ChaCha20 frame sent cut-through: 32 keystream credits against a 44-cycle generator round trip give about 11.7 bytes per cycle and the MAC FIFO runs dry. Back-to-back 594-byte jobs wait for block 0 behind the previous job's keystream.",H,"A keystream buffer of 96 entries of 16 bytes with its own credits, and block 0 of a job issued when the job enters the lane, ahead of the payload of the jobs before it. A lane streams 16 bytes per cycle in either suite.","``lane_chacha_core_jumbo`` (16.00 bytes per cycle), ``top_cut_through_9216_chacha`` (no underrun, least margin 863.1 bytes) and ``top_throughput_chacha_imix`` (104.58 and 104.65 Gb/s), passing"
+   DR-42,"A 9,216-byte outbound ChaCha20 frame sent cut-through: 32 keystream credits against a 44-cycle generator round trip give about 11.7 bytes per cycle and the MAC FIFO runs dry. Back-to-back 594-byte jobs wait for block 0 behind the previous job's keystream.",H,"A keystream buffer of 96 entries of 16 bytes with its own credits, and block 0 of a job issued when the job enters the lane, ahead of the payload of the jobs before it. A lane streams 16 bytes per cycle in either suite.","``lane_chacha_core_jumbo`` (16.00 bytes per cycle), ``top_cut_through_9216_chacha`` (no underrun, least margin 892.5 bytes) and ``top_throughput_chacha_imix`` (104.58 and 104.65 Gb/s), passing"
    DR-43,"64-byte outbound and 128-byte both ways: a power unit with two power sets and a smaller multiplier needs about 16 cycles per job for r^2 to r^4.",M,"Four accumulators over r^4, and a power unit with a full-size multiplier taking one product per cycle and three power sets, up to two jobs ahead.","``lane_poly1305_stream`` (one block per cycle for jobs of 5 blocks and more), ``top_throughput_chacha_64_out`` (99.82 Gb/s) and ``top_throughput_chacha_128``, passing"
    DR-44,"Two add-xor-rotate steps in one generator stage are two 1.1 ns carry chains in series, 2,200 ps of the 2,353 ps clock.",M,"The stage was synthesized first. Two steps a stage meet the clock, so the generator has 20 stages that each block passes twice, 42 cycles from request to keystream.","``make synth-units SYNTH_TOPS=mcx_gcm_lane`` (met, worst path in a generator stage), ``make synth`` (the engine meets with 3.7 ps to spare) and the layout of ``mcx_chacha_stage`` in ``make pnr`` (155.4 ps of setup slack at the slow corner)"
    DR-45,"The latency target names no suite. A ChaCha20-Poly1305 SA's first output beat leaves about 116 to 122 cycles after the first input beat, because the first keystream follows the job by about 41 cycles against 18 for AES.",M,"The target applies to both suites. The parser result comes 4 cycles sooner and release and egress take 3 cycles fewer, for both suites. The remaining miss is listed in ``known_issues.rst``.","``top_latency_1500_chacha``, failing (worst of 32 packets 118 cycles, ``top_latency_1500``: 91 cycles, passing)"

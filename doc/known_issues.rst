@@ -41,7 +41,7 @@ Weaknesses found in the design
    Sequencing, "Fill and SA_ADD leases take at most eight of the 16 places of the lease write queue. With lease writes answered after 2,000 cycles the engine completes at most one outbound fill about every 250 cycles, against about 130 when fills could take every place.", "Seven places are kept for renewals, one for each of the seven tenants beside the thrasher in ``top_isolation_lease_queue_16``, so that misses never delay a renewal of another SA (``seq_lease_renewal_first``: at most 9 cycles from due to written, against 3,265 when fills could take every place)."
    Scheduler, "A packet waits in the dispatch decision stage at its lease end, and holds every queue, when all 32 lease-end holds are taken by other SAs.", "There is one hold for each renewal the sequencing unit can keep in flight or waiting, and each needs two lists and its own slot compares. ``lease_end_holds_full`` (64 SAs with renewals answered after 2,500 cycles) waits 2,802 to 7,175 cycles in all for a hold, ``lease_end_random`` (32 SAs) never."
    Scheduler, "Packets of an SA that were already queued when its lease ran out reach the decision stage, are parked there and are picked again after the renewal. Each such packet takes a second dispatch slot and descriptor read and is charged to its queue's deficit and token bucket a second time. In ``lease_end_full_rate`` (400 packets of one SA queued at once, a lease of 64 numbers, renewals answered after 2,000 cycles) 700 packets took 1,461 descriptor reads.", "A queue holds the packets of all the tenant's SAs in one list, so the queued packets of one SA can leave it only through the decision stage. Arrivals after the hold opens go to the hold directly, and other tenants keep their pace (longest gap of tenant 5, 29 cycles)."
-   Egress, "The interface specification bounds the gap before the last beat of a cut-through frame, which carries the ICV, at 48 cycles and sets the MAC FIFO start threshold from it. The bound is the measured gap (17 cycles for AES-256-GCM, about 30 for ChaCha20-Poly1305, in ``top_cut_through_9216`` and ``top_cut_through_9216_chacha``) with margin for bank contention, not a worst case derived from the RTL.", "Release 1.0 specified 4,300 bytes, which ignored the gap, and underran at the end of every such frame. The two tests check the new threshold with 1,146.8 and 863.1 bytes to spare."
+   Egress, "The interface specification bounds the gap before the last beat of a cut-through frame, which carries the ICV, at 48 cycles and sets the MAC FIFO start threshold from it. The bound is the measured gap (17 cycles for AES-256-GCM, about 30 for ChaCha20-Poly1305, in ``top_cut_through_9216`` and ``top_cut_through_9216_chacha``) with margin for bank contention, not a worst case derived from the RTL.", "Release 1.0 specified 4,300 bytes, which ignored the gap, and underran at the end of every such frame. The two tests check the new threshold with 1,146.8 and 892.5 bytes to spare."
    Lanes, "The framer's job table keeps eight jobs, and a 128-byte ChaCha20-Poly1305 job holds its entry for about 107 cycles, so a lane takes at most one such job every 13.4 cycles against a budget of 12. The 128-byte ChaCha20-Poly1305 throughput tests still reach 104.5 Gb/s, because the tenants' frames spread over all six lanes.", "A table of 16 entries gave the same throughput (104.62 Gb/s in ``top_throughput_chacha_imix``) for about 57,000 more flops in six lanes."
    Lanes, "Each lane with both suites synthesizes to about 837,000 cells, of which Poly1305 (two full-size multipliers modulo 2^130 - 5) takes about 135,000 and the ChaCha20 generator about 79,000, so the engine grows by more than the plan's estimate of 0.9 to 1.0 million cells. The keystream buffer (12,288 bits), the Poly1305 feed buffer and the key slots are flops.", "A Booth-coded multiplier saved 6 % of the multiplier's area and cut its slack from 247 to 86 ps. Moving the keystream buffer into register-file macros behind the RAM wrapper was not tried."
    Event writer, "The writer holds at most 16 failed event slots. While nine or more wait to be written again, new events are dropped and counted as on a full ring, even when the ring has room.", "Each failed slot needs its own entry until it is written. A memory that refuses every event write fills the table and the ring alike."
@@ -106,7 +106,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``f72040f`` took 75:58 on eight cores (lint 14:22, elab 1:47, test 68:48, formal 17:33 and coverage-lines 53:40 side by side, then mutants 7:10 and the coverage report 0:01), more than twice the half-hour aim. The same stages on commit ``07fbee8`` took 30:05 in an earlier session. The runs of this one took 1.9 times the CPU seconds of ``dv/expected_seconds.txt``, and a top-level test of the commit before the latency changes ran no faster beside it than the same test of the current RTL, so the machine and not the design was slower. The test stage bounds the run. ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer."
+   ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``cb88d14`` took 69:43 on eight cores (lint 14:50, elab 1:53, test 62:48, formal 21:34 and coverage-lines 46:36 side by side, then mutants 6:35 and the coverage report 0:01), more than twice the half-hour aim, with the equivalence step beside it for its first 24 minutes. The test stage bounds the run, and its longest runs are the fairness tests (up to 1,045 s) and ``top_update_lifetime_sweep`` (567 s). ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.8 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``d8a56a6``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."

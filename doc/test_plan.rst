@@ -790,8 +790,8 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_isolation_thrash_in``, 1, passing,
    ``top_isolation_miss_storm``, 1, passing,
    ``top_isolation_miss_storm_deep``, 1, passing,
-   ``top_isolation_overflow``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 4,822 cycles, largest 4,826."
-   ``top_isolation_overflow_held``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,278 cycles, largest 5,625."
+   ``top_isolation_overflow``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,494 cycles, largest 5,879."
+   ``top_isolation_overflow_held``, 1, passing, "Tenant 8: 120 of 120 frames left, p99 latency 5,869 cycles, largest 6,000."
    ``top_isolation_lease_stall``, 1, passing,
    ``top_isolation_lease_end``, 1, passing,
    ``top_fairness_two_way``, 1, known-fail, "Tenants with 9,216-byte frames fall short of their share by up to 43,676 bytes (tenant 6 inbound, bound 13,312), because the default minimum of 96 pages is below the sizing rule and their queues run dry while the shared buffer is full. See the fairness tests below."

@@ -78,7 +78,7 @@ Open points, missed targets and checks not yet run are listed in `doc/known_issu
 
 ## Measured results
 
-Every figure below was measured in the CI run (`.ci/run`) of commit `f72040f`, whose RTL is that of the
+Every figure below was measured in the CI run (`.ci/run`) of commit `cb88d14`, whose RTL is that of the
 current main, unless its row names another run.
 
 Figures from the simulator at the top level, seed 1, with every SA cached and tunnel mode, AES-256-GCM
@@ -88,16 +88,16 @@ while both directions are offered 105 Gb/s at once.
 | Result | AES-256-GCM out | AES-256-GCM in | ChaCha20-Poly1305 out | ChaCha20-Poly1305 in | Target | Measured by |
 |---|---|---|---|---|---|---|
 | 128-byte frames | 104.98 Gb/s | 104.84 Gb/s | 104.60 Gb/s | 104.18 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_128` and `top_throughput_chacha_128` |
-| 1,500-byte frames | 104.97 Gb/s | 104.96 Gb/s | 104.96 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` and `top_throughput_chacha_1500` |
-| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.79 Gb/s | 104.83 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` and `top_throughput_chacha_9216` |
-| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.66 Gb/s | 104.64 Gb/s | 104.58 Gb/s | 104.65 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` and `top_throughput_chacha_imix` |
+| 1,500-byte frames | 104.98 Gb/s | 104.96 Gb/s | 104.96 Gb/s | 105.00 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_1500` and `top_throughput_chacha_1500` |
+| 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.79 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_9216` and `top_throughput_chacha_9216` |
+| IMIX (64, 594, 1,518 bytes, 7:4:1) | 104.66 Gb/s | 104.63 Gb/s | 104.58 Gb/s | 104.65 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_imix` and `top_throughput_chacha_imix` |
 | 64-byte frames, outbound only | 99.84 Gb/s |  | 99.85 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_64_out` and `top_throughput_chacha_64_out` |
-| One SA each way, 128-byte frames | 105.02 Gb/s | 104.97 Gb/s | 104.93 Gb/s | 104.63 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` and `top_throughput_chacha_one_sa_128` |
-| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.02 Gb/s | 104.99 Gb/s | 105.05 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` and `top_throughput_chacha_one_sa_1500` |
+| One SA each way, 128-byte frames | 105.05 Gb/s | 104.95 Gb/s | 104.76 Gb/s | 104.32 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_128` and `top_throughput_chacha_one_sa_128` |
+| One SA each way, 1,500-byte frames | 105.01 Gb/s | 105.02 Gb/s | 105.01 Gb/s | 105.06 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_1500` and `top_throughput_chacha_one_sa_1500` |
 | One SA each way, 9,216-byte frames | 104.79 Gb/s | 104.82 Gb/s | 104.80 Gb/s | 104.81 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_9216` and `top_throughput_chacha_one_sa_9216` |
 | One SA each way, IMIX | 104.69 Gb/s | 104.58 Gb/s | 104.59 Gb/s | 104.58 Gb/s | 100 Gb/s each way | `make test TESTS=top_throughput_one_sa_imix` and `top_throughput_chacha_one_sa_imix` |
 | One SA, 64-byte frames, outbound only | 100.00 Gb/s |  | 100.00 Gb/s |  | 90 Gb/s | `make test TESTS=top_throughput_one_sa_64_out` and `top_throughput_chacha_one_sa_64_out` |
-| IMIX with SAs of both suites in the same lanes | 104.64 Gb/s | 104.87 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
+| IMIX with SAs of both suites in the same lanes | 104.66 Gb/s | 104.86 Gb/s | | | 100 Gb/s each way | `make test TESTS=top_throughput_mixed_suites` |
 | First output beat of a 1,500-byte outbound packet on the idle engine, worst of 32 packets on each of seeds 1 to 8, commit `43488eb` | 91 cycles (86 to 91) | | 118 cycles (113 to 118, known-fail) | | 96 cycles | `make test TESTS=top_latency_1500` and `top_latency_1500_chacha` |
 
 A single AES-256-GCM SA keeps about 2.2 of the six lanes busy with 9,216-byte frames in each direction,
@@ -107,17 +107,17 @@ every SA.
 
 | Target | Measured | Limit | Measured by |
 |---|---|---|---|
-| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 8,105 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
+| Weighted fairness, eight backlogged tenants (1:1:2:2:4:4:8:8) at 150 % offered load, network egress drained at 100 Gb/s, largest deviation from the weighted share in a 65,536-cycle window | 5,426 bytes (two windows) | one quantum plus 9,216 bytes (10,240 to 17,408) | `make test TESTS=top_fairness_weights_paced` |
 | The same in both directions at once, both egress ports drained at 100 Gb/s, buffer minimums sized as in `doc/interface.rst`: largest deviation, outbound and inbound | 3,829 and 6,505 bytes (one window) | 17,408 bytes | `make test TESTS=top_fairness_two_way_sized` |
-| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 29 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
+| Isolation from a tenant offering three times its share and missing the cache on every packet: largest throughput loss of another tenant, largest rise of its 99th-percentile latency | 0.06 %, 28 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash` |
 | The same with an inbound thrasher | 0.00 %, 3 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_thrash_in` |
-| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 42 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
-| A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 14 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
-| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 99 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
-| A tenant whose 64-byte outbound packets all miss and keep the lease write queue full, lease writes answered after 2,000 cycles, beside tenants at full rate on cached SAs with a lease of 64 numbers | 0.05 %, 13 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue` |
+| Four tenants each offering twice their share and missing on every outbound packet, host memory at 200 to 2,000 cycles | 0.07 %, 50 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_miss_storm` |
+| A tenant at a tenth of its share, every outbound packet on an SA that is not cached, with lease writes answered after 200 to 2,000 cycles | 0.00 %, 19 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_stall` |
+| An SA that reaches the end of a 64-number lease at full rate while its renewal waits 2,000 cycles | 0.05 %, 114 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_end` |
+| A tenant whose 64-byte outbound packets all miss and keep the lease write queue full, lease writes answered after 2,000 cycles, beside tenants at full rate on cached SAs with a lease of 64 numbers | 0.05 %, 9 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue` |
 | The same with a lease of 16 numbers | 0.49 %, 34 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_lease_queue_16` |
-| A 9,270-byte outbound frame cut through into a MAC FIFO that starts at the specified 5,000 bytes: least bytes to spare, AES-256-GCM and ChaCha20-Poly1305 | 1,146.8 and 863.1 bytes, no underrun | no underrun | `make test TESTS=top_cut_through_9216` and `top_cut_through_9216_chacha` |
-| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.03 %, 33 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
+| A 9,270-byte outbound frame cut through into a MAC FIFO that starts at the specified 5,000 bytes: least bytes to spare, AES-256-GCM and ChaCha20-Poly1305 | 1,146.8 and 892.5 bytes, no underrun | no underrun | `make test TESTS=top_cut_through_9216` and `top_cut_through_9216_chacha` |
+| A thrasher at its occupancy cap holding overflow lines, beside a tenant whose misses all need overflow lines | 0.03 %, 31 cycles | 2 %, 256 cycles | `make test TESTS=top_isolation_overflow` |
 
 With network egress never held, the engine carries the whole 150 Gb/s offered in the fairness test, so no
 queue backs up and the test measures the offered mix (`top_fairness_weights`, a known issue). Under
@@ -131,9 +131,9 @@ tenant's bound.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Tests | 584 runs pass and the 6 known-fail runs of `doc/known_issues.rst` fail as listed, 297 tests in all, in a whole CI run of commit `f72040f` (`make ci`, 75:58 on eight cores: lint 14:22, elab 1:47, test 68:48, formal 17:33 and coverage-lines 53:40 side by side, then mutants 7:10 and the coverage report 0:01; later commits change documents only) | `make ci` |
+| Tests | 633 runs pass and the 9 known-fail runs of `doc/known_issues.rst` fail as listed, 316 tests in all, in a whole CI run of commit `cb88d14` (`.ci/run`, 69:43 on eight cores: lint 14:50, elab 1:53, test 62:48, formal 21:34 and coverage-lines 46:36 side by side, then mutants 6:35 and the coverage report 0:01, beside the equivalence step for its first 24 minutes). Its coverage stage failed on two Verilator runs of `life_update_race`, whose testbench sampled a handshake in the same time step as the clock edge; the testbench was mended in commit `03da366` and the coverage stage run again (next row) | `make ci` |
 | Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (CI run of `f72040f`) | `make coverage` |
-| Mutants | 61 deliberate one-line faults, 59 caught by their tests; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
+| Mutants | 71 deliberate one-line faults, 69 caught by their tests in that CI run; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
 | Synthesis | the full design (6,096,863 cells, 1,020,644 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.8 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `d8a56a6`, whose RTL is the current one, `doc/synthesis.rst`). Release 1.0 met with 4.7 ps | `make synth` |
