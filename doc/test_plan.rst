@@ -756,7 +756,7 @@ State
 -----
 
 The table gives the state of every line of ``dv/top/tests.list`` in the CI
-run of commit ``f72040f``. The seed is the test seed. The testbench draws the
+run of commit ``cb88d14``. The seed is the test seed. The testbench draws the
 generator seed from it, and that seed names the case file (seed 1 gives case
 777313, seed 2 gives 365454, seed 3 gives 709537).
 
