@@ -132,7 +132,7 @@ tenant's bound.
 | Check | Result | Measured by |
 |---|---|---|
 | Tests | 633 runs pass and the 9 known-fail runs of `doc/known_issues.rst` fail as listed, 316 tests in all, in a whole CI run of commit `cb88d14` (`.ci/run`, 69:43 on eight cores: lint 14:50, elab 1:53, test 62:48, formal 21:34 and coverage-lines 46:36 side by side, then mutants 6:35 and the coverage report 0:01, beside the equivalence step for its first 24 minutes). Its coverage stage failed on two Verilator runs of `life_update_race`, whose testbench sampled a handshake in the same time step as the clock edge; the testbench was mended in commit `03da366` and the coverage stage run again (next row) | `make ci` |
-| Coverage | 99.2 % of the lines and 98.5 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (CI run of `f72040f`) | `make coverage` |
+| Coverage | 99.2 % of the lines and 98.6 % of the branches of the RTL, `rtl/top` included through the two smoke tests in Verilator; 154 of 155 planned cover bins hit, `sa_add_table_full` excused (coverage stage of the CI run above run again on commit `03da366`, `make coverage-lines` and `make coverage-report`, with every run passing) | `make coverage` |
 | Mutants | 71 deliberate one-line faults, 69 caught by their tests in that CI run; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
