@@ -182,6 +182,8 @@ module mcx_classify
     desc.next_header_offset = held_result.next_header_offset;
     desc.udp_encap = held_result.udp_encap;
     desc.fragment = held_result.fragment;
+    desc.route_unread = held_result.route_unread;
+    desc.dst_adjust = held_result.dst_adjust;
     desc.tenant_default = entry.default_action;
     desc.frame_length = held_pkt.length;
     desc.spi = held_result.spi;

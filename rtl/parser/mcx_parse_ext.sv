@@ -16,6 +16,11 @@ module mcx_parse_ext
 
   logic       [7:0] next_header;
   logic       [7:0] ext_len_units;
+  logic       [7:0] route_type;
+  logic       [7:0] segments_left;
+  logic             route_live;
+  logic             route_known;
+  pos_t             route_at;
   logic             is_ext;
   logic             moves_insert;
   logic             fits;
@@ -25,6 +30,7 @@ module mcx_parse_ext
 
   // Read the next header and length bytes
   assign {next_header, ext_len_units} = window_word(in_window, in_state.chain_off);
+  assign {route_type, segments_left} = window_word(in_window, in_state.chain_off + pos_t'(2));
 
   assign is_ext = !in_state.chain_done &&
       (in_state.chain_nh == PROTO_HOP_BY_HOP || in_state.chain_nh == PROTO_ROUTING ||
@@ -34,6 +40,13 @@ module mcx_parse_ext
   assign ext_len = in_state.chain_nh == PROTO_FRAGMENT ? pos_t'(8) :
       pos_t'({ext_len_units, 3'b000}) + pos_t'(8);
   assign next_off = in_state.chain_off + ext_len;
+
+  // Find the final destination: the last 16 bytes of types 0 and 2, segment list [0] of type 4
+  assign route_live = in_state.chain_nh == PROTO_ROUTING && segments_left != '0;
+  assign route_known = (route_type == ROUTE_SOURCE || route_type == ROUTE_HOME ||
+                        route_type == ROUTE_SEGMENT) && ext_len_units >= 8'd2;
+  assign route_at = route_type == ROUTE_SEGMENT ? in_state.chain_off + pos_t'(8) :
+      in_state.chain_off + pos_t'({ext_len_units, 3'b000}) - pos_t'(8);
 
   // Step over one header
   always_comb begin
@@ -60,6 +73,13 @@ module mcx_parse_ext
         if (moves_insert) begin
           state.insert_off = next_off;
           state.insert_nh_off = in_state.chain_off;
+        end
+
+        // The last routing header with segments left decides, and its address is read after the walk
+        if (route_live) begin
+          state.route_read = route_known && route_at + pos_t'(16) <= pos_t'(WINDOW_BYTES);
+          state.route_unread = !state.route_read;
+          state.route_off = route_at;
         end
       end
     end else if (!in_state.chain_done) begin

@@ -22,6 +22,7 @@ module mcx_parse_hdr
   localparam int unsigned L4Stage = WalkEndStage + 2;
   localparam int unsigned WindowSumStage = WalkEndStage + sum_latency(WINDOW_WORDS);
   localparam int unsigned PseudoSumStage = WalkEndStage + 1 + sum_latency(PSEUDO_WORDS);
+  localparam int unsigned RouteSumStage = WalkEndStage + 1 + sum_latency(ROUTE_WORDS);
   localparam int unsigned ResultStage = WindowSumStage > PseudoSumStage ?
       WindowSumStage : PseudoSumStage;
 
@@ -31,6 +32,11 @@ module mcx_parse_hdr
   logic        [16+$clog2(IPV4_HDR_WORDS)-1:0]       ipv4_sum;
   logic        [             WINDOW_SUM_W-1:0]       window_sum;
   logic        [             PSEUDO_SUM_W-1:0]       pseudo_sum;
+  logic        [              ROUTE_WORDS-1:0][15:0] route_words;
+  logic        [              ROUTE_SUM_W-1:0]       route_sum;
+  logic        [                         16:0]       route_once;
+  logic        [                         15:0]       route_fold;
+  logic        [                         15:0]       route_aligned;
   logic                                              ipv4_bad;
   logic                                              ipv4_bad_aligned;
   logic        [                 EXT_STAGES:0]       walk_valid;
@@ -102,6 +108,7 @@ module mcx_parse_hdr
       .in_window(walk_window[EXT_STAGES]),
       .window_words(window_words),
       .pseudo_words(pseudo_words),
+      .route_words(route_words),
       .out_valid(l4_valid),
       .out_result(l4_result)
   );
@@ -123,6 +130,29 @@ module mcx_parse_hdr
       .clk  (clk),
       .words(pseudo_words),
       .sum  (pseudo_sum)
+  );
+
+  // Final destination adjustment, folded before it waits for the result
+  mcx_parse_sum #(
+      .WORDS(ROUTE_WORDS),
+      .LEVELS_PER_STAGE(SUM_LEVELS_PER_STAGE)
+  ) u_route_sum (
+      .clk  (clk),
+      .words(route_words),
+      .sum  (route_sum)
+  );
+
+  assign route_once = 17'(route_sum[15:0]) + 17'(route_sum[ROUTE_SUM_W-1:16]);
+  assign route_fold = route_once[15:0] + 16'(route_once[16]);
+
+  mcx_parse_delay #(
+      .WIDTH(16),
+      .DEPTH(ResultStage - RouteSumStage)
+  ) u_route_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_data(route_fold),
+      .out_data(route_aligned)
   );
 
   // Align everything to the last stage
@@ -171,6 +201,7 @@ module mcx_parse_hdr
     result = l4_aligned;
     result.ipv4_bad = ipv4_bad_aligned && l4_aligned.fields.l3 == L3_IPV4;
     result.header_sum = HEADER_SUM_W'(window_aligned) + HEADER_SUM_W'(pseudo_aligned);
+    result.fields.dst_adjust = route_aligned;
   end
 
 endmodule

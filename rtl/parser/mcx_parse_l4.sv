@@ -11,6 +11,7 @@ module mcx_parse_l4
     input  window_t                              in_window,
     output logic        [WINDOW_WORDS-1:0][15:0] window_words,
     output logic        [PSEUDO_WORDS-1:0][15:0] pseudo_words,
+    output logic        [ ROUTE_WORDS-1:0][15:0] route_words,
     output logic                                 out_valid,
     output hdr_result_t                          out_result
 );
@@ -23,6 +24,7 @@ module mcx_parse_l4
   hdr_state_t                     l4_state;
   // verilator lint_on UNUSEDSIGNAL
   logic       [L4Words-1:0][15:0] l4_words;
+  logic       [        7:0][15:0] final_words;
 
   // Extension header still open after the last step
   logic                           chain_too_long;
@@ -65,6 +67,9 @@ module mcx_parse_l4
     l4_state <= state;
     for (int index = 0; index < L4Words; index++) begin
       l4_words[index] <= window_word(in_window, in_state.chain_off + pos_t'(2 * index));
+    end
+    for (int index = 0; index < 8; index++) begin
+      final_words[index] <= window_word(in_window, in_state.route_off + pos_t'(2 * index));
     end
   end
 
@@ -152,6 +157,7 @@ module mcx_parse_l4
       fields.ecn = l4_state.ecn;
       fields.ttl = l4_state.ttl;
       fields.fragment = l4_state.fragment;
+      fields.route_unread = l4_state.route_unread;
     end
     if (has_ports) begin
       fields.src_port = l4_words[0];
@@ -192,6 +198,17 @@ module mcx_parse_l4
     end
     pseudo_words[16] = udp_len;
     pseudo_words[17] = 16'(PROTO_UDP);
+  end
+
+  // Final destination words and the complement of the header's own destination
+  always_comb begin
+    route_words = '0;
+    if (l4_state.route_read) begin
+      for (int index = 0; index < 8; index++) begin
+        route_words[index]   = final_words[index];
+        route_words[8+index] = ~l4_state.dst_addr[16*(7-index)+:16];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -24,12 +24,14 @@ package mcx_parse_pkg;
   localparam int unsigned L3_HDR_BYTES = 60;
   localparam int unsigned L4_BYTES = 24;
   localparam int unsigned PSEUDO_WORDS = 18;
+  localparam int unsigned ROUTE_WORDS = 16;
   localparam int unsigned IPV4_HDR_WORDS = L3_HDR_BYTES / 2;
 
   // Adder trees take two levels per stage
   localparam int unsigned SUM_LEVELS_PER_STAGE = 2;
   localparam int unsigned WINDOW_SUM_W = 16 + $clog2(WINDOW_WORDS);
   localparam int unsigned PSEUDO_SUM_W = 16 + $clog2(PSEUDO_WORDS);
+  localparam int unsigned ROUTE_SUM_W = 16 + $clog2(ROUTE_WORDS);
   localparam int unsigned BEAT_SUM_W = 16 + $clog2(BEAT_WORDS);
   localparam int unsigned HEADER_SUM_W = WINDOW_SUM_W + 1;
   localparam int unsigned TAIL_SUM_W = 32;
@@ -48,6 +50,11 @@ package mcx_parse_pkg;
   localparam logic [7:0] PROTO_DEST_OPTS = 8'd60;
   localparam logic [7:0] PROTO_SCTP = 8'd132;
   localparam logic [7:0] NAT_KEEPALIVE = 8'hff;
+
+  // Routing header types whose final destination the parser reads
+  localparam logic [7:0] ROUTE_SOURCE = 8'd0;
+  localparam logic [7:0] ROUTE_HOME = 8'd2;
+  localparam logic [7:0] ROUTE_SEGMENT = 8'd4;
 
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [IP_END_W-1:0] ip_end_t;
@@ -69,6 +76,9 @@ package mcx_parse_pkg;
     pos_t       insert_off;
     pos_t       insert_nh_off;
     logic       fragment;
+    logic       route_read;
+    logic       route_unread;
+    pos_t       route_off;
     logic       malformed;
     ip_addr_t   src_addr;
     ip_addr_t   dst_addr;
