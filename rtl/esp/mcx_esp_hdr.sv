@@ -156,8 +156,9 @@ module mcx_esp_hdr
             16'h0000
           }
       );
-      // Transport takes the addresses from the packet itself, which the lane adds as they pass
-      v6_partial <= (in_ctx.cfg.mode == MODE_TRANSPORT ? '0 : sum_words(
+      // Transport takes the addresses from the packet itself, which the lane adds as they pass.
+      // The parser's adjustment swaps the header's destination for the routing header's final one.
+      v6_partial <= (in_ctx.cfg.mode == MODE_TRANSPORT ? sum_t'(in_desc.dst_adjust) : sum_words(
           in_ctx.cfg.tunnel_src
       ) + sum_words(
           in_ctx.cfg.tunnel_dst
