@@ -67,7 +67,7 @@ bind mcx_sched mcx_sched_chk u_sched_chk (
     .tag_flushed      (tag.drop_reason == mcx_pkg::DROP_FLUSHED),
     .tag_to_lane      (tag.to_lane),
     .decide_fire      (u_dispatch.r_fire),
-    .decide_fragment  (u_dispatch.r_check.transport_fragment),
+    .decide_fragment  (u_dispatch.r_check.transport_default),
     .decide_to_lane   (u_dispatch.r_hand.to_lane),
     .decide_take      (u_dispatch.u_decide.r_record.seq_valid),
     .decide_charge    (u_dispatch.u_decide.r_record.life_valid)

@@ -105,7 +105,7 @@ module mcx_dispatch_ctx
       // Transport mode protects whole datagrams only, so a fragment of an owned transport SA
       // takes the tenant default. So does a frame whose final destination the parser could not
       // read when the SA adds a UDP header, because its pseudo-header would be wrong.
-      s4_check.transport_fragment = s4_desc.pkt.dir == DIR_OUT &&
+      s4_check.transport_default = s4_desc.pkt.dir == DIR_OUT &&
           (s4_desc.fragment || (s4_desc.route_unread && s4_ctx.cfg.natt)) &&
           s4_ctx.cfg.valid && s4_ctx.cfg.mode == MODE_TRANSPORT && !s4_check.owner_fail;
       s4_check.dst_fail = s4_desc.pkt.dir == DIR_IN && !dst_match;

@@ -96,8 +96,8 @@ module mcx_dispatch_decide
   drop_reason_e late_reason;
   drop_reason_e reason;
   logic protect;
-  logic fragment_drop;
-  logic fragment_host;
+  logic default_drop;
+  logic default_host;
   pkt_len_t exit_length;
   pkt_len_t r_length;
   pkt_len_t esp_length;
@@ -200,10 +200,10 @@ module mcx_dispatch_decide
       {1'b0, count_now.packets}
   ) >= r_check.packets_soft_room);
 
-  // Tenant default of a fragment under a transport SA
-  assign fragment_drop = r_check.desc.tenant_default != DEFAULT_BYPASS &&
+  // Tenant default of a transport frame that cannot be protected
+  assign default_drop = r_check.desc.tenant_default != DEFAULT_BYPASS &&
       r_check.desc.tenant_default != DEFAULT_EXCEPTION;
-  assign fragment_host = r_check.transport_fragment &&
+  assign default_host = r_check.transport_default &&
       r_check.desc.tenant_default == DEFAULT_EXCEPTION;
 
   // Drop reasons in the order of the specification. The reasons of the check entry are settled
@@ -217,8 +217,8 @@ module mcx_dispatch_decide
       early_reason = r_check.desc.action == ACTION_DROP ? r_check.desc.drop_reason : DROP_NONE;
     end else if (r_check.owner_fail) begin
       early_reason = DROP_OWNERSHIP;
-    end else if (r_check.transport_fragment) begin
-      early_reason = fragment_drop ? DROP_DEFAULT : DROP_NONE;
+    end else if (r_check.transport_default) begin
+      early_reason = default_drop ? DROP_DEFAULT : DROP_NONE;
     end else if (r_check.dst_fail) begin
       early_reason = DROP_DST_MISMATCH;
     end else if (r_check.invalid_fail) begin
@@ -359,9 +359,9 @@ module mcx_dispatch_decide
     end
   end
 
-  // A transport fragment leaves unchanged with its Ethernet padding. Its length stays the cut one
-  // that the scheduler charged, so that egress returns the same bytes.
-  assign exit_length = r_check.transport_fragment ? r_check.desc.frame_length : r_length;
+  // A frame under the transport default leaves unchanged with its Ethernet padding. Its length
+  // stays the cut one that the scheduler charged, so that egress returns the same bytes.
+  assign exit_length = r_check.transport_default ? r_check.desc.frame_length : r_length;
 
   // Tag and job fields of the decided packet
   always_comb begin
@@ -373,7 +373,7 @@ module mcx_dispatch_decide
     r_hand.sa = r_check.desc.pkt.sa;
     r_hand.sa_valid = r_check.desc.pkt.sa_valid;
     r_hand.version = r_check.desc.version;
-    r_hand.host_status = r_check.transport_fragment ? HOST_STATUS_EXC_OUTBOUND :
+    r_hand.host_status = r_check.transport_default ? HOST_STATUS_EXC_OUTBOUND :
         r_check.desc.host_status;
     r_hand.drop_reason = park ? DROP_NONE : reason;
     r_hand.to_lane = protect && !park;
@@ -395,7 +395,7 @@ module mcx_dispatch_decide
 
     if (reason != DROP_NONE || park) begin
       r_hand.dest = DEST_NONE;
-    end else if (r_check.desc.action == ACTION_EXCEPTION || !outbound || fragment_host) begin
+    end else if (r_check.desc.action == ACTION_EXCEPTION || !outbound || default_host) begin
       r_hand.dest = DEST_HOST;
     end else begin
       r_hand.dest = DEST_NET;

@@ -100,7 +100,7 @@ package mcx_sched_pkg;
     pkt_desc_t desc;
     logic      apply;
     logic      owner_fail;
-    logic      transport_fragment;
+    logic      transport_default;
     logic      dst_fail;
     logic      invalid_fail;
     logic      precheck;
