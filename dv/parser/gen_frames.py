@@ -9,7 +9,7 @@ from scapy.all import (IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestO
                        IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw,
                        conf)
 from scapy.layers.inet import IPOption
-from scapy.layers.inet6 import PadN
+from scapy.layers.inet6 import IPv6ExtHdrSegmentRouting, PadN, in6_pseudoheader
 from scapy.layers.ipsec import ESP, SecurityAssociation
 from scapy.layers.sctp import SCTP
 
@@ -24,8 +24,8 @@ DIR_OUT, DIR_IN = 0, 1
 L3_NONE, L3_IPV4, L3_IPV6 = 0, 1, 2
 OK, MAC_ERROR, MALFORMED, WINDOW, IPV4_CSUM, UDP_CSUM = 0, 1, 2, 3, 4, 5
 EXT_STAGES = 5
-EXT_LAYERS = {IPv6ExtHdrHopByHop: 0, IPv6ExtHdrRouting: 43, IPv6ExtHdrFragment: 44,
-              IPv6ExtHdrDestOpt: 60}
+EXT_LAYERS = {IPv6ExtHdrHopByHop: 0, IPv6ExtHdrRouting: 43, IPv6ExtHdrSegmentRouting: 43,
+              IPv6ExtHdrFragment: 44, IPv6ExtHdrDestOpt: 60}
 MAC = dict(dst="02:00:00:00:00:02", src="02:00:00:00:00:01")
 
 
@@ -37,13 +37,60 @@ def offset_of(frame, layer):
     return len(frame) - len(layer)
 
 
+def ones_sum(words):
+    total = sum(words)
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def route_reference(raw, l3_off):
+    """Unread flag and pseudo-header adjustment of an IPv6 frame, from its bytes alone.
+
+    The last routing header with segments left names the final destination: the last 16 bytes
+    of types 0 and 2, segment list [0] of type 4. The adjustment is the ones-complement sum of
+    its words and of the complemented words of the header's Destination Address. A header
+    whose address is not within the first WINDOW_BYTES bytes of the frame leaves it unread.
+    """
+    unread, adjust, final = 0, 0, None
+    kind = raw[l3_off + 6]
+    start = l3_off + 40
+    for _ in range(EXT_STAGES):
+        if kind not in (0, 43, 44, 60):
+            break
+        if start + 8 > WINDOW_BYTES:
+            if kind == 43:
+                unread, adjust, final = 1, 0, None
+            break
+        length = 8 if kind == 44 else 8 * (raw[start + 1] + 1)
+        if kind == 43 and raw[start + 3] != 0:
+            route_type = raw[start + 2]
+            at = start + 8 if route_type == 4 else start + length - 16
+            if route_type in (0, 2, 4) and length >= 24 and at + 16 <= WINDOW_BYTES:
+                final = raw[at:at + 16]
+                header_dst = raw[l3_off + 24:l3_off + 40]
+                words = [int.from_bytes(final[i:i + 2], "big") for i in range(0, 16, 2)]
+                words += [0xFFFF ^ int.from_bytes(header_dst[i:i + 2], "big")
+                          for i in range(0, 16, 2)]
+                unread, adjust = 0, ones_sum(words)
+            else:
+                unread, adjust, final = 1, 0, None
+        if kind == 44:
+            break
+        kind = raw[start]
+        start += length
+        if start > WINDOW_BYTES:
+            break
+    return unread, adjust, final
+
+
 def expected_fields(raw, direction):
     """Fields the parser reports, read from scapy's dissection of the frame."""
     frame = Ether(raw)
     fields = dict(vlan=0, l3=L3_NONE, l3_off=14, l4_off=0, esp_off=0, payload_off=0,
                   insert_off=0, nh_off=0, l4_proto=0, udp_encap=0, ike=0, esp=0, fragment=0,
                   src=0, dst=0, sport=0, dport=0, spi=0, seq=0, iv=0, dscp=0, ecn=0, ttl=0,
-                  ip_end=len(raw))
+                  ip_end=len(raw), route_unread=0, dst_adjust=0)
     layer = frame.payload
     while isinstance(layer, (Dot1Q, Dot1AD)) and fields["vlan"] < 2:
         fields["vlan"] += 1
@@ -95,6 +142,13 @@ def expected_fields(raw, direction):
             insert_off = base
             insert_nh_off = fields["l3_off"] + 6
         malformed = len(chain) > EXT_STAGES
+
+        # The final destination must be the one scapy puts in the pseudo-header
+        fields["route_unread"], fields["dst_adjust"], final = route_reference(raw, fields["l3_off"])
+        if final is not None and not fragment and isinstance(upper, (TCP, UDP)):
+            expected = in6_pseudoheader(proto, upper, len(upper)).dst
+            if final != bytes(IPv6(dst=expected))[24:40]:
+                sys.exit("gen_frames: final destination %s, scapy has %s" % (final.hex(), expected))
     else:
         return fields, False
     inbound = direction == DIR_IN
@@ -223,6 +277,10 @@ def make_frame(rng, kind, direction):
         for header in headers:
             inner = inner / ext_header(rng, header)
         raw = finish(l2(rng, inner / upper_layer(rng, payload_len, upper_kind)), pad=True)
+    elif kind == "route":
+        raw = route_frame(rng, payload_len)
+        fields, _ = expected_fields(raw, direction)
+        reason = WINDOW if fields["l4_off"] + (8 if direction == DIR_IN else 4) > WINDOW_BYTES else OK
     elif kind in ("ipv4", "ipv4_more", "ipv4_offset"):
         inner = ip_header(rng, 4, options=rng.random() < 0.5)
         if kind == "ipv4_more":
@@ -318,6 +376,60 @@ def make_frame(rng, kind, direction):
     return raw, reason, error_sof, error_last
 
 
+# Chains around a routing header (43), each ending in TCP
+ROUTE_CHAINS = [[43], [0, 43], [60, 43, 60], [0, 60, 43]]
+ROUTE_VARIANTS = ["source1", "source2", "source3", "home", "segment2", "segment3", "spent",
+                  "unknown", "far"]
+
+
+def routing_header(rng, variant, start):
+    """Routing header of a variant, for a header that starts at a frame offset."""
+    def some(count):
+        return [addresses(rng, 6)["src"] for _ in range(count)]
+    if variant.startswith("source"):
+        count = int(variant[-1])
+        return IPv6ExtHdrRouting(type=0, segleft=count, addresses=some(count))
+    if variant == "home":
+        return IPv6ExtHdrRouting(type=2, segleft=1, addresses=some(1))
+    if variant.startswith("segment"):
+        count = int(variant[-1])
+        return IPv6ExtHdrSegmentRouting(segleft=count - 1, addresses=some(count))
+    if variant == "spent":
+        kind = rng.choice(["source", "home", "segment"])
+        if kind == "segment":
+            return IPv6ExtHdrSegmentRouting(segleft=0, addresses=some(rng.randrange(1, 4)))
+        return IPv6ExtHdrRouting(type=0 if kind == "source" else 2, segleft=0,
+                                 addresses=some(rng.randrange(1, 4) if kind == "source" else 1))
+    if variant == "unknown":
+        count = rng.randrange(1, 4)
+        return IPv6ExtHdrRouting(type=3, segleft=rng.randrange(1, count + 1), addresses=some(count))
+    # Enough addresses that the last one ends past the window
+    count = max(1, (WINDOW_BYTES - 8 - start) // 16 + 1) + rng.randrange(2)
+    return IPv6ExtHdrRouting(type=0, segleft=count, addresses=some(count))
+
+
+def route_frame(rng, payload_len):
+    chain = rng.choice(ROUTE_CHAINS)
+    variant = rng.choice(ROUTE_VARIANTS)
+    base = l2(rng, ip_header(rng, 6))
+    start = len(base)
+    headers = []
+    for kind in chain:
+        if kind == 43:
+            headers.append(routing_header(rng, variant, start))
+        elif variant == "far" and rng.randrange(2):
+            # Push the routing header toward the window edge
+            layer = IPv6ExtHdrHopByHop if kind == 0 else IPv6ExtHdrDestOpt
+            headers.append(layer(options=[PadN(optdata=bytes(rng.randrange(100, 180)))]))
+        else:
+            headers.append(ext_header(rng, kind))
+        start += len(headers[-1])
+    inner = base
+    for header in headers:
+        inner = inner / header
+    return finish(inner / upper_layer(rng, payload_len, "tcp"), pad=True)
+
+
 # Extension chains by type number, with the upper layer after them
 CHAINS = {
     "hop_dst_routing_tcp": ([0, 60, 43], "tcp"),
@@ -341,6 +453,7 @@ KINDS = {
     "jumbo": {"jumbo": 3, "plain": 4, "esp": 2, "esp_udp": 2, "oversize": 1},
     "chains": {**{name: 2 for name in CHAINS}, "ipv4": 2, "ipv4_more": 2, "ipv4_offset": 2,
                "non_ip": 1},
+    "routes": {"route": 12, "plain": 2, "ipv4": 1},
 }
 
 
@@ -379,7 +492,8 @@ def main():
                       f"{f['payload_off']} {f['insert_off']} {f['nh_off']} {f['l4_proto']} "
                       f"{f['udp_encap']} {f['ike']} {f['esp']} {f['fragment']} {f['src']:032x} "
                       f"{f['dst']:032x} {f['sport']} {f['dport']} {f['spi']:08x} {f['seq']:08x} "
-                      f"{f['iv']:016x} {f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']}\n")
+                      f"{f['iv']:016x} {f['dscp']} {f['ttl']} {f['ecn']} {f['ip_end']} "
+                      f"{f['route_unread']} {f['dst_adjust']:04x}\n")
     os.replace(part, args.out)
     print(f"gen_frames: {args.count} frames of scenario {args.scenario} to {args.out}: " +
           ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))

@@ -29,6 +29,7 @@ module tb_parser;
     parse_result_t result;
     ingress_user_t user;
     bit            full;
+    bit            route;
     int unsigned   number;
   } expect_t;
 
@@ -56,6 +57,9 @@ module tb_parser;
   int unsigned cycle;
   int unsigned results_seen;
   int unsigned fields_checked;
+  int unsigned routes_checked;
+  int unsigned routes_adjusted;
+  int unsigned routes_unread;
   int unsigned beats_seen;
   int unsigned reason_count         [INGRESS_REASONS];
   int unsigned gap_percent;
@@ -121,6 +125,8 @@ module tb_parser;
     int unsigned ttl;
     int unsigned ecn;
     int unsigned ip_end;
+    int unsigned route_unread;
+    logic [15:0] dst_adjust;
     frame_t frame;
     logic [DATA_W-1:0] beat;
 
@@ -170,7 +176,7 @@ module tb_parser;
       // Read into plain variables, because Verilator cannot scan into packed struct members
       if ($fscanf(
               fd,
-              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d %d %d\n",
+              "E %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %d %d %h %h %h %d %d %d %d %d %h\n",
               reason,
               vlan_count,
               l3,
@@ -195,8 +201,10 @@ module tb_parser;
               dscp,
               ttl,
               ecn,
-              ip_end
-          ) != 25) begin
+              ip_end,
+              route_unread,
+              dst_adjust
+          ) != 27) begin
         $display("ERROR malformed expectation for frame %0d", frame.number);
         $display("TEST FAILED");
         $finish;
@@ -227,6 +235,8 @@ module tb_parser;
       frame.expected.ttl = 8'(ttl);
       frame.expected.ecn = 2'(ecn);
       frame.expected.ip_end = pkt_len_t'(ip_end);
+      frame.expected.route_unread = route_unread[0];
+      frame.expected.dst_adjust = dst_adjust;
       frames.push_back(frame);
     end
     $fclose(fd);
@@ -321,6 +331,8 @@ module tb_parser;
         expected.user =
             user_of(frame, frame.error_sof || frame.error_last && cut == frame.beats.size());
         expected.full = cut == frame.beats.size() && frame.expected.reason == INGRESS_OK;
+        expected.route = cut == frame.beats.size() &&
+            frame.expected.reason inside {INGRESS_OK, INGRESS_WINDOW};
         expected.number = frame.number;
         if (cut != frame.beats.size()) begin
           expected.result.reason = expected.user.error ? INGRESS_MAC_ERROR : INGRESS_MALFORMED;
@@ -398,6 +410,23 @@ module tb_parser;
                  ));
           end
         end
+        // Check the routing header fields also when the walk ran past the window
+        if (m_parse.result.reason === expected.result.reason && expected.route) begin
+          routes_checked++;
+          if (expected.result.dst_adjust != '0) routes_adjusted++;
+          if (expected.result.route_unread) routes_unread++;
+          if (m_parse.result.route_unread !== expected.result.route_unread ||
+              m_parse.result.dst_adjust !== expected.result.dst_adjust) begin
+            fail($sformatf(
+                 "frame %0d: route unread %0d adjust %h, expected %0d and %h",
+                 expected.number,
+                 m_parse.result.route_unread,
+                 m_parse.result.dst_adjust,
+                 expected.result.route_unread,
+                 expected.result.dst_adjust
+                 ));
+          end
+        end
         if (m_parse.user !== expected.user) begin
           fail($sformatf(
                "frame %0d: user %h, expected %h", expected.number, m_parse.user, expected.user));
@@ -472,6 +501,11 @@ module tb_parser;
       ingress_reason_e name;
       name = ingress_reason_e'(reason);
       $display("  reason %s: %0d", name.name(), reason_count[reason]);
+    end
+    $display("routing fields checked %0d, with an adjustment %0d, unread %0d", routes_checked,
+             routes_adjusted, routes_unread);
+    if (scenario == "routes" && (routes_adjusted == 0 || routes_unread == 0)) begin
+      fail("no frame with a final destination adjustment or an unread routing header");
     end
     if (errors == 0 && results_seen > 0 && fields_checked > 0) begin
       $display("TEST PASSED");

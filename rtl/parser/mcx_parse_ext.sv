@@ -56,6 +56,10 @@ module mcx_parse_ext
         // The header starts too late to read, so the walk ends past the window
         state.chain_done = 1'b1;
         state.hdr_end = in_state.chain_off + pos_t'(8);
+        if (in_state.chain_nh == PROTO_ROUTING) begin
+          state.route_read   = 1'b0;
+          state.route_unread = 1'b1;
+        end
       end else begin
         state.chain_off = next_off;
         state.chain_nh = next_header;
