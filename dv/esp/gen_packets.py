@@ -13,9 +13,10 @@ import random
 import sys
 
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM, ChaCha20Poly1305
-from scapy.layers.inet import IP, UDP, IPOption_NOP
-from scapy.layers.inet6 import IPv6, IPv6ExtHdrHopByHop
-from scapy.layers.ipsec import ESP, SecurityAssociation
+from scapy.layers.inet import IP, TCP, UDP, IPOption_NOP
+from scapy.layers.inet6 import (IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting,
+                                IPv6ExtHdrSegmentRouting)
+from scapy.layers.ipsec import ESP, SecurityAssociation, _ESPPlain
 from scapy.layers.l2 import Dot1Q, Ether
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "lane"))
@@ -33,6 +34,7 @@ ROUND_KEYS = 15
 H_POWERS = 4
 L3 = {4: 1, 6: 2}
 NATT_PORT = 4500
+UDP_PROTOCOL = 17
 
 
 def words(data):
@@ -89,6 +91,58 @@ def inner_packet(rng, version, size, extension):
         IPv6(bytes(header / rng.randbytes(body)))
 
 
+def routed_packet(rng, size):
+    """IPv6 packet with a routing header in one of the chains that keep it in clear, ending in
+    TCP."""
+    chain = rng.choice(([43], [0, 43], [60, 43, 60], [0, 60, 43]))
+    kind = rng.choice(("source", "home", "segment", "spent"))
+    def some(count):
+        return ["2001:db8:%x::%x" % (rng.randrange(65536), rng.randrange(1, 65536))
+                for _ in range(count)]
+    header = IPv6(src="fd00::%x" % rng.randrange(1, 65535), dst="fd00::1",
+                  hlim=rng.randrange(1, 255), tc=rng.randrange(256))
+    for number in chain:
+        if number == 0:
+            header = header / IPv6ExtHdrHopByHop()
+        elif number == 60:
+            header = header / IPv6ExtHdrDestOpt()
+        elif kind == "source":
+            count = rng.randrange(1, 4)
+            header = header / IPv6ExtHdrRouting(type=0, segleft=count, addresses=some(count))
+        elif kind == "home":
+            header = header / IPv6ExtHdrRouting(type=2, segleft=1, addresses=some(1))
+        elif kind == "segment":
+            count = rng.randrange(2, 4)
+            header = header / IPv6ExtHdrSegmentRouting(segleft=count - 1, addresses=some(count))
+        else:
+            header = header / IPv6ExtHdrRouting(type=0, segleft=0, addresses=some(2))
+    header = header / TCP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 1024))
+    body = max(0, size - len(header))
+    return IPv6(bytes(header / rng.randbytes(body)))
+
+
+def dst_adjust(ip_bytes):
+    """Ones-complement sum that turns the header's Destination Address into the final
+    destination of the last routing header with segments left (RFC 8200 section 8.1)."""
+    final = None
+    protocol, position = ip_bytes[6], 40
+    while protocol in (0, 43, 60):
+        length = 8 * (ip_bytes[position + 1] + 1)
+        if protocol == 43 and ip_bytes[position + 3] != 0:
+            kind = ip_bytes[position + 2]
+            start = position + 8 if kind == 4 else position + length - 16
+            final = ip_bytes[start:start + 16]
+        protocol = ip_bytes[position]
+        position += length
+    if final is None:
+        return 0
+    total = sum(int.from_bytes(final[i:i + 2], "big") for i in range(0, 16, 2))
+    total += sum(0xFFFF - int.from_bytes(ip_bytes[24 + i:26 + i], "big") for i in range(0, 16, 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
 def association(sa, outer, ecn):
     # DSCP comes from the SA and ECN from the inner header
     if sa["mode"] == "transport":
@@ -109,15 +163,18 @@ def association(sa, outer, ecn):
 
 
 def header_offsets(ip_bytes, version):
-    """Offsets inside an IP packet: insertion point and the next header byte before it."""
+    """Offsets inside an IP packet: insertion point after the last hop-by-hop or routing header,
+    and the next header byte before it."""
     if version == 4:
         return 4 * (ip_bytes[0] & 0x0F), 9
     insert, next_header = 40, 6
-    protocol = ip_bytes[6]
-    while protocol == 0:
-        next_header = insert
-        protocol = ip_bytes[insert]
-        insert += 8 * (ip_bytes[insert + 1] + 1)
+    protocol, position = ip_bytes[6], 40
+    while protocol in (0, 43, 60):
+        length = 8 * (ip_bytes[position + 1] + 1)
+        if protocol in (0, 43):
+            insert, next_header = position + length, position
+        protocol = ip_bytes[position]
+        position += length
     return insert, next_header
 
 
@@ -130,6 +187,33 @@ def seal(sa, plain_ip, iv, outer, ecn):
     if sa["natt"] and outer == 6:
         del sealed[UDP].chksum
     return bytes(sealed)
+
+
+def seal_routed(sa, plain_ip, iv, ecn):
+    """Transport ESP in UDP behind a routing header, with the UDP checksum from scapy.
+
+    scapy's SA places ESP wrongly around a segment routing header and names ESP instead of UDP
+    in the header before it, so its ESP steps run on the text after the insertion point and the
+    clear headers are joined back before scapy rebuilds the lengths and the checksum.
+    """
+    plain = bytes(plain_ip)
+    insert, next_header = header_offsets(plain, 6)
+    association_ = association(sa, 6, ecn)
+    esp = _ESPPlain(spi=sa["spi"], seq=sa["seq"] & 0xFFFFFFFF, iv=iv, data=plain[insert:],
+                    nh=plain[next_header])
+    esp = association_.crypt_algo.pad(esp)
+    esp = association_.crypt_algo.encrypt(association_, esp, association_.crypt_key,
+                                          association_.crypt_icv_size, esn_en=sa["esn"],
+                                          esn=sa["seq"] >> 32)
+    association_.auth_algo.sign(esp, association_.auth_key, esn_en=sa["esn"], esn=sa["seq"] >> 32)
+    text = bytes(esp)
+    clear = bytearray(plain[:insert])
+    clear[next_header] = UDP_PROTOCOL
+    clear[4:6] = (insert - 40 + UDP_HEADER + len(text)).to_bytes(2, "big")
+    udp = UDP(sport=sa["sport"], dport=sa["dport"], len=UDP_HEADER + len(text), chksum=0)
+    joined = IPv6(bytes(clear) + bytes(udp) + text)
+    del joined[UDP].chksum
+    return bytes(IPv6(bytes(joined)))
 
 
 def esp_aad(sa, esp):
@@ -152,7 +236,7 @@ def check_icv(sa, esp, clear_payload, trailer):
     return protect(sa, iv, esp_aad(sa, esp), clear_payload + trailer)[-ICV:] == esp[-ICV:]
 
 
-def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header, ecn, iv):
+def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header, ecn, iv, adjust):
     # An IPv4 address fills the top 32 bits of the 128-bit field, byte 0 first
     if sa["mode"] == "transport":
         tunnel_src = tunnel_dst = "0" * 32
@@ -167,7 +251,7 @@ def sa_fields(sa, direction, outer, l3, l3_offset, insert, payload, next_header,
               str(int(sa["esn"])), str(int(sa["natt"])), "%08x" % sa["spi"], sa["salt"].hex(),
               "%016x" % sa["seq"], str(sa["ttl"]), str(sa["dscp"]), str(sa["sport"]),
               str(sa["dport"]), tunnel_src, tunnel_dst, str(L3[l3]), str(l3_offset), str(insert),
-              str(payload), str(next_header), str(ecn), iv.hex()]
+              str(payload), str(next_header), str(ecn), iv.hex(), "%04x" % adjust]
     return " ".join(fields)
 
 
@@ -183,7 +267,8 @@ def key_fields(sa):
 
 def make_case(rng, features, size, inbound, fault, chacha=None):
     sa = make_sa(rng, features, chacha)
-    inner = rng.choice((4, 6))
+    routes = features.get("routes", False)
+    inner = 6 if routes else rng.choice((4, 6))
     outer = {"tunnel4": 4, "tunnel6": 6, "transport": inner}[sa["mode"]]
     ether = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
     if rng.randrange(2):
@@ -192,6 +277,8 @@ def make_case(rng, features, size, inbound, fault, chacha=None):
     ethertype = {4: b"\x08\x00", 6: b"\x86\xdd"}
     # scapy leaves a hop-by-hop header naming ESP in front of a UDP encapsulation header
     plain_ip = inner_packet(rng, inner, size, not (sa["natt"] and sa["mode"] == "transport"))
+    if routes:
+        plain_ip = routed_packet(rng, size)
     plain = bytes(plain_ip)
     ecn = (plain_ip.tos if inner == 4 else plain_ip.tc) & 0x3
     plain_frame = header + ethertype[inner] + plain
@@ -199,7 +286,7 @@ def make_case(rng, features, size, inbound, fault, chacha=None):
 
     # Outbound IVs are the sequence number, a peer may pick any IV
     iv = sa["seq"].to_bytes(8, "big") if not inbound else rng.randbytes(IV)
-    sealed = seal(sa, plain_ip, iv, outer, ecn)
+    sealed = seal_routed(sa, plain_ip, iv, ecn) if routes else seal(sa, plain_ip, iv, outer, ecn)
     sealed_frame = header + ethertype[outer] + sealed
     esp_start = header_offsets(sealed, outer)[0] + (UDP_HEADER if sa["natt"] else 0)
     esp = sealed[esp_start:]
@@ -245,12 +332,13 @@ def make_case(rng, features, size, inbound, fault, chacha=None):
         fields = sa_fields(sa, 1, outer, outer, l3_offset, l3_offset + insert,
                            l3_offset + esp_start + ESP_HEADER + IV, l3_offset + next_offset, ecn,
                            sealed_frame[l3_offset + esp_start + ESP_HEADER:
-                                        l3_offset + esp_start + ESP_HEADER + IV])
+                                        l3_offset + esp_start + ESP_HEADER + IV], 0)
         frame, expected = sealed_frame, plain_frame
     else:
         insert, next_offset = header_offsets(plain, inner)
+        adjust = dst_adjust(plain) if inner == 6 else 0
         fields = sa_fields(sa, 0, outer, inner, l3_offset, l3_offset + insert, l3_offset,
-                           l3_offset + next_offset, ecn, bytes(IV))
+                           l3_offset + next_offset, ecn, bytes(IV), adjust)
         frame, expected = plain_frame, sealed_frame
     return [fields, key_fields(sa),
             "I %d %s" % (len(frame), " ".join(words(frame))),
@@ -283,6 +371,9 @@ SCENARIOS = {
     "in_all": (True, "mix", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_lengths": (True, "lengths", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_jumbo": (True, "jumbo", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
+    # Transport over IPv6 with UDP encapsulation behind a routing header
+    "out_routes": (False, "mix", {"modes": ["transport"], "gmac": 0.3, "natt": 1, "esn": 0.4,
+                                  "routes": True}),
     "out_small": (False, "small", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_small": (True, "small", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),
     "in_errors": (True, "mix", {"modes": list(MODES), "gmac": 0.3, "natt": 0.4, "esn": 0.4}),

@@ -359,6 +359,7 @@ module tb_esp_lane;
         logic [127:0] source;
         logic [127:0] destination;
         logic [63:0] iv;
+        logic [15:0] adjust;
         packet.ctx = '0;
         packet.desc = '0;
         packet.seq = '0;
@@ -383,14 +384,15 @@ module tb_esp_lane;
         destination = read_word(fd);
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %h",
+            "%d %d %d %d %d %d %h %h",
             value[9],
             value[10],
             value[11],
             value[12],
             value[13],
             value[14],
-            iv
+            iv,
+            adjust
         );
         packet.ctx.cfg.valid = 1'b1;
         packet.ctx.cfg.dir = dir_e'(value[0]);
@@ -414,6 +416,7 @@ module tb_esp_lane;
         packet.desc.next_header_offset = offset_t'(value[13]);
         packet.desc.ecn = 2'(value[14]);
         packet.desc.iv = iv;
+        packet.desc.dst_adjust = adjust;
       end else if (kind == "K") begin
         int flag;
         code = $fscanf(fd, "%d", flag);

@@ -87,6 +87,8 @@ module tb_classify;
     desc.next_header_offset = result.next_header_offset;
     desc.udp_encap = result.udp_encap;
     desc.fragment = result.fragment;
+    desc.route_unread = result.route_unread;
+    desc.dst_adjust = result.dst_adjust;
     desc.tenant_default = tenant.default_action;
     desc.frame_length = pkt.length;
     desc.spi = result.spi;
