@@ -26,6 +26,7 @@ module tb;
     int unsigned  vlans;
     ip_addr_t     dst_addr;
     logic         fragment;
+    logic         route_unread;
     default_e     tenant_default;
     int unsigned  frame_length;
   } packet_t;
@@ -411,6 +412,8 @@ module tb;
   int unsigned lengths_checked[4];
   int unsigned fragments_seen[4];
   int unsigned fragments_protected = 0;
+  int unsigned routes_defaulted = 0;
+  int unsigned routes_protected = 0;
   int unsigned flushed[2][DIRS];
   int unsigned unlooked[DIRS];
   int unsigned busy_tags[TENANTS];
@@ -542,12 +545,14 @@ module tb;
   endfunction
 
   // An outbound fragment under a transport SA that passed the ownership check is never
-  // protected and takes the tenant default
+  // protected and takes the tenant default, and so is a frame with an unread routing header
+  // when the SA adds a UDP header
   function automatic logic takes_default(packet_t p);
     sa_model_t sa;
     sa = sa_table[p.slot];
-    return p.action == ACTION_APPLY && p.dir == DIR_OUT && p.fragment && sa.valid &&
-        sa.tenant == p.tenant && sa.mode == MODE_TRANSPORT;
+    return p.action == ACTION_APPLY && p.dir == DIR_OUT &&
+        (p.fragment || (p.route_unread && sa.natt)) && sa.valid && sa.tenant == p.tenant &&
+        sa.mode == MODE_TRANSPORT;
   endfunction
 
   // Expected outcome of the dispatch checks, in the order of the specification
@@ -686,6 +691,8 @@ module tb;
     end
     if (fragment_exit) fragments_seen[p.tenant_default]++;
     if (protect && p.fragment) fragments_protected++;
+    if (fragment_exit && p.route_unread && !p.fragment) routes_defaulted++;
+    if (protect && p.route_unread) routes_protected++;
     // A packet flushed from the pending list never passed lookup and holds no pin
     pinned = p.action == ACTION_APPLY && !from_pending;
     if (tag.to_lane != protect || tag.dest != expected_dest(
@@ -884,6 +891,7 @@ module tb;
         vlans: 0,
         dst_addr: sa_table[slot].tunnel_dst,
         fragment: 1'b0,
+        route_unread: 1'b0,
         tenant_default: tenant_defaults[tenant],
         frame_length: length
     };
@@ -913,6 +921,7 @@ module tb;
     desc.dst_addr = p.dst_addr;
     desc.spi = spi_of(p.slot);
     desc.fragment = p.fragment;
+    desc.route_unread = p.route_unread;
     desc.tenant_default = p.tenant_default;
     desc.frame_length = pkt_len_t'(p.frame_length);
     return desc;
@@ -1918,6 +1927,7 @@ module tb;
   task automatic test_dispatch_fragments();
     default_e defaults[3] = '{DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION};
     int unsigned whole[3];
+    bit routes = $test$plusargs("routes");
     for (int d = 0; d < 3; d++) begin
       set_tenant(8 + d, 1, 0, 0);
       tenant_defaults[8+d] = defaults[d];
@@ -1926,6 +1936,9 @@ module tb;
         sa_table[80+4*d+k].dir = DIR_OUT;
         sa_table[80+4*d+k].mode = k == 1 ? MODE_TUNNEL4 : MODE_TRANSPORT;
         sa_table[80+4*d+k].natt = d == 2;
+
+        // Mix UDP encapsulation over the tenants, leaving the limited SA of tenant 9 without it
+        if (routes) sa_table[80+4*d+k].natt = k == 0 ? d != 1 : (d + k) % 2 == 1;
       end
       sa_table[80+4*d].packets_hard = 40;
       sa_table[80+4*d].bytes_soft = 30000;
@@ -1949,13 +1962,20 @@ module tb;
       end
       p.fragment = $urandom % 2;
       p.l3 = ($urandom % 2) ? L3_IPV6 : L3_IPV4;
+
+      // Unread routing headers come only with IPv6
+      if (routes) begin
+        p.fragment = $urandom % 3 == 0;
+        p.route_unread = $urandom % 2;
+        if (p.route_unread) p.l3 = L3_IPV6;
+      end
       p.vlans = $urandom % 3;
 
       // Short frames carry Ethernet padding past the IP length, and a few carry much more
       pad = $urandom % 4 == 0 ? 1 + $urandom % 26 : 0;
       if ($urandom % 16 == 0) pad = 100 + $urandom % 900;
       p.frame_length = p.length + pad;
-      if (which == 0 && !p.fragment) whole[d]++;
+      if (which == 0 && !takes_default(p)) whole[d]++;
       enqueue(p, LIST_QUEUE, 0);
       if ($urandom % 4 == 0) repeat ($urandom % 6) @(negedge clk);
     end
@@ -1992,6 +2012,11 @@ module tb;
       end
     end
     if (fragments_protected < 15) fail("too few fragments protected on the tunnel SAs");
+    if (routes) begin
+      $display("unread routing headers: %0d taking the default, %0d protected", routes_defaulted,
+               routes_protected);
+      if (routes_defaulted < 40 || routes_protected < 20) fail("too few unread routing headers");
+    end
   endtask
 
   // Other tenants keep the scheduler busy while one tenant is flushed
