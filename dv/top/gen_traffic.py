@@ -9,7 +9,7 @@ import sys
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM, ChaCha20Poly1305
 from scapy.all import (IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment,
-                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, conf)
+                       IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrSegmentRouting, PadN, Raw, conf)
 from scapy.layers import ipsec
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
@@ -31,8 +31,9 @@ def split_after_routing(packet, transport_proto):
         return header, nh, payload
     last = header
     layer = header.payload
-    while isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrDestOpt)):
-        if isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting)):
+    while isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrSegmentRouting,
+                             IPv6ExtHdrDestOpt)):
+        if isinstance(layer, (IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, IPv6ExtHdrSegmentRouting)):
             last = layer
         layer = layer.payload
     payload = last.payload
@@ -1960,41 +1961,186 @@ def update_lifetime(scenario, rounds):
                 mem_group(frame, base + group)
 
 
-def extension_chain(scenario, sa, chain):
-    """An IPv6 packet of an outbound transport SA with the extension headers named in chain."""
+def routing_header(scenario, sa, kind, count, segments_left):
+    """A routing header of type kind (4 as a segment routing header) with count addresses."""
     rng = scenario.rng
-    inner, _ = inner_packet(rng, rng.randrange(200, 900), True, sa.tenant)
-    header = inner.copy()
-    header.remove_payload()
-    del header.nh
-    del header.plen
-    packet = header
-    for name in chain:
-        if name == "hbh":
-            packet = packet / IPv6ExtHdrHopByHop(options=[PadN(optdata=bytes(4))])
-        elif name == "dst":
-            packet = packet / IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(rng.choice((4, 12))))])
-        else:
-            packet = packet / IPv6ExtHdrRouting(addresses=["2001:db8:e:%x::1" % sa.tenant], segleft=1)
-    return scenario.outbound(sa, inner=IPv6(bytes(packet / inner.payload)))
+    addresses = ["2001:db8:e:%x:%x::%x" % (sa.tenant, position, rng.randrange(1, 0xFFFF))
+                 for position in range(count)]
+    if kind == 4:
+        return IPv6ExtHdrSegmentRouting(addresses=addresses, segleft=segments_left)
+    return IPv6ExtHdrRouting(type=kind, addresses=addresses, segleft=segments_left)
+
+
+def word_sum(data):
+    total = sum(int.from_bytes(data[i:i + 2], "big") for i in range(0, len(data), 2))
+    while total > 0xFFFF:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def upper_layer(wire):
+    """Next header and offset of the upper layer of an IPv6 packet without a fragment header."""
+    next_header, offset = wire[6], 40
+    while next_header in (0, 43, 60):
+        next_header, offset = wire[offset], offset + 8 * (wire[offset + 1] + 1)
+    return next_header, offset
+
+
+def pseudo_destination(wire):
+    """The pseudo-header destination of an IPv6 packet (RFC 8200 section 8.1): the last address
+    of a type 0 routing header, the home address of type 2 or segment list [0] of type 4 when
+    segments left is not zero, else the destination address."""
+    destination = wire[24:40]
+    next_header, offset = wire[6], 40
+    while next_header in (0, 43, 60):
+        if next_header == 43 and wire[offset + 3] != 0:
+            kind, length = wire[offset + 2], wire[offset + 1]
+            if kind == 0:
+                last = offset + 8 + 16 * (length // 2 - 1)
+                destination = wire[last:last + 16]
+            elif kind in (2, 4):
+                destination = wire[offset + 8:offset + 24]
+            else:
+                sys.exit("gen_traffic: no final destination for a routing header of type %d" % kind)
+        next_header, offset = wire[offset], offset + 8 * (wire[offset + 1] + 1)
+    return destination
+
+
+def check_udp6_checksum(frame):
+    """Stop unless the UDP checksum of scapy's expected frame is the one over the final destination.
+    Scapy takes the last address of every routing header other than type 4, of type 3 as well,
+    so its result is checked here against the rule of each type."""
+    packet = Ether(frame.expected)
+    wire = bytes(packet[IPv6])
+    next_header, offset = upper_layer(wire)
+    if next_header != socket.IPPROTO_UDP:
+        sys.exit("gen_traffic: sealed frame %d carries no UDP header" % frame.gen_seq)
+    datagram = bytearray(wire[offset:40 + int.from_bytes(wire[4:6], "big")])
+    datagram[6:8] = bytes(2)
+    header = wire[8:24] + pseudo_destination(wire) + len(datagram).to_bytes(4, "big") + bytes(3) + \
+        bytes([socket.IPPROTO_UDP])
+    if len(datagram) % 2:
+        datagram += bytes(1)
+    expected = (~word_sum(header + bytes(datagram)) & 0xFFFF) or 0xFFFF
+    if packet[UDP].chksum != expected:
+        sys.exit("gen_traffic: scapy's UDP checksum %04x differs from %04x over the final destination"
+                 % (packet[UDP].chksum, expected))
+
+
+def extension_chain(scenario, sa, chain, routing=(0, 1, 1), proto=None):
+    """An IPv6 packet of an outbound transport SA with the extension headers named in chain and a
+    routing header of the given type, address count and segments left. Under UDP encapsulation a
+    routing header that still has segments to visit and is of a type without a known final
+    destination leaves the packet to the tenant default."""
+    rng = scenario.rng
+    kind, _, segments_left = routing
+    routed = "rt" in chain and segments_left != 0
+    while True:
+        inner, _ = inner_packet(rng, rng.randrange(200, 900), True, sa.tenant, proto)
+        header = inner.copy()
+        header.remove_payload()
+        del header.nh
+        del header.plen
+        packet = header
+        for name in chain:
+            if name == "hbh":
+                packet = packet / IPv6ExtHdrHopByHop(options=[PadN(optdata=bytes(4))])
+            elif name == "dst":
+                packet = packet / IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(rng.choice((4, 12))))])
+            else:
+                packet = packet / routing_header(scenario, sa, *routing)
+        packet = IPv6(bytes(packet / inner.payload))
+
+        # Draw again when the final destination sums like the destination address, so that a
+        # checksum over the wrong one always differs
+        wire = bytes(packet)
+        if not routed or kind not in (0, 2, 4) or word_sum(pseudo_destination(wire)) != word_sum(wire[24:40]):
+            break
+
+    # Ports past the parse window
+    if 14 + upper_layer(wire)[1] + 4 > 256:
+        frame = unprotected_transport(scenario, sa, packet)
+        frame.fragment, frame.expected, frame.window = 0, b"", 1
+        return frame
+
+    if sa.natt and routed and kind not in (0, 2, 4):
+        return unprotected_transport(scenario, sa, packet)
+    frame = scenario.outbound(sa, inner=packet)
+    if sa.natt:
+        check_udp6_checksum(frame)
+    return frame
+
+
+def unprotected_transport(scenario, sa, packet):
+    """A packet that a transport SA cannot protect, which leaves by the tenant default. The model
+    keeps such a packet to the same rule as a fragment under a transport SA, so it is flagged as one."""
+    frame = Frame(PORT_HOST_IN, sa.tenant, l2_header(()) / packet)
+    frame.sa, frame.sa_valid = sa.index, 1
+    frame.describe()
+    frame.fragment = 1
+    frame.expected = frame.data
+    scenario.frames.append(frame)
+    return frame
 
 
 EXTENSION_CHAINS = [("hbh", "dst", "rt"), ("dst", "rt"), ("dst", "rt", "dst"), ("hbh", "rt", "dst"),
                     ("rt", "dst"), ("hbh", "dst"), ("dst",), ("hbh",)]
+ROUTING_CHAINS = [("rt",), ("hbh", "rt"), ("dst", "rt", "dst"), ("hbh", "dst", "rt")]
+
+# Type, address count and segments left of each routing header, with a final destination first
+FINAL_ROUTING = [(0, 1, 1), (0, 2, 2), (0, 3, 3), (2, 1, 1), (4, 2, 1), (4, 3, 2)]
+ROUTING_HEADERS = FINAL_ROUTING + [(0, 2, 0), (2, 1, 0), (4, 2, 0), (3, 1, 1)]
 
 
 def transport6_chains(scenario, routed_udp):
     """IPv6 transport SAs, plain and UDP-encapsulated, on packets whose chains mix hop-by-hop,
     destination options and routing headers. Without routed_udp the UDP-encapsulated SA skips the
-    chains with a routing header, whose UDP checksum needs the final destination."""
+    chains with a routing header, whose UDP checksum needs the final destination. With it the
+    routing headers of the chains take each type that has a final destination in turn, and the
+    chains of one routing header alone and after hop-by-hop are added."""
     scenario.tenant(1, DEFAULT_DROP, 0, 16)
     plain = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 0, 0)
     natt = scenario.add_sa(2, 1, DIR_OUT, GMAC256, TRANSPORT, 1, 0)
+    chains = EXTENSION_CHAINS + ROUTING_CHAINS[:2] if routed_udp else EXTENSION_CHAINS
     for sa in (plain, natt):
         sa.outer_v6 = True
-        for chain in EXTENSION_CHAINS:
-            if routed_udp or sa is plain or "rt" not in chain:
+        routed = 0
+        for chain in chains:
+            if routed_udp:
+                extension_chain(scenario, sa, chain, FINAL_ROUTING[routed % len(FINAL_ROUTING)])
+                routed += "rt" in chain
+            elif sa is plain or "rt" not in chain:
                 extension_chain(scenario, sa, chain)
+
+
+def transport6_routing(scenario):
+    """Outbound IPv6 transport SAs with UDP encapsulation under the exception and the drop default,
+    and one without it, on four chains, each with every routing header of ROUTING_HEADERS. The
+    UDP-encapsulated SAs take a routing header of type 3 with segments left to the tenant default
+    and keep their numbers and lifetime counts for the others, which their hard limits check.
+    Routing headers of 11 and 12 addresses end the UDP-encapsulated traffic at each side of the
+    parse window."""
+    scenario.tenant(1, DEFAULT_EXCEPTION, 0, 16)
+    scenario.tenant(2, DEFAULT_DROP, 16, 16)
+    exception = scenario.add_sa(1, 1, DIR_OUT, GCM256, TRANSPORT, 1, 0)
+    drop = scenario.add_sa(17, 2, DIR_OUT, GMAC128, TRANSPORT, 1, 0)
+    plain = scenario.add_sa(2, 1, DIR_OUT, GCM128, TRANSPORT, 0, 0)
+    for sa in (exception, drop, plain):
+        sa.outer_v6 = True
+
+    # Interleave the three SAs frame by frame
+    for chain in ROUTING_CHAINS:
+        for routing in ROUTING_HEADERS:
+            for sa in (exception, drop, plain):
+                extension_chain(scenario, sa, chain, routing, "tcp")
+
+    # Routing headers at the parse window edges, ports ending 250 and 258 bytes into the frame
+    extension_chain(scenario, exception, ("hbh", "rt"), (0, 11, 11), "tcp")
+    extension_chain(scenario, exception, ("rt",), (0, 12, 12), "tcp")
+
+    # Hard limits that a charge for an unprotected packet would reach too early
+    for sa in (exception, drop):
+        sa.life = [0, 0, 0, sum(1 for frame in scenario.frames if frame.sa == sa.index and frame.gen_seq)]
 
 
 def throughput_one_sa_64_out(scenario):
@@ -2105,7 +2251,8 @@ SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  update_lifetime_random=lambda scenario: update_lifetime(scenario, 12),
                  update_lifetime_sweep=lambda scenario: update_lifetime(scenario, 64),
                  transport6_ext_order=lambda scenario: transport6_chains(scenario, True),
-                 transport6_esp_placement=lambda scenario: transport6_chains(scenario, False))
+                 transport6_esp_placement=lambda scenario: transport6_chains(scenario, False),
+                 transport6_routing=transport6_routing)
 
 
 def main():
