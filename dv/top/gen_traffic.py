@@ -2014,7 +2014,7 @@ def check_udp6_checksum(frame):
     wire = bytes(packet[IPv6])
     next_header, offset = upper_layer(wire)
     if next_header != socket.IPPROTO_UDP:
-        sys.exit("gen_traffic: sealed frame %d carries no UDP header" % frame.gen_seq)
+        sys.exit("gen_traffic: sequence number %d sealed without a UDP header" % frame.gen_seq)
     datagram = bytearray(wire[offset:40 + int.from_bytes(wire[4:6], "big")])
     datagram[6:8] = bytes(2)
     header = wire[8:24] + pseudo_destination(wire) + len(datagram).to_bytes(4, "big") + bytes(3) + \
