@@ -19,7 +19,6 @@ Top-level tests that do not pass
    ``top_fairness_weights``, "Misses by 20,243 bytes against a bound of 17,408 (tenant 7, weight 8) and by 15,791 against 13,312 (tenant 6, weight 4). With network egress never held the engine carries all 150 Gb/s offered (154 Gb/s on the wire), so no frame is dropped, no queue backs up and DRR never acts. The deviation is the ESP growth of tenant 7's short frames on an offered mix balanced by ingress bytes. Neither egress (217 Gb/s) nor the lanes (326 Gb/s) limit this test, so it cannot build the backlog that the target assumes. ``top_fairness_weights_paced`` measures the target with egress at 100 Gb/s and passes."
    ``top_fairness_two_way``, "The test over-commits the buffer. Every tenant keeps the default minimum of 96 pages for both directions together, while the sizing rule of the interface specification asks for up to 182 (tenant 6). With both directions at 150 Gb/s offered and both egress ports at 100 Gb/s, tenant 6 (weight 4, 9,216-byte frames) falls short of its outbound share by 38,261 bytes and of its inbound share by 43,676 (bound 13,312) in the one window measured, while tenant 7 (594-byte frames) exceeds its outbound share by 63,784 bytes (bound 17,408). Admission refuses 987 outbound and 751 inbound frames under ``BUF_FULL``, and a jumbo tenant's queue runs dry whenever one of its frames is refused."
    ``top_fairness_two_way_held``, "The test over-commits the buffer for its short-frame tenants. Its minimums are set by frame size (280 pages for the tenants of 9,216-byte frames, 80 for 1,518 and 40 for 594 bytes, 920 in all), while the sizing rule of the interface specification asks for 177 pages for tenant 7 and 167 for tenant 8. In the one window measured tenant 8 (weight 8, 1,518-byte frames) falls short of its outbound share by 125,841 bytes and tenant 7 (594-byte frames) by 89,677 (bound 17,408), while tenant 6 (weight 4, 9,216-byte frames) exceeds its share by 81,471 bytes (bound 13,312). Inbound shows the same pattern (tenant 7 short by 77,778). Admission refuses 1,296 outbound and 1,018 inbound frames under ``BUF_FULL``. DRR carries the debt of a queue that empties, as specified (``drr_debt_carry``), and divides only the frames that were admitted."
-   ``top_transport6_ext_order``, "The UDP checksum of an outbound IPv6 transport frame with UDP encapsulation and a routing header is computed over the packet's destination address. RFC 8200 section 8.1 puts the final destination of the routing header into the pseudo-header, which the test's frames from scapy carry, so the five such frames per seed differ in the checksum. ESP is placed after the last hop-by-hop or routing header on every chain, which ``top_transport6_esp_placement`` checks on the same chains without that case."
    ``top_latency_1500_chacha``, "The first output beat of a 1,500-byte outbound packet on the idle engine leaves up to 118 cycles after the first input beat, against the target of 96. Over 32 packets on each of seeds 1 to 8 it took 113 to 118 cycles (``make test TESTS=top_latency_1500_chacha``), and 86 to 91 on an AES-256-GCM SA (``make test TESTS=top_latency_1500``). The difference is in the core, which takes the first payload block 45 cycles after it takes the job, against 18 cycles for AES, because the nonce exists only from dispatch and the ChaCha20 generator needs 40 cycles for the 80 add-xor-rotate steps of a block at two steps a stage. The cycle table is in ``doc/architecture.rst``."
 
 Unit tests that do not pass
@@ -57,7 +56,7 @@ Weaknesses found in the design
    Buffer, "Each tenant keeps its minimum by one of two rules, chosen by ``buf_min_split``. A shared minimum lets a backlog in one direction hold all of it, and the other direction then gets pages only from the pool and its reserve. A split minimum keeps half for each direction, but a backlog in one direction gets only its half before it competes for the pool, so a tenant that runs one way at a minimum sized for one direction must keep the bit clear (``top_fairness_weights_paced``).", "Neither rule lends an idle direction's half to the other. Lending would serve both kinds of tenant, but the lent pages would have to come back before the idle direction's first frames could be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."
    Scheduler, Inbound DRR turns are charged the frame length rather than the bytes that leave., The decapsulated length is known only when the lane finishes. Outbound turns are charged their ESP growth.
-   Scheduler, "An outbound fragment under a transport SA is charged to its DRR turn and token bucket at its length cut to the IP packet, but leaves with its Ethernet padding.", "The length is cut at classification, before the SA's mode is known at dispatch, and the growth charge that follows dispatch carries only ESP growth."
+   Scheduler, "An outbound fragment, or a frame with a routing header that the engine does not read, under a transport SA that takes the tenant default is charged to its DRR turn and token bucket at its length cut to the IP packet, but leaves with its Ethernet padding.", "The length is cut at classification, before the SA's mode is known at dispatch, and the growth charge that follows dispatch carries only ESP growth."
    Scheduler, "On the idle engine a packet waits 4 cycles for each DRR turn that its queue needs to pay off the debt of the packet before. At the reset ``DRR_QUANTUM`` of 1,024 and weight 1 about every other 1,500-byte packet waits one turn, which gives 4 of the 5 cycles of the latency spread. A smaller quantum times weight adds a turn for each further quantum of debt.", "The debt carries to the next turn as the interface specification states. The latency target names no quantum, and the latency tests run at the reset value with weight 1."
    Dispatch, "The two dispatch FIFOs on RAM use 46 small register-file macros (32 x 46 bits), 22 for the check queue and 24 for the header templates.", "The check queue no longer stores the destination address, which is checked before it. Narrowing the entries to the fields read after the queue would cut more."
    Cache, "Each update of the blocked-SA store takes the read stage for one cycle, at most one in two cycles, so a storm of failed write-backs can cost lookups up to half the read stage.", "The store is a single-port RAM read beside the tags, and updates are read-modify-write."
