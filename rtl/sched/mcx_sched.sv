@@ -183,11 +183,12 @@ module mcx_sched
   end
 
   // An outbound fill whose lease write is open goes onto its hold list. The slot of an empty
-  // MSHR list is stale, so such a splice, which moves nothing, never names a hold.
+  // MSHR list is stale, so such a splice, which moves nothing, never names a hold. A dropped list
+  // waits for no lease, and a hold releases into one tenant's queue, so it goes straight there.
   assign mshr_splice = list_op.valid && list_op.op == LIST_OP_SPLICE_MSHR && !enq.valid &&
       !release_valid && !park_release && !parked_valid;
   assign splice_slot = mshr_slot[list_op.mshr];
-  assign splice_to_hold = list_op.dir == DIR_OUT && splice_held &&
+  assign splice_to_hold = list_op.dir == DIR_OUT && !list_op.drop && splice_held &&
       nonempty[list_t'(MSHR_BASE)+list_t'(list_op.mshr)];
   assign splice_valid = mshr_splice || fill_release || park_release_go;
   assign retry_start = list_op.valid && list_op.op == LIST_OP_PENDING_RETRY;
