@@ -563,6 +563,15 @@ module tb_cache_env
     return DROP_NONE;
   endfunction
 
+  // Tenant of the line a fill leaves: the record's own tenant when the record is usable, else the
+  // tenant that missed
+  function automatic int line_tenant(input int sa, input int tenant);
+    record_t r;
+    r = host.exists(sa) ? host[sa] : '0;
+    if (record_drop(sa, int'(r[8*1+:8])) == DROP_NONE) return int'(r[8*1+:8]);
+    return tenant;
+  endfunction
+
   function automatic logic is_blocked(input int sa);
     return blocked.exists(sa) && blocked[sa];
   endfunction
@@ -1078,17 +1087,24 @@ module tb_cache_env
       if (read_count[bad_sa[i]] != 1) fail($sformatf("SA %0d filled again", bad_sa[i]));
     end
 
-    // At a set limit of one the tenant's next miss in each set must replace its unusable line
+    // At a set limit of one the tenant's next miss in each set must replace its unusable line. A
+    // usable record of another tenant left a line of that tenant, which stays.
     $display("misses in the same sets while the drops are still queued");
     foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
     repeat (8000) @(posedge clk);
     foreach (bad_sa[i]) begin
       int found;
+      logic own_line;
       found = 0;
+      own_line = line_tenant(bad_sa[i], 2) == 2;
       foreach (queue[2][j]) begin
         if (int'(queue[2][j].pkt.sa) == bad_sa[i] + 128) begin
           found = 1;
-          if (int'(queue[2][j].slot) != last_slot[bad_sa[i]]) begin
+          if (!own_line && int'(queue[2][j].slot) == last_slot[bad_sa[i]]) begin
+            fail($sformatf("SA %0d took slot %0d of SA %0d, a line of tenant %0d",
+                           bad_sa[i] + 128, queue[2][j].slot, bad_sa[i],
+                           line_tenant(bad_sa[i], 2)));
+          end else if (own_line && int'(queue[2][j].slot) != last_slot[bad_sa[i]]) begin
             fail($sformatf(
                  "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
                  bad_sa[i] + 128,
@@ -1152,14 +1168,20 @@ module tb_cache_env
     if (queue[2].size() != 12) fail($sformatf("%0d of 12 parked packets queued", queue[2].size()));
     if (dropped_splices != 4) fail($sformatf("%0d of 4 splices marked as drops", dropped_splices));
 
-    // At a set limit of one the tenant's next miss in each set must replace the unpinned line
+    // At a set limit of one the tenant's next miss in each set must replace the unpinned line,
+    // unless a usable record of another tenant made the line that tenant's
     $display("misses in the same sets while the drops are still queued");
     foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
     repeat (8000) @(posedge clk);
     foreach (queue[2][j]) begin
       int sa;
       sa = int'(queue[2][j].pkt.sa);
-      if (sa >= 128 && slot_of.exists(sa - 128) && int'(queue[2][j].slot) != slot_of[sa-128]) begin
+      if (sa >= 128 && slot_of.exists(sa - 128) && line_tenant(sa - 128, 2) != 2) begin
+        if (int'(queue[2][j].slot) == slot_of[sa-128])
+          fail($sformatf("SA %0d took slot %0d of SA %0d, a line of tenant %0d", sa,
+                         queue[2][j].slot, sa - 128, line_tenant(sa - 128, 2)));
+      end else if (sa >= 128 && slot_of.exists(sa - 128) &&
+                   int'(queue[2][j].slot) != slot_of[sa-128]) begin
         fail($sformatf(
              "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
              sa,
@@ -2419,13 +2441,14 @@ module tb_cache_env
   endtask
 
   // A fill writes a lease only for a usable record of an outbound SA that is not expired on a
-  // lease error, and it writes S + SEQ_LEASE. No number is issued here, so a write-back stores S.
-  // The record is taken once every lease write already made has its answer.
+  // lease error, and it writes S + SEQ_LEASE, whichever tenant missed. No number is issued here,
+  // so a write-back stores S. The record is taken once every lease write already made has its
+  // answer.
   task automatic model_fill(input int sa, input int tenant, inout lease_list_t leases);
     record_t r;
     wait_leases();
     r = host.exists(sa) ? host[sa] : '0;
-    if (record_drop(sa, tenant) == DROP_NONE && !r[8*2+0] && !r[8*2+6]) begin
+    if (record_drop(sa, int'(r[8*1+:8])) == DROP_NONE && !r[8*2+0] && !r[8*2+6]) begin
       leases.push_back(r[8*LeaseOffset+:64] + 64'(LeaseLength));
       if (expect_record.exists(sa)) expect_record[sa][8*LeaseOffset+:64] = r[8*LeaseOffset+:64];
     end
@@ -2578,7 +2601,8 @@ module tb_cache_env
     expect_events(MEM_ACCESS_LEASE, added[1], NewTenant, leases[added[1]].size());
   endtask
 
-  // Records of another epoch, of another tenant, deleted or invalid take no lease on any fill
+  // Records of another epoch, deleted or invalid take no lease on any fill, and a record of another
+  // tenant takes its owner's lease whoever missed
   task automatic test_lease_unusable();
     localparam int Tenant = 2;
     int bad_sa[4] = '{20, 21, 22, 23};
@@ -2605,6 +2629,7 @@ module tb_cache_env
     end
     wait_quiet(20000);
     flush_tenant(Tenant);
+    flush_tenant(3);
 
     $display("STATS_READ fills the same records again");
     foreach (bad_sa[i]) begin

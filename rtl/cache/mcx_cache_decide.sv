@@ -16,6 +16,10 @@ module mcx_cache_decide
     input mshr_t                                        s_overflow_index,
     input logic                                         s_mshr_hit,
     input mshr_t                                        s_mshr_index,
+    input logic                                         s_own_hit,
+    input mshr_t                                        s_own_index,
+    input logic        [MSHRS-1:0]                      s_follow_mask,
+    input logic                                         s_follow_any,
     input logic                                         s_set_ok,
     input logic                                         s_occupancy_ok,
     input logic                                         s_mshr_ok,
@@ -48,7 +52,7 @@ module mcx_cache_decide
     input logic                                  overflow_spare,
     input mshr_t                                 free_overflow_index,
     input logic                                  fill_rec_valid,
-    input logic                                  fill_rec_owner,
+    input tenant_t                               fill_tenant,
     input logic                                  fill_error,
     input logic                                  fill_stale,
 
@@ -89,12 +93,20 @@ module mcx_cache_decide
     output logic alloc_command,
     output logic alloc_locked,
     output logic alloc_counted,
+    output logic alloc_follower,
     output logic merge,
+    output mshr_t merge_index,
     output logic lock_join,
     output logic to_lock,
     output logic release_entry,
     output mshr_t release_index,
     output logic [MSHRS-1:0] release_set,
+
+    // End of a leader with followers
+    output logic end_start,
+    output mshr_t end_index,
+    output logic [MSHRS-1:0] end_mark,
+    output logic end_again,
 
     // Write-back of a victim
     output logic    wb_push,
@@ -121,6 +133,7 @@ module mcx_cache_decide
     output logic    used_drop,
     output tenant_t used_drop_tenant,
     output logic    occ_add,
+    output tenant_t occ_add_tenant,
     output logic    occ_drop,
     output tenant_t occ_drop_tenant,
     output logic    overflow_add,
@@ -287,6 +300,14 @@ module mcx_cache_decide
   line_tag_t evict_tag;
   logic fill_gone;
   logic unlock_drop;
+  logic follow;
+  logic follow_short;
+  logic fill_kept;
+  logic fill_free;
+  logic leader_end;
+  logic list_invalid;
+  logic list_foreign;
+  mshr_t list_mshr;
 
   assign item_apply = d_item.desc.action == ACTION_APPLY;
   assign slot_is_line = d_item.desc.slot < SLOT_W'(CACHE_LINES);
@@ -308,8 +329,23 @@ module mcx_cache_decide
   // tenant out. The dirty test looks at every way the victim may be, to keep the oldest-way search
   // off the path to the pending counters.
   assign wb_short = victim_maybe_dirty && !(d_item.retry ? wb_room_retry : wb_room_miss);
-  assign mshr_short = victim_way_found ? !(d_item.retry ? free_found : mshr_spare) :
+  assign follow_short = !(d_item.retry ? free_found : mshr_spare);
+  assign mshr_short = s_mshr_hit ? follow_short : victim_way_found ?
+      !(d_item.retry ? free_found : mshr_spare) :
       !(d_item.retry ? free_overflow_found : overflow_spare);
+
+  // A leader with followers that ends keeps its entry and its line's lock until every follower
+  // has been released, so the line stays put while their lists are judged against it
+  assign leader_end = s_follow_any && !(d_item.kind == STAGE_FILL && entry_command[d_item.mshr]);
+
+  // The record of a fill is used unless it failed, is stale or belongs to a blocked SA
+  assign fill_kept = fill_rec_valid && !fill_gone;
+  assign fill_free = fill_gone && !entry_command[d_item.mshr] && !leader_end;
+
+  // A list spliced after its fill is judged against the line as it stands
+  assign list_mshr = d_item.kind == STAGE_UNLOCK ? s_mshr_index : d_item.mshr;
+  assign list_invalid = unlock_drop;
+  assign list_foreign = slot_tag.tenant != entry_tenant[list_mshr];
 
   // A new miss into an overflow line parks while its tenant holds as many overflow lines as its
   // MSHR cap. A retry was picked only below that cap, and parking it again would reorder its SA.
@@ -337,7 +373,9 @@ module mcx_cache_decide
     alloc_command = 1'b0;
     alloc_locked = 1'b0;
     alloc_counted = 1'b0;
+    alloc_follower = 1'b0;
     merge = 1'b0;
+    merge_index = s_own_index;
     lock_join = 1'b0;
     to_lock = 1'b0;
     release_entry = 1'b0;
@@ -347,6 +385,10 @@ module mcx_cache_decide
     wb_push_tenant = victim_tag.tenant;
     wb_push_deleted = victim_tag.deleted;
     release_set = '0;
+    end_start = 1'b0;
+    end_index = d_item.mshr;
+    end_mark = s_follow_mask;
+    end_again = 1'b0;
     grant_valid = 1'b0;
     grant_slot = hit_slot;
     grant_rec_valid = hit_tag.rec_valid;
@@ -362,9 +404,11 @@ module mcx_cache_decide
     used_drop = 1'b0;
     used_drop_tenant = entry_tenant[d_item.mshr];
     occ_add = 1'b0;
+    occ_add_tenant = d_item.tenant;
     occ_drop = 1'b0;
     occ_drop_tenant = victim_tag.tenant;
     miss = 1'b0;
+    follow = 1'b0;
     splice = 1'b0;
     splice_drop = 1'b0;
     splice_reason = DROP_SA_INVALID;
@@ -384,18 +428,35 @@ module mcx_cache_decide
           pend_add = 1'b1;
         end else if (!item_apply) begin
           looked_up = 1'b1;
-        end else if (s_mshr_hit) begin
+        end else if (s_mshr_hit && s_own_hit) begin
           looked_up = 1'b1;
           merge = 1'b1;
           out_item.list = LIST_MSHR;
-          out_item.mshr = s_mshr_index;
+          out_item.mshr = s_own_index;
+          out_item.desc.slot = entry_slot[s_mshr_index];
+          out_item.desc.version = slot_tag.version;
+        end else if (s_mshr_hit && (!s_mshr_ok || follow_short)) begin
+          out_item.list = LIST_PENDING;
+          pend_add = 1'b1;
+        end else if (s_mshr_hit) begin
+          // Start a list of the item's own tenant and direction beside the leader's
+          looked_up = 1'b1;
+          follow = 1'b1;
+          alloc = 1'b1;
+          alloc_index = free_index;
+          alloc_slot = entry_slot[s_mshr_index];
+          alloc_follower = 1'b1;
+          alloc_counted = 1'b1;
+          used_add = 1'b1;
+          out_item.list = LIST_MSHR;
+          out_item.mshr = free_index;
           out_item.desc.slot = entry_slot[s_mshr_index];
           out_item.desc.version = slot_tag.version;
         end else if (hit && (hit_tag.deleted || !hit_tag.rec_valid)) begin
           looked_up = 1'b1;
           out_item.desc.action = ACTION_DROP;
           out_item.desc.drop_reason = DROP_SA_INVALID;
-        end else if (hit && (!hit_tag.rec_owner || hit_tag.tenant != d_item.tenant)) begin
+        end else if (hit && hit_tag.tenant != d_item.tenant) begin
           looked_up = 1'b1;
           out_item.desc.action = ACTION_DROP;
           out_item.desc.drop_reason = DROP_OWNERSHIP;
@@ -452,28 +513,33 @@ module mcx_cache_decide
       end
 
       STAGE_FILL: begin
-        // Packets that joined a command's fill of a blocked SA met its old record
+        // Packets that joined a command's fill of a blocked SA met its old record. The line
+        // goes to the tenant its record names.
         splice = 1'b1;
-        splice_drop = !fill_rec_valid || !fill_rec_owner || fill_gone || s_blocked;
-        splice_reason = fill_rec_valid && !fill_gone && !s_blocked ? DROP_OWNERSHIP :
-            DROP_SA_INVALID;
+        splice_drop = !fill_kept || s_blocked || fill_tenant != entry_tenant[d_item.mshr];
+        splice_reason = fill_kept && !s_blocked ? DROP_OWNERSHIP : DROP_SA_INVALID;
         tag_write = 1'b1;
         tag_data = '0;
         tag_data.valid = 1'b1;
         tag_data.sa = d_item.sa;
-        tag_data.tenant = d_item.tenant;
-        tag_data.locked = entry_command[d_item.mshr];
-        tag_data.dirty = splice_count != '0 && fill_rec_valid && fill_rec_owner && !splice_drop;
-        tag_data.rec_valid = fill_rec_valid;
-        tag_data.rec_owner = fill_rec_owner && !fill_error;
+        tag_data.tenant = fill_kept ? fill_tenant : d_item.tenant;
+        tag_data.locked = entry_command[d_item.mshr] || leader_end;
+        tag_data.dirty = splice_count != '0 && !splice_drop;
+        tag_data.rec_valid = fill_kept;
         touch = !fill_gone;
         touch_slot = d_item.desc.slot;
 
-        // Free the line of a failed or stale read, unless a command holds it until its unlock
-        if (fill_gone && !entry_command[d_item.mshr]) begin
+        // Free the line of a failed or stale read, unless a command or followers hold it, and
+        // move a kept line's occupancy to its owner
+        if (fill_free) begin
           tag_data.valid = 1'b0;
           occ_drop = slot_is_line;
           occ_drop_tenant = d_item.tenant;
+        end else if (fill_kept && fill_tenant != d_item.tenant) begin
+          occ_drop = slot_is_line;
+          occ_drop_tenant = d_item.tenant;
+          occ_add = slot_is_line;
+          occ_add_tenant = fill_tenant;
         end
         used_drop = entry_counted[d_item.mshr];
         if (entry_command[d_item.mshr]) begin
@@ -482,12 +548,15 @@ module mcx_cache_decide
           grant_slot = d_item.desc.slot;
           grant_rec_valid = fill_rec_valid;
           grant_from_fill = 1'b1;
+        end else if (leader_end) begin
+          end_start = 1'b1;
         end else begin
           release_entry = 1'b1;
         end
 
-        // Packets of an unusable record pin nothing, so free an overflow line at once
-        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr] && !fill_gone) begin
+        // Dropped packets pin nothing, so free an overflow line at once
+        if (!slot_is_line && splice_drop && !entry_command[d_item.mshr] && !fill_gone &&
+            !leader_end) begin
           release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
         end
       end
@@ -507,10 +576,15 @@ module mcx_cache_decide
 
       STAGE_INSTALL: begin
         tag_write = 1'b1;
+        tag_data.tenant = d_item.tenant;
         tag_data.dirty = 1'b1;
         tag_data.rec_valid = 1'b1;
-        tag_data.rec_owner = 1'b1;
         tag_data.deleted = 1'b0;
+        if (slot_tag.tenant != d_item.tenant) begin
+          occ_drop = slot_is_line;
+          occ_drop_tenant = slot_tag.tenant;
+          occ_add = slot_is_line;
+        end
       end
 
       STAGE_UPDATE: begin
@@ -526,28 +600,55 @@ module mcx_cache_decide
         tag_data.deleted = 1'b1;
       end
 
-      STAGE_UNLOCK: begin
+      // A leader with followers ends here and keeps the lock, else the lock goes as it came.
+      // A command that joined an ending leader takes the lock over at its end.
+      STAGE_UNLOCK, STAGE_END: begin
         splice = 1'b1;
-        splice_mshr = s_mshr_index;
+        splice_mshr = list_mshr;
+        splice_drop = list_invalid || list_foreign;
+        splice_reason = list_invalid ? DROP_SA_INVALID : DROP_OWNERSHIP;
         tag_write = 1'b1;
-        tag_data.locked = 1'b0;
-        tag_data.dirty = slot_tag.dirty || (splice_count != '0 && slot_tag.rec_valid &&
-            slot_tag.rec_owner);
-        release_entry = 1'b1;
-        release_index = s_mshr_index;
-        if (!slot_is_line && splice_count == '0 && slot_unpinned) begin
-          release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
-        end
+        tag_data.dirty = slot_tag.dirty || (splice_count != '0 && !splice_drop);
+        end_index = splice_mshr;
+        if (d_item.kind == STAGE_END && s_follow_any) begin
+          splice = 1'b0;
+          tag_write = 1'b0;
+          end_again = 1'b1;
+        end else if (d_item.kind == STAGE_UNLOCK && s_follow_any) begin
+          end_start = 1'b1;
+        end else if (d_item.kind == STAGE_END && entry_command[d_item.mshr]) begin
+          to_lock = 1'b1;
+          grant_valid = 1'b1;
+          grant_slot = d_item.desc.slot;
+          grant_rec_valid = slot_tag.rec_valid;
+        end else begin
+          tag_data.locked = 1'b0;
+          release_entry = 1'b1;
+          release_index = splice_mshr;
+          if (!slot_is_line && (splice_count == '0 || splice_drop) && slot_unpinned) begin
+            release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
+          end
 
-        // A line left without a usable record is freed, so the next packet reads the SA afresh.
-        // It holds no pins, since every packet that met it was dropped or parked on the lock.
-        if (unlock_drop) begin
-          splice_drop = 1'b1;
-          tag_data.valid = 1'b0;
-          occ_drop = slot_is_line;
-          occ_drop_tenant = slot_tag.tenant;
-          release_set = '0;
+          // A line left without a usable record is freed, so the next packet reads the SA
+          // afresh. It holds no pins, since every packet that met it was dropped or parked.
+          if (unlock_drop) begin
+            tag_data.valid = 1'b0;
+            occ_drop = slot_is_line;
+            occ_drop_tenant = slot_tag.tenant;
+            release_set = '0;
+          end
         end
+      end
+
+      // Move a follower's list into its own queue, judged against the line
+      STAGE_FOLLOW: begin
+        splice = 1'b1;
+        splice_drop = list_invalid || list_foreign;
+        splice_reason = list_invalid ? DROP_SA_INVALID : DROP_OWNERSHIP;
+        tag_write = 1'b1;
+        tag_data.dirty = slot_tag.dirty || (splice_count != '0 && !splice_drop);
+        used_drop = entry_counted[d_item.mshr];
+        release_entry = 1'b1;
       end
 
       default: begin
@@ -624,12 +725,13 @@ module mcx_cache_decide
   assign overflow_drop = tag_write && tag_slot >= SLOT_W'(CACHE_LINES) && !tag_data.valid;
   assign overflow_drop_line = tag_slot[MSHR_W-1:0];
 
-  assign d_heavy = d_item.kind != STAGE_LOOKUP || miss;
+  assign d_heavy = d_item.kind != STAGE_LOOKUP || miss || follow;
   assign out_push = d_done && need_out;
   assign wb_push = d_done && need_wb;
   assign fill_done_ready = d_done && d_item.kind == STAGE_FILL;
   assign step_done = d_done && d_item.kind != STAGE_LOOKUP && d_item.kind != STAGE_FILL &&
-      d_item.kind != STAGE_RELEASE && d_item.kind != STAGE_LOCK;
+      d_item.kind != STAGE_RELEASE && d_item.kind != STAGE_LOCK && d_item.kind != STAGE_FOLLOW &&
+      d_item.kind != STAGE_END;
   // Packets parked on the lock were not pinned yet, and they keep the old version too
   assign old_load_count = slot_pins + (s_mshr_hit ? PIN_W'(entry_count[s_mshr_index]) : '0) -
       PIN_W'(unpin_q && unpin_slot_q == d_item.desc.slot);

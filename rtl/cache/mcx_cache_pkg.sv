@@ -47,7 +47,6 @@ package mcx_cache_pkg;
     logic    deleted;
     logic    locked;
     logic    rec_valid;
-    logic    rec_owner;
   } line_tag_t;
 
   // Work items of the decision stage
@@ -61,7 +60,9 @@ package mcx_cache_pkg;
     STAGE_UPDATE  = 4'd6,
     STAGE_DELETE  = 4'd7,
     STAGE_EVICT   = 4'd8,
-    STAGE_FLUSH   = 4'd9
+    STAGE_FLUSH   = 4'd9,
+    STAGE_FOLLOW  = 4'd10,
+    STAGE_END     = 4'd11
   } stage_op_e;
 
   typedef struct packed {

@@ -23,6 +23,9 @@ module mcx_cache_read
     output stage_item_t r_item,
     input logic mshr_hit,
     input mshr_t mshr_index,
+    input logic own_hit,
+    input mshr_t own_index,
+    input logic [MSHRS-1:0] follow_mask,
     output logic [MSHRS-1:0] overflow_busy,
     input logic free_found,
     input mshr_t free_index,
@@ -37,12 +40,20 @@ module mcx_cache_read
     input logic [MSHRS-1:0] entry_counted,
     input logic [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
 
+    // Followers to release and ending leaders to close
+    input  logic [MSHRS-1:0] follow_marked,
+    input  logic [MSHRS-1:0] end_ready,
+    output logic             follow_take,
+    output mshr_t            follow_take_index,
+    output logic             end_take,
+    output mshr_t            end_take_index,
+
     // Completed fills
     input  logic  fill_done_valid,
     output logic  fill_done_ready,
     input  mshr_t fill_done_index,
-    input  logic  fill_rec_valid,
-    input  logic  fill_rec_owner,
+    input  logic    fill_rec_valid,
+    input  tenant_t fill_tenant,
     input  logic  fill_error,
     input  logic  fill_stale,
     input  logic  fill_event_free,
@@ -88,11 +99,17 @@ module mcx_cache_read
     output logic  alloc_command,
     output logic  alloc_locked,
     output logic  alloc_counted,
+    output logic  alloc_follower,
     output logic  merge,
+    output mshr_t merge_index,
     output logic  lock_join,
     output logic  to_lock,
     output logic  release_entry,
     output mshr_t release_index,
+    output logic  end_start,
+    output mshr_t end_index,
+    output logic [MSHRS-1:0] end_mark,
+    output logic  end_again,
 
     // Write-back of a victim
     output logic    wb_push,
@@ -119,6 +136,7 @@ module mcx_cache_read
     output logic    used_drop,
     output tenant_t used_drop_tenant,
     output logic    occ_add,
+    output tenant_t occ_add_tenant,
     output logic    occ_drop,
     output tenant_t occ_drop_tenant,
     output logic    overflow_add,
@@ -165,6 +183,16 @@ module mcx_cache_read
   logic [MSHRS-1:0] release_set;
   logic release_found;
   mshr_t release_pick;
+
+  // Followers and ending leaders
+  logic follow_found;
+  mshr_t follow_pick;
+  logic end_found;
+  mshr_t end_pick;
+  logic s_own_hit;
+  mshr_t s_own_index;
+  logic [MSHRS-1:0] s_follow_mask;
+  logic s_follow_any;
   logic [MSHRS-1:0] unpin_release;
 
   // Lookup and retry inputs
@@ -301,16 +329,29 @@ module mcx_cache_read
     end
     release_found = 1'b0;
     release_pick  = '0;
+    follow_found = 1'b0;
+    follow_pick = '0;
+    end_found = 1'b0;
+    end_pick = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (release_pending[m]) begin
         release_found = 1'b1;
         release_pick  = mshr_t'(m);
       end
+      if (follow_marked[m]) begin
+        follow_found = 1'b1;
+        follow_pick  = mshr_t'(m);
+      end
+      if (end_ready[m]) begin
+        end_found = 1'b1;
+        end_pick  = mshr_t'(m);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Read stage: one item a cycle, fills first, then commands, releases, retries and lookups
+  // Read stage: one item a cycle, fills first, then followers and leader ends, commands,
+  // releases, retries and lookups
 
   assign mshr_room = free_overflow_count >= (MSHR_W + 1)'(3);
 
@@ -343,6 +384,22 @@ module mcx_cache_read
         r_next.set = set_of(entry_sa[fill_done_index]);
         r_next.tenant = entry_tenant[fill_done_index];
         r_next.desc.slot = entry_slot[fill_done_index];
+      end else if (follow_found) begin
+        r_found = 1'b1;
+        r_next.kind = STAGE_FOLLOW;
+        r_next.mshr = follow_pick;
+        r_next.sa = entry_sa[follow_pick];
+        r_next.set = set_of(entry_sa[follow_pick]);
+        r_next.tenant = entry_tenant[follow_pick];
+        r_next.desc.slot = entry_slot[follow_pick];
+      end else if (end_found) begin
+        r_found = 1'b1;
+        r_next.kind = STAGE_END;
+        r_next.mshr = end_pick;
+        r_next.sa = entry_sa[end_pick];
+        r_next.set = set_of(entry_sa[end_pick]);
+        r_next.tenant = entry_tenant[end_pick];
+        r_next.desc.slot = entry_slot[end_pick];
       end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room) && cmd_wb_ok) begin
         r_found = 1'b1;
         r_from_cmd = 1'b1;
@@ -377,6 +434,10 @@ module mcx_cache_read
   assign cmd_op_ready = r_from_cmd && r_open;
   assign retry_take = r_from_retry && r_open;
   assign lookup_take = r_from_lookup && r_open;
+  assign follow_take = r_take && r_next.kind == STAGE_FOLLOW;
+  assign follow_take_index = follow_pick;
+  assign end_take = r_take && r_next.kind == STAGE_END;
+  assign end_take_index = end_pick;
 
   // A fill item is taken once, then waits in the fill unit until the decision stage acks it
   always_ff @(posedge clk) begin
@@ -509,6 +570,10 @@ module mcx_cache_read
     s_overflow_index <= overflow_index;
     s_mshr_hit <= mshr_hit;
     s_mshr_index <= mshr_index;
+    s_own_hit <= own_hit;
+    s_own_index <= own_index;
+    s_follow_mask <= follow_mask;
+    s_follow_any <= |follow_mask;
     s_set_ok <= own_ways < set_way_limit;
     s_occupancy_ok <= occupancy_ok;
     s_mshr_ok <= mshr_ok;
@@ -532,6 +597,10 @@ module mcx_cache_read
       .s_overflow_index(s_overflow_index),
       .s_mshr_hit(s_mshr_hit),
       .s_mshr_index(s_mshr_index),
+      .s_own_hit(s_own_hit),
+      .s_own_index(s_own_index),
+      .s_follow_mask(s_follow_mask),
+      .s_follow_any(s_follow_any),
       .s_set_ok(s_set_ok),
       .s_occupancy_ok(s_occupancy_ok),
       .s_mshr_ok(s_mshr_ok),
@@ -558,7 +627,7 @@ module mcx_cache_read
       .overflow_spare(mshr_room),
       .free_overflow_index(free_overflow_index),
       .fill_rec_valid(fill_rec_valid),
-      .fill_rec_owner(fill_rec_owner),
+      .fill_tenant(fill_tenant),
       .fill_error(fill_error),
       .fill_stale(fill_stale),
       .wb_room_miss(wb_room_miss),
@@ -587,12 +656,18 @@ module mcx_cache_read
       .alloc_command(alloc_command),
       .alloc_locked(alloc_locked),
       .alloc_counted(alloc_counted),
+      .alloc_follower(alloc_follower),
       .merge(merge),
+      .merge_index(merge_index),
       .lock_join(lock_join),
       .to_lock(to_lock),
       .release_entry(release_entry),
       .release_index(release_index),
       .release_set(release_set),
+      .end_start(end_start),
+      .end_index(end_index),
+      .end_mark(end_mark),
+      .end_again(end_again),
       .wb_push(wb_push),
       .wb_push_slot(wb_push_slot),
       .wb_push_sa(wb_push_sa),
@@ -613,6 +688,7 @@ module mcx_cache_read
       .used_drop(used_drop),
       .used_drop_tenant(used_drop_tenant),
       .occ_add(occ_add),
+      .occ_add_tenant(occ_add_tenant),
       .occ_drop(occ_drop),
       .occ_drop_tenant(occ_drop_tenant),
       .overflow_add(overflow_add),

@@ -28,6 +28,7 @@ module mcx_cache_tenants
     input  logic    used_drop,
     input  tenant_t used_drop_tenant,
     input  logic    occ_add,
+    input  tenant_t occ_add_tenant,
     input  logic    occ_drop,
     input  tenant_t occ_drop_tenant,
     input  logic    overflow_add,
@@ -65,6 +66,7 @@ module mcx_cache_tenants
   logic used_add_q;
   logic used_drop_q;
   tenant_t add_tenant_q;
+  tenant_t occ_add_tenant_q;
   tenant_t occ_drop_tenant_q;
   tenant_t used_drop_tenant_q;
   logic [OCC_W-1:0] occupancy_now;
@@ -131,6 +133,7 @@ module mcx_cache_tenants
       overflow_drop_q <= d_done && overflow_drop && overflow_counted[overflow_drop_line];
     end
     add_tenant_q <= d_tenant;
+    occ_add_tenant_q <= occ_add_tenant;
     occ_drop_tenant_q <= occ_drop_tenant;
     used_drop_tenant_q <= used_drop_tenant;
     overflow_add_line_q <= overflow_add_line;
@@ -140,7 +143,7 @@ module mcx_cache_tenants
 
   // Caps of the tenant in the read stage, counting the update still on its way
   assign occupancy_now = occupancy[query_tenant] +
-      OCC_W'(occ_add_q && add_tenant_q == query_tenant) -
+      OCC_W'(occ_add_q && occ_add_tenant_q == query_tenant) -
       OCC_W'(occ_drop_q && occ_drop_tenant_q == query_tenant);
   assign mshr_used_now = mshr_used[query_tenant] +
       (MSHR_W + 1)'(used_add_q && add_tenant_q == query_tenant) -
@@ -201,7 +204,7 @@ module mcx_cache_tenants
         occupancy[occ_drop_tenant_q] <= occupancy[occ_drop_tenant_q] - 1'b1;
       end
       if (occ_add_q) begin
-        occupancy[add_tenant_q] <= occupancy[add_tenant_q] + 1'b1;
+        occupancy[occ_add_tenant_q] <= occupancy[occ_add_tenant_q] + 1'b1;
       end
     end
   end

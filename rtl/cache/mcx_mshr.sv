@@ -9,10 +9,15 @@ module mcx_mshr
     input logic [AXI_ADDR_W-1:0] ctx_base,
     input logic [          31:0] ctx_epoch,
 
-    // Search by SA
-    input  sa_t   search_sa,
-    output logic  search_hit,
-    output mshr_t search_index,
+    // Search by SA for the leader, by SA, tenant and direction for the item's own list
+    input  sa_t              search_sa,
+    input  tenant_t          search_tenant,
+    input  dir_e             search_dir,
+    output logic             search_hit,
+    output mshr_t            search_index,
+    output logic             own_hit,
+    output mshr_t            own_index,
+    output logic [MSHRS-1:0] follow_mask,
 
     // Free registers, and free ones whose overflow line is free too
     input  logic  [MSHRS-1:0] overflow_busy,
@@ -32,15 +37,28 @@ module mcx_mshr
     input logic    alloc_command,
     input logic    alloc_locked,
     input logic    alloc_counted,
+    input logic    alloc_follower,
+    input mshr_t   alloc_leader,
     input logic    merge,
     input mshr_t   merge_index,
-    input dir_e    merge_dir,
     input logic    lock_join,
     input mshr_t   lock_join_index,
     input logic    to_lock,
     input mshr_t   to_lock_index,
     input logic    release_entry,
     input mshr_t   release_index,
+
+    // End of a leader with followers, and the follow and end items of the read stage
+    input logic             end_start,
+    input mshr_t            end_index,
+    input logic [MSHRS-1:0] end_mark,
+    input logic             end_again,
+    input logic             follow_take,
+    input mshr_t            follow_take_index,
+    input logic             end_take,
+    input mshr_t            end_take_index,
+    output logic [MSHRS-1:0] follow_marked,
+    output logic [MSHRS-1:0] end_ready,
 
     // Register contents
     output sa_t     [MSHRS-1:0]                   entry_sa,
@@ -51,6 +69,9 @@ module mcx_mshr
     output logic    [MSHRS-1:0]                   entry_counted,
     output logic    [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
     output logic    [MSHRS-1:0]                   entry_valid,
+    output logic    [MSHRS-1:0]                   entry_follower,
+    output logic    [MSHRS-1:0]                   entry_ending,
+    output mshr_t   [MSHRS-1:0]                   entry_leader,
 
     // Write-backs still in flight hold the fill of their SA
     input logic  [WB_DEPTH-1:0] wb_inflight,
@@ -81,7 +102,7 @@ module mcx_mshr
     input  logic        done_ready,
     output mshr_t       done_index,
     output logic        done_rec_valid,
-    output logic        done_rec_owner,
+    output tenant_t     done_tenant,
     output crypto_ctx_t done_ctx,
     output logic        done_error,
     output logic        done_stale,
@@ -100,6 +121,10 @@ module mcx_mshr
 
   logic [MSHRS-1:0] valid;
   logic [MSHRS-1:0] locked;
+  logic [MSHRS-1:0] follower;
+  logic [MSHRS-1:0] ending;
+  logic [MSHRS-1:0] end_issued;
+  logic [MSHRS-1:0] has_follower;
   logic [MSHRS-1:0] read_sent;
   logic [MSHRS-1:0] read_ready;
   logic [MSHRS-1:0] free_overflow;
@@ -135,15 +160,49 @@ module mcx_mshr
   logic fill_usable_q;
 
   assign entry_valid = valid;
+  assign entry_follower = follower;
+  assign entry_ending = ending;
 
-  // Search by SA
+  // Search by SA. An SA has one leader, and at most one MSHR of each tenant and direction.
   always_comb begin
     search_hit   = 1'b0;
     search_index = '0;
+    own_hit = 1'b0;
+    own_index = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (valid[m] && entry_sa[m] == search_sa) begin
+      follow_mask[m] = valid[m] && follower[m] && entry_sa[m] == search_sa;
+      if (valid[m] && !follower[m] && entry_sa[m] == search_sa) begin
         search_hit   = 1'b1;
         search_index = mshr_t'(m);
+      end
+      if (valid[m] && entry_sa[m] == search_sa && entry_tenant[m] == search_tenant &&
+          entry_dir[m] == search_dir) begin
+        own_hit   = 1'b1;
+        own_index = mshr_t'(m);
+      end
+    end
+  end
+
+  // Leaders whose followers have all been released
+  always_comb begin
+    for (int l = 0; l < MSHRS; l++) begin
+      has_follower[l] = 1'b0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (valid[m] && follower[m] && entry_leader[m] == mshr_t'(l)) begin
+          has_follower[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register the end requests, leaving out the one the read stage takes now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_ready <= '0;
+    end else begin
+      for (int l = 0; l < MSHRS; l++) begin
+        end_ready[l] <= valid[l] && ending[l] && !end_issued[l] && !has_follower[l] &&
+            !(end_take && end_take_index == mshr_t'(l));
       end
     end
   end
@@ -192,6 +251,10 @@ module mcx_mshr
     if (!rst_n) begin
       valid <= '0;
       locked <= '0;
+      follower <= '0;
+      ending <= '0;
+      end_issued <= '0;
+      follow_marked <= '0;
       read_sent <= '0;
       wb_wait <= '0;
       stale <= '0;
@@ -206,7 +269,6 @@ module mcx_mshr
       end
       if (merge) begin
         entry_count[merge_index] <= entry_count[merge_index] + 1'b1;
-        entry_dir[merge_index]   <= merge_dir;
       end
       if (lock_join) begin
         entry_command[lock_join_index] <= 1'b1;
@@ -214,10 +276,32 @@ module mcx_mshr
       if (to_lock) begin
         locked[to_lock_index] <= 1'b1;
         entry_count[to_lock_index] <= '0;
+        ending[to_lock_index] <= 1'b0;
+        end_issued[to_lock_index] <= 1'b0;
+      end
+
+      // Mark the followers of an ending leader for release
+      if (end_start) begin
+        ending[end_index] <= 1'b1;
+        entry_command[end_index] <= 1'b0;
+        entry_count[end_index] <= '0;
+      end
+      follow_marked <= (follow_marked | (end_start ? end_mark : '0) |
+                        (alloc && alloc_follower && ending[alloc_leader] ?
+                         MSHRS'(1) << alloc_index : '0)) &
+          ~(follow_take ? MSHRS'(1) << follow_take_index : '0);
+      if (end_take) begin
+        end_issued[end_take_index] <= 1'b1;
+      end
+      if (end_again) begin
+        end_issued[end_index] <= 1'b0;
       end
       if (release_entry) begin
         valid[release_index]  <= 1'b0;
         locked[release_index] <= 1'b0;
+        follower[release_index] <= 1'b0;
+        ending[release_index] <= 1'b0;
+        end_issued[release_index] <= 1'b0;
       end
       if (alloc) begin
         valid[alloc_index] <= 1'b1;
@@ -233,6 +317,10 @@ module mcx_mshr
         entry_command[alloc_index] <= alloc_command;
         entry_counted[alloc_index] <= alloc_counted;
         entry_count[alloc_index] <= LIST_COUNT_W'(!alloc_command);
+        follower[alloc_index] <= alloc_follower;
+        entry_leader[alloc_index] <= alloc_leader;
+        ending[alloc_index] <= 1'b0;
+        end_issued[alloc_index] <= 1'b0;
       end
       if (port_valid && mem.req_ready) begin
         read_sent[port_id] <= 1'b1;
@@ -245,7 +333,7 @@ module mcx_mshr
     request_found = 1'b0;
     request_pick  = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
-      read_ready[m] = valid[m] && !locked[m] && !read_sent[m] && !wb_wait[m] &&
+      read_ready[m] = valid[m] && !locked[m] && !follower[m] && !read_sent[m] && !wb_wait[m] &&
           !(request_held && request_id == mshr_t'(m)) && !(port_valid && port_id == mshr_t'(m));
       if (read_ready[m]) begin
         request_found = 1'b1;
@@ -349,13 +437,14 @@ module mcx_mshr
   end
 
   // Judge the record. A packet fill that waited on a failed write-back of its SA read the record
-  // the write-back left behind, which a command may still read.
+  // the write-back left behind, which a command may still read. A usable record goes in under
+  // the tenant it names, whoever missed.
   assign done_stale = stale[fill_id] && !entry_command[fill_id];
   assign usable = record_usable(record_q, ctx_epoch) && !fill_error && !done_stale;
   assign stored_tenant = record_tenant(record_q);
   assign done_rec_valid = usable;
-  assign done_rec_owner = stored_tenant == entry_tenant[fill_id];
-  assign done_ctx = decode_crypto(record_q, usable && done_rec_owner);
+  assign done_tenant = usable ? stored_tenant : entry_tenant[fill_id];
+  assign done_ctx = decode_crypto(record_q, usable);
   assign done_error = fill_error;
   assign done_index = fill_id;
   assign done_valid = record_valid && state == FILL_DONE;
@@ -365,14 +454,14 @@ module mcx_mshr
   assign array_data = done_ctx;
 
   // Register what goes to the per-slot units, as the steps before give it time to settle. The
-  // direction is the record's own, because the packet or command that missed may name the other
-  // one, and the owner is the tenant that missed.
+  // direction and tenant are the record's own, because the packet or command that missed may
+  // name others.
   always_ff @(posedge clk) begin
     fill_slot_q   <= entry_slot[fill_id];
     fill_sa_q     <= entry_sa[fill_id];
-    fill_tenant_q <= entry_tenant[fill_id];
+    fill_tenant_q <= done_tenant;
     fill_dir_q    <= done_ctx.cfg.dir;
-    fill_usable_q <= usable && done_rec_owner;
+    fill_usable_q <= usable;
   end
 
   assign fields_valid = record_valid && state == FILL_FIELDS;

@@ -31,6 +31,21 @@ module mcx_sa_cache
   // Registers of misses
   logic mshr_hit;
   mshr_t mshr_index;
+  logic own_hit;
+  mshr_t own_index;
+  logic [MSHRS-1:0] follow_mask;
+  logic [MSHRS-1:0] follow_marked;
+  logic [MSHRS-1:0] end_ready;
+  logic follow_take;
+  mshr_t follow_take_index;
+  logic end_take;
+  mshr_t end_take_index;
+  logic alloc_follower;
+  mshr_t merge_index;
+  logic end_start;
+  mshr_t end_index;
+  logic [MSHRS-1:0] end_mark;
+  logic end_again;
   logic [MSHRS-1:0] overflow_busy;
   logic free_found;
   mshr_t free_index;
@@ -58,12 +73,15 @@ module mcx_sa_cache
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
   logic [MSHRS-1:0] entry_valid;
+  logic [MSHRS-1:0] entry_follower;
+  logic [MSHRS-1:0] entry_ending;
+  mshr_t [MSHRS-1:0] entry_leader;
   // verilator lint_on UNUSEDSIGNAL
   logic fill_done_valid;
   logic fill_done_ready;
   mshr_t fill_done_index;
   logic fill_rec_valid;
-  logic fill_rec_owner;
+  tenant_t fill_tenant;
   crypto_ctx_t fill_ctx;
   logic fill_error;
   logic fill_stale;
@@ -200,6 +218,7 @@ module mcx_sa_cache
   logic used_drop;
   tenant_t used_drop_tenant;
   logic occ_add;
+  tenant_t occ_add_tenant;
   logic occ_drop;
   tenant_t occ_drop_tenant;
   logic overflow_add;
@@ -220,8 +239,13 @@ module mcx_sa_cache
       .ctx_base(ctx_base),
       .ctx_epoch(ctx_epoch),
       .search_sa(r_item.sa),
+      .search_tenant(r_item.tenant),
+      .search_dir(r_item.desc.pkt.dir),
       .search_hit(mshr_hit),
       .search_index(mshr_index),
+      .own_hit(own_hit),
+      .own_index(own_index),
+      .follow_mask(follow_mask),
       .overflow_busy(overflow_busy),
       .free_found(free_found),
       .free_index(free_index),
@@ -237,15 +261,26 @@ module mcx_sa_cache
       .alloc_command(alloc_command),
       .alloc_locked(alloc_locked),
       .alloc_counted(alloc_counted),
+      .alloc_follower(alloc_follower),
+      .alloc_leader(s_mshr_index),
       .merge(merge && d_done),
-      .merge_index(s_mshr_index),
-      .merge_dir(d_item.desc.pkt.dir),
+      .merge_index(merge_index),
       .lock_join(lock_join && d_done),
       .lock_join_index(s_mshr_index),
       .to_lock(to_lock && d_done),
       .to_lock_index(d_item.mshr),
       .release_entry(release_entry && d_done),
       .release_index(release_index),
+      .end_start(end_start && d_done),
+      .end_index(end_index),
+      .end_mark(end_mark),
+      .end_again(end_again && d_done),
+      .follow_take(follow_take),
+      .follow_take_index(follow_take_index),
+      .end_take(end_take),
+      .end_take_index(end_take_index),
+      .follow_marked(follow_marked),
+      .end_ready(end_ready),
       .entry_sa(entry_sa),
       .entry_tenant(entry_tenant),
       .entry_dir(entry_dir),
@@ -254,6 +289,9 @@ module mcx_sa_cache
       .entry_counted(entry_counted),
       .entry_count(entry_count),
       .entry_valid(entry_valid),
+      .entry_follower(entry_follower),
+      .entry_ending(entry_ending),
+      .entry_leader(entry_leader),
       .wb_inflight(wb_inflight),
       .wb_sa(wb_sa),
       .wb_free(wb_free),
@@ -276,7 +314,7 @@ module mcx_sa_cache
       .done_ready(fill_done_ready),
       .done_index(fill_done_index),
       .done_rec_valid(fill_rec_valid),
-      .done_rec_owner(fill_rec_owner),
+      .done_tenant(fill_tenant),
       .done_ctx(fill_ctx),
       .done_error(fill_error),
       .done_stale(fill_stale),
@@ -535,6 +573,9 @@ module mcx_sa_cache
       .r_item(r_item),
       .mshr_hit(mshr_hit),
       .mshr_index(mshr_index),
+      .own_hit(own_hit),
+      .own_index(own_index),
+      .follow_mask(follow_mask),
       .overflow_busy(overflow_busy),
       .free_found(free_found),
       .free_index(free_index),
@@ -548,11 +589,17 @@ module mcx_sa_cache
       .entry_command(entry_command),
       .entry_counted(entry_counted),
       .entry_count(entry_count),
+      .follow_marked(follow_marked),
+      .end_ready(end_ready),
+      .follow_take(follow_take),
+      .follow_take_index(follow_take_index),
+      .end_take(end_take),
+      .end_take_index(end_take_index),
       .fill_done_valid(fill_done_valid),
       .fill_done_ready(fill_done_ready),
       .fill_done_index(fill_done_index),
       .fill_rec_valid(fill_rec_valid),
-      .fill_rec_owner(fill_rec_owner),
+      .fill_tenant(fill_tenant),
       .fill_error(fill_error),
       .fill_stale(fill_stale),
       .fill_event_free(fill_event_free),
@@ -584,11 +631,17 @@ module mcx_sa_cache
       .alloc_command(alloc_command),
       .alloc_locked(alloc_locked),
       .alloc_counted(alloc_counted),
+      .alloc_follower(alloc_follower),
       .merge(merge),
+      .merge_index(merge_index),
       .lock_join(lock_join),
       .to_lock(to_lock),
       .release_entry(release_entry),
       .release_index(release_index),
+      .end_start(end_start),
+      .end_index(end_index),
+      .end_mark(end_mark),
+      .end_again(end_again),
       .wb_push(wb_push),
       .wb_push_slot(wb_push_slot),
       .wb_push_sa(wb_push_sa),
@@ -609,6 +662,7 @@ module mcx_sa_cache
       .used_drop(used_drop),
       .used_drop_tenant(used_drop_tenant),
       .occ_add(occ_add),
+      .occ_add_tenant(occ_add_tenant),
       .occ_drop(occ_drop),
       .occ_drop_tenant(occ_drop_tenant),
       .overflow_add(overflow_add),
@@ -640,6 +694,7 @@ module mcx_sa_cache
       .used_drop(used_drop),
       .used_drop_tenant(used_drop_tenant),
       .occ_add(occ_add),
+      .occ_add_tenant(occ_add_tenant),
       .occ_drop(occ_drop),
       .occ_drop_tenant(occ_drop_tenant),
       .overflow_add(overflow_add),
