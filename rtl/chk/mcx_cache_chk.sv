@@ -9,8 +9,26 @@ module mcx_cache_chk
     input logic [PIN_W-1:0] unpin_pins,
     input logic             pin_add,
     input logic             pin_same_slot,
-    input logic [MSHRS-1:0] mshr_valid,
-    input sa_t  [MSHRS-1:0] mshr_sa,
+    input logic    [MSHRS-1:0] mshr_valid,
+    input sa_t     [MSHRS-1:0] mshr_sa,
+    input tenant_t [MSHRS-1:0] mshr_tenant,
+    input dir_e    [MSHRS-1:0] mshr_dir,
+    input logic    [MSHRS-1:0] mshr_follower,
+    input mshr_t   [MSHRS-1:0] mshr_leader,
+
+    // Packets put on MSHR lists, and lists moved to a queue
+    input logic      enq_mshr,
+    input mshr_t     enq_index,
+    input pkt_desc_t enq_desc,
+    input logic      splice,
+    input mshr_t     splice_index,
+    input tenant_t   splice_tenant,
+    input dir_e      splice_dir,
+
+    // Tenant written into a line at a fill, and the tenant its record names
+    input logic    fill_tag_usable,
+    input tenant_t fill_tag_tenant,
+    input tenant_t fill_record_tenant,
     input logic             fill_write,
     input logic             fill_filling,
 
@@ -39,21 +57,53 @@ module mcx_cache_chk
   logic reset_seen = 1'b0;
   always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  logic duplicate;
+  logic two_leaders;
+  logic two_lists;
+  logic orphan;
+  logic [MSHRS-1:0] list_used;
+  tenant_t list_tenant[MSHRS];
+  dir_e list_dir[MSHRS];
   line_tag_t shadow[SLOTS];
   logic snapshot_ok;
   logic row_ok;
   logic replaced;
   logic slot_tag_ok;
 
-  // One register per SA
+  // One leader per SA, one list per SA, tenant and direction, and a leader behind every follower
   always_comb begin
-    duplicate = 1'b0;
+    two_leaders = 1'b0;
+    two_lists = 1'b0;
+    orphan = 1'b0;
     for (int a = 0; a < MSHRS; a++) begin
       for (int b = a + 1; b < MSHRS; b++) begin
         if (mshr_valid[a] && mshr_valid[b] && mshr_sa[a] == mshr_sa[b]) begin
-          duplicate = 1'b1;
+          if (!mshr_follower[a] && !mshr_follower[b]) begin
+            two_leaders = 1'b1;
+          end
+          if (mshr_tenant[a] == mshr_tenant[b] && mshr_dir[a] == mshr_dir[b]) begin
+            two_lists = 1'b1;
+          end
         end
+      end
+      if (mshr_valid[a] && mshr_follower[a] && !(mshr_valid[mshr_leader[a]] &&
+          !mshr_follower[mshr_leader[a]] && mshr_sa[mshr_leader[a]] == mshr_sa[a])) begin
+        orphan = 1'b1;
+      end
+    end
+  end
+
+  // Tenant and direction of the packets on each MSHR list, from the enqueues
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_used <= '0;
+    end else begin
+      if (splice) begin
+        list_used[splice_index] <= 1'b0;
+      end
+      if (enq_mshr) begin
+        list_used[enq_index] <= 1'b1;
+        list_tenant[enq_index] <= enq_desc.pkt.tenant;
+        list_dir[enq_index] <= enq_desc.pkt.dir;
       end
     end
   end
@@ -95,9 +145,34 @@ module mcx_cache_chk
     end
   end
 
-  a_one_mshr_per_sa :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !duplicate)
-  else $error("two MSHRs hold one SA");
+  a_one_leader_per_sa :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !two_leaders)
+  else $error("two leader MSHRs hold one SA");
+
+  a_one_list_per_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !two_lists)
+  else $error("two MSHRs hold one SA for one tenant and direction");
+
+  a_follower_has_leader :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !orphan)
+  else $error("follower MSHR without a leader of its SA");
+
+  a_list_of_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      enq_mshr && list_used[enq_index] |->
+      enq_desc.pkt.tenant == list_tenant[enq_index] && enq_desc.pkt.dir == list_dir[enq_index])
+  else $error("packet put on an MSHR list of another tenant or direction");
+
+  a_splice_to_own_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      splice && list_used[splice_index] |->
+      splice_tenant == list_tenant[splice_index] && splice_dir == list_dir[splice_index])
+  else $error("MSHR list moved into the queue of another tenant or direction");
+
+  a_line_names_record_tenant :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fill_tag_usable |-> fill_tag_tenant == fill_record_tenant)
+  else $error("line filled from a usable record names another tenant");
 
   a_pin_not_below_zero :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
