@@ -154,8 +154,18 @@ module tb_cache_env
     return lists;
   endfunction
 
+  // Tests of SAs shared by tenants number and order the packets of each SA, tenant and direction
+  // on their own, since each of those goes to its own queue
+  logic order_by_owner = 1'b0;
+  logic check_outcome = 1'b0;
+
+  function automatic int order_key(input pkt_desc_t d);
+    if (!order_by_owner) return int'(d.pkt.sa);
+    return int'(d.pkt.sa) + 16384 * (2 * int'(d.pkt.tenant) + int'(d.pkt.dir) + 1);
+  endfunction
+
   function automatic longint packet_key(input pkt_desc_t d);
-    return longint'(d.pkt.sa) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
+    return longint'(order_key(d)) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
   endfunction
 
   // Stop at the hundredth error, because a fault that repeats every cycle would fill the disk
@@ -612,6 +622,27 @@ module tb_cache_env
     if (drop) dropped_splices++;
   endfunction
 
+  // Outcome of a dispatched packet by the drop rules alone, for tests without commands that change
+  // records, failed fills or blocked SAs
+  int outcome_count[TENANTS][3];
+  function automatic void check_outcome_of(input pkt_desc_t d);
+    drop_reason_e want;
+    if (d.action == ACTION_BYPASS) return;
+    want = record_drop(int'(d.pkt.sa), int'(d.pkt.tenant));
+    if (want == DROP_NONE) begin
+      outcome_count[d.pkt.tenant][0]++;
+      if (d.action != ACTION_APPLY)
+        fail($sformatf("packet of tenant %0d on SA %0d left as %s under %s, expected to apply",
+                       d.pkt.tenant, d.pkt.sa, d.action.name(), d.drop_reason.name()));
+    end else begin
+      outcome_count[d.pkt.tenant][want == DROP_OWNERSHIP ? 1 : 2]++;
+      if (d.action != ACTION_DROP || d.drop_reason != want)
+        fail($sformatf("packet of tenant %0d on SA %0d left as %s under %s, expected a drop under %s",
+                       d.pkt.tenant, d.pkt.sa, d.action.name(), d.drop_reason.name(),
+                       want.name()));
+    end
+  endfunction
+
   // Event sinks of the cache and of the sequencing unit
   always @(posedge clk) begin
     events.ready <= rst_n && ($urandom_range(3, 0) != 0);
@@ -665,9 +696,10 @@ module tb_cache_env
   endtask
 
   // Scheduler model: lists, splices and retries
+  logic stall_out = 1'b0;
   always @(posedge clk) begin
-    enq.ready <= rst_n && ($urandom_range(4, 0) != 0);
-    list_op.ready <= rst_n && ($urandom_range(2, 0) != 0);
+    enq.ready <= rst_n && !stall_out && ($urandom_range(4, 0) != 0);
+    list_op.ready <= rst_n && !stall_out && ($urandom_range(2, 0) != 0);
   end
 
   always @(posedge clk) begin
@@ -740,6 +772,12 @@ module tb_cache_env
           while (mshr_list[list_op.mshr].size() != 0) begin
             pkt_desc_t moved;
             moved = mshr_list[list_op.mshr].pop_front();
+            if (moved.pkt.tenant != list_op.tenant || moved.pkt.dir != list_op.dir) begin
+              fail($sformatf(
+                   "packet of tenant %0d %s on SA %0d spliced into the queue of tenant %0d %s",
+                   moved.pkt.tenant, moved.pkt.dir.name(), moved.pkt.sa, list_op.tenant,
+                   list_op.dir.name()));
+            end
             if (list_op.drop) begin
               moved.action = ACTION_DROP;
               moved.drop_reason = list_op.drop_reason;
@@ -780,17 +818,18 @@ module tb_cache_env
             int sa;
             d  = queue[u].pop_front();
             sa = int'(d.pkt.sa);
-            if (int'({d.pkt.head, d.pkt.tail}) != next_seen[sa]) begin
+            if (int'({d.pkt.head, d.pkt.tail}) != next_seen[order_key(d)]) begin
               fail($sformatf(
                    "SA %0d packet %0d dispatched, expected %0d",
                    sa,
                    {
                      d.pkt.head, d.pkt.tail
                    },
-                   next_seen[sa]
+                   next_seen[order_key(d)]
                    ));
             end
-            next_seen[sa] = int'({d.pkt.head, d.pkt.tail}) + 1;
+            next_seen[order_key(d)] = int'({d.pkt.head, d.pkt.tail}) + 1;
+            if (check_outcome) check_outcome_of(d);
             seen_total++;
             last_slot[sa] = int'(d.slot);
             last_version[sa] = int'(d.version);
@@ -874,14 +913,14 @@ module tb_cache_env
     pkt_desc_t d;
     int number;
     d = '0;
-    number = next_sent.exists(sa) ? next_sent[sa] : 0;
-    next_sent[sa] = number + 1;
-    if (!next_seen.exists(sa)) next_seen[sa] = 0;
-    {d.pkt.head, d.pkt.tail} = 20'(number);
     d.pkt.tenant = tenant_t'(tenant);
     d.pkt.sa = sa_t'(sa);
     d.pkt.sa_valid = 1'b1;
     d.pkt.dir = dir;
+    number = next_sent.exists(order_key(d)) ? next_sent[order_key(d)] : 0;
+    next_sent[order_key(d)] = number + 1;
+    if (!next_seen.exists(order_key(d))) next_seen[order_key(d)] = 0;
+    {d.pkt.head, d.pkt.tail} = 20'(number);
     d.action = action;
     send_q.push_back(d);
     sent_at[packet_key(d)] = cycle;
@@ -2670,6 +2709,297 @@ module tb_cache_env
     expect_events(MEM_ACCESS_LEASE, Failing, Tenant, failing_leases.size());
   endtask
 
+
+  // ---------------------------------------------------------------------------------------------
+  // SAs shared by tenants whose ranges overlap: tenant 31 owns the SAs, tenant 30 names them too
+
+  localparam int Foreign = 30;
+  localparam int Owner = 31;
+
+  // Every MSHR must be free once the traffic has drained
+  task automatic check_mshrs_free();
+    if (tb_mcx_sa_cache.dut.entry_valid != '0)
+      fail($sformatf("MSHRs %08h still held after the traffic", tb_mcx_sa_cache.dut.entry_valid));
+  endtask
+
+  task automatic check_outcomes(input int tenant, input int applied, input int ownership,
+                                input int invalid);
+    $display("tenant %0d: %0d applied, %0d dropped under OWNERSHIP, %0d under SA_INVALID", tenant,
+             outcome_count[tenant][0], outcome_count[tenant][1], outcome_count[tenant][2]);
+    if (outcome_count[tenant][0] != applied || outcome_count[tenant][1] != ownership ||
+        outcome_count[tenant][2] != invalid)
+      fail($sformatf("tenant %0d outcomes %0d %0d %0d, expected %0d %0d %0d", tenant,
+                     outcome_count[tenant][0], outcome_count[tenant][1],
+                     outcome_count[tenant][2], applied, ownership, invalid));
+  endtask
+
+  task automatic shared_setup();
+    order_by_owner = 1'b1;
+    check_outcome = 1'b1;
+    set_tenant(Foreign, 4, 100);
+    set_tenant(Owner, 4, 100);
+  endtask
+
+  // A non-owner's fill or lock leaves a line that the owner hits
+  task automatic test_owner_after_foreign();
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(1060, Owner);
+    put_record(1061, Owner);
+
+    $display("tenant %0d fills SA 1060 of tenant %0d, then the owner sends on it", Foreign, Owner);
+    send(Foreign, 1060);
+    wait_quiet(20000);
+    for (int i = 0; i < 4; i++) send(Owner, 1060);
+    wait_quiet(20000);
+    if (read_count[1060] != 1) fail($sformatf("SA 1060 read %0d times", read_count[1060]));
+
+    $display("tenant %0d locks and unlocks SA 1061, then the owner sends on it", Foreign);
+    command(CACHE_OP_LOCK, Foreign, 1061, '0, status, slot);
+    if (status != STATUS_OWNERSHIP) fail($sformatf("lock of another tenant's SA gives %s",
+                                                   status.name()));
+    command(CACHE_OP_UNLOCK, Foreign, 1061, '0, status, slot);
+    for (int i = 0; i < 4; i++) send(Owner, 1061);
+    wait_quiet(20000);
+    if (read_count[1061] != 1) fail($sformatf("SA 1061 read %0d times", read_count[1061]));
+    check_outcomes(Owner, 8, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
+  // Send packets of both tenants while one fill of the SA is outstanding
+  task automatic send_during_fill(input int first, input int sa, input int tenants[$],
+                                  input dir_e dirs[$]);
+    latency_min = 1500;
+    latency_max = 1500;
+    send(first, sa);
+    repeat (200) @(posedge clk);
+    foreach (tenants[i]) send(tenants[i], sa, ACTION_APPLY, dirs[i]);
+    wait_quiet(20000);
+    if (read_count[sa] != 1) fail($sformatf("SA %0d read %0d times", sa, read_count[sa]));
+  endtask
+
+  // The owner's packets merge onto a fill that a non-owner started
+  task automatic test_owner_merges_foreign_fill();
+    shared_setup();
+    put_record(1060, Owner);
+    $display("tenant %0d starts the fill of SA 1060, three packets of the owner follow", Foreign);
+    send_during_fill(Foreign, 1060, '{Owner, Owner, Owner}, '{DIR_OUT, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
+  // A non-owner's packets merge onto the owner's fill, in one direction and then in both
+  task automatic test_foreign_merges_owner_fill();
+    shared_setup();
+    put_record(1060, Owner);
+    put_record(1062, Owner);
+    $display("the owner starts the fill of SA 1060, three packets of tenant %0d follow", Foreign);
+    send_during_fill(Owner, 1060, '{Foreign, Foreign, Foreign}, '{DIR_OUT, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 1, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+
+    $display("both tenants send in both directions during the owner's fill of SA 1062");
+    send_during_fill(Owner, 1062, '{Foreign, Owner, Foreign, Owner, Owner, Foreign, Foreign},
+                     '{DIR_IN, DIR_IN, DIR_OUT, DIR_OUT, DIR_IN, DIR_IN, DIR_OUT});
+    check_outcomes(Owner, 5, 0, 0);
+    check_outcomes(Foreign, 0, 7, 0);
+    check_mshrs_free();
+  endtask
+
+  // Followers of both tenants wait out an owner's lock for SA_UPDATE
+  task automatic test_follow_command_lock();
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(1063, Owner);
+    latency_min = 1500;
+    latency_max = 1500;
+    $display("the owner locks SA 1063 for SA_UPDATE while both tenants send on it");
+    fork
+      begin
+        command(CACHE_OP_LOCK, Owner, 1063, '0, status, slot);
+        if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+        for (int i = 0; i < 2; i++) begin
+          send(Foreign, 1063);
+          send(Owner, 1063, ACTION_APPLY, DIR_IN);
+          send(Owner, 1063);
+        end
+        repeat (300) @(posedge clk);
+        command(CACHE_OP_UPDATE, Owner, 1063, last_ctx, status, slot);
+        command(CACHE_OP_UNLOCK, Owner, 1063, '0, status, slot);
+        command(CACHE_OP_DRAIN, Owner, 1063, '0, status, slot);
+        if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+      end
+      begin
+        repeat (300) @(posedge clk);
+        for (int i = 0; i < 2; i++) begin
+          send(Foreign, 1063);
+          send(Owner, 1063);
+          send(Owner, 1063, ACTION_APPLY, DIR_IN);
+          send(Foreign, 1063, ACTION_APPLY, DIR_IN);
+        end
+      end
+    join
+    wait_quiet(20000);
+    if (read_count[1063] != 1) fail($sformatf("SA 1063 read %0d times", read_count[1063]));
+    check_outcomes(Owner, 8, 0, 0);
+    check_outcomes(Foreign, 0, 6, 0);
+    check_mshrs_free();
+  endtask
+
+  // Count the lists that the cache started beside a leader, and the locks granted at a leader's
+  // end, to show that a test reached them
+  int end_grants;
+  int followers_started;
+  always @(posedge clk) begin
+    if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.grant_valid &&
+        tb_mcx_sa_cache.dut.d_item.kind == mcx_cache_pkg::STAGE_END)
+      end_grants++;
+    if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.alloc &&
+        tb_mcx_sa_cache.dut.alloc_follower)
+      followers_started++;
+  end
+
+  // A lock that meets a leader still releasing its followers takes the line over at its end
+
+  task automatic test_lock_joins_ending_leader();
+    cmd_status_e status;
+    slot_t slot;
+    int listed;
+    shared_setup();
+    set_tenant(40, 4, 100);
+    put_record(1064, Owner);
+    latency_min = 1500;
+    latency_max = 1500;
+    end_grants = 0;
+    $display("tenant %0d starts the fill of SA 1064 and the owner's packets follow", Foreign);
+    send(Foreign, 1064);
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < 3; i++) send(Owner, 1064);
+    listed = 0;
+    for (int waited = 0; waited < 1000 && listed != 4; waited++) begin
+      @(posedge clk);
+      listed = 0;
+      foreach (mshr_list[m]) listed += mshr_list[m].size();
+    end
+    if (listed != 4) fail($sformatf("%0d of 4 packets on MSHR lists", listed));
+
+    // Hold the output so the fill waits in the read stage, and let the lock in right behind it
+    $display("hold the cache output until the fill waits, then lock SA 1064");
+    stall_out = 1'b1;
+    for (int i = 0; i < 3; i++) send(40, 5000 + i, ACTION_BYPASS);
+    repeat (2500) @(posedge clk);
+    fork
+      command(CACHE_OP_LOCK, Owner, 1064, '0, status, slot);
+      begin
+        repeat (50) @(posedge clk);
+        stall_out = 1'b0;
+      end
+    join
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+    if (end_grants != 1) fail($sformatf("%0d locks granted at a leader's end", end_grants));
+
+    $display("packets of both tenants meet the lock, then the owner unlocks");
+    for (int i = 0; i < 2; i++) begin
+      send(Owner, 1064);
+      send(Foreign, 1064);
+    end
+    repeat (300) @(posedge clk);
+    command(CACHE_OP_UNLOCK, Owner, 1064, '0, status, slot);
+    wait_quiet(20000);
+    if (read_count[1064] != 1) fail($sformatf("SA 1064 read %0d times", read_count[1064]));
+    check_outcomes(Owner, 5, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+    check_mshrs_free();
+  endtask
+
+  // Every list of an unusable record is dropped under SA_INVALID, and the line goes
+  task automatic test_follow_invalid_record();
+    shared_setup();
+    put_record(1065, Owner, Epoch, 1'b0);
+    $display("both tenants send in both directions during the fill of invalid SA 1065");
+    send_during_fill(Foreign, 1065, '{Owner, Owner, Foreign, Owner, Foreign},
+                     '{DIR_OUT, DIR_IN, DIR_IN, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 0, 0, 3);
+    check_outcomes(Foreign, 0, 0, 3);
+    $display("the next packet reads the SA again");
+    send(Owner, 1065);
+    wait_quiet(20000);
+    if (read_count[1065] != 2) fail($sformatf("SA 1065 read %0d times", read_count[1065]));
+    check_outcomes(Owner, 0, 0, 4);
+    check_mshrs_free();
+  endtask
+
+  // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
+  // evictions and STATS_READ locks of owners and non-owners
+  task automatic test_shared_sa_stress();
+    localparam int Tenants = 4;
+    localparam int Packets = 1500;
+    int sas[$];
+    int owner_of[int];
+    logic sending;
+    order_by_owner = 1'b1;
+    check_outcome = 1'b1;
+    set_way_limit = (CACHE_WAY_W + 1)'(2);
+    latency_min = 300;
+    latency_max = 2000;
+    write_latency_min = 200;
+    write_latency_max = 1500;
+    for (int t = 0; t < Tenants; t++) set_tenant(30 + t, 4, 6);
+    for (int k = 0; k < 6; k++) begin
+      sas.push_back(1100 + CACHE_SETS * k);
+      sas.push_back(1101 + CACHE_SETS * k);
+    end
+    foreach (sas[i]) begin
+      owner_of[sas[i]] = 30 + i % Tenants;
+      put_record(sas[i], owner_of[sas[i]], Epoch, i != 5);
+    end
+
+    $display("%0d packets of %0d tenants on %0d shared SAs", Packets, Tenants, sas.size());
+    sending = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < Packets; i++) begin
+          send(30 + $urandom_range(Tenants - 1, 0), sas[$urandom_range(sas.size() - 1, 0)],
+               ACTION_APPLY, dir_e'($urandom_range(1, 0)));
+          repeat ($urandom_range(12, 1)) @(posedge clk);
+        end
+        sending = 1'b0;
+      end
+      begin
+        while (sending) begin
+          cmd_status_e status;
+          slot_t slot;
+          int sa;
+          int tenant;
+          sa = sas[$urandom_range(sas.size() - 1, 0)];
+          tenant = 30 + $urandom_range(Tenants - 1, 0);
+          command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+          if (status != (record_drop(sa, tenant) == DROP_NONE ? STATUS_OK :
+                         record_drop(sa, tenant) == DROP_OWNERSHIP ? STATUS_OWNERSHIP :
+                         STATUS_NO_SA))
+            fail($sformatf("lock of SA %0d by tenant %0d gives %s", sa, tenant, status.name()));
+          repeat ($urandom_range(200, 20)) @(posedge clk);
+          command(CACHE_OP_UNLOCK, tenant, sa, '0, status, slot);
+          repeat ($urandom_range(800, 200)) @(posedge clk);
+        end
+      end
+    join
+    wait_quiet(200000);
+    $display("%0d lists started beside a leader", followers_started);
+    if (followers_started == 0) fail("no list was started beside a leader");
+    for (int t = 0; t < Tenants; t++) begin
+      $display("tenant %0d: %0d applied, %0d dropped under OWNERSHIP, %0d under SA_INVALID", 30 + t,
+               outcome_count[30+t][0], outcome_count[30+t][1], outcome_count[30+t][2]);
+      if (outcome_count[30+t][0] == 0 || outcome_count[30+t][1] == 0)
+        fail($sformatf("tenant %0d saw no packet applied or none dropped under OWNERSHIP", 30 + t));
+    end
+    check_mshrs_free();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cache_merge_and_order";
     rst_n = 1'b0;
@@ -2733,6 +3063,13 @@ module tb_cache_env
       "cache_lease_add_over_invalid": test_lease_add_over_invalid();
       "cache_lease_unusable": test_lease_unusable();
       "cache_lease_outbound": test_lease_outbound();
+      "cache_owner_after_foreign": test_owner_after_foreign();
+      "cache_owner_merges_foreign_fill": test_owner_merges_foreign_fill();
+      "cache_foreign_merges_owner_fill": test_foreign_merges_owner_fill();
+      "cache_follow_command_lock": test_follow_command_lock();
+      "cache_lock_joins_ending_leader": test_lock_joins_ending_leader();
+      "cache_follow_invalid_record": test_follow_invalid_record();
+      "cache_shared_sa_stress": test_shared_sa_stress();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)
