@@ -2818,6 +2818,7 @@ module tb_cache_env
     latency_min = 1500;
     latency_max = 1500;
     $display("the owner locks SA 1063 for SA_UPDATE while both tenants send on it");
+    hold_tenant[Owner] = 1'b1;
     fork
       begin
         command(CACHE_OP_LOCK, Owner, 1063, '0, status, slot);
@@ -2830,8 +2831,22 @@ module tb_cache_env
         repeat (300) @(posedge clk);
         command(CACHE_OP_UPDATE, Owner, 1063, last_ctx, status, slot);
         command(CACHE_OP_UNLOCK, Owner, 1063, '0, status, slot);
-        command(CACHE_OP_DRAIN, Owner, 1063, '0, status, slot);
-        if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+
+        // Every packet was sent before the update, so the drain waits for all the owner's
+        fork
+          begin
+            command(CACHE_OP_DRAIN, Owner, 1063, '0, status, slot);
+            if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+            if (outcome_count[Owner][0] != 8 || unpins.size() != 0 || ctx_waits.size() != 0)
+              fail($sformatf("drain finished with %0d of 8 old packets dispatched, %0d not unpinned",
+                             outcome_count[Owner][0], unpins.size() + ctx_waits.size()));
+          end
+          begin
+            repeat (200) @(posedge clk);
+            $display("releasing the owner's old-version packets");
+            hold_tenant[Owner] = 1'b0;
+          end
+        join
       end
       begin
         repeat (300) @(posedge clk);

@@ -18,6 +18,8 @@ module mcx_cache_decide
     input mshr_t                                        s_mshr_index,
     input logic                                         s_own_hit,
     input mshr_t                                        s_own_index,
+    input logic                                         s_other_dir_hit,
+    input mshr_t                                        s_other_dir_index,
     input logic        [MSHRS-1:0]                      s_follow_mask,
     input logic                                         s_follow_any,
     input logic                                         s_set_ok,
@@ -732,8 +734,10 @@ module mcx_cache_decide
   assign step_done = d_done && d_item.kind != STAGE_LOOKUP && d_item.kind != STAGE_FILL &&
       d_item.kind != STAGE_RELEASE && d_item.kind != STAGE_LOCK && d_item.kind != STAGE_FOLLOW &&
       d_item.kind != STAGE_END;
-  // Packets parked on the lock were not pinned yet, and they keep the old version too
-  assign old_load_count = slot_pins + (s_mshr_hit ? PIN_W'(entry_count[s_mshr_index]) : '0) -
+  // Packets parked on the lock were not pinned yet, and they keep the old version too. Only the
+  // lists of the command's own tenant, in either direction, are kept and pin the line.
+  assign old_load_count = slot_pins + (s_own_hit ? PIN_W'(entry_count[s_own_index]) : '0) +
+      (s_other_dir_hit ? PIN_W'(entry_count[s_other_dir_index]) : '0) -
       PIN_W'(unpin_q && unpin_slot_q == d_item.desc.slot);
 
 

@@ -25,6 +25,8 @@ module mcx_cache_read
     input mshr_t mshr_index,
     input logic own_hit,
     input mshr_t own_index,
+    input logic other_dir_hit,
+    input mshr_t other_dir_index,
     input logic [MSHRS-1:0] follow_mask,
     output logic [MSHRS-1:0] overflow_busy,
     input logic free_found,
@@ -191,6 +193,8 @@ module mcx_cache_read
   mshr_t end_pick;
   logic s_own_hit;
   mshr_t s_own_index;
+  logic s_other_dir_hit;
+  mshr_t s_other_dir_index;
   logic [MSHRS-1:0] s_follow_mask;
   logic s_follow_any;
   logic [MSHRS-1:0] unpin_release;
@@ -572,6 +576,8 @@ module mcx_cache_read
     s_mshr_index <= mshr_index;
     s_own_hit <= own_hit;
     s_own_index <= own_index;
+    s_other_dir_hit <= other_dir_hit;
+    s_other_dir_index <= other_dir_index;
     s_follow_mask <= follow_mask;
     s_follow_any <= |follow_mask;
     s_set_ok <= own_ways < set_way_limit;
@@ -599,6 +605,8 @@ module mcx_cache_read
       .s_mshr_index(s_mshr_index),
       .s_own_hit(s_own_hit),
       .s_own_index(s_own_index),
+      .s_other_dir_hit(s_other_dir_hit),
+      .s_other_dir_index(s_other_dir_index),
       .s_follow_mask(s_follow_mask),
       .s_follow_any(s_follow_any),
       .s_set_ok(s_set_ok),

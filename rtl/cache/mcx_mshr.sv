@@ -17,6 +17,8 @@ module mcx_mshr
     output mshr_t            search_index,
     output logic             own_hit,
     output mshr_t            own_index,
+    output logic             other_dir_hit,
+    output mshr_t            other_dir_index,
     output logic [MSHRS-1:0] follow_mask,
 
     // Free registers, and free ones whose overflow line is free too
@@ -169,6 +171,8 @@ module mcx_mshr
     search_index = '0;
     own_hit = 1'b0;
     own_index = '0;
+    other_dir_hit = 1'b0;
+    other_dir_index = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       follow_mask[m] = valid[m] && follower[m] && entry_sa[m] == search_sa;
       if (valid[m] && !follower[m] && entry_sa[m] == search_sa) begin
@@ -179,6 +183,11 @@ module mcx_mshr
           entry_dir[m] == search_dir) begin
         own_hit   = 1'b1;
         own_index = mshr_t'(m);
+      end
+      if (valid[m] && entry_sa[m] == search_sa && entry_tenant[m] == search_tenant &&
+          entry_dir[m] != search_dir) begin
+        other_dir_hit   = 1'b1;
+        other_dir_index = mshr_t'(m);
       end
     end
   end

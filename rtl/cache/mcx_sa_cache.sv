@@ -33,6 +33,8 @@ module mcx_sa_cache
   mshr_t mshr_index;
   logic own_hit;
   mshr_t own_index;
+  logic other_dir_hit;
+  mshr_t other_dir_index;
   logic [MSHRS-1:0] follow_mask;
   logic [MSHRS-1:0] follow_marked;
   logic [MSHRS-1:0] end_ready;
@@ -245,6 +247,8 @@ module mcx_sa_cache
       .search_index(mshr_index),
       .own_hit(own_hit),
       .own_index(own_index),
+      .other_dir_hit(other_dir_hit),
+      .other_dir_index(other_dir_index),
       .follow_mask(follow_mask),
       .overflow_busy(overflow_busy),
       .free_found(free_found),
@@ -575,6 +579,8 @@ module mcx_sa_cache
       .mshr_index(mshr_index),
       .own_hit(own_hit),
       .own_index(own_index),
+      .other_dir_hit(other_dir_hit),
+      .other_dir_index(other_dir_index),
       .follow_mask(follow_mask),
       .overflow_busy(overflow_busy),
       .free_found(free_found),
