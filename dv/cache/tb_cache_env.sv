@@ -2948,6 +2948,55 @@ module tb_cache_env
     check_mshrs_free();
   endtask
 
+  // A stream of another tenant's packets meets a command lock as it ends. The lock's leader must
+  // still end, so the owner's next command is served while the stream goes on.
+  task automatic test_ending_leader_stream();
+    localparam int Sa = 1066;
+    localparam int Stream = 3000;
+    cmd_status_e status;
+    slot_t slot;
+    logic streaming;
+    longint asked;
+    shared_setup();
+    put_record(Sa, Owner);
+    latency_min = 300;
+    latency_max = 300;
+    command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+
+    $display("tenant %0d sends %0d packets back to back on SA %0d while the owner unlocks and locks again",
+             Foreign, Stream, Sa);
+    streaming = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < Stream; i++) begin
+          send(Foreign, Sa);
+          @(posedge clk);
+        end
+        while (send_q.size() != 0) @(posedge clk);
+        streaming = 1'b0;
+      end
+      begin
+        repeat (100) @(posedge clk);
+        command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+        repeat (20) @(posedge clk);
+        asked = cycle;
+        command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+        $display("second lock granted after %0d cycles, stream %s", cycle - asked,
+                 streaming ? "still running" : "over");
+        if (status != STATUS_OK) fail($sformatf("owner's second lock gives %s", status.name()));
+        if (!streaming || cycle - asked > 1000)
+          fail($sformatf("second lock waited %0d cycles for the stream", cycle - asked));
+        command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+      end
+    join
+    wait_quiet(50000);
+    if (read_count[Sa] != 1) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    check_outcomes(Foreign, 0, Stream, 0);
+    check_outcomes(Owner, 0, 0, 0);
+    check_mshrs_free();
+  endtask
+
   // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
   // evictions and STATS_READ locks of owners and non-owners
   task automatic test_shared_sa_stress();
@@ -3085,6 +3134,7 @@ module tb_cache_env
       "cache_lock_joins_ending_leader": test_lock_joins_ending_leader();
       "cache_follow_invalid_record": test_follow_invalid_record();
       "cache_shared_sa_stress": test_shared_sa_stress();
+      "cache_ending_leader_stream": test_ending_leader_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

@@ -16,6 +16,7 @@ module mcx_cache_decide
     input mshr_t                                        s_overflow_index,
     input logic                                         s_mshr_hit,
     input mshr_t                                        s_mshr_index,
+    input logic                                         s_mshr_ending,
     input logic                                         s_own_hit,
     input mshr_t                                        s_own_index,
     input logic                                         s_other_dir_hit,
@@ -336,6 +337,11 @@ module mcx_cache_decide
       !(d_item.retry ? free_found : mshr_spare) :
       !(d_item.retry ? free_overflow_found : overflow_spare);
 
+  // An ending leader takes no new follower, so its set of followers only shrinks. Its line's tag
+  // is final, so a lookup without a list of its own there is judged as a hit.
+  logic mshr_open;
+  assign mshr_open = s_mshr_hit && !s_mshr_ending;
+
   // A leader with followers that ends keeps its entry and its line's lock until every follower
   // has been released, so the line stays put while their lists are judged against it
   assign leader_end = s_follow_any && !(d_item.kind == STAGE_FILL && entry_command[d_item.mshr]);
@@ -437,10 +443,10 @@ module mcx_cache_decide
           out_item.mshr = s_own_index;
           out_item.desc.slot = entry_slot[s_mshr_index];
           out_item.desc.version = slot_tag.version;
-        end else if (s_mshr_hit && (!s_mshr_ok || follow_short)) begin
+        end else if (mshr_open && (!s_mshr_ok || follow_short)) begin
           out_item.list = LIST_PENDING;
           pend_add = 1'b1;
-        end else if (s_mshr_hit) begin
+        end else if (mshr_open) begin
           // Start a list of the item's own tenant and direction beside the leader's
           looked_up = 1'b1;
           follow = 1'b1;

@@ -41,6 +41,7 @@ module mcx_cache_read
     input logic [MSHRS-1:0] entry_command,
     input logic [MSHRS-1:0] entry_counted,
     input logic [MSHRS-1:0][LIST_COUNT_W-1:0] entry_count,
+    input logic [MSHRS-1:0] entry_ending,
 
     // Followers to release and ending leaders to close
     input  logic [MSHRS-1:0] follow_marked,
@@ -240,6 +241,7 @@ module mcx_cache_read
   logic s_overflow_hit;
   mshr_t s_overflow_index;
   logic s_mshr_hit;
+  logic s_mshr_ending;
   logic s_occupancy_ok;
   logic s_mshr_ok;
   logic s_overflow_ok;
@@ -574,6 +576,7 @@ module mcx_cache_read
     s_overflow_index <= overflow_index;
     s_mshr_hit <= mshr_hit;
     s_mshr_index <= mshr_index;
+    s_mshr_ending <= mshr_hit && entry_ending[mshr_index];
     s_own_hit <= own_hit;
     s_own_index <= own_index;
     s_other_dir_hit <= other_dir_hit;
@@ -603,6 +606,7 @@ module mcx_cache_read
       .s_overflow_index(s_overflow_index),
       .s_mshr_hit(s_mshr_hit),
       .s_mshr_index(s_mshr_index),
+      .s_mshr_ending(s_mshr_ending),
       .s_own_hit(s_own_hit),
       .s_own_index(s_own_index),
       .s_other_dir_hit(s_other_dir_hit),

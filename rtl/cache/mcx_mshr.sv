@@ -295,9 +295,7 @@ module mcx_mshr
         entry_command[end_index] <= 1'b0;
         entry_count[end_index] <= '0;
       end
-      follow_marked <= (follow_marked | (end_start ? end_mark : '0) |
-                        (alloc && alloc_follower && ending[alloc_leader] ?
-                         MSHRS'(1) << alloc_index : '0)) &
+      follow_marked <= (follow_marked | (end_start ? end_mark : '0)) &
           ~(follow_take ? MSHRS'(1) << follow_take_index : '0);
       if (end_take) begin
         end_issued[end_take_index] <= 1'b1;

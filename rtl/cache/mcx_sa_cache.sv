@@ -48,6 +48,7 @@ module mcx_sa_cache
   mshr_t end_index;
   logic [MSHRS-1:0] end_mark;
   logic end_again;
+  logic [MSHRS-1:0] entry_ending;
   logic [MSHRS-1:0] overflow_busy;
   logic free_found;
   mshr_t free_index;
@@ -76,7 +77,6 @@ module mcx_sa_cache
   // Read only by the bound checker
   logic [MSHRS-1:0] entry_valid;
   logic [MSHRS-1:0] entry_follower;
-  logic [MSHRS-1:0] entry_ending;
   mshr_t [MSHRS-1:0] entry_leader;
   // verilator lint_on UNUSEDSIGNAL
   logic fill_done_valid;
@@ -595,6 +595,7 @@ module mcx_sa_cache
       .entry_command(entry_command),
       .entry_counted(entry_counted),
       .entry_count(entry_count),
+      .entry_ending(entry_ending),
       .follow_marked(follow_marked),
       .end_ready(end_ready),
       .follow_take(follow_take),

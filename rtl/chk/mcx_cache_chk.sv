@@ -15,6 +15,11 @@ module mcx_cache_chk
     input dir_e    [MSHRS-1:0] mshr_dir,
     input logic    [MSHRS-1:0] mshr_follower,
     input mshr_t   [MSHRS-1:0] mshr_leader,
+    input logic    [MSHRS-1:0] mshr_ending,
+
+    // Followers allocated beside a leader
+    input logic      follow_alloc,
+    input mshr_t     follow_alloc_leader,
 
     // Packets put on MSHR lists, and lists moved to a queue
     input logic      enq_mshr,
@@ -156,6 +161,11 @@ module mcx_cache_chk
   a_follower_has_leader :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !orphan)
   else $error("follower MSHR without a leader of its SA");
+
+  a_no_follower_of_ending_leader :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      follow_alloc |-> !mshr_ending[follow_alloc_leader])
+  else $error("follower allocated beside a leader that is ending");
 
   a_list_of_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
