@@ -2865,9 +2865,10 @@ module tb_cache_env
     check_mshrs_free();
   endtask
 
-  // Count the lists that the cache started beside a leader, and the locks granted at a leader's
-  // end, to show that a test reached them
+  // Count the lists that the cache started beside a leader, to show that a test reached them, and
+  // the locks granted at a leader's end, which never happen
   int end_grants;
+  int lock_waits;
   int followers_started;
   always @(posedge clk) begin
     if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.grant_valid &&
@@ -2876,11 +2877,15 @@ module tb_cache_env
     if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.alloc &&
         tb_mcx_sa_cache.dut.alloc_follower)
       followers_started++;
+    if (rst_n && tb_mcx_sa_cache.dut.u_read.cmd_op_valid &&
+        tb_mcx_sa_cache.dut.u_read.cmd_op_item.kind == mcx_cache_pkg::STAGE_LOCK &&
+        tb_mcx_sa_cache.dut.u_read.lock_ending)
+      lock_waits++;
   end
 
-  // A lock that meets a leader still releasing its followers takes the line over at its end
-
-  task automatic test_lock_joins_ending_leader();
+  // A lock that arrives while a leader still releases its followers waits for the leader's end,
+  // then takes the line as a hit
+  task automatic test_lock_waits_ending_leader();
     cmd_status_e status;
     slot_t slot;
     int listed;
@@ -2890,6 +2895,7 @@ module tb_cache_env
     latency_min = 1500;
     latency_max = 1500;
     end_grants = 0;
+    lock_waits = 0;
     $display("tenant %0d starts the fill of SA 1064 and the owner's packets follow", Foreign);
     send(Foreign, 1064);
     repeat (100) @(posedge clk);
@@ -2915,7 +2921,9 @@ module tb_cache_env
       end
     join
     if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
-    if (end_grants != 1) fail($sformatf("%0d locks granted at a leader's end", end_grants));
+    if (end_grants != 0) fail($sformatf("%0d locks granted at a leader's end", end_grants));
+    $display("the lock waited %0d cycles for the leader's end", lock_waits);
+    if (lock_waits == 0) fail("the lock never waited for the ending leader");
 
     $display("packets of both tenants meet the lock, then the owner unlocks");
     for (int i = 0; i < 2; i++) begin
@@ -3131,7 +3139,7 @@ module tb_cache_env
       "cache_owner_merges_foreign_fill": test_owner_merges_foreign_fill();
       "cache_foreign_merges_owner_fill": test_foreign_merges_owner_fill();
       "cache_follow_command_lock": test_follow_command_lock();
-      "cache_lock_joins_ending_leader": test_lock_joins_ending_leader();
+      "cache_lock_waits_ending_leader": test_lock_waits_ending_leader();
       "cache_follow_invalid_record": test_follow_invalid_record();
       "cache_shared_sa_stress": test_shared_sa_stress();
       "cache_ending_leader_stream": test_ending_leader_stream();

@@ -608,8 +608,7 @@ module mcx_cache_decide
         tag_data.deleted = 1'b1;
       end
 
-      // A leader with followers ends here and keeps the lock, else the lock goes as it came.
-      // A command that joined an ending leader takes the lock over at its end.
+      // A leader with followers ends here and keeps the lock, else the lock goes as it came
       STAGE_UNLOCK, STAGE_END: begin
         splice = 1'b1;
         splice_mshr = list_mshr;
@@ -624,11 +623,6 @@ module mcx_cache_decide
           end_again = 1'b1;
         end else if (d_item.kind == STAGE_UNLOCK && s_follow_any) begin
           end_start = 1'b1;
-        end else if (d_item.kind == STAGE_END && entry_command[d_item.mshr]) begin
-          to_lock = 1'b1;
-          grant_valid = 1'b1;
-          grant_slot = d_item.desc.slot;
-          grant_rec_valid = slot_tag.rec_valid;
         end else begin
           tag_data.locked = 1'b0;
           release_entry = 1'b1;

@@ -361,6 +361,23 @@ module mcx_cache_read
 
   assign mshr_room = free_overflow_count >= (MSHR_W + 1)'(3);
 
+  // Hold a lock back while its SA has an ending leader, or a fill or unlock of its SA that may
+  // start one is in the read or decision stage. A lock never joins an ending leader, so the leader
+  // ends without a grant.
+  logic lock_ending;
+
+  always_comb begin
+    lock_ending = (r_valid && r_item.sa == cmd_op_item.sa &&
+                   (r_item.kind == STAGE_FILL || r_item.kind == STAGE_UNLOCK)) ||
+        (d_valid && d_item.sa == cmd_op_item.sa &&
+         (d_item.kind == STAGE_FILL || d_item.kind == STAGE_UNLOCK));
+    for (int m = 0; m < MSHRS; m++) begin
+      if (entry_ending[m] && entry_sa[m] == cmd_op_item.sa) begin
+        lock_ending = 1'b1;
+      end
+    end
+  end
+
   // Items other than new lookups enter only with a write-back entry and an MSHR sure to be free at
   // their decision, so the read stage never waits for one and a retry never parks again for want
   // of them. Parking again would put the packet behind later packets of its SA.
@@ -406,7 +423,8 @@ module mcx_cache_read
         r_next.set = set_of(entry_sa[end_pick]);
         r_next.tenant = entry_tenant[end_pick];
         r_next.desc.slot = entry_slot[end_pick];
-      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || mshr_room) && cmd_wb_ok) begin
+      end else if (cmd_op_valid && (cmd_op_item.kind != STAGE_LOCK || (mshr_room && !lock_ending)) &&
+                   cmd_wb_ok) begin
         r_found = 1'b1;
         r_from_cmd = 1'b1;
         r_next = cmd_op_item;

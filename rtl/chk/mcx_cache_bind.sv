@@ -16,6 +16,8 @@ bind mcx_sa_cache mcx_cache_chk u_cache_chk (
     .mshr_ending(entry_ending),
     .follow_alloc(d_done && alloc && alloc_follower),
     .follow_alloc_leader(s_mshr_index),
+    .lock_join(d_done && lock_join),
+    .lock_join_leader(s_mshr_index),
     .enq_mshr(enq.valid && enq.ready && enq.list == mcx_pkg::LIST_MSHR),
     .enq_index(enq.mshr),
     .enq_desc(enq.desc),

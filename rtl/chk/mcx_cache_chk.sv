@@ -20,6 +20,8 @@ module mcx_cache_chk
     // Followers allocated beside a leader
     input logic      follow_alloc,
     input mshr_t     follow_alloc_leader,
+    input logic      lock_join,
+    input mshr_t     lock_join_leader,
 
     // Packets put on MSHR lists, and lists moved to a queue
     input logic      enq_mshr,
@@ -166,6 +168,11 @@ module mcx_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       follow_alloc |-> !mshr_ending[follow_alloc_leader])
   else $error("follower allocated beside a leader that is ending");
+
+  a_no_lock_joins_ending_leader :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lock_join |-> !mshr_ending[lock_join_leader])
+  else $error("lock joins a leader that is ending");
 
   a_list_of_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
