@@ -3005,6 +3005,40 @@ module tb_cache_env
     check_mshrs_free();
   endtask
 
+  // A non-owner's fill of an outbound SA writes the owner's lease, and the eviction that follows
+  // writes the unused sequence number back, so the owner's next fill leases from the same number
+  task automatic test_foreign_fill_no_seq_gap();
+    localparam int Sa = 1067;
+    logic [63:0] start;
+    lease_list_t leases;
+    require_sequencing_unit();
+    shared_setup();
+    put_record(Sa, Owner);
+    start = host[Sa][8*LeaseOffset+:64];
+
+    $display("tenant %0d fills outbound SA %0d of tenant %0d, then the owner's line is flushed",
+             Foreign, Sa, Owner);
+    send(Foreign, Sa);
+    wait_quiet(20000);
+    wait_leases();
+    flush_tenant(Owner);
+    wait_quiet(20000);
+    if (!write_count.exists(Sa) || write_count[Sa] != 1)
+      fail($sformatf("SA %0d written back %0d times, expected once", Sa,
+                     write_count.exists(Sa) ? write_count[Sa] : 0));
+
+    $display("the owner sends on SA %0d, whose record must still start at %0d", Sa, start);
+    for (int i = 0; i < 3; i++) send(Owner, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    leases.push_back(start + 64'(LeaseLength));
+    leases.push_back(start + 64'(LeaseLength));
+    expect_leases(Sa, leases);
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
   // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
   // evictions and STATS_READ locks of owners and non-owners
   task automatic test_shared_sa_stress();
@@ -3143,6 +3177,7 @@ module tb_cache_env
       "cache_follow_invalid_record": test_follow_invalid_record();
       "cache_shared_sa_stress": test_shared_sa_stress();
       "cache_ending_leader_stream": test_ending_leader_stream();
+      "cache_foreign_fill_no_seq_gap": test_foreign_fill_no_seq_gap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

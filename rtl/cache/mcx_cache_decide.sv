@@ -56,6 +56,7 @@ module mcx_cache_decide
     input mshr_t                                 free_overflow_index,
     input logic                                  fill_rec_valid,
     input tenant_t                               fill_tenant,
+    input dir_e                                  fill_dir,
     input logic                                  fill_error,
     input logic                                  fill_stale,
 
@@ -307,6 +308,7 @@ module mcx_cache_decide
   logic follow_short;
   logic fill_kept;
   logic fill_free;
+  logic fill_lease;
   logic leader_end;
   logic list_invalid;
   logic list_foreign;
@@ -349,6 +351,10 @@ module mcx_cache_decide
   // The record of a fill is used unless it failed, is stale or belongs to a blocked SA
   assign fill_kept = fill_rec_valid && !fill_gone;
   assign fill_free = fill_gone && !entry_command[d_item.mshr] && !leader_end;
+
+  // A fill of a usable outbound record writes a lease, so the line starts dirty. Its eviction
+  // then writes the next sequence number back, else the next fill would lease past the gap.
+  assign fill_lease = fill_kept && !s_blocked && fill_dir == DIR_OUT;
 
   // A list spliced after its fill is judged against the line as it stands
   assign list_mshr = d_item.kind == STAGE_UNLOCK ? s_mshr_index : d_item.mshr;
@@ -532,7 +538,7 @@ module mcx_cache_decide
         tag_data.sa = d_item.sa;
         tag_data.tenant = fill_kept ? fill_tenant : d_item.tenant;
         tag_data.locked = entry_command[d_item.mshr] || leader_end;
-        tag_data.dirty = splice_count != '0 && !splice_drop;
+        tag_data.dirty = (splice_count != '0 && !splice_drop) || fill_lease;
         tag_data.rec_valid = fill_kept;
         touch = !fill_gone;
         touch_slot = d_item.desc.slot;

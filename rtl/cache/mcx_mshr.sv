@@ -105,6 +105,7 @@ module mcx_mshr
     output mshr_t       done_index,
     output logic        done_rec_valid,
     output tenant_t     done_tenant,
+    output dir_e        done_dir,
     output crypto_ctx_t done_ctx,
     output logic        done_error,
     output logic        done_stale,
@@ -452,6 +453,7 @@ module mcx_mshr
   assign done_rec_valid = usable;
   assign done_tenant = usable ? stored_tenant : entry_tenant[fill_id];
   assign done_ctx = decode_crypto(record_q, usable);
+  assign done_dir = done_ctx.cfg.dir;
   assign done_error = fill_error;
   assign done_index = fill_id;
   assign done_valid = record_valid && state == FILL_DONE;

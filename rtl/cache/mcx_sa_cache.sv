@@ -84,6 +84,7 @@ module mcx_sa_cache
   mshr_t fill_done_index;
   logic fill_rec_valid;
   tenant_t fill_tenant;
+  dir_e fill_dir;
   crypto_ctx_t fill_ctx;
   logic fill_error;
   logic fill_stale;
@@ -319,6 +320,7 @@ module mcx_sa_cache
       .done_index(fill_done_index),
       .done_rec_valid(fill_rec_valid),
       .done_tenant(fill_tenant),
+      .done_dir(fill_dir),
       .done_ctx(fill_ctx),
       .done_error(fill_error),
       .done_stale(fill_stale),
@@ -607,6 +609,7 @@ module mcx_sa_cache
       .fill_done_index(fill_done_index),
       .fill_rec_valid(fill_rec_valid),
       .fill_tenant(fill_tenant),
+      .fill_dir(fill_dir),
       .fill_error(fill_error),
       .fill_stale(fill_stale),
       .fill_event_free(fill_event_free),
