@@ -3039,6 +3039,60 @@ module tb_cache_env
     check_mshrs_free();
   endtask
 
+  // Tenants without ways of their own fill shared SAs into overflow lines, under locks of the
+  // non-owner and of the owner with packets of both waiting on them. Every overflow line must be
+  // freed once the traffic has drained, and every command must be taken.
+  task automatic test_overflow_foreign_commands();
+    localparam int Rounds = 60;
+    shared_setup();
+    set_tenant(Foreign, 4, 0);
+    set_tenant(Owner, 4, 0);
+    latency_min = 100;
+    latency_max = 600;
+    for (int k = 0; k < 6; k++) put_record(1070 + k, Owner);
+
+    $display("%0d rounds of locks and packets of tenants %0d and %0d on overflow lines", Rounds,
+             Foreign, Owner);
+    for (int r = 0; r < Rounds; r++) begin
+      cmd_status_e status;
+      slot_t slot;
+      int sa;
+      int tenant;
+      longint asked;
+      sa = 1070 + $urandom_range(5, 0);
+      tenant = $urandom_range(3, 0) == 0 ? Owner : Foreign;
+      asked = cycle;
+      fork
+        command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+        begin
+          repeat ($urandom_range(60, 0)) @(posedge clk);
+          for (int i = 0; i < 4; i++) begin
+            send($urandom_range(1, 0) ? Owner : Foreign, sa, ACTION_APPLY,
+                 dir_e'($urandom_range(1, 0)));
+            repeat ($urandom_range(10, 0)) @(posedge clk);
+          end
+        end
+      join
+      if (status != (tenant == Owner ? STATUS_OK : STATUS_OWNERSHIP))
+        fail($sformatf("lock of SA %0d by tenant %0d gives %s", sa, tenant, status.name()));
+      if (status == STATUS_OK && slot < SLOT_W'(CACHE_LINES))
+        fail($sformatf("lock of SA %0d granted set line %0d", sa, slot));
+      repeat ($urandom_range(200, 10)) @(posedge clk);
+      command(CACHE_OP_UNLOCK, tenant, sa, '0, status, slot);
+      if (cycle - asked > 20000)
+        fail($sformatf("round %0d took %0d cycles", r, cycle - asked));
+      repeat ($urandom_range(100, 0)) @(posedge clk);
+    end
+    wait_quiet(50000);
+    repeat (500) @(posedge clk);
+    $display("%0d lists started beside a leader", followers_started);
+    if (followers_started == 0) fail("no list was started beside a leader");
+    if (tb_mcx_sa_cache.dut.overflow_busy != '0)
+      fail($sformatf("overflow lines %08h still held after the traffic",
+                     tb_mcx_sa_cache.dut.overflow_busy));
+    check_mshrs_free();
+  endtask
+
   // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
   // evictions and STATS_READ locks of owners and non-owners
   task automatic test_shared_sa_stress();
@@ -3178,6 +3232,7 @@ module tb_cache_env
       "cache_shared_sa_stress": test_shared_sa_stress();
       "cache_ending_leader_stream": test_ending_leader_stream();
       "cache_foreign_fill_no_seq_gap": test_foreign_fill_no_seq_gap();
+      "cache_overflow_foreign_commands": test_overflow_foreign_commands();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)

@@ -299,6 +299,7 @@ module mcx_cache_decide
   drop_reason_e splice_reason;
   mshr_t splice_mshr;
   logic [LIST_COUNT_W-1:0] splice_count;
+  logic follow_last;
   logic evict;
   slot_t evict_slot;
   line_tag_t evict_tag;
@@ -319,6 +320,9 @@ module mcx_cache_decide
   assign slot_free = slot_tag.valid && !slot_tag.filling && !slot_tag.locked && slot_unpinned;
 
   assign splice_count = entry_count[splice_mshr];
+
+  // A follower is the last of its SA
+  assign follow_last = (s_follow_mask & ~(MSHRS'(1) << d_item.mshr)) == '0;
 
   // A packet fill that waited on a failed write-back of its SA read a stale record, so it is
   // freed like a failed read, without an event. So is a packet fill of a blocked SA.
@@ -633,7 +637,10 @@ module mcx_cache_decide
           tag_data.locked = 1'b0;
           release_entry = 1'b1;
           release_index = splice_mshr;
-          if (!slot_is_line && (splice_count == '0 || splice_drop) && slot_unpinned) begin
+
+          // Ask for the release of an overflow line that this splice does not pin. The release
+          // checks pins and locks again, so a request that comes early does no harm.
+          if (!slot_is_line && (splice_count == '0 || splice_drop)) begin
             release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
           end
 
@@ -657,6 +664,9 @@ module mcx_cache_decide
         tag_data.dirty = slot_tag.dirty || (splice_count != '0 && !splice_drop);
         used_drop = entry_counted[d_item.mshr];
         release_entry = 1'b1;
+        if (!slot_is_line && (splice_count == '0 || splice_drop) && follow_last) begin
+          release_set = MSHRS'(1) << d_item.desc.slot[MSHR_W-1:0];
+        end
       end
 
       default: begin
