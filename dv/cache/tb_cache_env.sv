@@ -3093,6 +3093,88 @@ module tb_cache_env
     check_mshrs_free();
   endtask
 
+  // A fill that fails under followers keeps its line locked until the leader's end, so every list
+  // of both tenants is dropped under SA_INVALID, and the next packet reads the SA again
+  task automatic test_follow_fill_error();
+    localparam int Sa = 1068;
+    shared_setup();
+    check_outcome = 1'b0;
+    put_record(Sa, Owner);
+    fill_errors[Sa] = 1;
+    hold_tenant[Owner] = 1'b1;
+    hold_tenant[Foreign] = 1'b1;
+    latency_min = 1500;
+    latency_max = 1500;
+    $display("tenant %0d starts a fill of SA %0d that fails, both tenants follow in both directions",
+             Foreign, Sa);
+    send(Foreign, Sa);
+    repeat (200) @(posedge clk);
+    send(Owner, Sa);
+    send(Owner, Sa, ACTION_APPLY, DIR_IN);
+    send(Foreign, Sa, ACTION_APPLY, DIR_IN);
+    send(Owner, Sa);
+    repeat (4000) @(posedge clk);
+    check_held_queue(Owner, 3, 1'b1);
+    check_held_queue(Foreign, 2, 1'b1);
+    expect_events(MEM_ACCESS_FILL, Sa, Foreign, 1);
+    if (record_fills.exists(Sa)) fail("failed fill wrote the sequence and statistics fields");
+    hold_tenant[Owner] = 1'b0;
+    hold_tenant[Foreign] = 1'b0;
+    wait_quiet(20000);
+    check_mshrs_free();
+
+    $display("the owner's next packets read SA %0d again and apply", Sa);
+    check_outcome = 1'b1;
+    for (int i = 0; i < 2; i++) send(Owner, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    check_outcomes(Owner, 2, 0, 0);
+    check_mshrs_free();
+  endtask
+
+  // SA_UPDATE of an inbound SA while the owner's inbound packets wait beside the lock: the drain
+  // must wait until they have committed under the old context
+  task automatic test_update_inbound_followers();
+    localparam int Sa = 1069;
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(Sa, Owner);
+    host[Sa][8*2+0] = 1'b1;
+    expect_record[Sa] = host[Sa];
+    latency_min = 300;
+    latency_max = 300;
+    hold_tenant[Owner] = 1'b1;
+    $display("the owner locks inbound SA %0d, then both tenants send inbound packets on it", Sa);
+    command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+    for (int i = 0; i < 3; i++) begin
+      send(Owner, Sa, ACTION_APPLY, DIR_IN);
+      send(Foreign, Sa, ACTION_APPLY, DIR_IN);
+    end
+    repeat (200) @(posedge clk);
+    command(CACHE_OP_UPDATE, Owner, Sa, last_ctx, status, slot);
+    command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+    fork
+      begin
+        command(CACHE_OP_DRAIN, Owner, Sa, '0, status, slot);
+        if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+        if (outcome_count[Owner][0] != 3 || unpins.size() != 0 || ctx_waits.size() != 0)
+          fail($sformatf("drain finished with %0d of 3 old packets dispatched, %0d not unpinned",
+                         outcome_count[Owner][0], unpins.size() + ctx_waits.size()));
+      end
+      begin
+        repeat (300) @(posedge clk);
+        $display("releasing the owner's old-version packets");
+        hold_tenant[Owner] = 1'b0;
+      end
+    join
+    wait_quiet(20000);
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+    check_mshrs_free();
+  endtask
+
   // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
   // evictions and STATS_READ locks of owners and non-owners
   task automatic test_shared_sa_stress();
@@ -3233,6 +3315,8 @@ module tb_cache_env
       "cache_ending_leader_stream": test_ending_leader_stream();
       "cache_foreign_fill_no_seq_gap": test_foreign_fill_no_seq_gap();
       "cache_overflow_foreign_commands": test_overflow_foreign_commands();
+      "cache_follow_fill_error": test_follow_fill_error();
+      "cache_update_inbound_followers": test_update_inbound_followers();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)
