@@ -154,8 +154,18 @@ module tb_cache_env
     return lists;
   endfunction
 
+  // Tests of SAs shared by tenants number and order the packets of each SA, tenant and direction
+  // on their own, since each of those goes to its own queue
+  logic order_by_owner = 1'b0;
+  logic check_outcome = 1'b0;
+
+  function automatic int order_key(input pkt_desc_t d);
+    if (!order_by_owner) return int'(d.pkt.sa);
+    return int'(d.pkt.sa) + 16384 * (2 * int'(d.pkt.tenant) + int'(d.pkt.dir) + 1);
+  endfunction
+
   function automatic longint packet_key(input pkt_desc_t d);
-    return longint'(d.pkt.sa) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
+    return longint'(order_key(d)) * 64'd1048576 + longint'({d.pkt.head, d.pkt.tail});
   endfunction
 
   // Stop at the hundredth error, because a fault that repeats every cycle would fill the disk
@@ -563,6 +573,15 @@ module tb_cache_env
     return DROP_NONE;
   endfunction
 
+  // Tenant of the line a fill leaves: the record's own tenant when the record is usable, else the
+  // tenant that missed
+  function automatic int line_tenant(input int sa, input int tenant);
+    record_t r;
+    r = host.exists(sa) ? host[sa] : '0;
+    if (record_drop(sa, int'(r[8*1+:8])) == DROP_NONE) return int'(r[8*1+:8]);
+    return tenant;
+  endfunction
+
   function automatic logic is_blocked(input int sa);
     return blocked.exists(sa) && blocked[sa];
   endfunction
@@ -601,6 +620,27 @@ module tb_cache_env
            ));
     end
     if (drop) dropped_splices++;
+  endfunction
+
+  // Outcome of a dispatched packet by the drop rules alone, for tests without commands that change
+  // records, failed fills or blocked SAs
+  int outcome_count[TENANTS][3];
+  function automatic void check_outcome_of(input pkt_desc_t d);
+    drop_reason_e want;
+    if (d.action == ACTION_BYPASS) return;
+    want = record_drop(int'(d.pkt.sa), int'(d.pkt.tenant));
+    if (want == DROP_NONE) begin
+      outcome_count[d.pkt.tenant][0]++;
+      if (d.action != ACTION_APPLY)
+        fail($sformatf("packet of tenant %0d on SA %0d left as %s under %s, expected to apply",
+                       d.pkt.tenant, d.pkt.sa, d.action.name(), d.drop_reason.name()));
+    end else begin
+      outcome_count[d.pkt.tenant][want == DROP_OWNERSHIP ? 1 : 2]++;
+      if (d.action != ACTION_DROP || d.drop_reason != want)
+        fail($sformatf("packet of tenant %0d on SA %0d left as %s under %s, expected a drop under %s",
+                       d.pkt.tenant, d.pkt.sa, d.action.name(), d.drop_reason.name(),
+                       want.name()));
+    end
   endfunction
 
   // Event sinks of the cache and of the sequencing unit
@@ -656,9 +696,10 @@ module tb_cache_env
   endtask
 
   // Scheduler model: lists, splices and retries
+  logic stall_out = 1'b0;
   always @(posedge clk) begin
-    enq.ready <= rst_n && ($urandom_range(4, 0) != 0);
-    list_op.ready <= rst_n && ($urandom_range(2, 0) != 0);
+    enq.ready <= rst_n && !stall_out && ($urandom_range(4, 0) != 0);
+    list_op.ready <= rst_n && !stall_out && ($urandom_range(2, 0) != 0);
   end
 
   always @(posedge clk) begin
@@ -731,6 +772,12 @@ module tb_cache_env
           while (mshr_list[list_op.mshr].size() != 0) begin
             pkt_desc_t moved;
             moved = mshr_list[list_op.mshr].pop_front();
+            if (moved.pkt.tenant != list_op.tenant || moved.pkt.dir != list_op.dir) begin
+              fail($sformatf(
+                   "packet of tenant %0d %s on SA %0d spliced into the queue of tenant %0d %s",
+                   moved.pkt.tenant, moved.pkt.dir.name(), moved.pkt.sa, list_op.tenant,
+                   list_op.dir.name()));
+            end
             if (list_op.drop) begin
               moved.action = ACTION_DROP;
               moved.drop_reason = list_op.drop_reason;
@@ -771,17 +818,18 @@ module tb_cache_env
             int sa;
             d  = queue[u].pop_front();
             sa = int'(d.pkt.sa);
-            if (int'({d.pkt.head, d.pkt.tail}) != next_seen[sa]) begin
+            if (int'({d.pkt.head, d.pkt.tail}) != next_seen[order_key(d)]) begin
               fail($sformatf(
                    "SA %0d packet %0d dispatched, expected %0d",
                    sa,
                    {
                      d.pkt.head, d.pkt.tail
                    },
-                   next_seen[sa]
+                   next_seen[order_key(d)]
                    ));
             end
-            next_seen[sa] = int'({d.pkt.head, d.pkt.tail}) + 1;
+            next_seen[order_key(d)] = int'({d.pkt.head, d.pkt.tail}) + 1;
+            if (check_outcome) check_outcome_of(d);
             seen_total++;
             last_slot[sa] = int'(d.slot);
             last_version[sa] = int'(d.version);
@@ -865,14 +913,14 @@ module tb_cache_env
     pkt_desc_t d;
     int number;
     d = '0;
-    number = next_sent.exists(sa) ? next_sent[sa] : 0;
-    next_sent[sa] = number + 1;
-    if (!next_seen.exists(sa)) next_seen[sa] = 0;
-    {d.pkt.head, d.pkt.tail} = 20'(number);
     d.pkt.tenant = tenant_t'(tenant);
     d.pkt.sa = sa_t'(sa);
     d.pkt.sa_valid = 1'b1;
     d.pkt.dir = dir;
+    number = next_sent.exists(order_key(d)) ? next_sent[order_key(d)] : 0;
+    next_sent[order_key(d)] = number + 1;
+    if (!next_seen.exists(order_key(d))) next_seen[order_key(d)] = 0;
+    {d.pkt.head, d.pkt.tail} = 20'(number);
     d.action = action;
     send_q.push_back(d);
     sent_at[packet_key(d)] = cycle;
@@ -1078,17 +1126,24 @@ module tb_cache_env
       if (read_count[bad_sa[i]] != 1) fail($sformatf("SA %0d filled again", bad_sa[i]));
     end
 
-    // At a set limit of one the tenant's next miss in each set must replace its unusable line
+    // At a set limit of one the tenant's next miss in each set must replace its unusable line. A
+    // usable record of another tenant left a line of that tenant, which stays.
     $display("misses in the same sets while the drops are still queued");
     foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
     repeat (8000) @(posedge clk);
     foreach (bad_sa[i]) begin
       int found;
+      logic own_line;
       found = 0;
+      own_line = line_tenant(bad_sa[i], 2) == 2;
       foreach (queue[2][j]) begin
         if (int'(queue[2][j].pkt.sa) == bad_sa[i] + 128) begin
           found = 1;
-          if (int'(queue[2][j].slot) != last_slot[bad_sa[i]]) begin
+          if (!own_line && int'(queue[2][j].slot) == last_slot[bad_sa[i]]) begin
+            fail($sformatf("SA %0d took slot %0d of SA %0d, a line of tenant %0d",
+                           bad_sa[i] + 128, queue[2][j].slot, bad_sa[i],
+                           line_tenant(bad_sa[i], 2)));
+          end else if (own_line && int'(queue[2][j].slot) != last_slot[bad_sa[i]]) begin
             fail($sformatf(
                  "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
                  bad_sa[i] + 128,
@@ -1152,14 +1207,20 @@ module tb_cache_env
     if (queue[2].size() != 12) fail($sformatf("%0d of 12 parked packets queued", queue[2].size()));
     if (dropped_splices != 4) fail($sformatf("%0d of 4 splices marked as drops", dropped_splices));
 
-    // At a set limit of one the tenant's next miss in each set must replace the unpinned line
+    // At a set limit of one the tenant's next miss in each set must replace the unpinned line,
+    // unless a usable record of another tenant made the line that tenant's
     $display("misses in the same sets while the drops are still queued");
     foreach (bad_sa[i]) send(2, bad_sa[i] + 128);
     repeat (8000) @(posedge clk);
     foreach (queue[2][j]) begin
       int sa;
       sa = int'(queue[2][j].pkt.sa);
-      if (sa >= 128 && slot_of.exists(sa - 128) && int'(queue[2][j].slot) != slot_of[sa-128]) begin
+      if (sa >= 128 && slot_of.exists(sa - 128) && line_tenant(sa - 128, 2) != 2) begin
+        if (int'(queue[2][j].slot) == slot_of[sa-128])
+          fail($sformatf("SA %0d took slot %0d of SA %0d, a line of tenant %0d", sa,
+                         queue[2][j].slot, sa - 128, line_tenant(sa - 128, 2)));
+      end else if (sa >= 128 && slot_of.exists(sa - 128) &&
+                   int'(queue[2][j].slot) != slot_of[sa-128]) begin
         fail($sformatf(
              "SA %0d took slot %0d, not the unpinned slot %0d of SA %0d",
              sa,
@@ -2419,13 +2480,14 @@ module tb_cache_env
   endtask
 
   // A fill writes a lease only for a usable record of an outbound SA that is not expired on a
-  // lease error, and it writes S + SEQ_LEASE. No number is issued here, so a write-back stores S.
-  // The record is taken once every lease write already made has its answer.
+  // lease error, and it writes S + SEQ_LEASE, whichever tenant missed. No number is issued here,
+  // so a write-back stores S. The record is taken once every lease write already made has its
+  // answer.
   task automatic model_fill(input int sa, input int tenant, inout lease_list_t leases);
     record_t r;
     wait_leases();
     r = host.exists(sa) ? host[sa] : '0;
-    if (record_drop(sa, tenant) == DROP_NONE && !r[8*2+0] && !r[8*2+6]) begin
+    if (record_drop(sa, int'(r[8*1+:8])) == DROP_NONE && !r[8*2+0] && !r[8*2+6]) begin
       leases.push_back(r[8*LeaseOffset+:64] + 64'(LeaseLength));
       if (expect_record.exists(sa)) expect_record[sa][8*LeaseOffset+:64] = r[8*LeaseOffset+:64];
     end
@@ -2578,7 +2640,8 @@ module tb_cache_env
     expect_events(MEM_ACCESS_LEASE, added[1], NewTenant, leases[added[1]].size());
   endtask
 
-  // Records of another epoch, of another tenant, deleted or invalid take no lease on any fill
+  // Records of another epoch, deleted or invalid take no lease on any fill, and a record of another
+  // tenant takes its owner's lease whoever missed
   task automatic test_lease_unusable();
     localparam int Tenant = 2;
     int bad_sa[4] = '{20, 21, 22, 23};
@@ -2605,6 +2668,7 @@ module tb_cache_env
     end
     wait_quiet(20000);
     flush_tenant(Tenant);
+    flush_tenant(3);
 
     $display("STATS_READ fills the same records again");
     foreach (bad_sa[i]) begin
@@ -2643,6 +2707,539 @@ module tb_cache_env
     wait_quiet(20000);
     expect_leases(Failing, failing_leases);
     expect_events(MEM_ACCESS_LEASE, Failing, Tenant, failing_leases.size());
+  endtask
+
+
+  // ---------------------------------------------------------------------------------------------
+  // SAs shared by tenants whose ranges overlap: tenant 31 owns the SAs, tenant 30 names them too
+
+  localparam int Foreign = 30;
+  localparam int Owner = 31;
+
+  // Every MSHR must be free once the traffic has drained
+  task automatic check_mshrs_free();
+    if (tb_mcx_sa_cache.dut.entry_valid != '0)
+      fail($sformatf("MSHRs %08h still held after the traffic", tb_mcx_sa_cache.dut.entry_valid));
+  endtask
+
+  task automatic check_outcomes(input int tenant, input int applied, input int ownership,
+                                input int invalid);
+    $display("tenant %0d: %0d applied, %0d dropped under OWNERSHIP, %0d under SA_INVALID", tenant,
+             outcome_count[tenant][0], outcome_count[tenant][1], outcome_count[tenant][2]);
+    if (outcome_count[tenant][0] != applied || outcome_count[tenant][1] != ownership ||
+        outcome_count[tenant][2] != invalid)
+      fail($sformatf("tenant %0d outcomes %0d %0d %0d, expected %0d %0d %0d", tenant,
+                     outcome_count[tenant][0], outcome_count[tenant][1],
+                     outcome_count[tenant][2], applied, ownership, invalid));
+  endtask
+
+  task automatic shared_setup();
+    order_by_owner = 1'b1;
+    check_outcome = 1'b1;
+    set_tenant(Foreign, 4, 100);
+    set_tenant(Owner, 4, 100);
+  endtask
+
+  // A non-owner's fill or lock leaves a line that the owner hits
+  task automatic test_owner_after_foreign();
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(1060, Owner);
+    put_record(1061, Owner);
+
+    $display("tenant %0d fills SA 1060 of tenant %0d, then the owner sends on it", Foreign, Owner);
+    send(Foreign, 1060);
+    wait_quiet(20000);
+    for (int i = 0; i < 4; i++) send(Owner, 1060);
+    wait_quiet(20000);
+    if (read_count[1060] != 1) fail($sformatf("SA 1060 read %0d times", read_count[1060]));
+
+    $display("tenant %0d locks and unlocks SA 1061, then the owner sends on it", Foreign);
+    command(CACHE_OP_LOCK, Foreign, 1061, '0, status, slot);
+    if (status != STATUS_OWNERSHIP) fail($sformatf("lock of another tenant's SA gives %s",
+                                                   status.name()));
+    command(CACHE_OP_UNLOCK, Foreign, 1061, '0, status, slot);
+    for (int i = 0; i < 4; i++) send(Owner, 1061);
+    wait_quiet(20000);
+    if (read_count[1061] != 1) fail($sformatf("SA 1061 read %0d times", read_count[1061]));
+    check_outcomes(Owner, 8, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
+  // Send packets of both tenants while one fill of the SA is outstanding
+  task automatic send_during_fill(input int first, input int sa, input int tenants[$],
+                                  input dir_e dirs[$]);
+    latency_min = 1500;
+    latency_max = 1500;
+    send(first, sa);
+    repeat (200) @(posedge clk);
+    foreach (tenants[i]) send(tenants[i], sa, ACTION_APPLY, dirs[i]);
+    wait_quiet(20000);
+    if (read_count[sa] != 1) fail($sformatf("SA %0d read %0d times", sa, read_count[sa]));
+  endtask
+
+  // The owner's packets merge onto a fill that a non-owner started
+  task automatic test_owner_merges_foreign_fill();
+    shared_setup();
+    put_record(1060, Owner);
+    $display("tenant %0d starts the fill of SA 1060, three packets of the owner follow", Foreign);
+    send_during_fill(Foreign, 1060, '{Owner, Owner, Owner}, '{DIR_OUT, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
+  // A non-owner's packets merge onto the owner's fill, in one direction and then in both
+  task automatic test_foreign_merges_owner_fill();
+    shared_setup();
+    put_record(1060, Owner);
+    put_record(1062, Owner);
+    $display("the owner starts the fill of SA 1060, three packets of tenant %0d follow", Foreign);
+    send_during_fill(Owner, 1060, '{Foreign, Foreign, Foreign}, '{DIR_OUT, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 1, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+
+    $display("both tenants send in both directions during the owner's fill of SA 1062");
+    send_during_fill(Owner, 1062, '{Foreign, Owner, Foreign, Owner, Owner, Foreign, Foreign},
+                     '{DIR_IN, DIR_IN, DIR_OUT, DIR_OUT, DIR_IN, DIR_IN, DIR_OUT});
+    check_outcomes(Owner, 5, 0, 0);
+    check_outcomes(Foreign, 0, 7, 0);
+    check_mshrs_free();
+  endtask
+
+  // Followers of both tenants wait out an owner's lock for SA_UPDATE
+  task automatic test_follow_command_lock();
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(1063, Owner);
+    latency_min = 1500;
+    latency_max = 1500;
+    $display("the owner locks SA 1063 for SA_UPDATE while both tenants send on it");
+    hold_tenant[Owner] = 1'b1;
+    fork
+      begin
+        command(CACHE_OP_LOCK, Owner, 1063, '0, status, slot);
+        if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+        for (int i = 0; i < 2; i++) begin
+          send(Foreign, 1063);
+          send(Owner, 1063, ACTION_APPLY, DIR_IN);
+          send(Owner, 1063);
+        end
+        repeat (300) @(posedge clk);
+        command(CACHE_OP_UPDATE, Owner, 1063, last_ctx, status, slot);
+        command(CACHE_OP_UNLOCK, Owner, 1063, '0, status, slot);
+
+        // Every packet was sent before the update, so the drain waits for all the owner's
+        fork
+          begin
+            command(CACHE_OP_DRAIN, Owner, 1063, '0, status, slot);
+            if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+            if (outcome_count[Owner][0] != 8 || unpins.size() != 0 || ctx_waits.size() != 0)
+              fail($sformatf("drain finished with %0d of 8 old packets dispatched, %0d not unpinned",
+                             outcome_count[Owner][0], unpins.size() + ctx_waits.size()));
+          end
+          begin
+            repeat (200) @(posedge clk);
+            $display("releasing the owner's old-version packets");
+            hold_tenant[Owner] = 1'b0;
+          end
+        join
+      end
+      begin
+        repeat (300) @(posedge clk);
+        for (int i = 0; i < 2; i++) begin
+          send(Foreign, 1063);
+          send(Owner, 1063);
+          send(Owner, 1063, ACTION_APPLY, DIR_IN);
+          send(Foreign, 1063, ACTION_APPLY, DIR_IN);
+        end
+      end
+    join
+    wait_quiet(20000);
+    if (read_count[1063] != 1) fail($sformatf("SA 1063 read %0d times", read_count[1063]));
+    check_outcomes(Owner, 8, 0, 0);
+    check_outcomes(Foreign, 0, 6, 0);
+    check_mshrs_free();
+  endtask
+
+  // Count the lists that the cache started beside a leader, to show that a test reached them, and
+  // the locks granted at a leader's end, which never happen
+  int end_grants;
+  int lock_waits;
+  int followers_started;
+  always @(posedge clk) begin
+    if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.grant_valid &&
+        tb_mcx_sa_cache.dut.d_item.kind == mcx_cache_pkg::STAGE_END)
+      end_grants++;
+    if (rst_n && tb_mcx_sa_cache.dut.d_done && tb_mcx_sa_cache.dut.alloc &&
+        tb_mcx_sa_cache.dut.alloc_follower)
+      followers_started++;
+    if (rst_n && tb_mcx_sa_cache.dut.u_read.cmd_op_valid &&
+        tb_mcx_sa_cache.dut.u_read.cmd_op_item.kind == mcx_cache_pkg::STAGE_LOCK &&
+        tb_mcx_sa_cache.dut.u_read.lock_ending)
+      lock_waits++;
+  end
+
+  // A lock that arrives while a leader still releases its followers waits for the leader's end,
+  // then takes the line as a hit
+  task automatic test_lock_waits_ending_leader();
+    cmd_status_e status;
+    slot_t slot;
+    int listed;
+    shared_setup();
+    set_tenant(40, 4, 100);
+    put_record(1064, Owner);
+    latency_min = 1500;
+    latency_max = 1500;
+    end_grants = 0;
+    lock_waits = 0;
+    $display("tenant %0d starts the fill of SA 1064 and the owner's packets follow", Foreign);
+    send(Foreign, 1064);
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < 3; i++) send(Owner, 1064);
+    listed = 0;
+    for (int waited = 0; waited < 1000 && listed != 4; waited++) begin
+      @(posedge clk);
+      listed = 0;
+      foreach (mshr_list[m]) listed += mshr_list[m].size();
+    end
+    if (listed != 4) fail($sformatf("%0d of 4 packets on MSHR lists", listed));
+
+    // Hold the output so the fill waits in the read stage, and let the lock in right behind it
+    $display("hold the cache output until the fill waits, then lock SA 1064");
+    stall_out = 1'b1;
+    for (int i = 0; i < 3; i++) send(40, 5000 + i, ACTION_BYPASS);
+    repeat (2500) @(posedge clk);
+    fork
+      command(CACHE_OP_LOCK, Owner, 1064, '0, status, slot);
+      begin
+        repeat (50) @(posedge clk);
+        stall_out = 1'b0;
+      end
+    join
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+    if (end_grants != 0) fail($sformatf("%0d locks granted at a leader's end", end_grants));
+    $display("the lock waited %0d cycles for the leader's end", lock_waits);
+    if (lock_waits == 0) fail("the lock never waited for the ending leader");
+
+    $display("packets of both tenants meet the lock, then the owner unlocks");
+    for (int i = 0; i < 2; i++) begin
+      send(Owner, 1064);
+      send(Foreign, 1064);
+    end
+    repeat (300) @(posedge clk);
+    command(CACHE_OP_UNLOCK, Owner, 1064, '0, status, slot);
+    wait_quiet(20000);
+    if (read_count[1064] != 1) fail($sformatf("SA 1064 read %0d times", read_count[1064]));
+    check_outcomes(Owner, 5, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+    check_mshrs_free();
+  endtask
+
+  // Every list of an unusable record is dropped under SA_INVALID, and the line goes
+  task automatic test_follow_invalid_record();
+    shared_setup();
+    put_record(1065, Owner, Epoch, 1'b0);
+    $display("both tenants send in both directions during the fill of invalid SA 1065");
+    send_during_fill(Foreign, 1065, '{Owner, Owner, Foreign, Owner, Foreign},
+                     '{DIR_OUT, DIR_IN, DIR_IN, DIR_OUT, DIR_OUT});
+    check_outcomes(Owner, 0, 0, 3);
+    check_outcomes(Foreign, 0, 0, 3);
+    $display("the next packet reads the SA again");
+    send(Owner, 1065);
+    wait_quiet(20000);
+    if (read_count[1065] != 2) fail($sformatf("SA 1065 read %0d times", read_count[1065]));
+    check_outcomes(Owner, 0, 0, 4);
+    check_mshrs_free();
+  endtask
+
+  // A stream of another tenant's packets meets a command lock as it ends. The lock's leader must
+  // still end, so the owner's next command is served while the stream goes on.
+  task automatic test_ending_leader_stream();
+    localparam int Sa = 1066;
+    localparam int Stream = 3000;
+    cmd_status_e status;
+    slot_t slot;
+    logic streaming;
+    longint asked;
+    shared_setup();
+    put_record(Sa, Owner);
+    latency_min = 300;
+    latency_max = 300;
+    command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+
+    $display("tenant %0d sends %0d packets back to back on SA %0d while the owner unlocks and locks again",
+             Foreign, Stream, Sa);
+    streaming = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < Stream; i++) begin
+          send(Foreign, Sa);
+          @(posedge clk);
+        end
+        while (send_q.size() != 0) @(posedge clk);
+        streaming = 1'b0;
+      end
+      begin
+        repeat (100) @(posedge clk);
+        command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+        repeat (20) @(posedge clk);
+        asked = cycle;
+        command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+        $display("second lock granted after %0d cycles, stream %s", cycle - asked,
+                 streaming ? "still running" : "over");
+        if (status != STATUS_OK) fail($sformatf("owner's second lock gives %s", status.name()));
+        if (!streaming || cycle - asked > 1000)
+          fail($sformatf("second lock waited %0d cycles for the stream", cycle - asked));
+        command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+      end
+    join
+    wait_quiet(50000);
+    if (read_count[Sa] != 1) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    check_outcomes(Foreign, 0, Stream, 0);
+    check_outcomes(Owner, 0, 0, 0);
+    check_mshrs_free();
+  endtask
+
+  // A non-owner's fill of an outbound SA writes the owner's lease, and the eviction that follows
+  // writes the unused sequence number back, so the owner's next fill leases from the same number
+  task automatic test_foreign_fill_no_seq_gap();
+    localparam int Sa = 1067;
+    logic [63:0] start;
+    lease_list_t leases;
+    require_sequencing_unit();
+    shared_setup();
+    put_record(Sa, Owner);
+    start = host[Sa][8*LeaseOffset+:64];
+
+    $display("tenant %0d fills outbound SA %0d of tenant %0d, then the owner's line is flushed",
+             Foreign, Sa, Owner);
+    send(Foreign, Sa);
+    wait_quiet(20000);
+    wait_leases();
+    flush_tenant(Owner);
+    wait_quiet(20000);
+    if (!write_count.exists(Sa) || write_count[Sa] != 1)
+      fail($sformatf("SA %0d written back %0d times, expected once", Sa,
+                     write_count.exists(Sa) ? write_count[Sa] : 0));
+
+    $display("the owner sends on SA %0d, whose record must still start at %0d", Sa, start);
+    for (int i = 0; i < 3; i++) send(Owner, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    leases.push_back(start + 64'(LeaseLength));
+    leases.push_back(start + 64'(LeaseLength));
+    expect_leases(Sa, leases);
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 1, 0);
+    check_mshrs_free();
+  endtask
+
+  // Tenants without ways of their own fill shared SAs into overflow lines, under locks of the
+  // non-owner and of the owner with packets of both waiting on them. Every overflow line must be
+  // freed once the traffic has drained, and every command must be taken.
+  task automatic test_overflow_foreign_commands();
+    localparam int Rounds = 60;
+    shared_setup();
+    set_tenant(Foreign, 4, 0);
+    set_tenant(Owner, 4, 0);
+    latency_min = 100;
+    latency_max = 600;
+    for (int k = 0; k < 6; k++) put_record(1070 + k, Owner);
+
+    $display("%0d rounds of locks and packets of tenants %0d and %0d on overflow lines", Rounds,
+             Foreign, Owner);
+    for (int r = 0; r < Rounds; r++) begin
+      cmd_status_e status;
+      slot_t slot;
+      int sa;
+      int tenant;
+      longint asked;
+      sa = 1070 + $urandom_range(5, 0);
+      tenant = $urandom_range(3, 0) == 0 ? Owner : Foreign;
+      asked = cycle;
+      fork
+        command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+        begin
+          repeat ($urandom_range(60, 0)) @(posedge clk);
+          for (int i = 0; i < 4; i++) begin
+            send($urandom_range(1, 0) ? Owner : Foreign, sa, ACTION_APPLY,
+                 dir_e'($urandom_range(1, 0)));
+            repeat ($urandom_range(10, 0)) @(posedge clk);
+          end
+        end
+      join
+      if (status != (tenant == Owner ? STATUS_OK : STATUS_OWNERSHIP))
+        fail($sformatf("lock of SA %0d by tenant %0d gives %s", sa, tenant, status.name()));
+      if (status == STATUS_OK && slot < SLOT_W'(CACHE_LINES))
+        fail($sformatf("lock of SA %0d granted set line %0d", sa, slot));
+      repeat ($urandom_range(200, 10)) @(posedge clk);
+      command(CACHE_OP_UNLOCK, tenant, sa, '0, status, slot);
+      if (cycle - asked > 20000)
+        fail($sformatf("round %0d took %0d cycles", r, cycle - asked));
+      repeat ($urandom_range(100, 0)) @(posedge clk);
+    end
+    wait_quiet(50000);
+    repeat (500) @(posedge clk);
+    $display("%0d lists started beside a leader", followers_started);
+    if (followers_started == 0) fail("no list was started beside a leader");
+    if (tb_mcx_sa_cache.dut.overflow_busy != '0)
+      fail($sformatf("overflow lines %08h still held after the traffic",
+                     tb_mcx_sa_cache.dut.overflow_busy));
+    check_mshrs_free();
+  endtask
+
+  // A fill that fails under followers keeps its line locked until the leader's end, so every list
+  // of both tenants is dropped under SA_INVALID, and the next packet reads the SA again
+  task automatic test_follow_fill_error();
+    localparam int Sa = 1068;
+    shared_setup();
+    check_outcome = 1'b0;
+    put_record(Sa, Owner);
+    fill_errors[Sa] = 1;
+    hold_tenant[Owner] = 1'b1;
+    hold_tenant[Foreign] = 1'b1;
+    latency_min = 1500;
+    latency_max = 1500;
+    $display("tenant %0d starts a fill of SA %0d that fails, both tenants follow in both directions",
+             Foreign, Sa);
+    send(Foreign, Sa);
+    repeat (200) @(posedge clk);
+    send(Owner, Sa);
+    send(Owner, Sa, ACTION_APPLY, DIR_IN);
+    send(Foreign, Sa, ACTION_APPLY, DIR_IN);
+    send(Owner, Sa);
+    repeat (4000) @(posedge clk);
+    check_held_queue(Owner, 3, 1'b1);
+    check_held_queue(Foreign, 2, 1'b1);
+    expect_events(MEM_ACCESS_FILL, Sa, Foreign, 1);
+    if (record_fills.exists(Sa)) fail("failed fill wrote the sequence and statistics fields");
+    hold_tenant[Owner] = 1'b0;
+    hold_tenant[Foreign] = 1'b0;
+    wait_quiet(20000);
+    check_mshrs_free();
+
+    $display("the owner's next packets read SA %0d again and apply", Sa);
+    check_outcome = 1'b1;
+    for (int i = 0; i < 2; i++) send(Owner, Sa);
+    wait_quiet(20000);
+    if (read_count[Sa] != 2) fail($sformatf("SA %0d read %0d times", Sa, read_count[Sa]));
+    check_outcomes(Owner, 2, 0, 0);
+    check_mshrs_free();
+  endtask
+
+  // SA_UPDATE of an inbound SA while the owner's inbound packets wait beside the lock: the drain
+  // must wait until they have committed under the old context
+  task automatic test_update_inbound_followers();
+    localparam int Sa = 1069;
+    cmd_status_e status;
+    slot_t slot;
+    shared_setup();
+    put_record(Sa, Owner);
+    host[Sa][8*2+0] = 1'b1;
+    expect_record[Sa] = host[Sa];
+    latency_min = 300;
+    latency_max = 300;
+    hold_tenant[Owner] = 1'b1;
+    $display("the owner locks inbound SA %0d, then both tenants send inbound packets on it", Sa);
+    command(CACHE_OP_LOCK, Owner, Sa, '0, status, slot);
+    if (status != STATUS_OK) fail($sformatf("owner's lock gives %s", status.name()));
+    for (int i = 0; i < 3; i++) begin
+      send(Owner, Sa, ACTION_APPLY, DIR_IN);
+      send(Foreign, Sa, ACTION_APPLY, DIR_IN);
+    end
+    repeat (200) @(posedge clk);
+    command(CACHE_OP_UPDATE, Owner, Sa, last_ctx, status, slot);
+    command(CACHE_OP_UNLOCK, Owner, Sa, '0, status, slot);
+    fork
+      begin
+        command(CACHE_OP_DRAIN, Owner, Sa, '0, status, slot);
+        if (status != STATUS_OK) fail($sformatf("drain gives %s", status.name()));
+        if (outcome_count[Owner][0] != 3 || unpins.size() != 0 || ctx_waits.size() != 0)
+          fail($sformatf("drain finished with %0d of 3 old packets dispatched, %0d not unpinned",
+                         outcome_count[Owner][0], unpins.size() + ctx_waits.size()));
+      end
+      begin
+        repeat (300) @(posedge clk);
+        $display("releasing the owner's old-version packets");
+        hold_tenant[Owner] = 1'b0;
+      end
+    join
+    wait_quiet(20000);
+    check_outcomes(Owner, 3, 0, 0);
+    check_outcomes(Foreign, 0, 3, 0);
+    check_mshrs_free();
+  endtask
+
+  // Four tenants with overlapping ranges share twelve SAs of two sets on slow memory, with
+  // evictions and STATS_READ locks of owners and non-owners
+  task automatic test_shared_sa_stress();
+    localparam int Tenants = 4;
+    localparam int Packets = 1500;
+    int sas[$];
+    int owner_of[int];
+    logic sending;
+    order_by_owner = 1'b1;
+    check_outcome = 1'b1;
+    set_way_limit = (CACHE_WAY_W + 1)'(2);
+    latency_min = 300;
+    latency_max = 2000;
+    write_latency_min = 200;
+    write_latency_max = 1500;
+    for (int t = 0; t < Tenants; t++) set_tenant(30 + t, 4, 6);
+    for (int k = 0; k < 6; k++) begin
+      sas.push_back(1100 + CACHE_SETS * k);
+      sas.push_back(1101 + CACHE_SETS * k);
+    end
+    foreach (sas[i]) begin
+      owner_of[sas[i]] = 30 + i % Tenants;
+      put_record(sas[i], owner_of[sas[i]], Epoch, i != 5);
+    end
+
+    $display("%0d packets of %0d tenants on %0d shared SAs", Packets, Tenants, sas.size());
+    sending = 1'b1;
+    fork
+      begin
+        for (int i = 0; i < Packets; i++) begin
+          send(30 + $urandom_range(Tenants - 1, 0), sas[$urandom_range(sas.size() - 1, 0)],
+               ACTION_APPLY, dir_e'($urandom_range(1, 0)));
+          repeat ($urandom_range(12, 1)) @(posedge clk);
+        end
+        sending = 1'b0;
+      end
+      begin
+        while (sending) begin
+          cmd_status_e status;
+          slot_t slot;
+          int sa;
+          int tenant;
+          sa = sas[$urandom_range(sas.size() - 1, 0)];
+          tenant = 30 + $urandom_range(Tenants - 1, 0);
+          command(CACHE_OP_LOCK, tenant, sa, '0, status, slot);
+          if (status != (record_drop(sa, tenant) == DROP_NONE ? STATUS_OK :
+                         record_drop(sa, tenant) == DROP_OWNERSHIP ? STATUS_OWNERSHIP :
+                         STATUS_NO_SA))
+            fail($sformatf("lock of SA %0d by tenant %0d gives %s", sa, tenant, status.name()));
+          repeat ($urandom_range(200, 20)) @(posedge clk);
+          command(CACHE_OP_UNLOCK, tenant, sa, '0, status, slot);
+          repeat ($urandom_range(800, 200)) @(posedge clk);
+        end
+      end
+    join
+    wait_quiet(200000);
+    $display("%0d lists started beside a leader", followers_started);
+    if (followers_started == 0) fail("no list was started beside a leader");
+    for (int t = 0; t < Tenants; t++) begin
+      $display("tenant %0d: %0d applied, %0d dropped under OWNERSHIP, %0d under SA_INVALID", 30 + t,
+               outcome_count[30+t][0], outcome_count[30+t][1], outcome_count[30+t][2]);
+      if (outcome_count[30+t][0] == 0 || outcome_count[30+t][1] == 0)
+        fail($sformatf("tenant %0d saw no packet applied or none dropped under OWNERSHIP", 30 + t));
+    end
+    check_mshrs_free();
   endtask
 
   initial begin
@@ -2708,6 +3305,18 @@ module tb_cache_env
       "cache_lease_add_over_invalid": test_lease_add_over_invalid();
       "cache_lease_unusable": test_lease_unusable();
       "cache_lease_outbound": test_lease_outbound();
+      "cache_owner_after_foreign": test_owner_after_foreign();
+      "cache_owner_merges_foreign_fill": test_owner_merges_foreign_fill();
+      "cache_foreign_merges_owner_fill": test_foreign_merges_owner_fill();
+      "cache_follow_command_lock": test_follow_command_lock();
+      "cache_lock_waits_ending_leader": test_lock_waits_ending_leader();
+      "cache_follow_invalid_record": test_follow_invalid_record();
+      "cache_shared_sa_stress": test_shared_sa_stress();
+      "cache_ending_leader_stream": test_ending_leader_stream();
+      "cache_foreign_fill_no_seq_gap": test_foreign_fill_no_seq_gap();
+      "cache_overflow_foreign_commands": test_overflow_foreign_commands();
+      "cache_follow_fill_error": test_follow_fill_error();
+      "cache_update_inbound_followers": test_update_inbound_followers();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (seen_total != sent_total)
