@@ -8,8 +8,8 @@ import sys
 from scapy.all import (IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt,
                        IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw,
                        conf)
-from scapy.layers.inet import IPOption
-from scapy.layers.inet6 import IPv6ExtHdrSegmentRouting, PadN, in6_pseudoheader
+from scapy.layers.inet import IPOption, in4_chksum
+from scapy.layers.inet6 import IPv6ExtHdrSegmentRouting, PadN, in6_chksum, in6_pseudoheader
 from scapy.layers.ipsec import ESP, SecurityAssociation
 from scapy.layers.sctp import SCTP
 
@@ -82,6 +82,31 @@ def route_reference(raw, l3_off):
         if start > WINDOW_BYTES:
             break
     return unread, adjust, final
+
+
+def udp_reference(raw, direction):
+    """Checksum verdict on an inbound UDP datagram, taken over the IP length alone.
+
+    Bytes past the IP length are Ethernet padding and must stay out of the sum.
+    """
+    frame = Ether(raw)
+    if direction != DIR_IN or UDP not in frame:
+        return OK
+    datagram = frame[UDP]
+    start = offset_of(frame, datagram)
+    if IPv6 in frame:
+        network = frame[IPv6]
+        end = offset_of(frame, network) + 40 + network.plen
+    else:
+        network = frame[IP]
+        end = offset_of(frame, network) + network.len
+    if datagram.chksum == 0:
+        return UDP_CSUM if IPv6 in frame else OK
+    if IPv6 in frame:
+        remainder = in6_chksum(17, datagram, raw[start:end])
+    else:
+        remainder = in4_chksum(17, network, raw[start:end])
+    return OK if remainder == 0 else UDP_CSUM
 
 
 def expected_fields(raw, direction):
@@ -252,6 +277,33 @@ def finish(frame, pad):
     return raw
 
 
+def padded_frame(rng, version, upper, checksum):
+    """A frame whose IP packet ends inside the window, followed by non-zero padding.
+
+    The padding reaches the minimum frame size and some frames carry more trailing bytes, a
+    few of them past the window. The checksum is left good, corrupted or zero.
+    """
+    inner = ip_header(rng, version, options=version == 4 and rng.random() < 0.3)
+    if version == 6:
+        for kind in rng.choice([[], [], [0], [60], [0, 60]]):
+            inner = inner / ext_header(rng, kind)
+    payload_len = rng.randrange(0, 20) if rng.random() < 0.6 else rng.randrange(20, 120)
+    raw = bytearray(bytes(l2(rng, inner / upper_layer(rng, payload_len, upper))))
+    if upper == "udp" and checksum != "good":
+        position = udp_offset(bytes(raw)) + 6
+        if checksum == "bad":
+            raw[position + rng.randrange(2)] ^= 1 << rng.randrange(8)
+            if raw[position:position + 2] == b"\0\0":
+                raw[position + 1] = 1
+        else:
+            raw[position:position + 2] = b"\0\0"
+    extra = rng.choice([0, 0, rng.randrange(1, 8), rng.randrange(1, 64)])
+    if rng.random() < 0.1:
+        extra = WINDOW_BYTES + rng.randrange(1, 64) - len(raw)
+    length = max(len(raw) + extra, MIN_FRAME_BYTES, len(raw) + 1)
+    return bytes(raw) + bytes(rng.randrange(1, 256) for _ in range(length - len(raw)))
+
+
 def udp_offset(raw):
     frame = Ether(raw)
     return offset_of(frame, frame[UDP])
@@ -364,6 +416,16 @@ def make_frame(rng, kind, direction):
                      pad=False)
         fields, _ = expected_fields(raw, direction)
         reason = WINDOW if fields["l4_off"] + (8 if direction == DIR_IN else 4) > WINDOW_BYTES else OK
+    elif kind.startswith("padded_"):
+        # Take the verdict from the reference, then make sure it is the one intended
+        upper, checksum = {"padded_udp": ("udp", "good"), "padded_bad_udp": ("udp", "bad"),
+                           "padded_zero_udp": ("udp", "zero"),
+                           "padded_other": (rng.choice(["tcp", "sctp", "other"]), "good")}[kind]
+        raw = padded_frame(rng, version, upper, checksum)
+        reason = udp_reference(raw, direction)
+        bad = checksum == "bad" or checksum == "zero" and version == 6
+        if reason != (UDP_CSUM if bad and direction == DIR_IN else OK):
+            sys.exit("gen_frames: %s frame of IPv%d has checksum verdict %d" % (kind, version, reason))
     elif kind == "mac_error":
         raw = finish(l2(rng, ip_header(rng, version) / upper_layer(rng, payload_len)), pad=True)
         if rng.random() < 0.5:
@@ -454,6 +516,7 @@ KINDS = {
     "chains": {**{name: 2 for name in CHAINS}, "ipv4": 2, "ipv4_more": 2, "ipv4_offset": 2,
                "non_ip": 1},
     "routes": {"route": 12, "plain": 2, "ipv4": 1},
+    "padding": {"padded_udp": 8, "padded_bad_udp": 3, "padded_zero_udp": 2, "padded_other": 3},
 }
 
 

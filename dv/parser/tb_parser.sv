@@ -507,6 +507,10 @@ module tb_parser;
     if (scenario == "routes" && (routes_adjusted == 0 || routes_unread == 0)) begin
       fail("no frame with a final destination adjustment or an unread routing header");
     end
+    if (scenario == "padding" &&
+        (reason_count[INGRESS_OK] == 0 || reason_count[INGRESS_UDP_CSUM] == 0)) begin
+      fail("no padded frame that passed and none that failed its UDP checksum");
+    end
     if (errors == 0 && results_seen > 0 && fields_checked > 0) begin
       $display("TEST PASSED");
     end else begin
