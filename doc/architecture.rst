@@ -265,9 +265,11 @@ one access per port per cycle:
   of per-SA statistics.
 
 A fill writes all of them, except that the sequencing arrays are left alone
-when the record is unusable (invalid, of another epoch, deleted or of another
-tenant). The sequencing unit takes the record's own direction, so only a usable
-outbound record gets a lease write. A write-back reads the dirty ones. Read beats
+when the record is unusable (invalid, of another epoch or deleted). The
+sequencing unit takes the record's own direction, so only a usable outbound
+record gets a lease write, and that fill leaves its line dirty so that the
+eviction writes the next sequence number back. A write-back reads the dirty
+ones. Read beats
 of different IDs may interleave, so every beat lands at once in a fill buffer
 RAM that holds one 16-beat record per MSHR, and records leave it in the order
 of their last beats. A miss allocates an MSHR and later packets of the same SA
@@ -278,6 +280,22 @@ the overflow lines, so one SA never has two lines. A miss on an SA whose
 write-back is in flight issues its read only after the write response. A line
 is pinned from lookup until its packet commits, and only unpinned, unlocked
 lines are replaced.
+
+A line belongs to the tenant that its record names, whichever tenant's packet
+or command filled it, and its occupancy is charged to that tenant. Tenant
+ranges may overlap, so packets of several tenants and both directions can meet
+one SA. An MSHR list holds the packets of one tenant and one direction. The
+first MSHR of an SA is its leader, which reads the record. A packet that meets
+the leader joins the MSHR of its own tenant and direction, the leader or a
+follower, and allocates a follower under its MSHR cap when there is none. A
+follower reads nothing and claims no line. When a leader with followers ends,
+at its fill or at a command's unlock, it splices its own list, keeps the line
+locked and lets the read stage splice each follower's list into that
+follower's own queue, one item each, before the lock is released. Every
+spliced list is judged against the line, so the lists of other tenants are
+dropped under ``OWNERSHIP`` and pin nothing. No follower is allocated beside an
+ending leader, and a command lock waits until the leader has ended, so the end
+takes a bounded number of items.
 
 Each tenant has an MSHR cap and an occupancy cap. The occupancy cap applies to
 invalid ways too, and a tenant holds at most ``SET_WAY_LIMIT`` ways of one set.

@@ -94,3 +94,24 @@ figures are those of ``make test`` with the test named.
    DR-45,"The latency target names no suite. A ChaCha20-Poly1305 SA's first output beat leaves about 116 to 122 cycles after the first input beat, because the first keystream follows the job by about 41 cycles against 18 for AES.",M,"The target applies to both suites. The parser result comes 4 cycles sooner and release and egress take 3 cycles fewer, for both suites. The remaining miss is listed in ``known_issues.rst``.","``top_latency_1500_chacha``, failing (worst of 32 packets 118 cycles, ``top_latency_1500``: 91 cycles, passing)"
    DR-46,"A tenant whose 64-byte outbound packets all miss keeps the 16-entry lease write queue full while lease writes take 2,000 cycles. Another tenant's renewal, tried only at a read of its SA, never finds room, its SA reaches the lease end, and the dispatch decision stage holds every queue until host memory answers. On release 1.0 ``top_isolation_lease_queue`` measured a largest loss of 59.1 % and a p99 rise of 5,225 cycles, and with ``SEQ_LEASE`` 16 88.6 % and 8,803 cycles. While one renewal was unanswered every outbound SA of its tenant waited.",H,"A renewal that finds no room waits in a list ahead of the queue and takes every freed place before any fill, and fill leases keep to nine free places, so seven stay for renewals. A packet at its lease end parks with its SA's later packets on one of 32 lease-end holds and leaves the decision stage. The decision stage waits only when every hold is taken (``known_issues.rst``).","``seq_lease_renewal_first``, ``lease_end_two_sas``, ``lease_end_random``, ``top_isolation_lease_queue`` (0.05 %, 13 cycles) and ``top_isolation_lease_queue_16`` (0.49 %, 34 cycles), passing"
    DR-47,"A 9,270-byte outbound frame leaves cut-through into a MAC FIFO that starts at the 4,300 bytes that the interface specification gave. The last beat carries the ICV and follows the beat before it by 17 cycles for AES-256-GCM and about 30 for ChaCha20-Poly1305, so the FIFO runs dry at the end of every such frame.",H,"The specification states the tail of up to 48 cycles before the last beat and a start threshold of 46 % of the frame plus 770 bytes, 5,000 bytes for the largest frame.","``top_cut_through_9216`` (least margin 1,146.8 bytes) and ``top_cut_through_9216_chacha`` (863.1 bytes), passing"
+
+Review of SAs shared by overlapping tenant ranges
+-------------------------------------------------
+
+The change that names each line by its record's tenant and keeps one MSHR list
+for each SA, tenant and direction was reviewed in the same way before it was
+merged. Rows without a fix are in ``doc/known_issues.rst``.
+
+.. csv-table::
+   :header: Id, Failing case, Sev, Fix, Covered by
+   :widths: 6, 38, 5, 33, 18
+
+   DR-48,"A stream of another tenant's packets, or of the owner's packets in the other direction, meets a leader that ends with followers. Each new packet allocates a new follower, so the leader never ends, and a command lock on the SA, and with it the command ring, waits for ever.",H,"No follower is allocated beside an ending leader. A packet without a list of its own is judged against the line, whose tag is final by then.","``cache_ending_leader_stream``, passing"
+   DR-49,"SA_UPDATE of an inbound SA: the command's lock takes the outbound direction, so the owner's inbound packets wait on a follower, which the count of packets that still need the old context leaves out. The old context is freed under them.",H,"The count takes the lists of both directions of the command's tenant.","``cache_update_inbound_followers``, passing"
+   DR-50,"Another tenant's fill of an uncached outbound SA loads the owner's record and writes a lease. Its line stays clean, and the eviction writes nothing back, so each round skips a lease of sequence numbers of the owner's SA.",H,A fill that writes a lease leaves its line dirty.,"``cache_foreign_fill_no_seq_gap``, passing"
+   DR-51,"Another tenant's commands and packets on an SA held in an overflow line: the unlock drops their list but keeps the line, and nothing asks for its release, so overflow lines leak until commands and retries stop.",H,"An unlock, a leader's end and the last follower ask for the release of an overflow line whenever their splice pins nothing.","``cache_overflow_foreign_commands``, passing (the leak was not reproduced before the fix)"
+   DR-52,"A command lock joins a leader that ends after a failed fill. The lock is handed over with no usable record, so the command sees no SA and SA_ADD could install over a live SA.",M,"A lock is not taken while its SA has an ending leader or a fill or unlock of its SA is in the read or decision stage.","``cache_lock_waits_ending_leader``, passing"
+   DR-53,"A tenant fills lines of SAs that another tenant owns. The lines are charged to the owner, so the tenant that brings them in stays below its occupancy cap and the owner goes over its own.",M,None. The owner's misses then take its own least recently used ways.,Known issue
+   DR-54,"A leader keeps its entry after splicing at its fill, and a later splice at its end uses the old count, pinning its line for ever.",M,Every splice that leaves its entry valid clears the count.,"``cache_shared_sa_stress``, passing"
+   DR-55,"A fill with followers fails on a blocked SA. The line is freed under the leader's lock, another miss takes the way, and the leader's end then changes that line.",M,"A fill with followers keeps its line, locked and without a usable record, until the leader's end frees it.","``cache_follow_fill_error``, ``cache_follow_invalid_record``, passing"
+   DR-56,"FLUSH sweeps every set once. A line that another tenant's fill brings in for the flushed tenant behind the sweep, or a line locked by an ending leader, stays cached.",L,None.,Known issue
