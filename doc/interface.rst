@@ -271,7 +271,7 @@ UDP checksums
    :widths: 18 41 41
 
    IPv4, Zero, "Zero is accepted. A nonzero checksum is checked, and a wrong one is counted under ``UDP_CSUM``."
-   IPv6, "Computed over the pseudo-header, UDP header, ESP header, IV, ciphertext, trailer and ICV", Checked. Zero or a wrong value is counted under ``UDP_CSUM``.
+   IPv6, "Computed over the pseudo-header, UDP header, ESP header, IV, ciphertext, trailer and ICV. The pseudo-header takes the final destination, see below.", Checked. Zero or a wrong value is counted under ``UDP_CSUM``.
 
 The inbound check covers every UDP datagram that is not a fragment, whatever
 its ports, so a frame that goes on to bypass or exception is also counted
@@ -279,6 +279,24 @@ under ``UDP_CSUM`` when its checksum is wrong. UDP checksums of outbound frames
 from the host are never checked. An outbound frame under an IPv6 SA with UDP
 encapsulation is never cut through, because its checksum is known only after
 the ICV.
+
+The destination address of an outbound IPv6 pseudo-header is that of the frame's
+own header, or that of the final destination when the frame has a routing
+header with segments left not zero (RFC 8200, section 8.1). The final
+destination is read from routing headers of these types:
+
+.. csv-table::
+   :header: Routing type, Final destination
+   :widths: 30 70
+
+   0, The last address
+   2, The home address
+   4 (segment routing), Segment list [0]
+
+In transport mode with UDP encapsulation, a frame whose routing header has
+segments left not zero and is of another type takes the tenant default with
+status ``EXC_OUTBOUND``, as a fragment does. When several routing headers have
+segments left not zero, the last one decides.
 
 Packet classification
 ---------------------
@@ -293,7 +311,7 @@ The first matching row decides.
    ``policy`` discard, "Dropped, ``POLICY``"
    ``policy`` bypass, Sent unchanged to network egress
    ``sa_valid`` clear, "``NULL_SA`` event, then the tenant default with status ``EXC_NULL_SA``"
-   "Frame not IPv4 or IPv6, or an IP fragment with a transport SA", Tenant default with status ``EXC_OUTBOUND``
+   "Frame not IPv4 or IPv6, an IP fragment with a transport SA, or an IPv6 routing header that the engine does not read with a UDP-encapsulated transport SA (see `UDP checksums`_)", Tenant default with status ``EXC_OUTBOUND``
    ``sa`` outside the tenant's SA range, "Dropped, ``OWNERSHIP``"
    Otherwise, Apply. Looked up in the context cache by ``sa``.
 
@@ -309,9 +327,9 @@ The tenant default is one of these:
    ``DROP``, 1, "Dropped, ``DEFAULT``"
    ``EXCEPTION``, 2, To host egress unchanged with the status of the row above
 
-The fragment test of a transport SA needs the SA's mode, so it is made at
-dispatch, after the ownership checks (see `Drop checks`_), with the same
-outcome.
+The fragment and routing header tests of a transport SA need the SA's mode, so
+they are made at dispatch, after the ownership checks (see `Drop checks`_),
+with the same outcome.
 
 SPI table
 ~~~~~~~~~
@@ -599,9 +617,9 @@ Where several reasons apply, the first one in this order decides:
 #. classification (``POLICY``, ``DEFAULT``, ``OWNERSHIP``),
 #. lookup (``UNKNOWN_SPI``, or ``SA_INVALID`` for a record that is invalid,
    of another epoch or deleted, whose packets pin nothing),
-#. dispatch: ``OWNERSHIP`` (context of another tenant), the fragment test of
-   a transport SA (tenant default with status ``EXC_OUTBOUND``, a ``DEFAULT``
-   drop under default drop), ``DST_MISMATCH``,
+#. dispatch: ``OWNERSHIP`` (context of another tenant), the fragment and
+   routing header tests of a transport SA (tenant default with status
+   ``EXC_OUTBOUND``, a ``DEFAULT`` drop under default drop), ``DST_MISMATCH``,
    ``SA_INVALID`` (deleted, or direction other than the packet's),
    ``HARD_LIFE`` (SA expired), ``REPLAY`` (pre-check), ``SEQ_OVERFLOW``,
    ``HARD_LIFE`` (limit reached),
@@ -791,6 +809,12 @@ TENANT_SET reuses bytes 0 to 7 and places its own fields from byte 8.
    28, 2, ``sa_base``, First SA index of the tenant
    30, 2, ``sa_count``, "Number of SA indices, 0 to 16,384"
    32, 2, ``occupancy_cap``, "Bits 10:0, cache ways the tenant may hold. Overflow lines do not count against it."
+
+The SA ranges of two tenants may overlap. An SA in the overlap belongs to the
+tenant that its record names. Every packet and command is judged by its own
+tenant against that record, so those of the other tenant are dropped or
+completed under ``OWNERSHIP``, each counted under its own tenant, and the
+owner's packets, counters, cache line and FLUSH are left as they were.
 
 A rate of 1,882 is about 25 Gb/s at 425 MHz. The token bucket of each of the
 tenant's two queues gains ``rate`` x 128 / 256 bytes once every 128 cycles, up
