@@ -2108,6 +2108,238 @@ SCENARIOS.update(throughput_one_sa_64_out=throughput_one_sa_64_out,
                  transport6_esp_placement=lambda scenario: transport6_chains(scenario, False))
 
 
+# Overlapping tenant ranges
+DROP_UNKNOWN_SPI = 3
+DROP_OWNERSHIP = 5
+STATUS_OK = 0
+STATUS_OWNERSHIP = 1
+COUNTERS = 14
+
+
+class Ledger:
+    """The per-tenant counters that every frame of a scenario should leave, by the specification's
+    classification and dispatch rules, and the status that every command should complete with."""
+
+    def __init__(self, scenario):
+        self.scenario = scenario
+        self.counts = {}
+        self.lines = []
+
+    def range_holds(self, tenant, index):
+        for (phase, number), (_, _, sa_base, sa_count) in self.scenario.tenants.items():
+            if phase == 0 and number == tenant:
+                return sa_base <= index < sa_base + sa_count
+        return False
+
+    def charge(self, tenant, direction, counter, amount=1):
+        values = self.counts.setdefault((tenant, direction), [0] * COUNTERS)
+        values[counter] += amount
+
+    def sent(self, frame, direction):
+        self.charge(frame.tenant, direction, 0)
+        self.charge(frame.tenant, direction, 1, len(frame.expected))
+
+    def dropped(self, frame, direction, reason):
+        frame.expected = b""
+        self.charge(frame.tenant, direction, reason + 1)
+
+    def snapshot(self, group):
+        for phase, tenant in sorted(self.scenario.tenants):
+            for direction in (DIR_OUT, DIR_IN):
+                values = self.counts.get((tenant, direction), [0] * COUNTERS)
+                if phase == 0:
+                    self.lines.append("counters %d %d %d %s" % (group, tenant, direction,
+                                                                " ".join(str(value) for value in values)))
+
+    def command(self, kind, tenant, index, first_frame):
+        """Queue a command beside the group that starts at first_frame, with its expected status."""
+        if kind == "OVERLAP_FLUSH":
+            status = STATUS_OK
+        elif not self.range_holds(tenant, index):
+            status = STATUS_OWNERSHIP
+        else:
+            owner = [sa.tenant for sa in self.scenario.sas if sa.index == index and sa.phase == 0]
+            status = STATUS_OK if owner == [tenant] else STATUS_OWNERSHIP
+        self.lines.append("status %d %d" % (len(self.scenario.commands), status))
+        self.scenario.commands.append((kind, 0, tenant, index, first_frame))
+
+    def write(self):
+        self.scenario.side_files[".outcomes"] = self.lines
+
+
+def owned_outbound(scenario, ledger, sa, group):
+    frame = scenario.outbound(sa, length=scenario.rng.randrange(64, 1000))
+    ledger.sent(frame, DIR_OUT)
+    return mem_group(frame, group)
+
+
+def owned_inbound(scenario, ledger, sa, group):
+    frame = scenario.inbound(sa, length=scenario.rng.randrange(64, 1000))
+    ledger.sent(frame, DIR_IN)
+    return mem_group(frame, group)
+
+
+def naming_outbound(scenario, ledger, tenant, sa, group):
+    """An outbound frame of tenant that names sa without owning it as an outbound SA. Outside the
+    tenant's range or on another tenant's record it is an OWNERSHIP drop, and on the tenant's own
+    inbound SA an SA_INVALID drop."""
+    frame = scenario.outbound_plain(tenant, APPLY, sa_index=sa.index,
+                                    length=scenario.rng.randrange(64, 1000))
+    if not ledger.range_holds(tenant, sa.index) or sa.tenant != tenant:
+        ledger.dropped(frame, DIR_OUT, DROP_OWNERSHIP)
+    else:
+        ledger.dropped(frame, DIR_OUT, DROP_SA_INVALID)
+    return mem_group(frame, group)
+
+
+def foreign_inbound(scenario, ledger, tenant, sa, group):
+    """An inbound ESP frame sealed under sa but arriving for another tenant, whose SPI table the
+    SPI is not in."""
+    if any(other.spi == sa.spi and other.tenant == tenant and other.direction == DIR_IN
+           for other in scenario.sas):
+        sys.exit("gen_traffic: tenant %d holds SPI %x as well" % (tenant, sa.spi))
+    frame = scenario.inbound(sa, length=scenario.rng.randrange(64, 1000))
+    frame.tenant = tenant
+    ledger.dropped(frame, DIR_IN, DROP_UNKNOWN_SPI)
+    return mem_group(frame, group)
+
+
+def overlap_pair(scenario):
+    """Tenant 30 on SA indices 1,000 to 1,099 and tenant 31 on 1,050 to 1,149, with outbound SA
+    1,060 of tenant 31 and the record an SA_UPDATE of it would install."""
+    scenario.tenant(30, DEFAULT_DROP, 1000, 100)
+    scenario.tenant(31, DEFAULT_DROP, 1050, 100)
+    shared = scenario.add_sa(1060, 31, DIR_OUT, GCM256, TUNNEL4, 0, 0)
+    scenario.sas.append(shared.rekeyed(scenario.rng))
+    return shared
+
+
+def overlap_steps(scenario, mix):
+    """Two frames of tenant 31 warm SA 1,060 (group 1), which the testbench then flushes. Group 2
+    holds the frames of mix in order ("own" for tenant 31, "other" for tenant 30), and group 3 three
+    more frames of tenant 31."""
+    ledger = Ledger(scenario)
+    shared = overlap_pair(scenario)
+    for _ in range(2):
+        owned_outbound(scenario, ledger, shared, 1)
+    ledger.snapshot(1)
+    for sender in mix:
+        if sender == "own":
+            owned_outbound(scenario, ledger, shared, 2)
+        else:
+            naming_outbound(scenario, ledger, 30, shared, 2)
+    ledger.snapshot(2)
+    for _ in range(3):
+        owned_outbound(scenario, ledger, shared, 3)
+    ledger.snapshot(3)
+    ledger.write()
+
+
+def overlap_command(scenario):
+    """As overlap_steps with no frame in group 2, where the testbench issues a command of tenant 30
+    on SA 1,060 instead."""
+    overlap_steps(scenario, [])
+    scenario.side_files[".outcomes"].append("status 0 %d" % STATUS_OWNERSHIP)
+
+
+def overlap_inbound(scenario):
+    """Inbound SA 1,070 of tenant 31, inside tenant 30's range as well, beside outbound SA 1,060.
+    After a flush, group 2 mixes in random order frames of tenant 31 on both SAs, outbound frames
+    of both tenants that name the inbound SA, and inbound frames of tenant 30 under its SPI.
+    Group 3 repeats the mix with the foreign frames first."""
+    rng = scenario.rng
+    ledger = Ledger(scenario)
+    outbound = overlap_pair(scenario)
+    inbound = scenario.add_sa(1070, 31, DIR_IN, GCM128, TUNNEL6, 1, 0)
+    for _ in range(2):
+        owned_outbound(scenario, ledger, outbound, 1)
+        owned_inbound(scenario, ledger, inbound, 1)
+    ledger.snapshot(1)
+
+    senders = ["in"] * 5 + ["other_out"] * 3 + ["own_wrong_way"] * 2 + ["other_in"] * 2 + ["out"] * 2
+    rng.shuffle(senders)
+    for group, order in ((2, senders), (3, ["other_out", "other_in", "in", "in", "in", "out", "out"])):
+        for sender in order:
+            if sender == "in":
+                owned_inbound(scenario, ledger, inbound, group)
+            elif sender == "out":
+                owned_outbound(scenario, ledger, outbound, group)
+            elif sender == "other_out":
+                naming_outbound(scenario, ledger, 30, inbound, group)
+            elif sender == "own_wrong_way":
+                naming_outbound(scenario, ledger, 31, inbound, group)
+            else:
+                foreign_inbound(scenario, ledger, 30, inbound, group)
+        ledger.snapshot(group)
+    ledger.write()
+
+
+OVERLAP_GROUPS = 10
+
+
+def overlap_random(scenario):
+    """Tenants 30, 31 and 32 whose ranges share indices 1,080 to 1,099, each owning two outbound
+    SAs and one inbound SA there, and tenant 31 one more outbound SA below 1,080 that tenant 32 cannot
+    name. Every group sends random frames of the tenants on every SA, owned or not, and beside it
+    the testbench may flush one tenant, which sends nothing in that group, and reads SA counters
+    of random tenants."""
+    rng = scenario.rng
+    ledger = Ledger(scenario)
+    scenario.tenant(30, DEFAULT_DROP, 1000, 100)
+    scenario.tenant(31, DEFAULT_DROP, 1050, 100)
+    scenario.tenant(32, DEFAULT_DROP, 1080, 60)
+    tenants = (30, 31, 32)
+    indices = rng.sample(range(1080, 1100), 9)
+    sas = []
+    for number, tenant in enumerate(tenants):
+        for direction in (DIR_OUT, DIR_OUT, DIR_IN):
+            mode = rng.choice((TUNNEL4, TUNNEL6, TRANSPORT))
+            sas.append(scenario.add_sa(indices.pop(), tenant, direction, rng.choice((GCM128, GCM256)),
+                                       mode, rng.randrange(2), 0))
+    sas.append(scenario.add_sa(rng.randrange(1050, 1080), 31, DIR_OUT, GCM256, TUNNEL4, 0, 0))
+
+    for group in range(1, OVERLAP_GROUPS + 1):
+        first = len(scenario.frames)
+        flushed = rng.choice(tenants) if rng.random() < 0.75 else None
+        senders = [tenant for tenant in tenants if tenant != flushed]
+        named = set()
+        for _ in range(rng.randrange(10, 17)):
+            tenant = rng.choice(senders)
+            sa = rng.choice(sas)
+            named.add(sa.index)
+            if sa.direction == DIR_OUT and sa.tenant == tenant:
+                owned_outbound(scenario, ledger, sa, group)
+            elif sa.direction == DIR_OUT:
+                naming_outbound(scenario, ledger, tenant, sa, group)
+            elif sa.tenant == tenant and rng.random() < 0.7:
+                owned_inbound(scenario, ledger, sa, group)
+            elif sa.tenant == tenant or rng.random() < 0.5:
+                naming_outbound(scenario, ledger, tenant, sa, group)
+            else:
+                foreign_inbound(scenario, ledger, tenant, sa, group)
+        ledger.snapshot(group)
+
+        # A read by the owner only of an SA the group leaves alone, so that its counters are known
+        if flushed is not None:
+            ledger.command("OVERLAP_FLUSH", flushed, 0, first)
+        for _ in range(rng.randrange(1, 3)):
+            tenant = rng.choice(tenants)
+            choices = [sa for sa in sas if sa.tenant != tenant or sa.index not in named]
+            ledger.command("OVERLAP_STATS", tenant, rng.choice(choices).index, first)
+    ledger.write()
+
+
+SCENARIOS.update(overlap_frame=lambda scenario: overlap_steps(scenario, ["other"]),
+                 overlap_stats_read=overlap_command,
+                 overlap_update=overlap_command,
+                 overlap_delete=overlap_command,
+                 overlap_slow_fill=lambda scenario: overlap_steps(scenario, ["other", "own", "own", "own"]),
+                 overlap_flush_other=lambda scenario: overlap_steps(scenario, ["own", "own", "other", "own"]),
+                 overlap_flush_owner=lambda scenario: overlap_steps(scenario, ["own", "own", "other", "own"]),
+                 overlap_inbound=overlap_inbound,
+                 overlap_random=overlap_random)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))

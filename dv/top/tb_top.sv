@@ -3061,6 +3061,341 @@ module tb_top;
     end
   endtask
 
+  // Overlapping tenant ranges
+  // A FLUSH of an idle tenant needs a few record writes and at most a fill in flight, so a FLUSH
+  // that takes longer than this on 600-cycle memory has lost track of a packet or a fill.
+  localparam int OVERLAP_FLUSH_BOUND = 20000;
+  localparam int OVERLAP_GAP = 2000;
+  localparam int OVERLAP_SETTLE = 60000;
+  localparam int RECORD_KEY = 64;
+  localparam int RECORD_LIFE_BYTES = 480;
+  localparam int RECORD_WINDOW_TOP = 512;
+  localparam int RECORD_STATS = 704;
+  localparam int RECORD_DEFINED = 816;
+  longint unsigned overlap_counts[string][14];
+  int overlap_status[int];
+  byte unsigned overlap_snapshot[int][CTX_RECORD_BYTES];
+
+  // Read the counters and statuses that the generator expects
+  task automatic overlap_load();
+    int fd;
+    string tag;
+    fd = $fopen({case_path, ".outcomes"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s.outcomes", case_path));
+      return;
+    end
+    while ($fscanf(fd, "%s", tag) == 1) begin
+      if (tag == "counters") begin
+        int group;
+        int tenant;
+        int dir;
+        string key;
+        void'($fscanf(fd, "%d %d %d", group, tenant, dir));
+        key = $sformatf("%0d %0d %0d", group, tenant, dir);
+        for (int i = 0; i < 14; i++) void'($fscanf(fd, "%d", overlap_counts[key][i]));
+      end else if (tag == "status") begin
+        int number;
+        int status;
+        void'($fscanf(fd, "%d %d", number, status));
+        overlap_status[number] = status;
+      end else begin
+        fail($sformatf("%s.outcomes: unknown line %s", case_path, tag));
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic longint unsigned overlap_expected(int group, int tenant, int dir, int index);
+    string key;
+    key = $sformatf("%0d %0d %0d", group, tenant, dir);
+    return overlap_counts.exists(key) ? overlap_counts[key][index] : 0;
+  endfunction
+
+  function automatic int overlap_group_size(int group);
+    int count;
+    count = 0;
+    foreach (scenario.frames[i]) if (scenario.frames[i].mem_group == group) count++;
+    return count;
+  endfunction
+
+  // Wait for a group's frames, then hold every tenant counter to the model and the generator
+  task automatic overlap_settle(int group);
+    longint start;
+    bit equal;
+    string difference;
+    foreach (scenario.frames[i])
+      if (scenario.frames[i].mem_group == group) while (!scenario.frames[i].accepted) cycles(1);
+    foreach (model.tenants[tenant])
+      for (int dir = 0; dir < 2; dir++)
+        for (int i = 0; i < 14; i++)
+          if (model.tenant_counter(tenant, dir, i) != overlap_expected(group, tenant, dir, i))
+            fail($sformatf("group %0d: model counts %0d for tenant %0d dir %0d counter %0d, the generator %0d",
+                           group, model.tenant_counter(tenant, dir, i), tenant, dir, i,
+                           overlap_expected(group, tenant, dir, i)));
+    start = tb_top_pkg::cycle;
+    do begin
+      int pending;
+      do begin
+        pending = 0;
+        foreach (model.tenants[tenant]) pending += tenant_pending(tenant);
+        if (pending > 0) cycles(64);
+      end while (pending > 0 && tb_top_pkg::cycle - start < OVERLAP_SETTLE);
+      equal = 1;
+      difference = "";
+      foreach (model.tenants[tenant]) begin
+        for (int dir = 0; dir < 2; dir++) begin
+          int status;
+          longint unsigned counters[14];
+          driver.stats_read(1, tenant, 0, dir, status, counters);
+          if (status != STATUS_OK) fail($sformatf("STATS_READ tenant %0d: status %0d", tenant, status));
+          foreach (counters[i]) begin
+            if (counters[i] != overlap_expected(group, tenant, dir, i)) begin
+              equal = 0;
+              difference = {difference, $sformatf(", tenant %0d dir %0d counter %0d is %0d, expected %0d",
+                                                  tenant, dir, i, counters[i],
+                                                  overlap_expected(group, tenant, dir, i))};
+            end
+          end
+        end
+      end
+      if (!equal) cycles(500);
+    end while (!equal && tb_top_pkg::cycle - start < OVERLAP_SETTLE);
+    if (!equal) begin
+      fail($sformatf("group %0d does not settle%s", group, difference));
+      board.show_waiting(8);
+    end else begin
+      $display("[%0d] group %0d settled: %0d frames, every tenant counter as expected",
+               tb_top_pkg::cycle, group, overlap_group_size(group));
+    end
+  endtask
+
+  task automatic overlap_send(int group);
+    push_group(group);
+    overlap_settle(group);
+  endtask
+
+  // End the run when a FLUSH misses the bound, because its completion would land in a later slot
+  task automatic overlap_flush(int tenant, string step);
+    int status;
+    int saved;
+    longint start;
+    logic [31:0] engine_status;
+    saved = driver.timeout_cycles;
+    driver.timeout_cycles = OVERLAP_FLUSH_BOUND;
+    start = tb_top_pkg::cycle;
+    driver.flush(tenant, status);
+    driver.timeout_cycles = saved;
+    $display("[%0d] %s: FLUSH of tenant %0d completed in %0d cycles with status %0d", tb_top_pkg::cycle,
+             step, tenant, tb_top_pkg::cycle - start, status);
+    if (tb_top_pkg::cycle - start >= OVERLAP_FLUSH_BOUND) begin
+      registers.read_ok(REG_STATUS, engine_status);
+      fail($sformatf("%s: FLUSH of tenant %0d has no completion after %0d cycles, STATUS %h", step,
+                     tenant, tb_top_pkg::cycle - start, engine_status));
+      board.show_waiting(8);
+      finish();
+    end
+    if (status != STATUS_OK) fail($sformatf("%s: FLUSH of tenant %0d status %0d", step, tenant, status));
+    foreach (model.sas[index]) if (model.sas[index].tenant == tenant) model.record_stored(index);
+  endtask
+
+  function automatic byte unsigned record_byte(int index, int offset);
+    return memory.read8(record_address(index) + offset);
+  endfunction
+
+  function automatic void overlap_store(int index);
+    for (int i = 0; i < CTX_RECORD_BYTES; i++) overlap_snapshot[index][i] = record_byte(index, i);
+  endfunction
+
+  // Compare a record with its snapshot, the settings only or with the counters and window too
+  // The lease is left out, because a fill for the owner may move it on while the line is cached.
+  function automatic void overlap_unchanged(int index, bit with_state, string step);
+    for (int i = 0; i < (with_state ? RECORD_DEFINED : RECORD_LIFE_BYTES); i++) begin
+      if (i >= 24 && i < 32) continue;
+      if (i >= CTX_OFF_SEQ_LEASE && i < CTX_OFF_SEQ_LEASE + 8) continue;
+      if (record_byte(index, i) != overlap_snapshot[index][i]) begin
+        fail($sformatf("%s: record of SA %0d byte %0d is %h, was %h", step, index, i,
+                       record_byte(index, i), overlap_snapshot[index][i]));
+        return;
+      end
+    end
+    $display("[%0d] %s: record of SA %0d unchanged", tb_top_pkg::cycle, step, index);
+  endfunction
+
+  // A written-back record holds the generator's key, the model's counters and the next number
+  function automatic void overlap_written_back(sa_c sa, bit with_lease, string step);
+    bit short_key;
+    byte unsigned flags;
+    longint unsigned stored;
+    string difference;
+    flags = record_byte(sa.index, RECORD_FLAGS);
+    short_key = sa.suite inside {0, 2};
+    for (int i = 0; i < 32; i++) begin
+      byte unsigned expected;
+      expected = short_key ? (i < 16 ? sa.key[16+i] : 8'h00) : sa.key[i];
+      if (record_byte(sa.index, RECORD_KEY + i) != expected && difference == "")
+        difference = $sformatf("key byte %0d is %h, expected %h", i, record_byte(sa.index, RECORD_KEY + i),
+                               expected);
+    end
+    if (record_byte(sa.index, RECORD_TENANT) != sa.tenant || record_byte(sa.index, RECORD_VALID) == 0 ||
+        flags[RECORD_FLAG_DELETED])
+      difference = $sformatf("valid %0d, tenant %0d, flags %h", record_byte(sa.index, RECORD_VALID),
+                             record_byte(sa.index, RECORD_TENANT), record_byte(sa.index, RECORD_FLAGS));
+    for (int i = 0; i < 14; i++) begin
+      stored = memory.read64(record_address(sa.index) + RECORD_STATS + 8 * i);
+      if (stored != model.sa_counter(sa, i) && difference == "")
+        difference = $sformatf("counter %0d is %0d, expected %0d", i, stored, model.sa_counter(sa, i));
+    end
+    stored = memory.read64(record_address(sa.index) + RECORD_LIFE_PACKETS);
+    if (stored != sa.life_packets && difference == "")
+      difference = $sformatf("lifetime count is %0d packets, expected %0d", stored, sa.life_packets);
+    if (sa.dir == DIR_OUT && with_lease) begin
+      stored = memory.read64(record_address(sa.index) + CTX_OFF_SEQ_LEASE);
+      if (stored != sa.next_seq && difference == "")
+        difference = $sformatf("next sequence number is %0d, expected %0d", stored, sa.next_seq);
+    end
+    if (sa.dir == DIR_IN) begin
+      stored = memory.read64(record_address(sa.index) + RECORD_WINDOW_TOP);
+      if (stored != sa.top && difference == "")
+        difference = $sformatf("window top is %0d, expected %0d", stored, sa.top);
+    end
+    if (difference != "") fail($sformatf("%s: record of SA %0d: %s", step, sa.index, difference));
+    else $display("[%0d] %s: record of SA %0d holds its key, counters and numbers", tb_top_pkg::cycle,
+                  step, sa.index);
+  endfunction
+
+  // A command of tenant 30 on tenant 31's SA, with the generator's status
+  task automatic overlap_foreign_command(sa_c shared);
+    byte unsigned record[128];
+    string name;
+    if (test_name == "overlap_stats_read") begin
+      command_record(OP_STATS_READ, 30, shared.index, record);
+      name = "STATS_READ of SA 1060 by tenant 30";
+    end else if (test_name == "overlap_update") begin
+      update_record(shared, record);
+      record[CMD_OFF_TENANT] = 30;
+      name = "SA_UPDATE of SA 1060 by tenant 30";
+    end else begin
+      command_record(OP_SA_DELETE, 30, shared.index, record);
+      name = "SA_DELETE of SA 1060 by tenant 30";
+    end
+    if (model.command_status(record) != overlap_status[0])
+      fail($sformatf("%s: model expects status %0d, the generator %0d", name, model.command_status(record),
+                     overlap_status[0]));
+    mem_command(name, record, overlap_status[0]);
+  endtask
+
+  // Tenant 31 owns SA 1060 inside tenant 30's range, and tenant 30 touches it
+  task automatic overlap_directed();
+    sa_c shared;
+    sa_c inbound;
+    bit flush_test;
+    shared = victim(1060);
+    flush_test = test_name inside {"overlap_flush_other", "overlap_flush_owner"};
+
+    // Warm the SA and write it back
+    overlap_send(1);
+    overlap_flush(31, "warm-up");
+    overlap_store(shared.index);
+    overlap_written_back(shared, 1, "after the warm-up FLUSH");
+    if (test_name == "overlap_inbound") begin
+      inbound = victim(1070);
+      overlap_store(inbound.index);
+      overlap_written_back(inbound, 1, "after the warm-up FLUSH");
+    end
+
+    // Tenant 30 on the line that memory holds
+    if (test_name inside {"overlap_stats_read", "overlap_update", "overlap_delete"}) begin
+      overlap_foreign_command(shared);
+      cycles(OVERLAP_GAP);
+      overlap_settle(2);
+    end else if (test_name == "overlap_frame") begin
+      push_group(2);
+      foreach (scenario.frames[i]) if (scenario.frames[i].mem_group == 2) while (!scenario.frames[i].accepted) cycles(1);
+      cycles(OVERLAP_GAP);
+      overlap_settle(2);
+    end else begin
+      overlap_send(2);
+    end
+    overlap_unchanged(shared.index, test_name inside {"overlap_frame", "overlap_stats_read", "overlap_update",
+                                                      "overlap_delete"}, "after tenant 30's step");
+
+    // FLUSH of either tenant once the engine is idle
+    if (flush_test) begin
+      wait_idle("before the FLUSH");
+      overlap_flush(test_name == "overlap_flush_other" ? 30 : 31, "idle engine");
+      wait_idle("after the FLUSH");
+      if (test_name == "overlap_flush_owner") overlap_written_back(shared, 1, "after the FLUSH of tenant 31");
+    end
+    if (test_name == "overlap_inbound") begin
+      overlap_flush(31, "after the mix");
+      overlap_unchanged(shared.index, 0, "after the mix");
+      overlap_unchanged(inbound.index, 0, "after the mix");
+      overlap_written_back(shared, 1, "after the mix");
+      overlap_written_back(inbound, 1, "after the mix");
+    end
+
+    // Tenant 31 goes on, then its records are written back once more
+    overlap_send(3);
+    overlap_flush(31, "end");
+    overlap_unchanged(shared.index, 0, "end");
+    overlap_written_back(shared, 1, "end");
+    if (test_name == "overlap_inbound") begin
+      overlap_unchanged(inbound.index, 0, "end");
+      overlap_written_back(inbound, 1, "end");
+    end
+  endtask
+
+  // A command of the random test, issued beside the frames of its group
+  task automatic overlap_random_command(int number);
+    command_c command;
+    int status;
+    int expected;
+    longint unsigned counters[14];
+    byte unsigned record[128];
+    command = scenario.commands[number];
+    if (command.kind == "OVERLAP_FLUSH") begin
+      overlap_flush(command.tenant, $sformatf("command %0d", number));
+      foreach (model.sas[index])
+        if (model.sas[index].tenant == command.tenant)
+          overlap_written_back(model.sas[index], 0, $sformatf("FLUSH of tenant %0d", command.tenant));
+      return;
+    end
+    command_record(OP_STATS_READ, command.tenant, command.sa, record);
+    expected = model.command_status(record);
+    if (expected != overlap_status[number])
+      fail($sformatf("command %0d: model expects status %0d, the generator %0d", number, expected,
+                     overlap_status[number]));
+    driver.stats_read(0, command.tenant, command.sa, model.sas[command.sa].dir, status, counters);
+    $display("[%0d] STATS_READ of SA %0d by tenant %0d: status %0d, expected %0d", tb_top_pkg::cycle,
+             command.sa, command.tenant, status, overlap_status[number]);
+    if (status != overlap_status[number])
+      fail($sformatf("STATS_READ of SA %0d by tenant %0d: status %0d, expected %0d", command.sa,
+                     command.tenant, status, overlap_status[number]));
+    else if (status == STATUS_OK)
+      foreach (counters[i])
+        if (counters[i] != model.sa_counter(model.sas[command.sa], i))
+          fail($sformatf("STATS_READ of SA %0d by tenant %0d: counter %0d is %0d, expected %0d",
+                         command.sa, command.tenant, i, counters[i],
+                         model.sa_counter(model.sas[command.sa], i)));
+  endtask
+
+  task automatic overlap_random();
+    int groups;
+    groups = 0;
+    foreach (scenario.frames[i]) if (scenario.frames[i].mem_group > groups) groups = scenario.frames[i].mem_group;
+    for (int group = 1; group <= groups; group++) begin
+      fork
+        push_group(group);
+        foreach (scenario.commands[number])
+          if (scenario.frames[scenario.commands[number].after_frame].mem_group == group)
+            overlap_random_command(number);
+      join
+      overlap_settle(group);
+    end
+  endtask
+
   task automatic drive_mem_error();
     logic [31:0] status;
     registers.read_ok(REG_STATUS, status);
@@ -3080,6 +3415,9 @@ module tb_top;
       "mem_error_events": mem_error_events();
       "lease_unusable", "lease_unusable_error": lease_unusable();
       "update_lifetime", "update_lifetime_random", "update_lifetime_sweep": update_lifetime();
+      "overlap_frame", "overlap_stats_read", "overlap_update", "overlap_delete", "overlap_slow_fill",
+          "overlap_flush_other", "overlap_flush_owner", "overlap_inbound": overlap_directed();
+      "overlap_random": overlap_random();
       default: fail($sformatf("no steps for %s", test_name));
     endcase
     $display("[%0d] steps done, %0d error responses answered", tb_top_pkg::cycle,
@@ -3439,8 +3777,10 @@ module tb_top;
     end
     stepped_test = test_name.substr(0, 8) == "mem_error" ||
         test_name inside {"lease_unusable", "lease_unusable_error", "update_lifetime",
-                          "update_lifetime_random", "update_lifetime_sweep"};
+                          "update_lifetime_random", "update_lifetime_sweep"} ||
+        test_name.substr(0, 7) == "overlap_";
     if (stepped_test) mem_error_setup();
+    if (test_name.substr(0, 7) == "overlap_") overlap_load();
     if (test_name.substr(0, 14) == "isolation_lease") lease_setup();
     // Shorten memory latency for setup
     if ($value$plusargs("setup_latency_max=%d", setup_latency)) begin
