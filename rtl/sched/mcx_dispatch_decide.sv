@@ -133,9 +133,12 @@ module mcx_dispatch_decide
   assign request_from_r = r_valid && !r_fire;
   assign request_check = request_from_r ? r_check : check_head;
 
-  // Outbound reads own the port, and a pre-check issues in any other cycle
+  // Outbound reads own the port, and a pre-check issues in any other cycle. A packet that fails
+  // its context checks reads nothing, because a read near the lease end starts a renewal, and the
+  // slot may hold another tenant's SA or an inbound one.
   assign outbound_read = (request_from_r || r_enter) && request_check.apply &&
-      request_check.desc.pkt.dir == DIR_OUT;
+      request_check.desc.pkt.dir == DIR_OUT && !request_check.owner_fail &&
+      !request_check.invalid_fail && !request_check.transport_default;
   assign seq.req_valid = outbound_read || precheck_valid;
   assign seq.req_dir = outbound_read ? DIR_OUT : DIR_IN;
   assign seq.req_slot = outbound_read ? request_check.desc.slot : precheck_head.slot;
