@@ -428,6 +428,13 @@ module tb;
   int unsigned templates_checked[4];
   int unsigned handed_slot[SLOTS];
 
+  // Outbound sequencing reads per slot, and the slots whose packets must read nothing
+  int unsigned out_reads[SLOTS];
+  int unsigned protected_slot[SLOTS];
+  bit no_read_slot[SLOTS];
+  int unsigned reasons_seen[DROP_REASONS];
+  int unsigned stray_reads = 0;
+
   // Longest time between two handoffs of one tenant
   int gap_tenant = -1;
   longint gap_last = 0;
@@ -680,6 +687,7 @@ module tb;
       fail($sformatf(
            "packet %0d slot %0d: reason %0d, expected %0d", p.id, p.slot, tag.drop_reason, reason));
     end
+    reasons_seen[reason]++;
     protect = reason == DROP_NONE && p.action == ACTION_APPLY && !takes_default(p);
     if (protect && tag.seq != number) begin
       fail($sformatf(
@@ -688,6 +696,19 @@ module tb;
     fragment_exit = reason != DROP_FLUSHED && takes_default(p);
     if ((tag.host_status == HOST_STATUS_EXC_OUTBOUND) != fragment_exit) begin
       fail($sformatf("packet %0d slot %0d: host status %0d", p.id, p.slot, tag.host_status));
+    end
+    // A protected outbound packet read its number before its handoff
+    if (protect && p.dir == DIR_OUT) begin
+      protected_slot[p.slot]++;
+      if (out_reads[p.slot] < protected_slot[p.slot]) begin
+        fail($sformatf(
+             "packet %0d slot %0d: protected with %0d outbound reads for %0d packets",
+             p.id,
+             p.slot,
+             out_reads[p.slot],
+             protected_slot[p.slot]
+             ));
+      end
     end
     if (fragment_exit) fragments_seen[p.tenant_default]++;
     if (protect && p.fragment) fragments_protected++;
@@ -827,6 +848,20 @@ module tb;
     if (rst_n && flush_unlooked_valid) begin
       unlooked[flush_unlooked_dir]++;
       if (flush_unlooked_tenant != flush_tenant) fail("pending drop reported for another tenant");
+    end
+  end
+
+  // Count outbound reads at the sequencing port, and flag one naming a slot that must stay unread
+  always @(posedge clk) begin
+    if (rst_n && seq.req_valid && seq.req_dir == DIR_OUT) begin
+      out_reads[seq.req_slot] <= out_reads[seq.req_slot] + 1;
+      if (no_read_slot[seq.req_slot]) begin
+        stray_reads++;
+        if (stray_reads <= 10) begin
+          fail($sformatf("outbound sequencing read of slot %0d, whose packets all fail dispatch",
+                         seq.req_slot));
+        end
+      end
     end
   end
 
@@ -2019,6 +2054,150 @@ module tb;
     end
   endtask
 
+  // Outbound packets that fail their context checks, mixed with good ones, take no sequencing
+  // read. Tenant 12 + d sends on slots 100 + 8 * d to 107 + 8 * d: a tunnel SA and a transport SA
+  // that protect, then an SA of tenant 21, an inbound SA, a deleted SA, an invalid record, a
+  // UDP-encapsulated transport SA that gets only fragments and unread routing headers, and an
+  // inbound SA of tenant 21. The failing slots sit near their lease end, so a stray read would
+  // also start a renewal.
+  localparam int unsigned NO_READ_BASE = 100;
+
+  task automatic test_dispatch_no_seq_read();
+    default_e defaults[3] = '{DEFAULT_BYPASS, DEFAULT_DROP, DEFAULT_EXCEPTION};
+    int unsigned sent[8];
+    seq_t lease_before[SLOTS];
+    int unsigned good = 0;
+    lease_model   = 1'b1;
+    lease_length  = 64;
+    lease_latency = 300;
+
+    // Set up three tenants with one default each
+    for (int d = 0; d < 3; d++) begin
+      set_tenant(12 + d, 1, 0, 0);
+      tenant_defaults[12+d] = defaults[d];
+      for (int k = 0; k < 8; k++) begin
+        slot_t slot;
+        slot = slot_t'(NO_READ_BASE + 8 * d + k);
+        sa_table[slot].tenant = tenant_t'(12 + d);
+        sa_table[slot].dir = DIR_OUT;
+        no_read_slot[slot] = k >= 2;
+        if (k >= 2) server_lease[slot] = server_seq[slot] + 8;
+        lease_before[slot] = server_lease[slot];
+      end
+      sa_table[NO_READ_BASE+8*d+1].mode = MODE_TRANSPORT;
+      sa_table[NO_READ_BASE+8*d+2].tenant = 21;
+      sa_table[NO_READ_BASE+8*d+3].dir = DIR_IN;
+      sa_table[NO_READ_BASE+8*d+4].deleted = 1'b1;
+      sa_table[NO_READ_BASE+8*d+5].valid = 1'b0;
+      sa_table[NO_READ_BASE+8*d+6].mode = MODE_TRANSPORT;
+      sa_table[NO_READ_BASE+8*d+6].natt = 1'b1;
+      sa_table[NO_READ_BASE+8*d+7].tenant = 21;
+      sa_table[NO_READ_BASE+8*d+7].dir = DIR_IN;
+    end
+    for (int k = 0; k < 8; k++) sent[k] = 0;
+
+    // Send good and failing packets at random, some back to back
+    for (int n = 0; n < 900; n++) begin
+      packet_t p;
+      slot_t slot;
+      int d;
+      int which;
+      d = $urandom % 3;
+      which = $urandom % 2 ? $urandom % 2 : 2 + $urandom % 6;
+      slot = slot_t'(NO_READ_BASE + 8 * d + which);
+      while (!new_packet(p, 12 + d, DIR_OUT, 64 + $urandom % 1500, ACTION_APPLY, slot)) begin
+        @(negedge clk);
+      end
+      p.l3 = ($urandom % 2) ? L3_IPV6 : L3_IPV4;
+      p.vlans = $urandom % 3;
+      case (which)
+        0: p.fragment = $urandom % 2;
+        1: begin
+          p.route_unread = $urandom % 3 == 0;
+          if (p.route_unread) p.l3 = L3_IPV6;
+        end
+        6: begin
+          p.fragment = $urandom % 2;
+          p.route_unread = !p.fragment || $urandom % 2;
+          if (p.route_unread) p.l3 = L3_IPV6;
+        end
+        default: p.fragment = $urandom % 4 == 0;
+      endcase
+      sent[which]++;
+      enqueue(p, LIST_QUEUE, 0);
+      if ($urandom % 4 == 0) repeat ($urandom % 6) @(negedge clk);
+      if (n % 300 == 299) begin
+        $display("[%0d] %0d packets enqueued, %0d dispatched", cycle, n + 1, handed);
+      end
+    end
+    wait_drained(60000);
+    repeat (lease_latency + 20) @(negedge clk);
+
+    // Compare every slot's reads, numbers, counts and lease with the model
+    for (int d = 0; d < 3; d++) begin
+      for (int k = 0; k < 8; k++) begin
+        slot_t slot;
+        slot = slot_t'(NO_READ_BASE + 8 * d + k);
+        if (server_seq[slot] != model_seq[slot] || server_life[slot] != model_life[slot]) begin
+          fail($sformatf(
+               "slot %0d holds sequence %0d and %0d packets, expected %0d and %0d",
+               slot,
+               server_seq[slot],
+               server_life[slot].packets,
+               model_seq[slot],
+               model_life[slot].packets
+               ));
+        end
+        if (!no_read_slot[slot]) good += protected_slot[slot];
+        if (no_read_slot[slot] &&
+            (out_reads[slot] != 0 || server_lease[slot] != lease_before[slot])) begin
+          fail($sformatf(
+               "failing slot %0d: %0d outbound reads, lease end %0d, was %0d",
+               slot,
+               out_reads[slot],
+               server_lease[slot],
+               lease_before[slot]
+               ));
+        end
+        if (!no_read_slot[slot] && out_reads[slot] < protected_slot[slot]) begin
+          fail($sformatf(
+               "slot %0d: %0d outbound reads for %0d protected packets",
+               slot,
+               out_reads[slot],
+               protected_slot[slot]
+               ));
+        end
+      end
+    end
+
+    // Report what was covered
+    $display("packets per slot kind: tunnel %0d, transport %0d, other tenant %0d, inbound %0d",
+             sent[0], sent[1], sent[2], sent[3]);
+    $display("  deleted %0d, invalid %0d, transport default %0d, other tenant inbound %0d", sent[4],
+             sent[5], sent[6], sent[7]);
+    $display("reasons checked: none %0d, default %0d, ownership %0d, invalid %0d",
+             reasons_seen[DROP_NONE], reasons_seen[DROP_DEFAULT], reasons_seen[DROP_OWNERSHIP],
+             reasons_seen[DROP_SA_INVALID]);
+    $display("protected on good slots: %0d, defaults taken: %0d bypass, %0d drop, %0d exception",
+             good, fragments_seen[DEFAULT_BYPASS], fragments_seen[DEFAULT_DROP],
+             fragments_seen[DEFAULT_EXCEPTION]);
+    $display("stray outbound reads: %0d, lease renewals: %0d", stray_reads, lease_renewals);
+    for (int k = 0; k < 8; k++) begin
+      if (sent[k] < 40) fail($sformatf("only %0d packets on slot kind %0d", sent[k], k));
+    end
+    for (int d = 0; d < 3; d++) begin
+      if (fragments_seen[defaults[d]] < 15) begin
+        fail($sformatf(
+             "only %0d transport defaults under default %0d", fragments_seen[defaults[d]], d));
+      end
+    end
+    if (reasons_seen[DROP_OWNERSHIP] < 100 || reasons_seen[DROP_SA_INVALID] < 100 ||
+        reasons_seen[DROP_DEFAULT] < 15) begin
+      fail("too few drops of some reason");
+    end
+    if (lease_renewals != 0) fail($sformatf("%0d lease renewals started", lease_renewals));
+  endtask
+
   // Other tenants keep the scheduler busy while one tenant is flushed
   localparam int unsigned FLUSH_TENANT = 5;
   localparam int unsigned FLUSH_MSHR = 20;
@@ -2232,6 +2411,7 @@ module tb;
       "reset_mid_traffic": test_reset_mid_traffic();
       "dispatch_out_length": test_dispatch_out_length();
       "dispatch_fragments": test_dispatch_fragments();
+      "dispatch_no_seq_read": test_dispatch_no_seq_read();
       "flush_tenant": test_flush_tenant();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
