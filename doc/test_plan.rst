@@ -282,8 +282,18 @@ design starts from unknown values and only its reset makes the outputs known.
    ``top_update_lifetime``, "Host memory answers reads after 30 cycles and writes after 20. Tenant 57 sends 20 frames of 1,000 bytes on an outbound SA without limits, waits for ``STATUS.IDLE`` and is flushed. Four frames of 1,400 bytes miss, and 16 cycles after the fill read (31, 46 and 61 on three more SAs) SA_UPDATE sets a new key and a hard limit of 40 packets while six more frames arrive. Then 30 frames of 600 bytes.", "All 30 frames leave, and after a FLUSH the record counts no fewer packets than the 30 and no more than the 10 around the update besides"
    ``top_update_lifetime_random``, "As ``top_update_lifetime`` on 12 SAs with offsets of 0 to 64 cycles, reads after 20 to 120 cycles, writes after 10 to 60 and host ingress at 100 Gb/s", As ``top_update_lifetime``
    ``top_update_lifetime_sweep``, "As ``top_update_lifetime`` on 64 SAs with offsets of 0 to 63 cycles after the fill read. The sweep stops at the first round that fails, because its lost frames would hold up every later one.", As ``top_update_lifetime``
-   ``top_transport6_ext_order``, "An outbound IPv6 transport SA and one with UDP encapsulation, on packets whose chains are (hop-by-hop, destination options, routing), (destination options, routing), (destination options, routing, destination options), (hop-by-hop, routing, destination options), (routing, destination options), (hop-by-hop, destination options), (destination options) and (hop-by-hop)", "ESP, and the UDP header where there is one, follows the last hop-by-hop or routing header. A destination options header ahead of it stays in clear, and one after it is encrypted."
-   ``top_transport6_esp_placement``, "As ``top_transport6_ext_order``, with the UDP-encapsulated SA only on the chains without a routing header", As ``top_transport6_ext_order``
+   ``top_transport6_ext_order``, "An outbound IPv6 transport SA and one with UDP encapsulation, on packets whose chains are (hop-by-hop, destination options, routing), (destination options, routing), (destination options, routing, destination options), (hop-by-hop, routing, destination options), (routing, destination options), (hop-by-hop, destination options), (destination options), (hop-by-hop), (routing) and (hop-by-hop, routing). The routing headers take types 0, 2 and 4 in turn, each with segments left.", "ESP, and the UDP header where there is one, follows the last hop-by-hop or routing header. A destination options header ahead of it stays in clear, and one after it is encrypted. The UDP checksum is taken over the final destination of the routing header."
+   ``top_transport6_esp_placement``, "The first eight chains of ``top_transport6_ext_order`` with type 0 routing headers, and the UDP-encapsulated SA only on the chains without a routing header", "As ``top_transport6_ext_order``, without the UDP checksum behind a routing header"
+   ``top_transport6_routing``, "Outbound IPv6 transport SAs with UDP encapsulation under the exception and the drop default, and one without it. Each sends TCP packets on four chains with a routing header of type 0, 2 or 4 with and without segments left, or of type 3 with segments left. Two more packets carry type 0 headers of 11 and 12 addresses, whose ports end 250 and 258 bytes into the frame.", "The UDP checksum is taken over the final destination. Under UDP encapsulation a type 3 header with segments left takes the tenant default and uses no sequence number or lifetime count, which hard limits of exactly the protected packets check. The SA without UDP encapsulation protects every packet, and the frame with ports past the parse window is dropped under ``WINDOW``."
+   ``top_overlap_frame``, "One outbound frame of tenant 30 on SA 1,060 of tenant 31 while the record is in host memory (see `Overlapping tenant ranges`_)", "The frame is dropped under ``OWNERSHIP`` for tenant 30, the record keeps its settings and counters, and the owner's frames pass"
+   ``top_overlap_stats_read``, "As ``top_overlap_frame``, with a STATS_READ of SA 1,060 by tenant 30 in place of the frame", "The command completes with ``OWNERSHIP`` and the record is unchanged"
+   ``top_overlap_update``, "As ``top_overlap_stats_read``, with an SA_UPDATE that carries a new key", As ``top_overlap_stats_read``
+   ``top_overlap_delete``, "As ``top_overlap_stats_read``, with an SA_DELETE", "As ``top_overlap_stats_read``, and the owner's frames after it pass"
+   ``top_overlap_slow_fill``, "Reads after 600 cycles. A frame of tenant 30 on SA 1,060 starts its fill, and three frames of tenant 31 follow while the fill is outstanding.", "The first frame is dropped under ``OWNERSHIP`` and the owner's three frames pass"
+   ``top_overlap_flush_other``, "Reads after 600 cycles. Two frames of tenant 31, one of tenant 30 and one more of tenant 31 on SA 1,060, then a FLUSH of tenant 30 once the engine is idle.", "The FLUSH completes with ``OK`` within 20,000 cycles and the owner's later frames pass"
+   ``top_overlap_flush_owner``, "As ``top_overlap_flush_other``, with a FLUSH of tenant 31", "As ``top_overlap_flush_other``, and the record written back holds the model's counters and next sequence number"
+   ``top_overlap_inbound``, "Reads after 600 cycles. Tenant 31 also owns inbound SA 1,070 inside tenant 30's range. Two groups mix its frames on both SAs with outbound frames of both tenants that name SA 1,070 and inbound frames of the SA that arrive for tenant 30.", "Outbound frames on SA 1,070 are ``OWNERSHIP`` for tenant 30 and ``SA_INVALID`` for tenant 31, the inbound frames of tenant 30 are ``UNKNOWN_SPI``, and after a FLUSH both records hold their keys, counters, window top and next number"
+   ``top_overlap_random``, "Reads after 600 cycles. Tenants 30, 31 and 32, whose ranges share indices 1,080 to 1,099, own two outbound SAs and one inbound SA each there, and tenant 31 one more below 1,080. Ten groups of 10 to 16 frames of random tenants on random SAs, owned or not, and beside most groups a FLUSH of a tenant that sends nothing in it and one or two STATS_READs by random tenants.", "Every tenant counter after each group, the status of every command, the counters of each STATS_READ that completes with ``OK``, and every record that a FLUSH writes back"
 
 Throughput tests
 ----------------
@@ -552,6 +562,73 @@ memory error tests, every outbound sequence number on network egress is checked
 against the end of the last lease that host memory acknowledged for its SA, and
 a burst whose address is not aligned to its 64-byte beat fails the test.
 
+Overlapping tenant ranges
+-------------------------
+
+Tenants whose SA ranges overlap can both name an SA, and only the tenant of its
+record owns it. In the directed top-level tests tenant 30 holds SA indices
+1,000 to 1,099 and tenant 31 indices 1,050 to 1,149, and tenant 31 owns
+outbound SA 1,060. Two frames of tenant 31 warm the SA and a FLUSH of tenant 31
+writes its record back. Tenant 30 then sends its frame or command, and three
+more frames of tenant 31 follow. Host memory answers reads after 20 to 60
+cycles, or after 600 cycles where the test says so, so that frames of both
+tenants meet one outstanding fill.
+
+For every group of frames the generator counts the tenant counters of both
+directions that the classification and dispatch rules give, and the status of
+every command. After each group the model must give the same counts, and the
+testbench reads every tenant counter with STATS_READ until it equals them, for
+up to 60,000 cycles. A FLUSH must complete within 20,000 cycles, because an
+idle tenant has only a few records to write. After tenant 30's step the record
+of SA 1,060 must keep its settings, and its counters and window too where
+tenant 30 sent a frame or a command. A record written back must hold the
+generator's key, the model's counters and lifetime count, and the next
+sequence number or window top.
+
+The cache testbench gives tenant 31 the shared SAs, and tenant 30 names them
+too. It checks the outcome of every packet (applied, ``OWNERSHIP`` or
+``SA_INVALID``) against the tenant of the record, the order of the packets of
+each SA, tenant and direction, and the number of reads of each record, and at
+the end of each test every MSHR must be free. The cache checker requires one
+leader per SA and one MSHR list per SA, tenant and direction at all times.
+
+.. csv-table::
+   :header: Test, Stimulus, Pass condition
+   :widths: 24, 46, 30
+
+   ``cache_owner_after_foreign``, "Tenant 30 fills one SA with a packet and locks and unlocks another, then the owner sends four packets on each", "Each record is read once, the owner's eight packets apply, and the packet and the lock of tenant 30 are ``OWNERSHIP``"
+   ``cache_owner_merges_foreign_fill``, "A packet of tenant 30 starts a fill of 1,500 cycles, and three packets of the owner follow 200 cycles later", "One read, the owner's packets apply and tenant 30's is ``OWNERSHIP``"
+   ``cache_foreign_merges_owner_fill``, "Three packets of tenant 30 during the owner's fill, then seven packets of both tenants in both directions during a second fill", "One read per SA, and every packet of tenant 30 is ``OWNERSHIP``"
+   ``cache_follow_command_lock``, "The owner locks an SA for SA_UPDATE on a slow fill while both tenants send in both directions, before and after the update. The owner's packets are held at the output.", "The drain ends only after the owner's eight old-version packets, one read, and six ``OWNERSHIP`` drops for tenant 30"
+   ``cache_lock_waits_ending_leader``, "A fill of tenant 30 with three owner packets behind it is held in the read stage, and the owner's lock arrives right behind it, then packets of both tenants meet the lock", "The lock waits for the leader's end and is never granted at it, one read, five packets applied and three ``OWNERSHIP``"
+   ``cache_follow_invalid_record``, "Packets of both tenants in both directions during the fill of an invalid record, then one more packet", "Every list is dropped under ``SA_INVALID`` and the next packet reads the record again"
+   ``cache_shared_sa_stress``, "Four tenants with overlapping ranges send 1,500 packets on twelve SAs of two sets, one record invalid, with two ways per set, slow memory and random locks of owners and non-owners", "Every outcome and lock status, at least one list started beside a leader, and each tenant sees packets applied and ``OWNERSHIP`` drops"
+   ``cache_ending_leader_stream``, "Tenant 30 sends 3,000 packets back to back on a locked SA while the owner unlocks and locks it again", "The second lock is granted within 1,000 cycles while the stream still runs, one read, every stream packet ``OWNERSHIP``"
+   ``cache_foreign_fill_no_seq_gap``, "Tenant 30 fills an outbound SA, which writes a lease, then a FLUSH of the owner and three owner packets", "One write-back, and the owner's fill leases from the same sequence number"
+   ``cache_overflow_foreign_commands``, "Both tenants without ways, 60 rounds of locks by either tenant on six SAs with packets of both in both directions", "Locks of the owner get overflow lines, each round ends within 20,000 cycles, and every overflow line is free at the end"
+   ``cache_follow_fill_error``, "A fill of tenant 30 answered with an error while packets of both tenants in both directions follow it, then two owner packets", "Every packet is dropped under ``SA_INVALID``, one ``MEM_ERROR`` event, no sequence or statistics write, and the next packets read the record again and apply"
+   ``cache_update_inbound_followers``, "The owner locks an inbound SA, both tenants send three inbound packets, then SA_UPDATE with the owner's packets held at the output", "The drain ends only after the owner's three old-version packets, and tenant 30's three are ``OWNERSHIP``"
+
+IPv6 routing headers and UDP checksums
+--------------------------------------
+
+The UDP checksum of an IPv6 packet is taken over the final destination of its
+last routing header with segments left (RFC 8200 section 8.1). The parser
+reads that address and passes the difference to the destination address as a
+pseudo-header adjustment. It flags the routing header as unread when the type
+is unknown or the address lies past the parse window. Such an outbound packet
+takes the tenant default under a transport SA with UDP encapsulation.
+
+.. csv-table::
+   :header: Test, Stimulus, Pass condition
+   :widths: 24, 46, 30
+
+   ``parser_routes``, "400 frames, most of them IPv6 with a routing header of type 0, 2, 3 or 4 in one of four chains, with and without segments left, some with the last address past the parse window", "The unread flag and the adjustment of each result equal a reference computed from the frame bytes, whose final destination must match scapy's pseudo-header. At least one frame has an adjustment and one an unread header."
+   ``parser_routes_stall``, "As ``parser_routes``, with 300 frames, input gaps and output stalls", As ``parser_routes``
+   ``parser_padding``, "400 IPv4 and IPv6 frames whose IP packet ends inside the parse window, followed by non-zero Ethernet padding, with good, corrupted and zero UDP checksums and other protocols", "The verdict of each frame equals scapy's checksum over the IP length, and both good and failed checksums occur"
+   ``esp_out_routes``, "Outbound transport SAs with UDP encapsulation on IPv6 packets with a routing header in one of four chains, sealed with scapy. The descriptor carries the adjustment that the generator computes from the packet bytes.", "Each output frame matches, with its UDP checksum over the final destination"
+   ``dispatch_routes``, "As ``dispatch_fragments``, with unread routing headers on IPv6 packets and UDP encapsulation mixed over the tenants", "A packet with an unread header under a transport SA with UDP encapsulation takes the tenant default, and at least 40 do. At least 20 packets with an unread header on other SAs are protected."
+
 Invariants
 ----------
 
@@ -582,7 +659,7 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "Random inbound IVs", "``top_smoke_inbound``, ``top_mixed``", "``esp_in_all``"
    "Policy, bypass, null SA event, tenant defaults", "``top_mixed``, ``top_events``", "``classify_random``, ``classify_event_loss``"
    "Unknown SPI, destination mismatch, ICV, padding, replay", ``top_mixed``, "``spi_directed``, ``esp_in_errors``, ``seq_replay_never_dup``, ``dispatch_drops``"
-   "Malformed, truncated and bad-checksum frames", "``top_mixed``, ``top_parser_edges``", "``parser_mix``, ``parser_abort_reset``"
+   "Malformed, truncated and bad-checksum frames", "``top_mixed``, ``top_parser_edges``", "``parser_mix``, ``parser_abort_reset``, ``parser_padding``"
    "Ownership error changes nothing", "``top_mixed``, ``top_command_status``", ``cmd_ownership``
    "Per-SA order and gapless numbers", "every top-level test", "``commit_random``, ``commit_short_overtake``, ``mshr_splice_order``, ``pending_retry_order``, ``pending_retry_cap``"
    "Replay window never accepts a duplicate", "``top_mixed``, ``top_icv_fail_after_later``", "``seq_replay_never_dup``, ``seq_replay_non_esn``, ``seq_back_to_back``"
@@ -616,7 +693,9 @@ Unit tests are named by their lines in ``dv/<unit>/tests.list``.
    "A renewal is never kept out of the lease write queue, and an SA at its lease end waits alone", "``top_isolation_lease_queue``, ``top_isolation_lease_queue_16``", "``seq_lease_renewal_first``, ``lease_end_two_sas``, ``lease_end_random``, ``lease_end_holds_full``"
    "AES-128 key from bytes 16 to 31 of the command's key field", ``top_aes128_key``, ``cmd_aes128_key``
    "An IP fragment under a transport SA takes the tenant default at dispatch", ``top_transport_fragments``, "``dispatch_fragments``, ``classify_padded``"
-   "IPv6 transport ESP after the last hop-by-hop or routing header", "``top_transport6_esp_placement``, ``top_transport6_ext_order`` (known-fail)", "``parser_chains``, ``parser_chains_stall``"
+   "IPv6 transport ESP after the last hop-by-hop or routing header", "``top_transport6_esp_placement``, ``top_transport6_ext_order``", "``parser_chains``, ``parser_chains_stall``, ``esp_out_routes``"
+   "UDP checksum over the final destination of a routing header", "``top_transport6_ext_order``, ``top_transport6_routing``", "``parser_routes``, ``parser_routes_stall``, ``esp_out_routes``, ``dispatch_routes``"
+   "SA shared by overlapping tenant ranges (ownership per packet and command, one miss list per tenant and direction, FLUSH of either tenant)", "``top_overlap_frame``, ``top_overlap_stats_read``, ``top_overlap_update``, ``top_overlap_delete``, ``top_overlap_slow_fill``, ``top_overlap_flush_other``, ``top_overlap_flush_owner``, ``top_overlap_inbound``, ``top_overlap_random``", "``cache_owner_after_foreign``, ``cache_owner_merges_foreign_fill``, ``cache_foreign_merges_owner_fill``, ``cache_follow_command_lock``, ``cache_lock_waits_ending_leader``, ``cache_follow_invalid_record``, ``cache_shared_sa_stress``, ``cache_ending_leader_stream``, ``cache_foreign_fill_no_seq_gap``, ``cache_overflow_foreign_commands``, ``cache_follow_fill_error``, ``cache_update_inbound_followers``"
    "A fill writes a lease only into a usable outbound record", "``top_lease_unusable``, ``top_lease_unusable_error``, and the lease write check of every top-level test", "``cache_lease_inbound``, ``cache_lease_add_over_invalid``, ``cache_lease_unusable``, ``cache_lease_outbound``"
    "SA_UPDATE clears the lifetime counts beside packets in dispatch", "``top_update_lifetime``, ``top_update_lifetime_random``, ``top_update_lifetime_sweep``", ``life_update_race``
 
@@ -755,8 +834,12 @@ reading.
 State
 -----
 
-The table gives the state of every line of ``dv/top/tests.list`` in the CI
-run of commit ``cb88d14``. The seed is the test seed. The testbench draws the
+The table gives the state of the lines of ``dv/top/tests.list`` in the CI run
+of commit ``cb88d14``. It leaves out ``top_transport6_ext_order``,
+``top_transport6_routing`` and the ``top_overlap_`` tests, which that run held
+with older RTL or not at all. On commit ``eba148f`` each of them passed on
+seeds 1 and 2, and so did every unit test of routing headers, Ethernet padding
+and shared SAs on the seeds of its line. The seed is the test seed. The testbench draws the
 generator seed from it, and that seed names the case file (seed 1 gives case
 777313, seed 2 gives 365454, seed 3 gives 709537).
 
@@ -854,7 +937,6 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_update_lifetime``, 1, passing, "These four offsets do not meet a dispatch write in this testbench, so the test guards the case without reaching the race. ``top_update_lifetime_sweep`` reaches it."
    ``top_update_lifetime_random``, "1, 2, 3", passing,
    ``top_update_lifetime_sweep``, 1, passing,
-   ``top_transport6_ext_order``, "1, 2", known-fail, "The UDP checksum of a UDP-encapsulated frame with a routing header is computed over the destination address, not the final destination (RFC 8200 section 8.1)."
    ``top_transport6_esp_placement``, "1, 2", passing,
 
 The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
