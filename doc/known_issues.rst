@@ -52,6 +52,12 @@ Weaknesses found in the design
    Cache and scheduler, "A retry sends only the head packet of a pending list, so a tenant's parked packets, hits included, leave it at one per retry round trip through the cache.", "The scheduler does not know the tenant's room under its MSHR cap, and a second packet could park again behind later packets of its SA (``pending_retry_cap``)."
    Cache, Retries and commands are taken only while at least three MSHRs have a free overflow line and at least three write-back entries are free., "Keeps room for the item and the two ahead of it, so neither ever parks again."
    Cache, Packets parked on a command lock are pinned at unlock and then dropped at dispatch when the command deleted the SA., They are still counted once. The unlock moves them as drops only when the line holds no usable record.
+   Cache, "A tenant whose SA range overlaps another's can fill lines of SAs that the other tenant owns. Each such line is charged to the owner's occupancy, so the owner can pass its occupancy cap while the tenant that brought the lines in stays below its own.", "A line belongs to the tenant its record names, so that FLUSH of the owner writes it back. The owner's misses then take its own least recently used ways."
+   Cache, "An overflow line stays charged against the MSHR cap of the tenant whose miss claimed it after the line has passed to its record's owner.", The line is freed once the last packet pinning it has committed.
+   Cache, "FLUSH sweeps each set once. A line that another tenant's fill brings in for the flushed tenant after the sweep has passed its set, or a line that an ending leader keeps locked, stays cached when FLUSH completes.", "Both need a tenant with an overlapping SA range acting during the FLUSH. The line holds a usable record and is written back at its eviction."
+   Cache, "Every fill of a usable outbound record leaves its line dirty, so its eviction is written back even when no packet used the line.", "The fill wrote a lease, and the write-back stores the next sequence number, so the next fill leaves no gap."
+   Cache, "A command's fill of a blocked outbound SA writes a lease without leaving its line dirty, so the numbers up to that lease end are skipped.", "A blocked SA drops every packet until SA_DELETE and SA_ADD."
+   Cache, "A command lock waits while a fill or unlock of its SA is in the read or decision stage, and while the followers of its SA are spliced ahead of it, one item each.", "This keeps a lock from joining a leader that is ending, which could hand the command a line without a usable record."
    Buffer, "Admission does not share a full buffer by DRR weight. Pages above the minimums go to whichever frame arrives first, so under two-way overload a tenant keeps its weighted share only while its minimum is sized as in the interface specification (``Sizing buffer minimums``). With smaller minimums its frames are refused under ``BUF_FULL``, its queue runs dry and DRR can only divide what was admitted (``top_fairness_two_way``, ``top_fairness_two_way_held``).", "A 9,216-byte frame is lost if any of its 36 pages is refused. Sharing the pool by weight would need admission to know the queues' credit."
    Buffer, "Each tenant keeps its minimum by one of two rules, chosen by ``buf_min_split``. A shared minimum lets a backlog in one direction hold all of it, and the other direction then gets pages only from the pool and its reserve. A split minimum keeps half for each direction, but a backlog in one direction gets only its half before it competes for the pool, so a tenant that runs one way at a minimum sized for one direction must keep the bit clear (``top_fairness_weights_paced``).", "Neither rule lends an idle direction's half to the other. Lending would serve both kinds of tenant, but the lent pages would have to come back before the idle direction's first frames could be stored, and those frames would wait at the ingress port meanwhile."
    Buffer, "The sizing rule of the interface specification counts a tenant's average share of the in-flight bytes. Just after its turn a tenant can hold its whole turn in flight, more than that share, and its next frame then needs pages from the pool or the reserve.", "Found by reasoning. Counting a whole turn in flight for every tenant would need more than the 1,024 pages for the tenants of the fairness target."

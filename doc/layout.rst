@@ -281,7 +281,7 @@ Every block has every signal net routed.
    ``mcx_fifo_ram``, "1,403", "2,851", 959.9, 79.5, 1402.1, 31.5, "0", met, ``7856c21``
    ``mcx_esp_icv_place``, "2,279", "4,650", 338.0, 117.9, 862.7, 74.3, "0", met, ``7856c21``
    ``mcx_dispatch_handoff``, "2,821", "3,354", 161.9, 58.9, 1024.5, 24.2, "0", met, ``cb88d14``
-   ``mcx_cache_decide``, "2,849", "4,260", 241.8, 43.7, 822.8, 40.2, "0", met, ``cb88d14``
+   ``mcx_cache_decide``, "3,318", "4,793", 207.8, 43.7, 805.4, 40.2, "0", met, ``eba148f``
    ``mcx_regs``, "3,523", "5,785", 1236.3, 50.7, 1297.3, 28.9, "0", met, ``7856c21``
    ``mcx_commit_finish``, "4,345", "4,880", 1324.7, 61.5, 1585.2, 28.7, "0", met, ``cb88d14``
    ``mcx_drr_dir``, "4,613", "5,350", 349.6, 64.9, 1127.7, 24.0, "0", met, ``cb88d14``
@@ -290,25 +290,25 @@ Every block has every signal net routed.
    ``mcx_aes_round``, "5,622", "6,046", 175.4, 125.2, 787.5, 78.9, "0", met, ``7856c21``
    ``mcx_axi_master``, "6,935", "11,815", 913.1, 42.4, 1133.8, 29.0, "0", met, ``7856c21``
    ``mcx_commit_pool``, "7,942", "8,201", 1084.7, 66.5, 1471.8, 31.4, "0", met, ``7856c21``
-   ``mcx_esp_hdr``, "8,160", "10,175", 207.7, 55.6, 1045.2, 24.3, "0", met, ``cb88d14``
-   ``mcx_dispatch_decide``, "9,010", "12,522", 135.2, 50.3, 819.6, 31.1, "0", met, ``cb88d14``
+   ``mcx_esp_hdr``, "8,158", "10,125", 205.0, 46.0, 1045.4, 23.3, "0", met, ``eba148f``
+   ``mcx_dispatch_decide``, "9,063", "12,544", 203.2, 52.8, 861.7, 31.2, "0", met, ``eba148f``
    ``mcx_key_expand``, "8,661", "11,336", 1097.8, 50.9, 1515.7, 30.7, "0", met, ``7856c21``
    ``mcx_ghash_stream``, "9,080", "13,124", 1189.7, 43.7, 1296.0, 11.9, "0", met, ``7856c21``
    ``mcx_event_wr``, "15,999", "18,761", 135.6, 44.9, 881.1, 23.6, "0", met, ``7856c21``
    ``mcx_esp_finish_bank``, "12,744", "23,779", 1047.1, 20.9, 1421.8, 22.3, "0", met, ``7856c21``
    ``mcx_dispatch_templates``, "12,572", "16,685", 1209.2, 59.8, 1525.2, 31.2, "0", met, ``cb88d14``
-   ``mcx_dispatch_checks``, "11,240", "15,046", 1317.2, 54.5, 1557.6, 31.0, "0", met, ``cb88d14``
+   ``mcx_dispatch_checks``, "11,430", "15,431", 1306.5, 60.6, 1533.8, 31.0, "0", met, ``eba148f``
    ``mcx_stats_counters``, "17,913", "43,822", 312.9, 41.0, 1078.7, 26.9, "0", met, ``cb88d14``
    ``mcx_egress``, "14,324", "18,404", 600.1, 54.6, 1233.4, 23.9, "0", met, ``7856c21``
    ``mcx_esp_finish``, "14,880", "34,022", 610.5, 6.6, 1072.1, 16.6, "0", met, ``7856c21``
-   ``mcx_dispatch_ctx``, "14,758", "22,736", 444.1, 48.9, 1154.2, 22.7, "0", met, ``cb88d14``
+   ``mcx_dispatch_ctx``, "14,914", "22,782", 334.1, 28.7, 1097.5, 22.4, "0", met, ``eba148f``
    ``mcx_cmd_fetch``, "15,095", "17,426", 372.3, 23.8, 1130.5, 26.4, "0", met, ``7856c21``
-   ``mcx_classify``, "15,877", "17,937", 558.2, 46.2, 1455.7, 25.7, "0", met, ``cb88d14``
+   ``mcx_classify``, "16,372", "18,435", 604.4, 42.9, 1398.8, 23.1, "0", met, ``eba148f``
    ``mcx_seq_out``, "29,612", "38,392", 346.2, 51.9, 937.2, 23.3, "0", met, ``7856c21``
    ``mcx_esp_reader``, "16,913", "18,961", 1174.3, 20.4, 1283.0, 21.8, "0", met, ``7856c21``
    ``mcx_admission``, "22,044", "25,209", 142.8, 26.6, 750.0, 27.8, "0", met, ``7856c21``
    ``mcx_ctx_array``, "17,402", "75,710", 479.3, 34.8, 1039.6, 30.4, "0", met, ``cb88d14``
-   ``mcx_spi_lookup``, "20,266", "22,968", 256.3, 42.2, 1072.6, 21.8, "0", met, ``cb88d14``
+   ``mcx_spi_lookup``, "19,847", "22,200", 289.3, 42.8, 1086.9, 19.4, "0", met, ``eba148f``
    ``mcx_stats_summary``, "17,662", "18,630", 408.1, 67.0, 1154.1, 25.1, "0", met, ``7856c21``
    ``mcx_token_bucket``, "28,464", "30,193", 385.3, 65.6, 1170.7, 24.7, "0", met, ``cb88d14``
    ``mcx_seq_window``, "27,086", "39,341", 222.1, 29.2, 1048.1, 24.9, "0", met, ``7856c21``
@@ -316,17 +316,17 @@ Every block has every signal net routed.
    ``mcx_esp_patch``, "25,702", "33,373", 103.9, 76.0, 735.6, 29.9, "0", met, ``7856c21``
    ``mcx_dispatch_keys``, "25,414", "37,460", 1271.5, 29.4, 1498.1, 25.9, "0", met, ``7856c21``
    ``mcx_buf_wr_arb``, "27,547", "44,478", 414.3, 51.5, 896.6, 25.1, "0", met, ``7856c21``
-   ``mcx_sched_lists``, "46,059", "62,455", 251.1, 69.2, 821.0, 32.8, "0", met, ``cb88d14``
+   ``mcx_sched_lists``, "48,996", "68,775", 168.6, 65.9, 799.8, 33.0, "0", met, ``eba148f``
    ``mcx_gf128_mul``, "30,708", "33,501", 878.0, 71.4, 1367.3, 26.3, "0", met, ``7856c21``
-   ``mcx_mshr``, "35,006", "56,833", 267.7, 39.4, 879.9, 23.4, "0", met, ``cb88d14``
-   ``mcx_ingress_wr``, "34,739", "39,519", 506.4, 44.4, 1149.2, 23.5, "0", met, ``42c45b5``
+   ``mcx_mshr``, "39,172", "61,516", 346.1, 35.7, 872.8, 20.3, "0", met, ``eba148f``
+   ``mcx_ingress_wr``, "36,295", "41,310", 524.1, 52.8, 1132.7, 23.5, "0", met, ``eba148f``
    ``mcx_xbar``, "29,922", "49,062", 479.6, 58.2, 1166.9, 24.0, "0", met, ``7856c21``
-   ``mcx_cache_tags``, "33,758", "36,883", 250.0, 55.4, 822.7, 27.0, "0", met, ``b706ea3``
+   ``mcx_cache_tags``, "33,122", "36,197", 231.0, 35.2, 810.6, 26.1, "0", met, ``eba148f``
    ``mcx_cmd_exec``, "37,155", "58,028", 367.9, 21.1, 1134.8, 20.2, "0", met, ``b706ea3``
    ``mcx_hpow``, "38,363", "43,407", 1097.8, 55.6, 1570.3, 29.3, "0", met, ``7856c21``
    ``mcx_poly_mul``, "55,369", "59,147", 411.8, 18.7, 1405.4, 24.2, "0", met, ``7856c21``
-   ``mcx_parser``, "97,793", "107,344", 331.2, 32.8, 1285.7, 10.0, "0", met, ``b706ea3``
-   ``mcx_dispatch``, "100,336", "139,918", 20.4, 29.1, 629.9, 11.9, "0", met, ``b706ea3``
+   ``mcx_parser``, "113,821", "123,946", 501.2, 36.1, 1281.2, 10.8, "0", met, ``eba148f``
+   ``mcx_dispatch``, "100,828", "138,742", 219.3, 36.6, 829.4, 2.3, "0", met, ``eba148f``
 
 All 62 blocks meet every target: every signal net is routed, the router
 reports no DRC violation, and setup and hold slack are positive at both

@@ -44,14 +44,18 @@ These work in the RTL and are exercised by the tests named in `doc/test_plan.rst
 the units:
 
 - Parsing of Ethernet with two VLAN tags, IPv4 with options and header checksum, IPv6 with
-  extension headers, UDP port 4500 with the non-ESP marker, and ESP, one beat per cycle.
+  extension headers, UDP port 4500 with the non-ESP marker, and ESP, one beat per cycle. The final
+  destination of an IPv6 routing header of type 0, 2 or 4 goes into the outbound UDP checksum.
 - Classification by sideband policy and tenant default, with the SA range checked before lookup, and
-  the tenant default for an IP fragment under a transport SA.
+  the tenant default for an IP fragment under a transport SA, and for a routing header of another
+  type under a transport SA with UDP encapsulation.
 - SPI lookup in two CRC-32 and CRC-32C hashed tables with cuckoo insertion beside lookups.
 - A 1,024-line write-back SA context cache with 32 MSHRs, overflow lines, per-tenant caps (the MSHR
   cap also bounds a tenant's overflow lines) and an old-context table for hitless SA_UPDATE and
   SA_DELETE. A miss that finds no write-back entry or spare MSHR parks on its tenant's pending list,
-  so hits of other tenants never wait for it.
+  so hits of other tenants never wait for it. A line belongs to the tenant that its record names, and
+  each MSHR list holds the packets of one tenant and direction, so tenants whose SA ranges overlap
+  keep their packets, counts and FLUSH apart.
 - A 256 KiB shared packet buffer with a per-tenant minimum, shared by both directions or split into
   one half for each, a per-tenant quota and a reserve per direction.
 - Per-direction deficit round robin over 128 queues with per-tenant token buckets.
