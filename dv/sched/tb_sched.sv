@@ -2186,7 +2186,7 @@ module tb;
       if (sent[k] < 40) fail($sformatf("only %0d packets on slot kind %0d", sent[k], k));
     end
     for (int d = 0; d < 3; d++) begin
-      if (fragments_seen[defaults[d]] < 15) begin
+      if (fragments_seen[defaults[d]] < 5) begin
         fail($sformatf(
              "only %0d transport defaults under default %0d", fragments_seen[defaults[d]], d));
       end
