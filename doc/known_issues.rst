@@ -114,11 +114,11 @@ Checks not run or not complete
    ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``cb88d14`` took 69:43 on eight cores (lint 14:50, elab 1:53, test 62:48, formal 21:34 and coverage-lines 46:36 side by side, then mutants 6:35 and the coverage report 0:01), more than twice the half-hour aim, with the equivalence step beside it for its first 24 minutes. The test stage bounds the run, and its longest runs are the fairness tests (up to 1,045 s) and ``top_update_lifetime_sweep`` (567 s). ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
-   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.8 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``d8a56a6``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
+   ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.9 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``eba148f``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``). The 21 blocks whose logic has changed since were laid out again from commit ``b706ea3`` on and proved equal to the current RTL, and both netlist tests passed on the netlist of ``make synth`` of the current RTL (``doc/layout.rst``). These steps were run one by one (``make pnr-layout``, ``make eqcheck`` and ``make gls`` with the changed blocks), not as one ``make pnr``, and the other 41 blocks keep the layout and proof of the first run. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
+   ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``). 21 blocks whose logic changed after it were laid out again from commit ``b706ea3`` on, and the 13 blocks that the current RTL changed again were laid out on commit ``eba148f`` and proved equal to the current RTL. ``top_smoke_outbound`` passed on the netlist of ``make synth`` of the current RTL (``doc/layout.rst``). These steps were run one by one (``make pnr-layout``, ``make eqcheck`` and ``make gls`` with the changed blocks), not as one ``make pnr``, and every other block keeps the layout and proof of the run that last changed it. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``, in the layout run of release 1.0), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 251,139 cells to the 1,065,967 synthesized cells of the blocks (55,679 for hold, 195,460 at the ports). Blocks with many ports get large, sparse cores."
-   Layout blocks, "``mcx_parser`` (97,793 cells) and ``mcx_dispatch`` (100,336 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
-   Equivalence, "In 19 of the 62 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate of each run (``mcx_arb_prio``, 13 cells, and ``mcx_dispatch_handoff``, 3,354 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
+   Layout blocks, "``mcx_parser`` (113,821 cells) and ``mcx_dispatch`` (100,828 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
+   Equivalence, "In 19 of the 62 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate of each run (``mcx_arb_prio``, 13 cells, ``mcx_dispatch_handoff``, 3,354 cells, and ``mcx_cache_decide``, 4,793 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
    Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_chacha_outbound`` and the reset check passed on the netlist of ``make synth`` of commit ``d8a56a6``, whose RTL is the current one, and every control output was known and low in reset from unknown values. ``top_smoke_inbound`` last ran on the netlist of the release commit. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

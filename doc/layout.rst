@@ -239,20 +239,23 @@ the scheduler) are left out to keep the run short.
 Results
 -------
 
-The results below come from two runs. The first, one run of ``make pnr
+The results below come from three runs. The first, one run of ``make pnr
 PNR_JOBS=4 PNR_CORES=2`` on commit ``7856c21`` in a clean clone on eight cores,
 laid out every block of ``pnr/blocks`` on the RTL of commit ``e5d5aa6``. The
-second, ``make pnr-layout PNR_JOBS=4 PNR_CORES=2`` with the 21 blocks of the
-current RTL whose logic differs from that commit in ``PNR_BLOCKS``, started on
-commit ``b706ea3``. Documents were committed while it ran, so the ``rtl.txt``
-of a block names one of ``b706ea3``, ``42c45b5`` and ``cb88d14``. These
-commits have the RTL of the current main and of the latest ``make synth``
-(``doc/synthesis.rst``). Those 21 are every block that holds a
-changed module or reads a changed type of the shared packages (the packet
-descriptor, the parse result and the dispatch check entry) and the two
-dispatch queues whose width changed. The other 41 blocks hold only modules
-and types that are the same in both commits, so their layout of the first run
-stands. The Commit column names the run of each row, whose ``rtl.txt`` names
+second, ``make pnr-layout PNR_JOBS=4 PNR_CORES=2`` with 21 blocks whose logic
+differed from that commit, started on commit ``b706ea3``. Documents were
+committed while it ran, so the ``rtl.txt`` of such a block names one of
+``b706ea3``, ``42c45b5`` and ``cb88d14``, which have the same RTL. The third,
+``make pnr-layout PNR_JOBS=2 PNR_CORES=2`` with the 13 blocks whose logic the
+current RTL changed again, ran on commit ``eba148f``, whose RTL is that of the
+current main and of the latest ``make synth`` (``doc/synthesis.rst``). Those
+13 are every block that holds a changed module or reads a changed type of the
+shared packages (the packet descriptor, the parse result, the cache line tag
+and the dispatch check entry), found by comparing the netlists that an
+elaboration of each block gives at both commits, or for a block with
+interface ports its module files and the types they name. The other 49
+blocks hold only modules and types that are the same, so their layout of the
+first or second run stands. The Commit column names the run of each row, whose ``rtl.txt`` names
 the same commit. Every layout used the hold uncertainty of 10 ps and the port
 reference described above. The rows are those that ``scripts/pnr_report.py``
 printed at the end of the layout step. Slack is in picoseconds, the worst of
@@ -331,13 +334,13 @@ Every block has every signal net routed.
 All 62 blocks meet every target: every signal net is routed, the router
 reports no DRC violation, and setup and hold slack are positive at both
 corners. ``scripts/pnr_report.py`` passes on all of them. The least setup
-slack is 20.4 ps (``mcx_dispatch`` at the slow corner) and the least hold
-slack 6.6 ps (``mcx_esp_finish`` at the slow corner). Three blocks of the
+slack is 103.9 ps (``mcx_esp_patch`` at the slow corner) and the least hold
+slack 2.3 ps (``mcx_dispatch`` at the fast corner). Three blocks of the
 second run give the same figures as in the first (``mcx_cache_tags``,
 ``mcx_ctx_array`` and ``mcx_token_bucket``), because their netlists did not
 change.
 
-``mcx_dispatch`` (100,336 cells synthesized, 139,918 routed) holds the whole
+``mcx_dispatch`` (100,828 cells synthesized, 138,742 routed) holds the whole
 dispatch stage with its register-file macros, and ``mcx_buf_bank`` one bank of
 the packet buffer, whose eight ``fakeram7_256x256`` macros were placed by the
 macro placer with the settings above.
@@ -347,12 +350,15 @@ through the routed repair of ``pnr/detail_route_post.tcl``: ``mcx_ctx_array``
 (-3.3 ps before the repair), ``mcx_dispatch`` (-24.9 ps, which the repair
 closed at a setup slack of 20.8 ps, against 263.8 ps before it),
 ``mcx_parser`` (-7.8 ps), ``mcx_mshr`` (-0.6 ps) and ``mcx_stats_counters``
-(-5.7 ps). In the first run ``mcx_spi_lookup`` was repaired as well. The
-other blocks met after detailed routing and kept their routing as it was.
+(-5.7 ps). In the first run ``mcx_spi_lookup`` was repaired as well. In the
+third run three blocks were repaired: ``mcx_dispatch`` (-23.9 ps before the
+repair, setup slack 219.5 ps after it), ``mcx_parser`` (-17.9 ps) and
+``mcx_spi_lookup`` (-5.8 ps). The other blocks met after detailed routing and
+kept their routing as it was.
 
 Most of the growth from the synthesized to the routed netlist is buffers at
-the ports and for hold. Across the 62 rows of the table, 1,062,736 synthesized
-cells became 1,462,453 routed cells. In the first run, whose 62 blocks gave
+the ports and for hold. Across the 62 rows of the table, 1,088,221 synthesized
+cells became 1,490,653 routed cells. In the first run, whose 62 blocks gave
 1,065,967 and 1,459,218, the routed netlists held 55,679 hold buffers and
 195,460 buffers at the ports (93,019 at inputs and 102,441 at outputs),
 counted by the instance names that the repair steps give them. In a layout
@@ -403,12 +409,15 @@ block whose files are missing fails ``make eqcheck``. After the blocks, one
 logic gate of the smallest passed block that has one is changed in a copy of
 its netlist, and the run fails unless that change is found.
 
-The results below come from two runs, each on the routed netlist of each block
+The results below come from three runs, each on the routed netlist of each block
 against the RTL of the commit in its ``rtl.txt``, one block at a time. The
 rows of commit ``7856c21`` are the equivalence step of the first ``make pnr``
-run above, on three threads. The other 21 rows are ``make eqcheck
-EQCHECK_THREADS=2`` with the blocks of the second layout run in
-``EQCHECK_BLOCKS``, run beside ``.ci/run``.
+run above, on three threads. The rows of ``b706ea3``, ``42c45b5`` and
+``cb88d14`` are ``make eqcheck EQCHECK_THREADS=2`` with the blocks of the
+second layout run in ``EQCHECK_BLOCKS``. The 13 rows of ``eba148f`` are ``make
+eqcheck EQCHECK_THREADS=3`` on the folder of the third layout run, which held
+only its blocks, beside ``.ci/run``. It found the changed gate in
+``mcx_cache_decide``.
 Cells are counted in the checked netlist, macros included. RTL unknowns counts
 the places where the RTL leaves a value unknown, which are proved with those
 values free.
@@ -481,15 +490,16 @@ values free.
    ``mcx_xbar``, routed, 7856c21, "49,062", none, Equal, 11
 
 All 62 routed netlists are proved equal to their RTL, the largest
-(``mcx_dispatch``, 139,918 cells) in 139 s. The equivalence step of the first
-run took 13 minutes of wall time with nothing beside it, and that of the
-second 24 minutes. Release 1.0 was proved in the same way, every block against
+(``mcx_dispatch``, 138,742 cells) in 42 s. The equivalence step of the first
+run took 13 minutes of wall time with nothing beside it, that of the second
+24 minutes and that of the third 4 minutes. Release 1.0 was proved in the same way, every block against
 the RTL of the release commit.
 
 The changed-gate check ran on the smallest passed block with a gate of each
-run, ``mcx_arb_prio`` in the first and ``mcx_dispatch_handoff`` in the second.
-The first ``AND2x2`` of the block was replaced by an ``OR2x2`` in a copy of
-the routed netlist, and the checker found the difference in 1 s and 5 s. In an earlier
+run, ``mcx_arb_prio`` in the first, ``mcx_dispatch_handoff`` in the second and
+``mcx_cache_decide`` in the third. The first ``AND2x2`` of the block was
+replaced by an ``OR2x2`` in a copy of the routed netlist, and the checker found
+the difference in 1 s, 5 s and 4 s. In an earlier
 run the checker gave no answer within 1,216 s on a changed gate in
 ``mcx_parser``, so a changed gate in a block of that size can go unreported.
 

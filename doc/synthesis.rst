@@ -123,8 +123,8 @@ and the estimate is the figure to compare.
 Full design
 -----------
 
-The latest run of the full design (commit ``d8a56a6``, whose RTL is that of
-the current main) meets the clock of 2,353 ps in the estimate with 3.8 ps to
+The latest run of the full design (commit ``eba148f``, whose RTL is that of
+the current main) meets the clock of 2,353 ps in the estimate with 3.9 ps to
 spare. It built the lanes once, as every run does by default. The worst paths
 run from the lane's finish stage to its ``lane_done`` port, as in release 1.0.
 
@@ -132,15 +132,15 @@ run from the lane's finish stage to its ``lane_done`` port, as in release 1.0.
    :header: Figure, Value
    :widths: 40, 60
 
-   Commit, ``d8a56a6``
+   Commit, ``eba148f``
    Make target, ``make synth SYNTH_THREADS=4``
-   Cells, "6,096,863"
-   Registers, "1,020,644"
-   Area (µm²) with macros, "1,407,106"
-   Worst slack of the estimate, 3.8 ps
+   Cells, "6,145,556"
+   Registers, "1,022,468"
+   Area (µm²) with macros, "1,416,443"
+   Worst slack of the estimate, 3.9 ps
    Worst path, "``u_frame.u_writer.u_finish.finish_job[113]`` to the ``lane_done.done[38]`` port in ``mcx_gcm_lane``"
    Paths of the estimate with negative slack, 0
-   Run time, "1,339 s (2,090 s of CPU time), beside simulations"
+   Run time, "606 s, beside the layout of the changed blocks"
    Peak memory, 16.6 GB
 
 The five paths of least slack are listed below, in ps.
@@ -149,19 +149,18 @@ The five paths of least slack are listed below, in ps.
    :header: Slack, Module, Start, End
    :widths: 10, 18, 36, 36
 
-   3.8, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[113]``, ``lane_done.done[38]`` (port)
+   3.9, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[113]``, ``lane_done.done[38]`` (port)
    4.0, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[115]``, ``lane_done.done[40]`` (port)
    4.3, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[116]``, ``lane_done.done[41]`` (port)
    4.4, ``mcx_gcm_lane``, ``u_frame.u_writer.u_finish.finish_job[112]``, ``lane_done.done[37]`` (port)
    5.7, ``mcx_gcm_lane``, ``rst_n`` (port), ``lane_rst_n``
 
 The RTL of this run differs from that of the run before it (commit
-``e5d5aa6``, 6,093,181 cells, 3.7 ps to spare on the same path) in the
-AES-128 key select of the command executor, the lease rule of the context
-cache's fill, the transport fragment test of dispatch with the frame length
-in the packet descriptor, the held lifetime writes of the statistics unit and
-the IPv6 insertion point of the parser. None of their paths is among the five
-worst.
+``d8a56a6``, 6,096,863 cells, 3.8 ps to spare on the same path) in the
+context cache (lines named by their record's tenant, follower MSHRs and their
+splices), the routing header read of the parser with the checksum adjustment
+of the ESP header, and the dispatch checks of an unread routing header and of
+the outbound sequencing read. None of their paths is among the five worst.
 
 Two runs before those missed the clock, on RTL that has since changed as below.
 

@@ -628,6 +628,7 @@ takes the tenant default under a transport SA with UDP encapsulation.
    ``parser_padding``, "400 IPv4 and IPv6 frames whose IP packet ends inside the parse window, followed by non-zero Ethernet padding, with good, corrupted and zero UDP checksums and other protocols", "The verdict of each frame equals scapy's checksum over the IP length, and both good and failed checksums occur"
    ``esp_out_routes``, "Outbound transport SAs with UDP encapsulation on IPv6 packets with a routing header in one of four chains, sealed with scapy. The descriptor carries the adjustment that the generator computes from the packet bytes.", "Each output frame matches, with its UDP checksum over the final destination"
    ``dispatch_routes``, "As ``dispatch_fragments``, with unread routing headers on IPv6 packets and UDP encapsulation mixed over the tenants", "A packet with an unread header under a transport SA with UDP encapsulation takes the tenant default, and at least 40 do. At least 20 packets with an unread header on other SAs are protected."
+   ``dispatch_no_seq_read``, "Outbound packets on slots of another tenant, of the inbound direction, deleted or invalid, and transport frames that take the tenant default, mixed with good packets, every failing slot 8 numbers from its lease end", "No sequencing read names a slot of a failing packet and no renewal starts, every good packet gets its read and its number, and every drop reason and host status is as the model gives"
 
 Invariants
 ----------

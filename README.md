@@ -140,9 +140,9 @@ tenant's bound.
 | Mutants | 71 deliberate one-line faults, 69 caught by their tests in that CI run; M047 and M053 survive and are waived as equivalent, with their reasons in `dv/mutants.tsv` | `make mutants-ci` |
 | Formal | buffer page and quota conservation under both minimum rules and DRR progress (bound 28 slots) proved unbounded, commit order bounded to 14 cycles, and the split lease-end compare of dispatch proved equal to the 64-bit subtraction for every input; the exact count of pages above the minimums is checked in simulation only | `make formal` |
 | Murphi | context protocol with the lease holds (818,697 states, two commands a run) and dispatch-to-commit pipeline (469,530 states) pass on the release commit (`aa7b604`); the lease protocol of the context model has not changed since, and the models were not run again; `doc/models.rst` says what the cut-down context model leaves out | `make model` |
-| Synthesis | the full design (6,096,863 cells, 1,020,644 registers, 1.41 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.8 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `d8a56a6`, whose RTL is the current one, `doc/synthesis.rst`). Release 1.0 met with 4.7 ps | `make synth` |
-| Layout | all 62 blocks of `pnr/blocks` meet every target at both corners: all nets routed, no DRC violation, least setup slack 20.4 ps, least hold slack 6.6 ps. The 21 blocks that the current RTL changed were laid out from commit `b706ea3` on, the other 41 on commit `7856c21` (`doc/layout.rst`) | the layout step of `make pnr` (`make pnr-layout`) |
-| Equivalence | all 62 routed block netlists, the largest 139,918 cells, proved equal to the RTL of the commit of their layout run, 21 of them to the current RTL; a changed gate is found in each run | `make eqcheck` |
+| Synthesis | the full design (6,145,556 cells, 1,022,468 registers, 1.42 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.9 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `eba148f`, whose RTL is the current one, `doc/synthesis.rst`). Release 1.0 met with 4.7 ps | `make synth` |
+| Layout | all 62 blocks of `pnr/blocks` meet every target at both corners: all nets routed, no DRC violation, least setup slack 103.9 ps, least hold slack 2.3 ps. The 13 blocks that the current RTL changed were laid out on commit `eba148f`, 8 in the run from commit `b706ea3` on and the other 41 on commit `7856c21` (`doc/layout.rst`) | the layout step of `make pnr` (`make pnr-layout`) |
+| Equivalence | all 62 routed block netlists, the largest 138,742 cells, proved equal to the RTL of the commit of their layout run, 13 of them to the current RTL; a changed gate is found in each run | `make eqcheck` |
 | Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `d8a56a6` (6,096,863 cells, 9.7 and 9.9 GB, 160 s and 181 s of simulation beside the layout step), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
 
 ## Building and testing
@@ -183,24 +183,25 @@ of dispatch, are blocks of their own. Three sub-units are laid out at a reduced 
 they pass 40,000 cells at full size: the commit tags (128 of 256), the scheduler lists (32 of 64
 tenants) and the cache tags (32 of 128 sets). Their logic per entry is the same at both sizes. The AES
 round and the GF(2^128) multiplier, whose copies make up about 1.5 million of the engine's cells, are
-blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (97,793 cells) and the dispatch stage (100,336 cells, with its
+blocks of their own, and so are one stage of the ChaCha20 generator and the Poly1305 multiplier. The parser (113,821 cells) and the dispatch stage (100,828 cells, with its
 register-file macros) are laid out whole, past the 40,000-cell guide. From the
 clock tree on, every port is timed from a register clock pin of the block's own tree, so each corner
 uses its own tree delay for the neighbouring registers, and a block that misses after detailed routing
 is repaired on its extracted wires.
 
-The 62 blocks, from a single RAM wrapper tile to the dispatch stage, come from two layout runs. `make
-pnr` on commit `7856c21` laid out all of them and passed as a whole. The 21 blocks whose logic the
-current RTL changed were then laid out again from commit `b706ea3` on (`make pnr-layout PNR_BLOCKS=...`),
-proved equal to the current RTL (`make eqcheck EQCHECK_BLOCKS=...`), and the netlist of `make synth` of
-the current RTL passed `make gls` with `top_smoke_outbound` and `top_smoke_chacha_outbound`. The other
-41 blocks hold no changed logic, so their layout and proof stand. Together the blocks have 1,062,736
-cells after synthesis and 1,462,453 after routing, each at its own core size at 40 % utilization. Every
-block meets setup and hold at the slow and the fast corner with wires extracted from the routed layout
-(least setup slack 20.4 ps, least hold slack 6.6 ps), and has every net routed and no DRC violation.
-No ECO or metal change was made, so no such script or patch is kept. The table of every block, with its cells and slacks, is in
-`doc/layout.rst`. The engine has not been placed and routed as one design. Release 1.0 passed the same
-steps on its own RTL.
+The 62 blocks, from a single RAM wrapper tile to the dispatch stage, come from three layout runs. `make
+pnr` on commit `7856c21` laid out all of them and passed as a whole. Blocks whose logic later RTL
+changed were laid out again, 21 from commit `b706ea3` on and then the 13 that the current RTL changed
+on commit `eba148f` (`make pnr-layout PNR_BLOCKS=...`), and each was proved equal to the RTL of its
+run (`make eqcheck EQCHECK_BLOCKS=...`). The netlist of `make synth` of the current RTL passed `make
+gls` with `top_smoke_outbound` and `top_smoke_chacha_outbound`. The other blocks hold no changed
+logic, so their layout and proof stand. Together the blocks have 1,088,221 cells after synthesis and
+1,490,653 after routing, each at its own core size at 40 % utilization. Every block meets setup and
+hold at the slow and the fast corner with wires extracted from the routed layout (least setup slack
+103.9 ps, least hold slack 2.3 ps), and has every net routed and no DRC violation. No ECO or metal
+change was made, so no such script or patch is kept. The table of every block, with its cells and
+slacks, is in `doc/layout.rst`. The engine has not been placed and routed as one design. Release 1.0
+passed the same steps on its own RTL.
 
 The modules below lie in no block. Their logic is timed only in the synthesis of the full design
 (`make synth`), because the blocks were chosen for the deepest logic and the largest shares of cells of
