@@ -117,8 +117,8 @@ Checks not run or not complete
    ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.9 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``eba148f``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
    ``make model`` time limit, "Each model check has a wall-clock limit of 300 s. The commit pipeline model, which takes about 20 s alone, ran out of it once when run beside ``make ci`` and ``make pnr`` at a load of about 60, and that run failed. It passed when run again alone."
    Cache pin counts, "The counts stay in a 10,560-bit flop register file (``mcx_regfile``), the one exception to the array limit. A RAM form exists (separate add and unpin sums in six copies of a 128 x 80 array, with a cleared flag per row and a bypass on every copy) and would save about 3,200 square micrometres, but it changes the cache pipeline and was not built."
-   ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``). 21 blocks whose logic changed after it were laid out again from commit ``b706ea3`` on, and the 13 blocks that the current RTL changed again were laid out on commit ``eba148f`` and proved equal to the current RTL. ``top_smoke_outbound`` passed on the netlist of ``make synth`` of the current RTL (``doc/layout.rst``). These steps were run one by one (``make pnr-layout``, ``make eqcheck`` and ``make gls`` with the changed blocks), not as one ``make pnr``, and every other block keeps the layout and proof of the run that last changed it. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
+   ``make pnr``, "``make pnr PNR_JOBS=4 PNR_CORES=2`` passed as a whole on commit ``7856c21`` (RTL of ``e5d5aa6``). 21 blocks whose logic changed after it were laid out again from commit ``b706ea3`` on, and the 13 blocks that the current RTL changed again were laid out on commit ``eba148f`` and proved equal to the current RTL. Both netlist tests passed on the netlist of ``make synth`` of the current RTL (``doc/layout.rst``). These steps were run one by one (``make pnr-layout``, ``make eqcheck`` and ``make gls`` with the changed blocks), not as one ``make pnr``, and every other block keeps the layout and proof of the run that last changed it. The blocks stand for the engine only as far as ``doc/layout.rst`` describes: the full engine has not been placed and routed as one design."
    ``make pnr`` clock trees and buffers, "The clock trees reach the RAM macros up to about 400 ps before the registers (404.6 ps of skew in ``mcx_stats_counters``, 402.7 ps in ``mcx_seq_window``, in the layout run of release 1.0), which pads every macro read path for hold, and the port reference register carries that skew onto the ports. Balancing the macros in the tree was not tried. Hold and port buffers still add 251,139 cells to the 1,065,967 synthesized cells of the blocks (55,679 for hold, 195,460 at the ports). Blocks with many ports get large, sparse cores."
    Layout blocks, "``mcx_parser`` (113,821 cells) and ``mcx_dispatch`` (100,828 cells, with all its sub-units) are laid out whole although they are past 40,000 cells. Three sub-units are laid out at a reduced size. The unit tops and the smaller stages listed in the README are in no block and are timed only by ``make synth``. ``mcx_esp_patch`` and ``mcx_esp_icv_place`` have no register between input and output, so each path carries both port budgets, and several blocks have many pins for their size (``mcx_esp_icv_place`` about 2,300 pins for 2,279 cells)."
    Equivalence, "In 19 of the 62 blocks the RTL leaves values unknown (FIFO reads past the last slot at depths that are not a power of two, index reads, and constant unknowns whose origin was not traced in every block), and the proof lets those values take any value. The check that a changed gate is found runs on the smallest passed block with a gate of each run (``mcx_arb_prio``, 13 cells, ``mcx_dispatch_handoff``, 3,354 cells, and ``mcx_cache_decide``, 4,793 cells), and it has also run on ``mcx_buf_bank``. On a changed gate in ``mcx_parser`` the checker once gave no answer within 1,216 s, so a change in a large block can go unreported."
-   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_chacha_outbound`` and the reset check passed on the netlist of ``make synth`` of commit ``d8a56a6``, whose RTL is the current one, and every control output was known and low in reset from unknown values. ``top_smoke_inbound`` last ran on the netlist of the release commit. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."
+   Gate-level simulation, "``top_smoke_outbound`` and ``top_smoke_chacha_outbound`` and the reset check passed on the netlist of ``make synth`` of commit ``eba148f``, whose RTL is the current one, and every control output was known and low in reset from unknown values. ``top_smoke_inbound`` last ran on the netlist of the release commit. The runs have no delays, so they show reset and function and not timing, on one seed each. The routed block netlists are not simulated, only proved equal."

@@ -536,8 +536,8 @@ Every copy of a swapped unit in the engine then runs in gates.
    :header: Design, Cells in gates, Result, Cycles in and out of reset, Time, Memory
    :widths: 30, 12, 18, 16, 12, 12
 
-   "Full netlist of commit ``d8a56a6``, lanes kept (``make synth``), ``make gls``", "6,096,863", Pass, "18, 7,444", 160 s, "9,729 MiB"
-   "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound``", "6,096,863", Pass, "18, 8,564", 181 s, "9,897 MiB"
+   "Full netlist of commit ``eba148f``, lanes kept (``make synth``), ``make gls``", "6,145,556", Pass, "18, 7,444", 48 s, "7,201 MiB"
+   "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound``", "6,145,556", Pass, "18, 8,564", 144 s, "8,731 MiB"
    "Full netlist of commit ``e5d5aa6``, lanes kept (``make synth``), ``make gls`` in ``make pnr`` of commit ``7856c21``", "6,093,181", Pass, "18, 9,182", 105 s, "6,921 MiB"
    "The same, ``make gls GLS_TEST=top_smoke_chacha_outbound`` in ``make pnr``", "6,093,181", Pass, "18, 7,948", 110 s, "7,273 MiB"
    "Full netlist of the release (commit ``aa7b604``), lanes kept (``make synth``), ``make gls``", "4,311,197", Pass, "18, 9,678", 102 s, "5,247 MiB"
@@ -550,7 +550,8 @@ Every copy of a swapped unit in the engine then runs in gates.
 
 The first two rows ran on the netlist of the latest ``make synth``
 (``doc/synthesis.rst``), whose RTL is the current one, one after the other
-with three threads, beside the second layout run. The next two rows are the
+with three threads, beside ``.ci/run``. A first run of the second test beside
+it was stopped by the machine for lack of memory and was run again. The next two rows are the
 last steps of the ``make pnr`` run of commit ``7856c21``, on the netlist of
 ``make synth`` of commit ``e5d5aa6``. The two rows after them ran the netlist
 of the release commit in the same way, and the seventh the netlist of commit

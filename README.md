@@ -143,7 +143,7 @@ tenant's bound.
 | Synthesis | the full design (6,145,556 cells, 1,022,468 registers, 1.42 mm² with macros) meets 2,353 ps in the estimate of the layout with 3.9 ps to spare, on the lane path from its finish stage to the `lane_done` port (commit `eba148f`, whose RTL is the current one, `doc/synthesis.rst`). Release 1.0 met with 4.7 ps | `make synth` |
 | Layout | all 62 blocks of `pnr/blocks` meet every target at both corners: all nets routed, no DRC violation, least setup slack 103.9 ps, least hold slack 2.3 ps. The 13 blocks that the current RTL changed were laid out on commit `eba148f`, 8 in the run from commit `b706ea3` on and the other 41 on commit `7856c21` (`doc/layout.rst`) | the layout step of `make pnr` (`make pnr-layout`) |
 | Equivalence | all 62 routed block netlists, the largest 138,742 cells, proved equal to the RTL of the commit of their layout run, 13 of them to the current RTL; a changed gate is found in each run | `make eqcheck` |
-| Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `d8a56a6` (6,096,863 cells, 9.7 and 9.9 GB, 160 s and 181 s of simulation beside the layout step), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
+| Gate-level | `top_smoke_outbound` and `top_smoke_chacha_outbound` pass on the synthesized netlist of the whole engine of commit `eba148f` (6,145,556 cells, 7.2 and 8.7 GB, 48 s and 144 s of simulation beside `.ci/run`), and started from unknown values every control output was known and low in reset; `top_smoke_inbound` last ran on the netlist of the release | `make gls` |
 
 ## Building and testing
 
