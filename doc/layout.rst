@@ -434,10 +434,10 @@ values free.
    ``mcx_buf_bank``, routed, 7856c21, "3,364", none, Equal, 1
    ``mcx_buf_links``, routed, 7856c21, "5,287", none, Equal, 2
    ``mcx_buf_wr_arb``, routed, 7856c21, "44,478", none, Equal, 13
-   ``mcx_cache_decide``, routed, cb88d14, "4,260", none, Equal, 3
-   ``mcx_cache_tags``, routed, b706ea3, "36,883", 1, Equal, 99
+   ``mcx_cache_decide``, routed, eba148f, "4,793", none, Equal, 1
+   ``mcx_cache_tags``, routed, eba148f, "36,197", 1, Equal, 22
    ``mcx_chacha_stage``, routed, 7856c21, "5,819", none, Equal, 2
-   ``mcx_classify``, routed, cb88d14, "17,937", none, Equal, 15
+   ``mcx_classify``, routed, eba148f, "18,435", none, Equal, 3
    ``mcx_cmd_exec``, routed, b706ea3, "58,028", 1, Equal, 52
    ``mcx_cmd_fetch``, routed, 7856c21, "17,426", none, Equal, 4
    ``mcx_commit_decide``, routed, 7856c21, 96, none, Equal, 1
@@ -448,10 +448,10 @@ values free.
    ``mcx_commit_unsent``, routed, 7856c21, 330, none, Equal, 1
    ``mcx_crc32``, routed, 7856c21, 344, none, Equal, 2
    ``mcx_ctx_array``, routed, cb88d14, "75,710", none, Equal, 50
-   ``mcx_dispatch``, routed, b706ea3, "139,918", 8, Equal, 139
-   ``mcx_dispatch_checks``, routed, cb88d14, "15,046", 1, Equal, 12
-   ``mcx_dispatch_ctx``, routed, cb88d14, "22,736", none, Equal, 16
-   ``mcx_dispatch_decide``, routed, cb88d14, "12,522", 1, Equal, 17
+   ``mcx_dispatch``, routed, eba148f, "138,742", 8, Equal, 42
+   ``mcx_dispatch_checks``, routed, eba148f, "15,431", 1, Equal, 2
+   ``mcx_dispatch_ctx``, routed, eba148f, "22,782", none, Equal, 2
+   ``mcx_dispatch_decide``, routed, eba148f, "12,544", 1, Equal, 2
    ``mcx_dispatch_handoff``, routed, cb88d14, "3,354", 2, Equal, 8
    ``mcx_dispatch_keys``, routed, 7856c21, "37,460", 2, Equal, 12
    ``mcx_dispatch_templates``, routed, cb88d14, "16,685", 1, Equal, 12
@@ -460,7 +460,7 @@ values free.
    ``mcx_esp_cells``, routed, 7856c21, "6,945", none, Equal, 2
    ``mcx_esp_finish``, routed, 7856c21, "34,022", 1, Equal, 8
    ``mcx_esp_finish_bank``, routed, 7856c21, "23,779", none, Equal, 7
-   ``mcx_esp_hdr``, routed, cb88d14, "10,175", none, Equal, 80
+   ``mcx_esp_hdr``, routed, eba148f, "10,125", none, Equal, 21
    ``mcx_esp_icv_place``, routed, 7856c21, "4,650", none, Equal, 2
    ``mcx_esp_patch``, routed, 7856c21, "33,373", none, Equal, 19
    ``mcx_esp_reader``, routed, 7856c21, "18,961", 1, Equal, 8
@@ -471,19 +471,19 @@ values free.
    ``mcx_gf128_mul``, routed, 7856c21, "33,501", none, Equal, 6
    ``mcx_ghash_stream``, routed, 7856c21, "13,124", none, Equal, 3
    ``mcx_hpow``, routed, 7856c21, "43,407", 1, Equal, 17
-   ``mcx_ingress_wr``, routed, 42c45b5, "39,519", 1, Equal, 45
+   ``mcx_ingress_wr``, routed, eba148f, "41,310", 1, Equal, 6
    ``mcx_key_expand``, routed, 7856c21, "11,336", none, Equal, 3
-   ``mcx_mshr``, routed, cb88d14, "56,833", 1, Equal, 41
-   ``mcx_parser``, routed, b706ea3, "107,344", 1, Equal, 146
+   ``mcx_mshr``, routed, eba148f, "61,516", 1, Equal, 7
+   ``mcx_parser``, routed, eba148f, "123,946", 1, Equal, 32
    ``mcx_poly_mul``, routed, 7856c21, "59,147", none, Equal, 32
    ``mcx_ram_1r1w``, routed, 7856c21, 623, none, Equal, 1
    ``mcx_ram_sp``, routed, 7856c21, 101, none, Equal, 0
    ``mcx_reg_slice``, routed, 7856c21, 83, none, Equal, 1
    ``mcx_regs``, routed, 7856c21, "5,785", none, Equal, 5
-   ``mcx_sched_lists``, routed, cb88d14, "62,455", 3, Equal, 241
+   ``mcx_sched_lists``, routed, eba148f, "68,775", 3, Equal, 43
    ``mcx_seq_out``, routed, 7856c21, "38,392", 1, Equal, 22
    ``mcx_seq_window``, routed, 7856c21, "39,341", none, Equal, 18
-   ``mcx_spi_lookup``, routed, cb88d14, "22,968", 1, Equal, 48
+   ``mcx_spi_lookup``, routed, eba148f, "22,200", 1, Equal, 8
    ``mcx_stats_counters``, routed, cb88d14, "43,822", 1, Equal, 113
    ``mcx_stats_summary``, routed, 7856c21, "18,630", none, Equal, 9
    ``mcx_token_bucket``, routed, cb88d14, "30,193", none, Equal, 113

@@ -836,11 +836,7 @@ State
 -----
 
 The table gives the state of the lines of ``dv/top/tests.list`` in the CI run
-of commit ``cb88d14``. It leaves out ``top_transport6_ext_order``,
-``top_transport6_routing`` and the ``top_overlap_`` tests, which that run held
-with older RTL or not at all. On commit ``eba148f`` each of them passed on
-seeds 1 and 2, and so did every unit test of routing headers, Ethernet padding
-and shared SAs on the seeds of its line. The seed is the test seed. The testbench draws the
+of commit ``275d6ac``. The seed is the test seed. The testbench draws the
 generator seed from it, and that seed names the case file (seed 1 gives case
 777313, seed 2 gives 365454, seed 3 gives 709537).
 
@@ -939,6 +935,17 @@ generator seed from it, and that seed names the case file (seed 1 gives case
    ``top_update_lifetime_random``, "1, 2, 3", passing,
    ``top_update_lifetime_sweep``, 1, passing,
    ``top_transport6_esp_placement``, "1, 2", passing,
+   ``top_transport6_ext_order``, "1, 2", passing,
+   ``top_transport6_routing``, "1, 2", passing,
+   ``top_overlap_frame``, "1, 2", passing,
+   ``top_overlap_stats_read``, "1, 2", passing,
+   ``top_overlap_update``, "1, 2", passing,
+   ``top_overlap_delete``, "1, 2", passing,
+   ``top_overlap_slow_fill``, "1, 2", passing,
+   ``top_overlap_flush_other``, "1, 2", passing,
+   ``top_overlap_flush_owner``, "1, 2", passing,
+   ``top_overlap_inbound``, "1, 2", passing,
+   ``top_overlap_random``, "1, 2", passing,
 
 The rows of ``top_latency_1500`` and ``top_latency_1500_chacha`` come from
 ``make test TESTS=top_latency_1500,top_latency_1500_chacha
