@@ -589,8 +589,13 @@ Ordering
 Packets of one SA leave in the order in which they arrived at the engine.
 Packets of different SAs, and bypass or exception packets of different tenants
 or directions, may pass one another. Bypass and exception packets of one tenant
-and direction keep their order among themselves. A packet dropped anywhere
-keeps its place, so a drop never reorders the survivors.
+and direction keep their order among themselves. A frame that takes the tenant
+default at dispatch (an outbound IP fragment under a transport SA, or an
+outbound IPv6 frame whose routing header the engine does not read, under a
+transport SA with UDP encapsulation) is a packet of its SA. It keeps its place
+among the packets of that SA, protected packets included, and may pass the
+tenant's other bypass and exception packets. A packet dropped anywhere keeps
+its place, so a drop never reorders the survivors.
 
 An outbound packet is released to egress once its predecessor on the SA is
 done and its first output cell is written. It is done for its successor when
