@@ -87,6 +87,7 @@ Weaknesses of the testbench
    ``top_mixed``, "With event writes of up to 3,000 cycles the engine loses ``NULL_SA`` events on its full queue of four and counts them in ``EVENTS_LOST``, which the specification allows, and the test fails them as missing (seed 21 of a run past the test's own latencies).", "The test expects every event. Its memory latencies keep the queue from filling."
    ``top_mem_error_writes``, "With writes of 200 to 1,500 cycles every MSI comes later than the test's bound of 64 cycles after the records it covers (seeds 21 and 22 of a run past the test's own latencies).", "The bound assumes the test's own write latency. The specification states no delay for an MSI."
    ``top_mem_error_lease``, "With lease writes of 500 to 3,000 cycles the engine drops one frame more under ``HARD_LIFE`` than the model, probably a frame that waited at its lease end for the renewal that the test then refuses (seeds 21 and 22 of a run past the test's own latencies). The log was not traced further.", "The model decides from the test's own latencies which frames a refused renewal reaches."
+   "``top_transport_fragments``, ``top_transport6_routing``", "The scoreboard matches a frame that takes the tenant default at dispatch in one queue with the tenant's other bypass or exception frames of its direction, so it checks its order among those frames and not its place among the protected packets of its SA. A test with two such SAs in one tenant could fail on an order that the interface specification allows.", "In each test at most one transport SA of a tenant delivers frames under the default at dispatch. At the ports an unchanged frame shows neither its SA nor whether classification or dispatch chose the default."
    ``top_seq_overflow``, The testbench writes the next sequence number into ``seq_lease`` of each record in host memory after a FLUSH., This stands in for 2^32 packets. A driver never writes a record behind the engine.
    ``top_events``, Every MSI bound allows 64 cycles for the write channel and the engine's pipeline., The specification states no delay for them.
    ``top_events``, The order of drop summaries is checked only where every drop is taken at classification in one direction., Later drops of different SAs may pass one another. Elsewhere only totals are compared.
