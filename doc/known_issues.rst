@@ -112,7 +112,7 @@ Checks not run or not complete
    :widths: 35, 65
 
    Top-level line coverage, "Only ``top_smoke_outbound`` and ``top_smoke_inbound`` run in Verilator for the line and branch coverage of ``rtl/top``, because the top-level testbench takes about five minutes to build there. Every top-level test gives its cover points from the simulator."
-   ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``275d6ac`` took 42:45 on eight cores (lint 10:17, elab 1:02, test 37:32, formal 11:34 and coverage-lines 27:14 side by side, then mutants 5:13 and the coverage report 0:01), more than the half-hour aim, with the equivalence step and the netlist tests beside it. The test stage bounds the run, and its longest runs are the fairness tests (up to 510 s) and the lease queue isolation tests (313 s). ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer."
+   ``make ci`` run time, "A whole run of ``.ci/run`` on commit ``275d6ac`` took 42:45 on eight cores (lint 10:17, elab 1:02, test 37:32, formal 11:34 and coverage-lines 27:14 side by side, then mutants 5:13 and the coverage report 0:01), more than the half-hour aim, with the equivalence step and the netlist tests beside it. The test stage bounds the run, and its longest runs are the fairness tests (up to 510 s) and the lease queue isolation tests (313 s). ``scripts/ci.sh`` runs one test job for every 4 GB of memory (five here) and lint and the coverage builds two at a time, because eight top-level simulations beside the Verilator builds ran the 23 GB machine out of memory once. A machine with fewer cores or less memory takes longer: on commit ``be3784e``, with the same RTL and tests, a run on another eight-core machine of 23 GB took 77:57 (lint 15:33, formal 20:21, coverage-lines 51:24, test 70:18, mutants 7:39), every stage passing, with the lease queue isolation test taking 790 s against 313 s in that run."
    Test plan cover points, "No test reaches ``sa_add_table_full``, because filling both SPI tables takes over 16,000 SA_ADD commands at the top level."
    ``make formal``, "The commit order proof is bounded to 14 cycles because abc pdr did not converge. The buffer and DRR proofs are unbounded. The exact count of pages above the minimums under both minimum rules (``a_above_min_exact``) had no answer after 13 minutes, so it is checked by the buffer checker in simulation only."
    ``make synth``, "The full design meets 2,353 ps in the synthesis estimate with 3.9 ps to spare (``make synth SYNTH_THREADS=4`` on commit ``eba148f``, ``doc/synthesis.rst``). The estimate times each module against the port budgets of ``syn/mcx.sdc`` and does not know the slack of a path across a module border, and it lists at most five paths. It is an estimate of the layout, and the whole engine has not been laid out in one piece."
